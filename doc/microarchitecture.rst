@@ -1,0 +1,358 @@
+Microarchitecture
+=================
+
+This document gives the interfaces between the units of ``ceu_core``. The
+widths, fields and codes named here are the macros of ``ceu_defs.vh``. Every
+interface is synchronous to ``clk``. A valid/ready pair transfers when both
+are high at a rising edge. Pulses are one cycle wide.
+
+Pipe feed and result
+--------------------
+
+The operand collector of each ALU port feeds its pipe one compressed cycle at
+a time. Lane ``l`` of a 128-bit bus is bits ``32*l+31:32*l``. The collector has
+already applied the immediate and the compaction crossbar. Source modifiers
+(``abs``, ``neg``) are applied inside the pipe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``in_valid``
+     - 1
+     - A compressed cycle is presented.
+   * - ``in_ready``
+     - 1
+     - The pipe accepts the presented operation now. It is low only when the
+       operation's result would meet an earlier result of another latency at
+       the writeback slot. It depends on ``in_op`` but never on ``in_valid``.
+   * - ``in_op``
+     - ``CEU_POP_W``
+     - Opcode, ``func``, ``neg``, ``abs`` and ``imm_en`` (fields ``CEU_POP_*``).
+       With ``imm_en`` the immediate is already in ``in_b``.
+   * - ``in_lane_en``
+     - 4
+     - Lanes that carry an enabled channel. A disabled lane produces no
+       result and its operands are don't-care.
+   * - ``in_a``, ``in_b``, ``in_c``
+     - 128
+     - Sources 0, 1 and 2 per lane.
+   * - ``in_pred``
+     - 4
+     - Per-lane predicate operand of SEL (integer pipe only), already
+       negated by ``pneg``.
+   * - ``in_tag``
+     - ``CEU_PTAG_W``
+     - Returned unchanged with the result.
+   * - ``out_valid``
+     - 1
+     - A result is presented. There is no back-pressure.
+   * - ``out_lane_en``
+     - 4
+     - ``in_lane_en`` of the operation.
+   * - ``out_data``
+     - 128
+     - Result per lane. A compare returns its condition in bit 0 of the lane
+       and zero elsewhere.
+   * - ``out_tag``
+     - ``CEU_PTAG_W``
+     - ``in_tag`` of the operation.
+
+FP32, FP16x2 and conversion operations take ``CEU_FPU_LAT`` cycles from
+``in_valid`` to ``out_valid``, and FP64 operations ``CEU_FP64_LAT``. Integer
+operations take ``CEU_INT_LAT`` cycles and SFU operations ``CEU_SFU_LAT``.
+
+One-lane operations (SFU, and FP64 on the C variant) use lane 0 only.
+An FP64 operand of a channel is ``{hi, lo}`` in bits 63:0 of ``in_a``,
+``in_b`` or ``in_c`` (lanes 0 and 1), and the FP64 result is bits 63:0 of
+``out_data``. F2D takes FP32 in lane 0 and returns FP64; D2F takes FP64 and
+returns FP32 in lane 0.
+
+S2R reaches the integer pipe with its value already in ``in_a`` (the collector
+fills the source latch with the channel numbers, the slot or the context), and
+the pipe returns ``in_a``. MOV returns ``in_b`` when ``imm_en`` is set and
+``in_a`` otherwise.
+
+Compaction
+----------
+
+``ceu_compact_sched`` is combinational. From the execution mask and the mode
+it gives, for up to four compressed cycles ``k`` and lanes ``l``, the channel
+taken and the lane enable. It also gives the per-quad swizzle (a source
+position and an enable for each quad and lane) and the per-cycle lane quad
+select, which is how the datapath applies the schedule: the operand latch is
+swizzled once per quad when it is loaded, and each compressed cycle then
+selects one quad per lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``exec_mask``
+     - 16
+     - Execution mask.
+   * - ``mode``
+     - 2
+     - ``CEU_MODE_OFF``, ``CEU_MODE_BCC`` or ``CEU_MODE_SCC``.
+   * - ``one_lane``
+     - 1
+     - SFU operation.
+   * - ``quarter``
+     - 1
+     - FP64 operation.
+   * - ``cycles``
+     - 3
+     - Compressed cycles of the four-lane schedule, 0 for an empty mask.
+   * - ``feed_cycles``
+     - 5
+     - Cycles presented to the pipe: ``cycles``, or for one-lane and quarter
+       operations the sub-cycles, where feed cycle ``j`` is lane ``j % 4`` of
+       compressed cycle ``j / 4`` on lane 0 of the pipe.
+   * - ``charge``
+     - 5
+     - Pipe cycles charged to the context's deficit: ``feed_cycles``, or 1
+       for an empty mask under ``CEU_MODE_SCC`` and ``CEU_MODE_OFF`` and 0
+       under ``CEU_MODE_BCC``.
+   * - ``swz_sel``
+     - 32
+     - Source position within quad ``q`` for lane ``l``, bits
+       ``8*q+2*l+1:8*q+2*l``.
+   * - ``swz_en``
+     - 16
+     - Lane ``l`` of quad ``q`` holds an enabled channel, bit ``4*q+l``.
+   * - ``quad_sel``
+     - 32
+     - Quad taken by lane ``l`` in cycle ``k``, bits ``8*k+2*l+1:8*k+2*l``.
+   * - ``lane_en``
+     - 16
+     - Lane ``l`` is enabled in cycle ``k``, bit ``4*k+l``.
+   * - ``chan``
+     - 64
+     - Channel taken by lane ``l`` in cycle ``k``, bits ``16*k+4*l+3:16*k+4*l``.
+
+``ceu_compact_swz`` applies the per-quad swizzle to a 512-bit vector (or to a
+1024-bit pair, instantiated twice). ``ceu_compact_sel`` picks the four lanes
+of one compressed cycle from a swizzled vector. ``ceu_compact_inv`` places the
+four result lanes of cycle ``k`` back into their channels of a 512-bit result
+buffer and gives the per-channel write enables.
+
+Warp table and launch
+---------------------
+
+``ceu_dispatch`` owns the warp table. It publishes, for every slot, whether
+it holds a live warp (``warp_valid``), its context (``warp_ctx``), its
+register size in blocks (``warp_blocks``) and its block map (``warp_map``,
+entry ``e`` of slot ``s`` at bits ``8*(32*s+e)+7:8*(32*s+e)``). Register ``r``
+of slot ``s`` is at bank ``(r[1:0] + s[1:0]) % 4``, row
+``{map[s][r[7:3]], r[2]}``.
+
+A warp is launched with one ``launch_valid`` pulse carrying its slot, context,
+kernel PC and channel mask, after its payload and zero fill are written. Every
+unit with per-warp state initialises it for that slot on this pulse. A warp
+leaves with one ``free_valid`` pulse, after which the slot may be launched
+again at the earliest in the following cycle.
+
+Dispatch writes payload and zero fill through its own register-file write
+port, one 512-bit row per accepted write with every channel enabled.
+
+Dispatch frees a warp when ``sb_idle`` is high for its slot and either the
+warp has ended (``exit_valid``) or its context is draining. It then sends the
+completion beat and frees the register blocks.
+
+Barriers
+--------
+
+``ceu_simt`` pulses ``bar_arrive_valid`` with the slot when a warp executes
+BAR, and waits. ``ceu_dispatch`` counts the arrivals of each workgroup's
+barrier, counting ended warps as arrived, and pulses ``bar_release`` with one
+bit per slot to release every waiting warp of the workgroup together. When a
+context drains, every barrier of that context is released.
+
+Fetch and decode
+----------------
+
+``ceu_ifetch`` fetches for a live warp of an enabled context whose buffer is
+empty (``ibuf_count`` is 0) and which has no fetch in flight. A fetch returns
+the instruction at ``fetch_pc`` and, with ``fetch_second``, the one at
+``fetch_pc + 16`` when it lies in the same 32-byte half line. After it returns
+a pair containing a control-class instruction (opcode class 3, or any
+instruction that decode will route to the control port), ifetch fetches
+nothing more for that warp until ``redirect_valid`` gives its next PC.
+``fetch_error`` marks a fetch whose AXI read returned an error. Decode turns
+it into an instruction that faults (``CEU_INFO_FETCH_ERR``) when it reaches
+the head, so the fault is precise.
+
+``ceu_decode`` writes a fetched pair into the warp's two-entry buffer and drops
+whatever follows a control instruction in the pair. Each buffered instruction
+carries its PC, its decoded summary (``CEU_INFO_*``) and a per-warp sequence
+number that starts at 0 at launch and counts every buffered instruction.
+Illegal instructions and fetch errors are routed to the control port.
+Memory and message instructions are routed to the control port as illegal
+until the load-store unit and message unit exist. ``pop`` removes the head.
+The head is presented from a register, so ``head_*`` are stable while
+``head_valid`` is high.
+
+Scoreboard
+----------
+
+``ceu_scoreboard`` keeps eight pending-write entries per warp. An entry holds a
+destination register (one register, or a pair) or a predicate register. It
+drives ``ready`` for the head of each warp when all of these hold:
+
+* the head is valid, the warp is live and its context is enabled;
+* no source register, destination register or predicate that the head reads
+  or writes matches a pending entry;
+* the head writes nothing, or an entry is free;
+* the warp's previous instruction has latched its sources (``src_done``);
+* no control instruction of the warp is outstanding (``ctrl_done``);
+* for FENCE, the warp's memory counters are zero;
+* the warp was not granted in this cycle.
+
+A grant allocates the entry ``free_id[slot]`` for the head's destination and
+marks the warp as collecting and, for the control port, as waiting for
+``ctrl_done``. ``rel_valid`` with a slot and an entry ID frees the entry.
+``idle`` is high for a slot with no pending entry, no collecting instruction,
+no outstanding control instruction and no memory operation.
+
+Arbiter
+-------
+
+One ``ceu_arbiter`` serves each port. ``req`` holds the warps whose head is
+ready for that port. When ``port_ready`` is high it grants at most one warp
+per cycle with a one-cycle ``grant_valid`` pulse. The issue stage reports the
+pipe cycles of every granted instruction one cycle after the grant
+(``charge_valid``, ``charge_cycles``), and the arbiter charges them to the
+context of the granted warp.
+
+Contexts are served by deficit round robin. Each context has a deficit. When
+the port moves to a context, the context's quantum (``16 * weight``) is added.
+The port stays on a context while its deficit is positive and it has a ready
+warp. A context that has live warps but no ready warp keeps its deficit,
+capped at one quantum, so that it is served as soon as a warp is ready. A
+context with no live warp loses its deficit. Within the context the ready
+warp that was granted least recently on this port wins. A weight of 0 is
+taken as 1.
+
+Issue
+-----
+
+``ceu_issue`` serves the FPU and integer ports. On a grant it takes the head of
+the granted warp and forms the execution mask from the active mask and the
+guard. It checks every register the instruction reads or writes against
+``8 * warp_blocks``, translates each register into its bank and row, and
+computes the compaction schedule (``ceu_compact_sched``) for the charge. An
+instruction that fails the bounds check raises a precise register-bounds
+fault, retires with ``CEU_RET_FAULT`` set and releases its scoreboard entry.
+An instruction with an empty execution mask retires at issue and releases its
+entry. Either of these also pulses ``src_done``. Any other instruction is
+passed to the operand collector on ``iss_valid``/``iss_ready`` as a
+``CEU_ISS_*`` word. ``port_ready`` is low when the issue stage cannot take a
+grant in the next cycle.
+
+SIMT control
+------------
+
+``ceu_simt`` holds each warp's active mask, its four predicate registers and
+its mask stack. It executes the control instructions granted on the control
+port, illegal instructions and fetch errors included, one per cycle. For each
+it pulses ``ctrl_done`` and, unless the warp ends, faults or waits at a
+barrier, ``redirect`` with the next PC. A warp that executes BAR pulses
+``bar_arrive`` and completes when ``bar_release`` has its bit. A warp whose
+last channel exits pulses ``exit_valid``. The predicate write ports
+(``pw_*``) write compare results for the channels of ``pw_mask``. Active masks
+and predicates are read by the issue stages as flat buses (slot ``s``
+at bits ``16*s+15:16*s``, predicate ``p`` of slot ``s`` at
+``16*(4*s+p)+15:16*(4*s+p)``).
+
+Operand collector
+-----------------
+
+``ceu_opcoll`` holds four collector units for each ALU port. An issued
+instruction takes a free unit (``iss_ready`` is high while one is free). A
+unit requests the bank of each source it still needs, and the bank scheduler
+grants each bank to one unit per cycle, the oldest request first, unless the
+register file is writing that bank. When a unit holds all its sources it
+pulses ``src_done`` for its warp. A unit whose sources are latched starts
+feeding its pipe when the pipe is free and the writeback has a free result
+buffer. It allocates that buffer with ``alloc_valid`` in the cycle of its
+first compressed cycle, passing its ``CEU_ISS_*`` word, and then presents one
+compressed cycle per cycle. The unit is free when its last compressed cycle
+has entered the pipe, so the next instruction can start in the following
+cycle. The tag of each compressed cycle gives the result buffer, the feed
+cycle number and the first and last flags.
+
+Register file
+-------------
+
+``ceu_regfile`` holds four banks of 512 rows by 512 bits, each a single-port
+RAM with a write enable per channel. Every cycle each bank performs one write
+or one read. A bank takes the write of the lowest-numbered writer that
+requests it (``wr_ready`` is high for that writer), and otherwise grants a
+read request (``rd_gnt``). Read data appear on ``rd_data`` in the cycle after
+the grant.
+
+Writeback
+---------
+
+``ceu_wb`` holds the four result buffers of its port. Each result lane is
+placed into its channel by the inverse of the compaction schedule
+(``ceu_compact_inv``). When the last compressed cycle of an instruction has
+landed, its buffer writes the register (two writes for a pair) with the
+execution mask as channel enable. A compare writes its predicate on ``pw_*``
+instead. In the cycle the write is accepted the buffer pulses ``rel_valid``
+and retires the instruction, and the buffer is free in the following cycle.
+
+Retire events
+-------------
+
+Every instruction that is granted retires exactly once, on one of the
+``CEU_RET_PORTS`` retire buses of ``ceu_core`` (``ret_valid``, ``ret_bus``),
+which the testbench monitor observes. The fields are the ``CEU_RET_*``
+macros. A warp launch is reported on ``CEU_RET_DISPATCH`` with opcode
+``CEU_RET_OP_LAUNCH``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``SLOT``, ``CTX``, ``SEQ``, ``PC``, ``OP``
+     - The warp, its context, the instruction's sequence number, PC and
+       opcode.
+   * - ``EXEC``
+     - Execution mask.
+   * - ``DST``, ``DST_WR``, ``DST_PAIR``
+     - Destination register, whether it was written, and whether it is a
+       pair.
+   * - ``WMASK``
+     - Channels written, equal to ``EXEC`` for a register write.
+   * - ``DATA``, ``DATA_HI``
+     - The whole destination register after the write (and its pair), as
+       written to the register file with the write mask applied over the old
+       value for the retire of a writeback port; for the channels outside
+       ``WMASK`` the bus carries don't-care values.
+   * - ``PRED_WR``, ``PREG``, ``PMASK``
+     - A predicate write, its register, and the predicate value after the
+       write for the channels in ``EXEC``.
+   * - ``ACTIVE``, ``NEXT_PC``, ``DEPTH``
+     - For control instructions, the active mask, next PC and stack depth
+       after the instruction.
+   * - ``FAULT``, ``CODE``
+     - The instruction faulted with this code and had no effect.
+
+Faults and drain
+----------------
+
+Each fault source reports on ``fault_valid`` with a ``CEU_FREP_*`` word.
+``ceu_ctrl`` records the first fault of each context and puts it into the
+draining state. In that state no warp of the context is ready, collected
+instructions complete, barriers are released, and dispatch frees each slot
+when it is idle. The context halts when it has no live warp and no fill
+outstanding.

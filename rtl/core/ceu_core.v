@@ -1,0 +1,891 @@
+// Canterbury-EU core
+
+`include "ceu_defs.vh"
+
+module ceu_core #(
+    parameter VARIANT = `CEU_VARIANT_G
+) (
+    input  wire                                clk,
+    input  wire                                rst_n,
+
+    // Dispatch stream
+    input  wire                                s_dispatch_tvalid,
+    output wire                                s_dispatch_tready,
+    input  wire [127:0]                        s_dispatch_tdata,
+    input  wire                                s_dispatch_tlast,
+
+    // Completion stream
+    output wire                                m_done_tvalid,
+    input  wire                                m_done_tready,
+    output wire [`CEU_DONE_W-1:0]              m_done_tdata,
+
+    // Instruction fetch master
+    output wire                                m_axi_ifetch_arvalid,
+    input  wire                                m_axi_ifetch_arready,
+    output wire [`CEU_IF_ID_W-1:0]             m_axi_ifetch_arid,
+    output wire [`CEU_AXI_ADDR_W-1:0]          m_axi_ifetch_araddr,
+    output wire [7:0]                          m_axi_ifetch_arlen,
+    output wire [2:0]                          m_axi_ifetch_arsize,
+    output wire [1:0]                          m_axi_ifetch_arburst,
+    output wire                                m_axi_ifetch_arlock,
+    output wire [3:0]                          m_axi_ifetch_arcache,
+    output wire [2:0]                          m_axi_ifetch_arprot,
+    output wire [3:0]                          m_axi_ifetch_arqos,
+    output wire [`CEU_AXI_USER_W-1:0]          m_axi_ifetch_aruser,
+    input  wire                                m_axi_ifetch_rvalid,
+    output wire                                m_axi_ifetch_rready,
+    input  wire [`CEU_IF_ID_W-1:0]             m_axi_ifetch_rid,
+    input  wire [`CEU_IF_DATA_W-1:0]           m_axi_ifetch_rdata,
+    input  wire [1:0]                          m_axi_ifetch_rresp,
+    input  wire                                m_axi_ifetch_rlast,
+
+    // Data master
+    output wire                                m_axi_mem_awvalid,
+    input  wire                                m_axi_mem_awready,
+    output wire [`CEU_MEM_ID_W-1:0]            m_axi_mem_awid,
+    output wire [`CEU_AXI_ADDR_W-1:0]          m_axi_mem_awaddr,
+    output wire [7:0]                          m_axi_mem_awlen,
+    output wire [2:0]                          m_axi_mem_awsize,
+    output wire [1:0]                          m_axi_mem_awburst,
+    output wire                                m_axi_mem_awlock,
+    output wire [3:0]                          m_axi_mem_awcache,
+    output wire [2:0]                          m_axi_mem_awprot,
+    output wire [3:0]                          m_axi_mem_awqos,
+    output wire [`CEU_AXI_USER_W-1:0]          m_axi_mem_awuser,
+    output wire                                m_axi_mem_wvalid,
+    input  wire                                m_axi_mem_wready,
+    output wire [`CEU_MEM_DATA_W-1:0]          m_axi_mem_wdata,
+    output wire [`CEU_MEM_DATA_W/8-1:0]        m_axi_mem_wstrb,
+    output wire                                m_axi_mem_wlast,
+    input  wire                                m_axi_mem_bvalid,
+    output wire                                m_axi_mem_bready,
+    input  wire [`CEU_MEM_ID_W-1:0]            m_axi_mem_bid,
+    input  wire [1:0]                          m_axi_mem_bresp,
+    output wire                                m_axi_mem_arvalid,
+    input  wire                                m_axi_mem_arready,
+    output wire [`CEU_MEM_ID_W-1:0]            m_axi_mem_arid,
+    output wire [`CEU_AXI_ADDR_W-1:0]          m_axi_mem_araddr,
+    output wire [7:0]                          m_axi_mem_arlen,
+    output wire [2:0]                          m_axi_mem_arsize,
+    output wire [1:0]                          m_axi_mem_arburst,
+    output wire                                m_axi_mem_arlock,
+    output wire [3:0]                          m_axi_mem_arcache,
+    output wire [2:0]                          m_axi_mem_arprot,
+    output wire [3:0]                          m_axi_mem_arqos,
+    output wire [`CEU_AXI_USER_W-1:0]          m_axi_mem_aruser,
+    input  wire                                m_axi_mem_rvalid,
+    output wire                                m_axi_mem_rready,
+    input  wire [`CEU_MEM_ID_W-1:0]            m_axi_mem_rid,
+    input  wire [`CEU_MEM_DATA_W-1:0]          m_axi_mem_rdata,
+    input  wire [1:0]                          m_axi_mem_rresp,
+    input  wire                                m_axi_mem_rlast,
+
+    // Control registers
+    input  wire                                s_apb_psel,
+    input  wire                                s_apb_penable,
+    input  wire                                s_apb_pwrite,
+    input  wire [`CEU_APB_ADDR_W-1:0]          s_apb_paddr,
+    input  wire [31:0]                         s_apb_pwdata,
+    input  wire [3:0]                          s_apb_pstrb,
+    input  wire [2:0]                          s_apb_pprot,
+    output wire [31:0]                         s_apb_prdata,
+    output wire                                s_apb_pready,
+    output wire                                s_apb_pslverr,
+    output wire                                irq,
+
+    // Context headroom
+    output wire [`CEU_CONTEXTS*5-1:0]          ctx_headroom_warps,
+    output wire [`CEU_CONTEXTS*9-1:0]          ctx_headroom_blocks,
+
+    // Sampler and render-target messages
+    output wire                                m_sampler_req_tvalid,
+    input  wire                                m_sampler_req_tready,
+    output wire [`CEU_MSG_DATA_W-1:0]          m_sampler_req_tdata,
+    output wire                                m_sampler_req_tlast,
+    input  wire                                s_sampler_rsp_tvalid,
+    output wire                                s_sampler_rsp_tready,
+    input  wire [`CEU_MSG_DATA_W-1:0]          s_sampler_rsp_tdata,
+    input  wire                                s_sampler_rsp_tlast,
+    output wire                                m_rt_tvalid,
+    input  wire                                m_rt_tready,
+    output wire [`CEU_MSG_DATA_W-1:0]          m_rt_tdata,
+    output wire                                m_rt_tlast
+);
+
+  localparam WARPS = `CEU_WARPS;
+  localparam CTXS = `CEU_CONTEXTS;
+
+  // Configuration and context state
+  wire [1:0]                          cfg_mode;
+  wire [7:0]                          cfg_retry_limit;
+  wire [CTXS*8-1:0]                   cfg_weight;
+  wire [CTXS*5-1:0]                   cfg_quota_warps;
+  wire [CTXS*9-1:0]                   cfg_quota_blocks;
+  wire [CTXS*17-1:0]                  cfg_slm_base;
+  wire [CTXS*17-1:0]                  cfg_slm_limit;
+  wire [CTXS*2-1:0]                   ctx_state;
+  wire [CTXS-1:0]                     ctx_drain_kill;
+  wire [CTXS-1:0]                     ctx_live;
+  wire [CTXS-1:0]                     drop_pulse;
+  wire [CTXS-1:0]                     inval_req;
+  wire [CTXS-1:0]                     ifetch_inval_busy;
+  wire [CTXS-1:0]                     ifetch_ctx_busy;
+  wire [CTXS-1:0]                     slm_zero_req;
+
+  // Faults
+  wire [`CEU_FSRC-1:0]                fault_valid;
+  wire [`CEU_FSRC*`CEU_FREP_W-1:0]    fault_report;
+
+  // Retire events, observed by the bound monitor
+  wire [`CEU_RET_PORTS-1:0]           ret_valid;
+  wire [`CEU_RET_PORTS*`CEU_RET_W-1:0] ret_bus;
+
+  // Warp table
+  wire [WARPS-1:0]                    warp_valid;
+  wire [WARPS*`CEU_CTX_W-1:0]         warp_ctx;
+  wire [WARPS*`CEU_NBLK_W-1:0]        warp_blocks;
+  wire [`CEU_MAP_W-1:0]               warp_map;
+  wire                                launch_valid;
+  wire [`CEU_SLOT_W-1:0]              launch_slot;
+  wire [`CEU_CTX_W-1:0]               launch_ctx;
+  wire [`CEU_PC_W-1:0]                launch_pc;
+  wire [`CEU_CHANNELS-1:0]            launch_mask;
+  wire                                free_valid;
+  wire [`CEU_SLOT_W-1:0]              free_slot;
+
+  // Barriers and warp exit
+  wire                                bar_arrive_valid;
+  wire [`CEU_SLOT_W-1:0]              bar_arrive_slot;
+  wire [WARPS-1:0]                    bar_release;
+  wire                                exit_valid;
+  wire [`CEU_SLOT_W-1:0]              exit_slot;
+
+  // Fetch
+  wire                                redirect_valid;
+  wire [`CEU_SLOT_W-1:0]              redirect_slot;
+  wire [`CEU_PC_W-1:0]                redirect_pc;
+  wire                                fetch_valid;
+  wire [`CEU_SLOT_W-1:0]              fetch_slot;
+  wire [`CEU_PC_W-1:0]                fetch_pc;
+  wire [2*`CEU_INSTR_W-1:0]           fetch_instr;
+  wire                                fetch_second;
+  wire                                fetch_error;
+
+  // Instruction buffer heads
+  wire [WARPS*2-1:0]                  ibuf_count;
+  wire [WARPS-1:0]                    head_valid;
+  wire [WARPS*`CEU_INSTR_W-1:0]       head_instr;
+  wire [WARPS*`CEU_PC_W-1:0]          head_pc;
+  wire [WARPS*`CEU_INFO_W-1:0]        head_info;
+  wire [WARPS*`CEU_SEQ_W-1:0]         head_seq;
+  wire [WARPS-1:0]                    ibuf_pop;
+
+  // Scoreboard
+  wire [WARPS-1:0]                    sb_ready;
+  wire [WARPS-1:0]                    sb_idle;
+  wire [WARPS*`CEU_SB_ID_W-1:0]       sb_free_id;
+  wire [`CEU_RELS-1:0]                rel_valid;
+  wire [`CEU_RELS*`CEU_SLOT_W-1:0]    rel_slot;
+  wire [`CEU_RELS*`CEU_SB_ID_W-1:0]   rel_id;
+  wire [`CEU_SDS-1:0]                 src_done_valid;
+  wire [`CEU_SDS*`CEU_SLOT_W-1:0]     src_done_slot;
+  wire                                ctrl_done_valid;
+  wire [`CEU_SLOT_W-1:0]              ctrl_done_slot;
+
+  // Arbitration, one grant per port
+  wire [`CEU_PORTS-1:0]               grant_valid;
+  wire [`CEU_PORTS*`CEU_SLOT_W-1:0]   grant_slot;
+  wire [`CEU_PORTS-1:0]               port_ready;
+  wire [`CEU_PORTS-1:0]               charge_valid;
+  wire [`CEU_PORTS*5-1:0]             charge_cycles;
+  wire [`CEU_PORTS*WARPS-1:0]         port_req;
+  wire [`CEU_PORTS*`CEU_CTX_W-1:0]    perf_grant_ctx;
+
+  // SIMT state
+  wire [WARPS*`CEU_CHANNELS-1:0]      active_mask;
+  wire [WARPS*`CEU_PREDS*`CEU_CHANNELS-1:0] pred_file;
+  wire [`CEU_PW_PORTS-1:0]            pw_valid;
+  wire [`CEU_PW_PORTS*`CEU_SLOT_W-1:0] pw_slot;
+  wire [`CEU_PW_PORTS*2-1:0]          pw_preg;
+  wire [`CEU_PW_PORTS*`CEU_CHANNELS-1:0] pw_mask;
+  wire [`CEU_PW_PORTS*`CEU_CHANNELS-1:0] pw_value;
+
+  // Issued instructions
+  wire                                fpu_iss_valid;
+  wire                                fpu_iss_ready;
+  wire [`CEU_ISS_W-1:0]               fpu_iss_bus;
+  wire                                int_iss_valid;
+  wire                                int_iss_ready;
+  wire [`CEU_ISS_W-1:0]               int_iss_bus;
+
+  // Register file
+  wire [`CEU_RF_WRITERS-1:0]          rf_wr_valid;
+  wire [`CEU_RF_WRITERS-1:0]          rf_wr_ready;
+  wire [`CEU_RF_WRITERS*2-1:0]        rf_wr_bank;
+  wire [`CEU_RF_WRITERS*`CEU_ROW_W-1:0] rf_wr_row;
+  wire [`CEU_RF_WRITERS*`CEU_VEC_W-1:0] rf_wr_data;
+  wire [`CEU_RF_WRITERS*`CEU_CHANNELS-1:0] rf_wr_mask;
+  wire [`CEU_BANKS-1:0]               rf_rd_req;
+  wire [`CEU_BANKS*`CEU_ROW_W-1:0]    rf_rd_row;
+  wire [`CEU_BANKS-1:0]               rf_rd_gnt;
+  wire [`CEU_BANKS*`CEU_VEC_W-1:0]    rf_rd_data;
+
+  // Pipe feeds and results
+  wire                                fpu_feed_valid;
+  wire                                fpu_feed_ready;
+  wire [`CEU_POP_W-1:0]               fpu_feed_op;
+  wire [3:0]                          fpu_feed_lane_en;
+  wire [`CEU_QUAD_W-1:0]              fpu_feed_a;
+  wire [`CEU_QUAD_W-1:0]              fpu_feed_b;
+  wire [`CEU_QUAD_W-1:0]              fpu_feed_c;
+  wire [`CEU_PTAG_W-1:0]              fpu_feed_tag;
+  wire                                fpu_res_valid;
+  wire [3:0]                          fpu_res_lane_en;
+  wire [`CEU_QUAD_W-1:0]              fpu_res_data;
+  wire [`CEU_PTAG_W-1:0]              fpu_res_tag;
+  wire                                int_feed_valid;
+  wire                                int_feed_ready;
+  wire [`CEU_POP_W-1:0]               int_feed_op;
+  wire [3:0]                          int_feed_lane_en;
+  wire [`CEU_QUAD_W-1:0]              int_feed_a;
+  wire [`CEU_QUAD_W-1:0]              int_feed_b;
+  wire [`CEU_QUAD_W-1:0]              int_feed_c;
+  wire [3:0]                          int_feed_pred;
+  wire [`CEU_PTAG_W-1:0]              int_feed_tag;
+  wire                                int_res_valid;
+  wire [3:0]                          int_res_lane_en;
+  wire [`CEU_QUAD_W-1:0]              int_res_data;
+  wire [`CEU_PTAG_W-1:0]              int_res_tag;
+
+  // Writeback buffers
+  wire                                fpu_alloc_valid;
+  wire [1:0]                          fpu_alloc_buf;
+  wire [`CEU_ISS_W-1:0]               fpu_alloc_bus;
+  wire [`CEU_WQ_DEPTH-1:0]            fpu_buf_free;
+  wire                                int_alloc_valid;
+  wire [1:0]                          int_alloc_buf;
+  wire [`CEU_ISS_W-1:0]               int_alloc_bus;
+  wire [`CEU_WQ_DEPTH-1:0]            int_buf_free;
+
+  genvar port;
+  genvar slot;
+
+  // Control block
+  ceu_ctrl #(
+      .VARIANT(VARIANT)
+  ) u_ctrl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_apb_psel         (s_apb_psel),
+      .s_apb_penable      (s_apb_penable),
+      .s_apb_pwrite       (s_apb_pwrite),
+      .s_apb_paddr        (s_apb_paddr),
+      .s_apb_pwdata       (s_apb_pwdata),
+      .s_apb_pstrb        (s_apb_pstrb),
+      .s_apb_pprot        (s_apb_pprot),
+      .s_apb_prdata       (s_apb_prdata),
+      .s_apb_pready       (s_apb_pready),
+      .s_apb_pslverr      (s_apb_pslverr),
+      .irq                (irq),
+      .cfg_mode           (cfg_mode),
+      .cfg_retry_limit    (cfg_retry_limit),
+      .cfg_weight         (cfg_weight),
+      .cfg_quota_warps    (cfg_quota_warps),
+      .cfg_quota_blocks   (cfg_quota_blocks),
+      .cfg_slm_base       (cfg_slm_base),
+      .cfg_slm_limit      (cfg_slm_limit),
+      .ctx_state          (ctx_state),
+      .ctx_drain_kill     (ctx_drain_kill),
+      .ctx_live           (ctx_live),
+      .fault_valid        (fault_valid),
+      .fault_report       (fault_report),
+      .inval_req          (inval_req),
+      .ifetch_inval_busy  (ifetch_inval_busy),
+      .lsu_inval_busy     ({CTXS{1'b0}}),
+      .slm_zero_req       (slm_zero_req),
+      .slm_zero_busy      ({CTXS{1'b0}}),
+      .ifetch_ctx_busy    (ifetch_ctx_busy),
+      .lsu_ctx_busy       ({CTXS{1'b0}}),
+      .ctx_headroom_warps (ctx_headroom_warps),
+      .ctx_headroom_blocks(ctx_headroom_blocks),
+      .drop_pulse         (drop_pulse),
+      .perf_grant_valid   (grant_valid),
+      .perf_grant_ctx     (perf_grant_ctx),
+      .perf_fpu_busy      (fpu_feed_valid & fpu_feed_ready),
+      .perf_int_busy      (int_feed_valid & int_feed_ready)
+  );
+
+  // Context of each port's grant, for the counters
+  generate
+    for (port = 0; port < `CEU_PORTS; port = port + 1) begin : g_grant_ctx
+      assign perf_grant_ctx[port*`CEU_CTX_W+:`CEU_CTX_W] =
+          warp_ctx[grant_slot[port*`CEU_SLOT_W+:`CEU_SLOT_W]*`CEU_CTX_W+:`CEU_CTX_W];
+    end
+  endgenerate
+
+  // Dispatch and warp table
+  ceu_dispatch u_dispatch (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_dispatch_tvalid  (s_dispatch_tvalid),
+      .s_dispatch_tready  (s_dispatch_tready),
+      .s_dispatch_tdata   (s_dispatch_tdata),
+      .s_dispatch_tlast   (s_dispatch_tlast),
+      .m_done_tvalid      (m_done_tvalid),
+      .m_done_tready      (m_done_tready),
+      .m_done_tdata       (m_done_tdata),
+      .cfg_quota_warps    (cfg_quota_warps),
+      .cfg_quota_blocks   (cfg_quota_blocks),
+      .ctx_state          (ctx_state),
+      .ctx_drain_kill     (ctx_drain_kill),
+      .rf_wr_valid        (rf_wr_valid[`CEU_RFW_DISPATCH]),
+      .rf_wr_ready        (rf_wr_ready[`CEU_RFW_DISPATCH]),
+      .rf_wr_bank         (rf_wr_bank[`CEU_RFW_DISPATCH*2+:2]),
+      .rf_wr_row          (rf_wr_row[`CEU_RFW_DISPATCH*`CEU_ROW_W+:`CEU_ROW_W]),
+      .rf_wr_data         (rf_wr_data[`CEU_RFW_DISPATCH*`CEU_VEC_W+:`CEU_VEC_W]),
+      .rf_wr_mask         (rf_wr_mask[`CEU_RFW_DISPATCH*`CEU_CHANNELS+:`CEU_CHANNELS]),
+      .launch_valid       (launch_valid),
+      .launch_slot        (launch_slot),
+      .launch_ctx         (launch_ctx),
+      .launch_pc          (launch_pc),
+      .launch_mask        (launch_mask),
+      .warp_valid         (warp_valid),
+      .warp_ctx           (warp_ctx),
+      .warp_blocks        (warp_blocks),
+      .warp_map           (warp_map),
+      .bar_arrive_valid   (bar_arrive_valid),
+      .bar_arrive_slot    (bar_arrive_slot),
+      .bar_release        (bar_release),
+      .exit_valid         (exit_valid),
+      .exit_slot          (exit_slot),
+      .sb_idle            (sb_idle),
+      .free_valid         (free_valid),
+      .free_slot          (free_slot),
+      .ctx_live           (ctx_live),
+      .ctx_headroom_warps (ctx_headroom_warps),
+      .ctx_headroom_blocks(ctx_headroom_blocks),
+      .drop_pulse         (drop_pulse),
+      .fault_valid        (fault_valid[`CEU_FSRC_DISPATCH]),
+      .fault_report       (fault_report[`CEU_FSRC_DISPATCH*`CEU_FREP_W+:`CEU_FREP_W]),
+      .ret_valid          (ret_valid[`CEU_RET_DISPATCH]),
+      .ret_bus            (ret_bus[`CEU_RET_DISPATCH*`CEU_RET_W+:`CEU_RET_W])
+  );
+
+  // Instruction fetch
+  ceu_ifetch u_ifetch (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .m_axi_ifetch_arvalid (m_axi_ifetch_arvalid),
+      .m_axi_ifetch_arready (m_axi_ifetch_arready),
+      .m_axi_ifetch_arid    (m_axi_ifetch_arid),
+      .m_axi_ifetch_araddr  (m_axi_ifetch_araddr),
+      .m_axi_ifetch_arlen   (m_axi_ifetch_arlen),
+      .m_axi_ifetch_arsize  (m_axi_ifetch_arsize),
+      .m_axi_ifetch_arburst (m_axi_ifetch_arburst),
+      .m_axi_ifetch_arlock  (m_axi_ifetch_arlock),
+      .m_axi_ifetch_arcache (m_axi_ifetch_arcache),
+      .m_axi_ifetch_arprot  (m_axi_ifetch_arprot),
+      .m_axi_ifetch_arqos   (m_axi_ifetch_arqos),
+      .m_axi_ifetch_aruser  (m_axi_ifetch_aruser),
+      .m_axi_ifetch_rvalid  (m_axi_ifetch_rvalid),
+      .m_axi_ifetch_rready  (m_axi_ifetch_rready),
+      .m_axi_ifetch_rid     (m_axi_ifetch_rid),
+      .m_axi_ifetch_rdata   (m_axi_ifetch_rdata),
+      .m_axi_ifetch_rresp   (m_axi_ifetch_rresp),
+      .m_axi_ifetch_rlast   (m_axi_ifetch_rlast),
+      .launch_valid         (launch_valid),
+      .launch_slot          (launch_slot),
+      .launch_pc            (launch_pc),
+      .redirect_valid       (redirect_valid),
+      .redirect_slot        (redirect_slot),
+      .redirect_pc          (redirect_pc),
+      .free_valid           (free_valid),
+      .free_slot            (free_slot),
+      .warp_valid           (warp_valid),
+      .warp_ctx             (warp_ctx),
+      .ctx_state            (ctx_state),
+      .ibuf_count           (ibuf_count),
+      .fetch_valid          (fetch_valid),
+      .fetch_slot           (fetch_slot),
+      .fetch_pc             (fetch_pc),
+      .fetch_instr          (fetch_instr),
+      .fetch_second         (fetch_second),
+      .fetch_error          (fetch_error),
+      .inval_req            (inval_req),
+      .inval_busy           (ifetch_inval_busy),
+      .ctx_busy             (ifetch_ctx_busy)
+  );
+
+  // Decode and instruction buffers
+  ceu_decode #(
+      .VARIANT(VARIANT)
+  ) u_decode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fetch_valid  (fetch_valid),
+      .fetch_slot   (fetch_slot),
+      .fetch_pc     (fetch_pc),
+      .fetch_instr  (fetch_instr),
+      .fetch_second (fetch_second),
+      .fetch_error  (fetch_error),
+      .launch_valid (launch_valid),
+      .launch_slot  (launch_slot),
+      .free_valid   (free_valid),
+      .free_slot    (free_slot),
+      .ibuf_count   (ibuf_count),
+      .head_valid   (head_valid),
+      .head_instr   (head_instr),
+      .head_pc      (head_pc),
+      .head_info    (head_info),
+      .head_seq     (head_seq),
+      .pop          (ibuf_pop)
+  );
+
+  // Pop the granted heads
+  generate
+    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_pop
+      assign ibuf_pop[slot] =
+          (grant_valid[`CEU_PORT_FPU] & (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W] == slot)) |
+          (grant_valid[`CEU_PORT_INT] & (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W] == slot)) |
+          (grant_valid[`CEU_PORT_LSU] & (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W] == slot)) |
+          (grant_valid[`CEU_PORT_CTRL] & (grant_slot[`CEU_PORT_CTRL*`CEU_SLOT_W+:`CEU_SLOT_W] == slot));
+    end
+  endgenerate
+
+  // Scoreboard
+  ceu_scoreboard u_scoreboard (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .head_valid      (head_valid),
+      .head_instr      (head_instr),
+      .head_info       (head_info),
+      .warp_valid      (warp_valid),
+      .warp_ctx        (warp_ctx),
+      .ctx_state       (ctx_state),
+      .launch_valid    (launch_valid),
+      .launch_slot     (launch_slot),
+      .grant_valid     (grant_valid),
+      .grant_slot      (grant_slot),
+      .free_id         (sb_free_id),
+      .rel_valid       (rel_valid),
+      .rel_slot        (rel_slot),
+      .rel_id          (rel_id),
+      .src_done_valid  (src_done_valid),
+      .src_done_slot   (src_done_slot),
+      .ctrl_done_valid (ctrl_done_valid),
+      .ctrl_done_slot  (ctrl_done_slot),
+      .mem_inc_valid   (1'b0),
+      .mem_inc_slot    ({`CEU_SLOT_W{1'b0}}),
+      .mem_dec_valid   (1'b0),
+      .mem_dec_slot    ({`CEU_SLOT_W{1'b0}}),
+      .ready           (sb_ready),
+      .idle            (sb_idle)
+  );
+
+  // Requests per port
+  generate
+    for (port = 0; port < `CEU_PORTS; port = port + 1) begin : g_req
+      for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_slot
+        assign port_req[port*WARPS+slot] =
+            sb_ready[slot] &
+            (head_info[slot*`CEU_INFO_W+:`CEU_PORT_W] == port);
+      end
+    end
+  endgenerate
+
+  // Arbiters
+  ceu_arbiter u_arb_fpu (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req           (port_req[`CEU_PORT_FPU*WARPS+:WARPS]),
+      .warp_ctx      (warp_ctx),
+      .cfg_weight    (cfg_weight),
+      .ctx_live      (ctx_live),
+      .port_ready    (port_ready[`CEU_PORT_FPU]),
+      .grant_valid   (grant_valid[`CEU_PORT_FPU]),
+      .grant_slot    (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .charge_valid  (charge_valid[`CEU_PORT_FPU]),
+      .charge_cycles (charge_cycles[`CEU_PORT_FPU*5+:5])
+  );
+
+  ceu_arbiter u_arb_int (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req           (port_req[`CEU_PORT_INT*WARPS+:WARPS]),
+      .warp_ctx      (warp_ctx),
+      .cfg_weight    (cfg_weight),
+      .ctx_live      (ctx_live),
+      .port_ready    (port_ready[`CEU_PORT_INT]),
+      .grant_valid   (grant_valid[`CEU_PORT_INT]),
+      .grant_slot    (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .charge_valid  (charge_valid[`CEU_PORT_INT]),
+      .charge_cycles (charge_cycles[`CEU_PORT_INT*5+:5])
+  );
+
+  ceu_arbiter u_arb_ctrl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req           (port_req[`CEU_PORT_CTRL*WARPS+:WARPS]),
+      .warp_ctx      (warp_ctx),
+      .cfg_weight    (cfg_weight),
+      .ctx_live      (ctx_live),
+      .port_ready    (port_ready[`CEU_PORT_CTRL]),
+      .grant_valid   (grant_valid[`CEU_PORT_CTRL]),
+      .grant_slot    (grant_slot[`CEU_PORT_CTRL*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .charge_valid  (charge_valid[`CEU_PORT_CTRL]),
+      .charge_cycles (charge_cycles[`CEU_PORT_CTRL*5+:5])
+  );
+
+  // Control instructions take one cycle of the port
+  reg ctrl_charge_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_charge_reg <= 1'b0;
+    end else begin
+      ctrl_charge_reg <= grant_valid[`CEU_PORT_CTRL];
+    end
+  end
+  assign charge_valid[`CEU_PORT_CTRL] = ctrl_charge_reg;
+  assign charge_cycles[`CEU_PORT_CTRL*5+:5] = 5'd1;
+  assign port_ready[`CEU_PORT_CTRL] = 1'b1;
+
+  // The load-store port has no unit behind it yet, so it never grants
+  assign grant_valid[`CEU_PORT_LSU] = 1'b0;
+  assign grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
+  assign port_ready[`CEU_PORT_LSU] = 1'b0;
+  assign charge_valid[`CEU_PORT_LSU] = 1'b0;
+  assign charge_cycles[`CEU_PORT_LSU*5+:5] = 5'd0;
+
+  // Issue stages
+  ceu_issue #(
+      .PORT(`CEU_PORT_FPU)
+  ) u_issue_fpu (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .grant_valid    (grant_valid[`CEU_PORT_FPU]),
+      .grant_slot     (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .port_ready     (port_ready[`CEU_PORT_FPU]),
+      .head_instr     (head_instr),
+      .head_pc        (head_pc),
+      .head_info      (head_info),
+      .head_seq       (head_seq),
+      .free_id        (sb_free_id),
+      .active_mask    (active_mask),
+      .pred_file      (pred_file),
+      .warp_ctx       (warp_ctx),
+      .warp_blocks    (warp_blocks),
+      .warp_map       (warp_map),
+      .cfg_mode       (cfg_mode),
+      .charge_valid   (charge_valid[`CEU_PORT_FPU]),
+      .charge_cycles  (charge_cycles[`CEU_PORT_FPU*5+:5]),
+      .iss_valid      (fpu_iss_valid),
+      .iss_ready      (fpu_iss_ready),
+      .iss_bus        (fpu_iss_bus),
+      .rel_valid      (rel_valid[`CEU_REL_FPU_ISS]),
+      .rel_slot       (rel_slot[`CEU_REL_FPU_ISS*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .rel_id         (rel_id[`CEU_REL_FPU_ISS*`CEU_SB_ID_W+:`CEU_SB_ID_W]),
+      .src_done_valid (src_done_valid[`CEU_SD_FPU_ISS]),
+      .src_done_slot  (src_done_slot[`CEU_SD_FPU_ISS*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .fault_valid    (fault_valid[`CEU_FSRC_FPU_ISS]),
+      .fault_report   (fault_report[`CEU_FSRC_FPU_ISS*`CEU_FREP_W+:`CEU_FREP_W]),
+      .ret_valid      (ret_valid[`CEU_RET_FPU_ISS]),
+      .ret_bus        (ret_bus[`CEU_RET_FPU_ISS*`CEU_RET_W+:`CEU_RET_W])
+  );
+
+  ceu_issue #(
+      .PORT(`CEU_PORT_INT)
+  ) u_issue_int (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .grant_valid    (grant_valid[`CEU_PORT_INT]),
+      .grant_slot     (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .port_ready     (port_ready[`CEU_PORT_INT]),
+      .head_instr     (head_instr),
+      .head_pc        (head_pc),
+      .head_info      (head_info),
+      .head_seq       (head_seq),
+      .free_id        (sb_free_id),
+      .active_mask    (active_mask),
+      .pred_file      (pred_file),
+      .warp_ctx       (warp_ctx),
+      .warp_blocks    (warp_blocks),
+      .warp_map       (warp_map),
+      .cfg_mode       (cfg_mode),
+      .charge_valid   (charge_valid[`CEU_PORT_INT]),
+      .charge_cycles  (charge_cycles[`CEU_PORT_INT*5+:5]),
+      .iss_valid      (int_iss_valid),
+      .iss_ready      (int_iss_ready),
+      .iss_bus        (int_iss_bus),
+      .rel_valid      (rel_valid[`CEU_REL_INT_ISS]),
+      .rel_slot       (rel_slot[`CEU_REL_INT_ISS*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .rel_id         (rel_id[`CEU_REL_INT_ISS*`CEU_SB_ID_W+:`CEU_SB_ID_W]),
+      .src_done_valid (src_done_valid[`CEU_SD_INT_ISS]),
+      .src_done_slot  (src_done_slot[`CEU_SD_INT_ISS*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .fault_valid    (fault_valid[`CEU_FSRC_INT_ISS]),
+      .fault_report   (fault_report[`CEU_FSRC_INT_ISS*`CEU_FREP_W+:`CEU_FREP_W]),
+      .ret_valid      (ret_valid[`CEU_RET_INT_ISS]),
+      .ret_bus        (ret_bus[`CEU_RET_INT_ISS*`CEU_RET_W+:`CEU_RET_W])
+  );
+
+  // SIMT control
+  ceu_simt u_simt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .launch_valid     (launch_valid),
+      .launch_slot      (launch_slot),
+      .launch_mask      (launch_mask),
+      .grant_valid      (grant_valid[`CEU_PORT_CTRL]),
+      .grant_slot       (grant_slot[`CEU_PORT_CTRL*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .head_instr       (head_instr),
+      .head_pc          (head_pc),
+      .head_info        (head_info),
+      .head_seq         (head_seq),
+      .warp_ctx         (warp_ctx),
+      .active_mask      (active_mask),
+      .pred_file        (pred_file),
+      .pw_valid         (pw_valid),
+      .pw_slot          (pw_slot),
+      .pw_preg          (pw_preg),
+      .pw_mask          (pw_mask),
+      .pw_value         (pw_value),
+      .redirect_valid   (redirect_valid),
+      .redirect_slot    (redirect_slot),
+      .redirect_pc      (redirect_pc),
+      .ctrl_done_valid  (ctrl_done_valid),
+      .ctrl_done_slot   (ctrl_done_slot),
+      .bar_arrive_valid (bar_arrive_valid),
+      .bar_arrive_slot  (bar_arrive_slot),
+      .bar_release      (bar_release),
+      .exit_valid       (exit_valid),
+      .exit_slot        (exit_slot),
+      .fault_valid      (fault_valid[`CEU_FSRC_SIMT]),
+      .fault_report     (fault_report[`CEU_FSRC_SIMT*`CEU_FREP_W+:`CEU_FREP_W]),
+      .ret_valid        (ret_valid[`CEU_RET_CTRL]),
+      .ret_bus          (ret_bus[`CEU_RET_CTRL*`CEU_RET_W+:`CEU_RET_W])
+  );
+
+  // Operand collectors
+  ceu_opcoll u_opcoll (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fpu_iss_valid    (fpu_iss_valid),
+      .fpu_iss_ready    (fpu_iss_ready),
+      .fpu_iss_bus      (fpu_iss_bus),
+      .int_iss_valid    (int_iss_valid),
+      .int_iss_ready    (int_iss_ready),
+      .int_iss_bus      (int_iss_bus),
+      .rd_req           (rf_rd_req),
+      .rd_row           (rf_rd_row),
+      .rd_gnt           (rf_rd_gnt),
+      .rd_data          (rf_rd_data),
+      .fpu_feed_valid   (fpu_feed_valid),
+      .fpu_feed_ready   (fpu_feed_ready),
+      .fpu_feed_op      (fpu_feed_op),
+      .fpu_feed_lane_en (fpu_feed_lane_en),
+      .fpu_feed_a       (fpu_feed_a),
+      .fpu_feed_b       (fpu_feed_b),
+      .fpu_feed_c       (fpu_feed_c),
+      .fpu_feed_tag     (fpu_feed_tag),
+      .int_feed_valid   (int_feed_valid),
+      .int_feed_ready   (int_feed_ready),
+      .int_feed_op      (int_feed_op),
+      .int_feed_lane_en (int_feed_lane_en),
+      .int_feed_a       (int_feed_a),
+      .int_feed_b       (int_feed_b),
+      .int_feed_c       (int_feed_c),
+      .int_feed_pred    (int_feed_pred),
+      .int_feed_tag     (int_feed_tag),
+      .fpu_alloc_valid  (fpu_alloc_valid),
+      .fpu_alloc_buf    (fpu_alloc_buf),
+      .fpu_alloc_bus    (fpu_alloc_bus),
+      .fpu_buf_free     (fpu_buf_free),
+      .int_alloc_valid  (int_alloc_valid),
+      .int_alloc_buf    (int_alloc_buf),
+      .int_alloc_bus    (int_alloc_bus),
+      .int_buf_free     (int_buf_free),
+      .fpu_src_done_valid (src_done_valid[`CEU_SD_FPU_COLL]),
+      .fpu_src_done_slot  (src_done_slot[`CEU_SD_FPU_COLL*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .int_src_done_valid (src_done_valid[`CEU_SD_INT_COLL]),
+      .int_src_done_slot  (src_done_slot[`CEU_SD_INT_COLL*`CEU_SLOT_W+:`CEU_SLOT_W])
+  );
+
+  // No load-store collectors or unit yet
+  assign src_done_valid[`CEU_SD_LSU_COLL] = 1'b0;
+  assign src_done_slot[`CEU_SD_LSU_COLL*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
+  assign src_done_valid[`CEU_SD_LSU_ISS] = 1'b0;
+  assign src_done_slot[`CEU_SD_LSU_ISS*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
+  assign rel_valid[`CEU_REL_LSU_WB] = 1'b0;
+  assign rel_slot[`CEU_REL_LSU_WB*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
+  assign rel_id[`CEU_REL_LSU_WB*`CEU_SB_ID_W+:`CEU_SB_ID_W] = {`CEU_SB_ID_W{1'b0}};
+  assign rel_valid[`CEU_REL_LSU_ISS] = 1'b0;
+  assign rel_slot[`CEU_REL_LSU_ISS*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
+  assign rel_id[`CEU_REL_LSU_ISS*`CEU_SB_ID_W+:`CEU_SB_ID_W] = {`CEU_SB_ID_W{1'b0}};
+  assign ret_valid[`CEU_RET_LSU_WB] = 1'b0;
+  assign ret_bus[`CEU_RET_LSU_WB*`CEU_RET_W+:`CEU_RET_W] = {`CEU_RET_W{1'b0}};
+  assign ret_valid[`CEU_RET_LSU_ISS] = 1'b0;
+  assign ret_bus[`CEU_RET_LSU_ISS*`CEU_RET_W+:`CEU_RET_W] = {`CEU_RET_W{1'b0}};
+  assign fault_valid[`CEU_FSRC_LSU_ISS] = 1'b0;
+  assign fault_report[`CEU_FSRC_LSU_ISS*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
+  assign fault_valid[`CEU_FSRC_LSU] = 1'b0;
+  assign fault_report[`CEU_FSRC_LSU*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
+  assign fault_valid[`CEU_FSRC_MSG] = 1'b0;
+  assign fault_report[`CEU_FSRC_MSG*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
+
+  // Register file
+  ceu_regfile u_regfile (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (rf_wr_valid),
+      .wr_ready    (rf_wr_ready),
+      .wr_bank     (rf_wr_bank),
+      .wr_row      (rf_wr_row),
+      .wr_data     (rf_wr_data),
+      .wr_mask     (rf_wr_mask),
+      .rd_req      (rf_rd_req),
+      .rd_row      (rf_rd_row),
+      .rd_gnt      (rf_rd_gnt),
+      .rd_data     (rf_rd_data)
+  );
+
+  // FPU pipe
+  ceu_fpu #(
+      .VARIANT(VARIANT)
+  ) u_fpu (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (fpu_feed_valid),
+      .in_ready    (fpu_feed_ready),
+      .in_op       (fpu_feed_op),
+      .in_lane_en  (fpu_feed_lane_en),
+      .in_a        (fpu_feed_a),
+      .in_b        (fpu_feed_b),
+      .in_c        (fpu_feed_c),
+      .in_tag      (fpu_feed_tag),
+      .out_valid   (fpu_res_valid),
+      .out_lane_en (fpu_res_lane_en),
+      .out_data    (fpu_res_data),
+      .out_tag     (fpu_res_tag)
+  );
+
+  // Integer and SFU pipe
+  ceu_ipu u_ipu (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (int_feed_valid),
+      .in_ready    (int_feed_ready),
+      .in_op       (int_feed_op),
+      .in_lane_en  (int_feed_lane_en),
+      .in_a        (int_feed_a),
+      .in_b        (int_feed_b),
+      .in_c        (int_feed_c),
+      .in_pred     (int_feed_pred),
+      .in_tag      (int_feed_tag),
+      .out_valid   (int_res_valid),
+      .out_lane_en (int_res_lane_en),
+      .out_data    (int_res_data),
+      .out_tag     (int_res_tag)
+  );
+
+  // Writeback
+  ceu_wb #(
+      .PORT(`CEU_PORT_FPU)
+  ) u_wb_fpu (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (fpu_alloc_valid),
+      .alloc_buf   (fpu_alloc_buf),
+      .alloc_bus   (fpu_alloc_bus),
+      .buf_free    (fpu_buf_free),
+      .res_valid   (fpu_res_valid),
+      .res_lane_en (fpu_res_lane_en),
+      .res_data    (fpu_res_data),
+      .res_tag     (fpu_res_tag),
+      .rf_wr_valid (rf_wr_valid[`CEU_RFW_FPU]),
+      .rf_wr_ready (rf_wr_ready[`CEU_RFW_FPU]),
+      .rf_wr_bank  (rf_wr_bank[`CEU_RFW_FPU*2+:2]),
+      .rf_wr_row   (rf_wr_row[`CEU_RFW_FPU*`CEU_ROW_W+:`CEU_ROW_W]),
+      .rf_wr_data  (rf_wr_data[`CEU_RFW_FPU*`CEU_VEC_W+:`CEU_VEC_W]),
+      .rf_wr_mask  (rf_wr_mask[`CEU_RFW_FPU*`CEU_CHANNELS+:`CEU_CHANNELS]),
+      .pw_valid    (pw_valid[`CEU_PW_FPU]),
+      .pw_slot     (pw_slot[`CEU_PW_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .pw_preg     (pw_preg[`CEU_PW_FPU*2+:2]),
+      .pw_mask     (pw_mask[`CEU_PW_FPU*`CEU_CHANNELS+:`CEU_CHANNELS]),
+      .pw_value    (pw_value[`CEU_PW_FPU*`CEU_CHANNELS+:`CEU_CHANNELS]),
+      .rel_valid   (rel_valid[`CEU_REL_FPU_WB]),
+      .rel_slot    (rel_slot[`CEU_REL_FPU_WB*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .rel_id      (rel_id[`CEU_REL_FPU_WB*`CEU_SB_ID_W+:`CEU_SB_ID_W]),
+      .ret_valid   (ret_valid[`CEU_RET_FPU_WB]),
+      .ret_bus     (ret_bus[`CEU_RET_FPU_WB*`CEU_RET_W+:`CEU_RET_W])
+  );
+
+  ceu_wb #(
+      .PORT(`CEU_PORT_INT)
+  ) u_wb_int (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (int_alloc_valid),
+      .alloc_buf   (int_alloc_buf),
+      .alloc_bus   (int_alloc_bus),
+      .buf_free    (int_buf_free),
+      .res_valid   (int_res_valid),
+      .res_lane_en (int_res_lane_en),
+      .res_data    (int_res_data),
+      .res_tag     (int_res_tag),
+      .rf_wr_valid (rf_wr_valid[`CEU_RFW_INT]),
+      .rf_wr_ready (rf_wr_ready[`CEU_RFW_INT]),
+      .rf_wr_bank  (rf_wr_bank[`CEU_RFW_INT*2+:2]),
+      .rf_wr_row   (rf_wr_row[`CEU_RFW_INT*`CEU_ROW_W+:`CEU_ROW_W]),
+      .rf_wr_data  (rf_wr_data[`CEU_RFW_INT*`CEU_VEC_W+:`CEU_VEC_W]),
+      .rf_wr_mask  (rf_wr_mask[`CEU_RFW_INT*`CEU_CHANNELS+:`CEU_CHANNELS]),
+      .pw_valid    (pw_valid[`CEU_PW_INT]),
+      .pw_slot     (pw_slot[`CEU_PW_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .pw_preg     (pw_preg[`CEU_PW_INT*2+:2]),
+      .pw_mask     (pw_mask[`CEU_PW_INT*`CEU_CHANNELS+:`CEU_CHANNELS]),
+      .pw_value    (pw_value[`CEU_PW_INT*`CEU_CHANNELS+:`CEU_CHANNELS]),
+      .rel_valid   (rel_valid[`CEU_REL_INT_WB]),
+      .rel_slot    (rel_slot[`CEU_REL_INT_WB*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .rel_id      (rel_id[`CEU_REL_INT_WB*`CEU_SB_ID_W+:`CEU_SB_ID_W]),
+      .ret_valid   (ret_valid[`CEU_RET_INT_WB]),
+      .ret_bus     (ret_bus[`CEU_RET_INT_WB*`CEU_RET_W+:`CEU_RET_W])
+  );
+
+  // Data master idle until the load-store unit is in
+  assign m_axi_mem_awvalid = 1'b0;
+  assign m_axi_mem_awid = {`CEU_MEM_ID_W{1'b0}};
+  assign m_axi_mem_awaddr = {`CEU_AXI_ADDR_W{1'b0}};
+  assign m_axi_mem_awlen = 8'd0;
+  assign m_axi_mem_awsize = 3'd0;
+  assign m_axi_mem_awburst = 2'd0;
+  assign m_axi_mem_awlock = 1'b0;
+  assign m_axi_mem_awcache = 4'd0;
+  assign m_axi_mem_awprot = 3'd0;
+  assign m_axi_mem_awqos = 4'd0;
+  assign m_axi_mem_awuser = {`CEU_AXI_USER_W{1'b0}};
+  assign m_axi_mem_wvalid = 1'b0;
+  assign m_axi_mem_wdata = {`CEU_MEM_DATA_W{1'b0}};
+  assign m_axi_mem_wstrb = {`CEU_MEM_DATA_W/8{1'b0}};
+  assign m_axi_mem_wlast = 1'b0;
+  assign m_axi_mem_bready = 1'b1;
+  assign m_axi_mem_arvalid = 1'b0;
+  assign m_axi_mem_arid = {`CEU_MEM_ID_W{1'b0}};
+  assign m_axi_mem_araddr = {`CEU_AXI_ADDR_W{1'b0}};
+  assign m_axi_mem_arlen = 8'd0;
+  assign m_axi_mem_arsize = 3'd0;
+  assign m_axi_mem_arburst = 2'd0;
+  assign m_axi_mem_arlock = 1'b0;
+  assign m_axi_mem_arcache = 4'd0;
+  assign m_axi_mem_arprot = 3'd0;
+  assign m_axi_mem_arqos = 4'd0;
+  assign m_axi_mem_aruser = {`CEU_AXI_USER_W{1'b0}};
+  assign m_axi_mem_rready = 1'b1;
+
+  // Message ports idle until the message unit is in
+  assign m_sampler_req_tvalid = 1'b0;
+  assign m_sampler_req_tdata = {`CEU_MSG_DATA_W{1'b0}};
+  assign m_sampler_req_tlast = 1'b0;
+  assign s_sampler_rsp_tready = 1'b0;
+  assign m_rt_tvalid = 1'b0;
+  assign m_rt_tdata = {`CEU_MSG_DATA_W{1'b0}};
+  assign m_rt_tlast = 1'b0;
+
+endmodule
