@@ -1,0 +1,162 @@
+#!/usr/bin/env python3
+"""Draw the RTL lines for mutation testing and pick each one's fault.
+
+The lines are drawn once with shuf from a fixed random source, half from
+control logic and half from datapath logic, across every unit listed below.
+Each drawn line gets the first operator of the fixed list, starting at a
+position given by its draw order, that changes the line. New draws only add
+rows: rows already in the table keep their ID and text.
+
+usage: draw.py COUNT [--seed NAME] [--table FILE]
+"""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+UNITS = {
+    "compact": "rtl/compact",
+    "fpu": "rtl/fpu",
+    "ipu": "rtl/ipu",
+    "dispatch": "rtl/dispatch",
+    "ctrl": "rtl/ctrl",
+    "ifetch": "rtl/ifetch",
+    "decode": "rtl/decode",
+    "scoreboard": "rtl/scoreboard",
+    "arbiter": "rtl/arbiter",
+    "simt": "rtl/simt",
+    "issue": "rtl/issue",
+    "opcoll": "rtl/opcoll",
+    "regfile": "rtl/regfile",
+    "wb": "rtl/wb",
+}
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|grant|req|busy|free|count|pending|stall|done|"
+    r"enable|fault|drain|credit|ptr|full|empty|hit|miss|age|deficit|"
+    r"launch|pop|push|stack|depth|idle|last|first",
+    re.IGNORECASE,
+)
+
+# Fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"(?<![&])&&(?![&])", "||"),
+    ("or-to-and", r"(?<![|])\|\|(?![|])", "&&"),
+    ("bitand-to-bitor", r"(?<![&~])&(?![&])", "|"),
+    ("bitor-to-bitand", r"(?<![|~])\|(?![|])", "&"),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
+    ("lt-to-le", r"(?<![<])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~(?![&|^])", ""),
+]
+
+SKIP = re.compile(
+    r"^\s*(//|/\*|\*|`|module\b|endmodule|input\b|output\b|inout\b|wire\b|"
+    r"reg\b|integer\b|localparam\b|parameter\b|genvar\b|begin\b|end\b|"
+    r"endcase|endgenerate|generate\b|else\s*begin\s*$|\)|\.\w+\s*\()"
+)
+
+
+def candidate_lines(root):
+    """Yield (unit, path, line number, text) for every mutable logic line."""
+    for unit, folder in UNITS.items():
+        path = os.path.join(root, folder)
+        if not os.path.isdir(path):
+            continue
+        for name in sorted(os.listdir(path)):
+            if not name.endswith(".v") or "_table" in name:
+                continue
+            rel = os.path.join(folder, name)
+            with open(os.path.join(root, rel)) as handle:
+                for number, text in enumerate(handle, start=1):
+                    body = text.split("//")[0]
+                    if not body.strip() or SKIP.match(body):
+                        continue
+                    if not any(re.search(op[1], body) for op in OPERATORS):
+                        continue
+                    yield unit, rel, number, text.rstrip("\n")
+
+
+def mutate(text, start):
+    """Apply the first operator from position start that changes the line."""
+    body, sep, comment = text.partition("//")
+    for offset in range(len(OPERATORS)):
+        name, pattern, replacement = OPERATORS[(start + offset) % len(OPERATORS)]
+        new_body, count = re.subn(pattern, replacement, body, count=1)
+        if count and new_body != body:
+            return name, new_body + sep + comment
+    return None, None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("count", type=int)
+    parser.add_argument("--seed", default="canterbury-mutants")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    args = parser.parse_args()
+
+    root = subprocess.run(
+        ["git", "rev-parse", "--show-toplevel"], capture_output=True, text=True, check=True
+    ).stdout.strip()
+    table = os.path.join(root, args.table)
+
+    rows = []
+    if os.path.exists(table):
+        with open(table) as handle:
+            rows = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
+    taken = {(row[2], row[3]) for row in rows}
+
+    pools = {"control": [], "datapath": []}
+    for unit, rel, number, text in candidate_lines(root):
+        if (rel, str(number)) in taken:
+            continue
+        kind = "control" if CONTROL_WORDS.search(text) else "datapath"
+        pools[kind].append(f"{unit}\t{rel}\t{number}")
+
+    # Draw each half with shuf from a fixed random source
+    drawn = []
+    for kind in ("control", "datapath"):
+        want = args.count // 2 if kind == "control" else args.count - args.count // 2
+        seed_file = os.path.join(root, "build", "mutants", f"seed-{kind}")
+        os.makedirs(os.path.dirname(seed_file), exist_ok=True)
+        with open(seed_file, "wb") as handle:
+            handle.write((f"{args.seed}-{kind}\n" * 65536).encode())
+        order = subprocess.run(
+            ["shuf", f"--random-source={seed_file}"],
+            input="\n".join(sorted(pools[kind])),
+            capture_output=True,
+            text=True,
+            check=True,
+        ).stdout.splitlines()
+        drawn += [(kind, entry) for entry in order[:want]]
+
+    next_id = 1 + max((int(row[0][1:]) for row in rows), default=0)
+    for index, (kind, entry) in enumerate(drawn):
+        unit, rel, number = entry.split("\t")
+        with open(os.path.join(root, rel)) as handle:
+            text = handle.read().splitlines()[int(number) - 1]
+        operator, new_text = mutate(text, next_id + index)
+        if operator is None:
+            continue
+        rows.append(
+            [f"M{next_id:02d}", unit, rel, number, kind, operator, text.strip(), new_text.strip(), "-"]
+        )
+        next_id += 1
+
+    with open(table, "w") as handle:
+        handle.write("# id\tunit\tfile\tline\tclass\toperator\told text\tnew text\tcatching test\n")
+        for row in rows:
+            handle.write("\t".join(row) + "\n")
+    print(f"{len(rows)} rows in {args.table}")
+
+
+if __name__ == "__main__":
+    sys.exit(main())
