@@ -196,7 +196,14 @@ Illegal instructions and fetch errors are routed to the control port.
 Memory and message instructions are routed to the control port as illegal
 until the load-store unit and message unit exist. ``pop`` removes the head.
 The head is presented from a register, so ``head_*`` are stable while
-``head_valid`` is high.
+``head_valid`` is high. An illegal or fetch-error instruction carries only the
+control port and its fault bit in ``CEU_INFO_*``, and reads and writes no
+register. PC bits 3:0 are ignored.
+
+An invalidation clears every valid line of the context in one cycle, so
+``inval_busy`` is high for one cycle. Fills of the context that are
+outstanding at the request are not installed, and the warps waiting on them
+fetch again.
 
 Scoreboard
 ----------

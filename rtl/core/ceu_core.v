@@ -372,7 +372,9 @@ module ceu_core #(
   );
 
   // Instruction fetch
-  ceu_ifetch u_ifetch (
+  ceu_ifetch #(
+      .VARIANT(VARIANT)
+  ) u_ifetch (
       .clk                  (clk),
       .rst_n                (rst_n),
       .m_axi_ifetch_arvalid (m_axi_ifetch_arvalid),
