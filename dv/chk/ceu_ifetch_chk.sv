@@ -1,0 +1,242 @@
+// Instruction fetch checker
+
+`include "ceu_defs.vh"
+
+module ceu_ifetch_chk (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       m_axi_ifetch_arvalid,
+    input logic                       m_axi_ifetch_arready,
+    input logic [   `CEU_IF_ID_W-1:0] m_axi_ifetch_arid,
+    input logic [`CEU_AXI_ADDR_W-1:0] m_axi_ifetch_araddr,
+    input logic [                7:0] m_axi_ifetch_arlen,
+    input logic [                2:0] m_axi_ifetch_arsize,
+    input logic [                1:0] m_axi_ifetch_arburst,
+    input logic [                3:0] m_axi_ifetch_arcache,
+    input logic [                2:0] m_axi_ifetch_arprot,
+    input logic [`CEU_AXI_USER_W-1:0] m_axi_ifetch_aruser,
+    input logic                       m_axi_ifetch_rvalid,
+    input logic                       m_axi_ifetch_rready,
+    input logic [   `CEU_IF_ID_W-1:0] m_axi_ifetch_rid,
+    input logic                       m_axi_ifetch_rlast,
+    input logic                       launch_valid,
+    input logic [    `CEU_SLOT_W-1:0] launch_slot,
+    input logic                       redirect_valid,
+    input logic [    `CEU_SLOT_W-1:0] redirect_slot,
+    input logic                       free_valid,
+    input logic [    `CEU_SLOT_W-1:0] free_slot,
+    input logic [     `CEU_WARPS-1:0] warp_valid,
+    input logic [   `CEU_WARPS*2-1:0] ibuf_count,
+    input logic                       fetch_valid,
+    input logic [    `CEU_SLOT_W-1:0] fetch_slot,
+    // Only the alignment bits and the opcode classes are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [      `CEU_PC_W-1:0] fetch_pc,
+    input logic [ 2*`CEU_INSTR_W-1:0] fetch_instr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       fetch_second,
+    input logic                       fetch_error,
+    input logic [  `CEU_CONTEXTS-1:0] inval_req,
+    input logic [  `CEU_CONTEXTS-1:0] inval_busy,
+    input logic [  `CEU_CONTEXTS-1:0] ctx_busy
+);
+
+  localparam int WARPS = `CEU_WARPS;
+  localparam int IDS = 1 << `CEU_IF_ID_W;
+  localparam int CTXS = `CEU_CONTEXTS;
+
+  logic ar_fire;
+  logic r_fire;
+  logic [IDS-1:0] burst_open;
+  logic [`CEU_CTX_W-1:0] burst_ctx[IDS];
+  logic [1:0] burst_beats[IDS];
+  logic [WARPS-1:0] fetch_open;
+  logic [WARPS-1:0] fetch_stopped;
+  logic [WARPS-1:0] warp_touch;
+  logic [2:0] first_class;
+  logic [2:0] second_class;
+  logic pair_stops;
+
+  assign ar_fire = m_axi_ifetch_arvalid && m_axi_ifetch_arready;
+  assign r_fire = m_axi_ifetch_rvalid && m_axi_ifetch_rready;
+  assign first_class = fetch_instr[7:5];
+  assign second_class = fetch_instr[`CEU_INSTR_W+7:`CEU_INSTR_W+5];
+
+  // A class that decode sends to the control port whatever the variant
+  function automatic logic ctrl_class(input logic [2:0] op_class);
+    return (op_class == `CEU_CLASS_CTRL) || (op_class == `CEU_CLASS_LSU) ||
+        (op_class > `CEU_CLASS_CTRL);
+  endfunction
+
+  assign pair_stops = fetch_error || ctrl_class(
+      first_class
+  ) || (fetch_second && ctrl_class(
+      second_class
+  ));
+
+  always_comb begin
+    for (int w = 0; w < WARPS; w++) begin
+      warp_touch[w] = (launch_valid && (launch_slot == w[`CEU_SLOT_W-1:0])) ||
+          (redirect_valid && (redirect_slot == w[`CEU_SLOT_W-1:0])) || (free_valid && (free_slot == w[`CEU_SLOT_W-1:0]));
+    end
+  end
+
+  // Track open bursts and each warp's outstanding fetch
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_open    <= '0;
+      fetch_open    <= '0;
+      fetch_stopped <= '0;
+    end else begin
+      if (ar_fire) begin
+        burst_open[m_axi_ifetch_arid]  <= 1'b1;
+        burst_ctx[m_axi_ifetch_arid]   <= m_axi_ifetch_aruser;
+        burst_beats[m_axi_ifetch_arid] <= 2'd0;
+      end
+      if (r_fire) begin
+        burst_beats[m_axi_ifetch_rid] <= burst_beats[m_axi_ifetch_rid] + 2'd1;
+        if (m_axi_ifetch_rlast) begin
+          burst_open[m_axi_ifetch_rid] <= 1'b0;
+        end
+      end
+      for (int w = 0; w < WARPS; w++) begin
+        if (warp_touch[w]) begin
+          fetch_open[w]    <= 1'b0;
+          fetch_stopped[w] <= 1'b0;
+        end else if (fetch_valid && (fetch_slot == w[`CEU_SLOT_W-1:0])) begin
+          fetch_open[w]    <= 1'b1;
+          fetch_stopped[w] <= pair_stops;
+        end else if (ibuf_count[2*w+:2] != 2'd0) begin
+          fetch_open[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // AXI read address channel
+  property p_ar_hold;
+    @(posedge clk) disable iff (!rst_n)
+    m_axi_ifetch_arvalid && !m_axi_ifetch_arready |=> m_axi_ifetch_arvalid &&
+        $stable(
+        m_axi_ifetch_arid
+    ) && $stable(
+        m_axi_ifetch_araddr
+    ) && $stable(
+        m_axi_ifetch_aruser
+    ) && $stable(
+        m_axi_ifetch_arlen
+    );
+  endproperty
+  a_ar_hold :
+  assert property (p_ar_hold);
+
+  a_no_ar_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_ifetch_arvalid);
+  a_no_r_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_ifetch_rready);
+
+  a_ar_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_ifetch_arvalid |-> (m_axi_ifetch_arlen == 8'd3) && (m_axi_ifetch_arsize == 3'd4) &&
+      (m_axi_ifetch_arburst == 2'b01) && (m_axi_ifetch_araddr[5:0] == 6'd0));
+
+  a_ar_attr :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_ifetch_arvalid |-> $stable(
+      m_axi_ifetch_arcache
+  ) && $stable(
+      m_axi_ifetch_arprot
+  ));
+
+  a_ar_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !burst_open[m_axi_ifetch_arid]);
+
+  // AXI read data channel, as the fabric must behave
+  a_r_open :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> burst_open[m_axi_ifetch_rid]);
+
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire |-> (m_axi_ifetch_rlast == (burst_beats[m_axi_ifetch_rid] == 2'd3)));
+
+  // Fetch return
+  a_fetch_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid && !(free_valid && (free_slot == fetch_slot)) |-> warp_valid[fetch_slot]);
+
+  a_fetch_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid |-> (ibuf_count[2*fetch_slot+:2] == 2'd0));
+
+  a_fetch_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid |-> !fetch_open[fetch_slot] && !fetch_stopped[fetch_slot]);
+
+  a_fetch_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_valid && fetch_second |-> !fetch_pc[4] && !fetch_error);
+
+  a_fetch_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> (fetch_pc[3:0] == 4'd0));
+
+  // Invalidation and outstanding fills
+  generate
+    for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_ctx
+      a_inval_busy :
+      assert property (@(posedge clk) disable iff (!rst_n) inval_req[ctx] |=> inval_busy[ctx]);
+
+      for (genvar id = 0; id < IDS; id++) begin : g_id
+        a_ctx_busy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            burst_open[id] && (burst_ctx[id] == ctx) |-> ctx_busy[ctx]);
+      end
+    end
+  endgenerate
+
+  // Coverage of the cases the unit must handle
+  c_fetch_error :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_valid && fetch_error);
+  c_ar_stall :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_ifetch_arvalid && !m_axi_ifetch_arready);
+  c_all_ids :
+  cover property (@(posedge clk) disable iff (!rst_n) &burst_open);
+  c_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_valid && fetch_second);
+
+endmodule
+
+bind ceu_ifetch ceu_ifetch_chk u_ifetch_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .m_axi_ifetch_arvalid(m_axi_ifetch_arvalid),
+    .m_axi_ifetch_arready(m_axi_ifetch_arready),
+    .m_axi_ifetch_arid   (m_axi_ifetch_arid),
+    .m_axi_ifetch_araddr (m_axi_ifetch_araddr),
+    .m_axi_ifetch_arlen  (m_axi_ifetch_arlen),
+    .m_axi_ifetch_arsize (m_axi_ifetch_arsize),
+    .m_axi_ifetch_arburst(m_axi_ifetch_arburst),
+    .m_axi_ifetch_arcache(m_axi_ifetch_arcache),
+    .m_axi_ifetch_arprot (m_axi_ifetch_arprot),
+    .m_axi_ifetch_aruser (m_axi_ifetch_aruser),
+    .m_axi_ifetch_rvalid (m_axi_ifetch_rvalid),
+    .m_axi_ifetch_rready (m_axi_ifetch_rready),
+    .m_axi_ifetch_rid    (m_axi_ifetch_rid),
+    .m_axi_ifetch_rlast  (m_axi_ifetch_rlast),
+    .launch_valid        (launch_valid),
+    .launch_slot         (launch_slot),
+    .redirect_valid      (redirect_valid),
+    .redirect_slot       (redirect_slot),
+    .free_valid          (free_valid),
+    .free_slot           (free_slot),
+    .warp_valid          (warp_valid),
+    .ibuf_count          (ibuf_count),
+    .fetch_valid         (fetch_valid),
+    .fetch_slot          (fetch_slot),
+    .fetch_pc            (fetch_pc),
+    .fetch_instr         (fetch_instr),
+    .fetch_second        (fetch_second),
+    .fetch_error         (fetch_error),
+    .inval_req           (inval_req),
+    .inval_busy          (inval_busy),
+    .ctx_busy            (ctx_busy)
+);

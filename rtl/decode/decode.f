@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/decode/ceu_decode_info.v
+rtl/decode/ceu_decode.v

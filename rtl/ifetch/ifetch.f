@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/ifetch/ceu_ifetch.v
