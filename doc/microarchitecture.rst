@@ -65,6 +65,11 @@ FP32, FP16x2 and conversion operations take ``CEU_FPU_LAT`` cycles from
 ``in_valid`` to ``out_valid``, and FP64 operations ``CEU_FP64_LAT``. Integer
 operations take ``CEU_INT_LAT`` cycles and SFU operations ``CEU_SFU_LAT``.
 
+The ``abs`` and ``neg`` modifiers act on sources read as floating point:
+both halves for H2F and the FP16x2 operations, bit 31 for F2D, and bit 63
+for FP64 sources. I2F and U2F ignore them. FP64 results leave bits 127:64 of
+``out_data`` zero, and D2F leaves bits 127:32 zero.
+
 One-lane operations (SFU, and FP64 on the C variant) use lane 0 only.
 An FP64 operand of a channel is ``{hi, lo}`` in bits 63:0 of ``in_a``,
 ``in_b`` or ``in_c`` (lanes 0 and 1), and the FP64 result is bits 63:0 of

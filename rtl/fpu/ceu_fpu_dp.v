@@ -1,0 +1,118 @@
+// FP64 channel
+
+`include "ceu_defs.vh"
+
+module ceu_fpu_dp (
+    input                   clk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // FP64 operations take no func, and the immediate is never set on them.
+    input  [`CEU_POP_W-1:0] op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [          63:0] src_a,
+    input  [          63:0] src_b,
+    input  [          63:0] src_c,
+    output [          63:0] result
+);
+
+  localparam FMA_DEPTH = 6;
+
+  localparam [63:0] FP64_ONE = 64'h3FF0_0000_0000_0000;
+  localparam [63:0] FP64_NEG_ZERO = 64'h8000_0000_0000_0000;
+
+  wire [7:0] opcode = op[`CEU_POP_OP];
+  wire [2:0] neg = op[`CEU_POP_NEG];
+  wire [2:0] abs = op[`CEU_POP_ABS];
+
+  // Apply abs, then neg, to the sign of the source format
+  wire single_source = (opcode == `CEU_OP_F2D);
+  wire sign_a = single_source ? src_a[31] : src_a[63];
+  wire sign_a_mod = (sign_a & ~abs[0]) ^ neg[0];
+  wire [63:0] a = single_source ? {src_a[63:32], sign_a_mod, src_a[30:0]} :
+      {sign_a_mod, src_a[62:0]};
+  wire [63:0] b = {(src_b[63] & ~abs[1]) ^ neg[1], src_b[62:0]};
+  wire [63:0] c = {(src_c[63] & ~abs[2]) ^ neg[2], src_c[62:0]};
+
+  // Route DADD and DMUL through the fused datapath
+  reg [63:0] fma_b;
+  reg [63:0] fma_c;
+
+  always @* begin
+    fma_b = b;
+    fma_c = c;
+    case (opcode)
+      `CEU_OP_DADD: begin
+        fma_b = FP64_ONE;
+        fma_c = b;
+      end
+      `CEU_OP_DMUL: begin
+        fma_c = FP64_NEG_ZERO;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  wire [63:0] fma_result;
+
+  ceu_fpu_fma #(
+      .EXP_W  (11),
+      .FRAC_W (52),
+      .SLICE_W(14),
+      .DEEP   (1)
+  ) u_fma64 (
+      .clk   (clk),
+      .a     (a),
+      .b     (fma_b),
+      .c     (fma_c),
+      .result(fma_result)
+  );
+
+  wire [63:0] widen_result;
+  wire [31:0] narrow_result;
+
+  ceu_fpu_widen #(
+      .IN_EXP_W  (8),
+      .IN_FRAC_W (23),
+      .OUT_EXP_W (11),
+      .OUT_FRAC_W(52)
+  ) u_widen (
+      .value (a[31:0]),
+      .result(widen_result)
+  );
+
+  ceu_fpu_narrow #(
+      .IN_EXP_W  (11),
+      .IN_FRAC_W (52),
+      .OUT_EXP_W (8),
+      .OUT_FRAC_W(23)
+  ) u_narrow (
+      .value (a),
+      .result(narrow_result)
+  );
+
+  // Delay the conversion result beside the fused datapath
+  wire is_convert = (opcode == `CEU_OP_F2D) | (opcode == `CEU_OP_D2F);
+  wire [63:0] convert_result = (opcode == `CEU_OP_F2D) ? widen_result : {32'd0, narrow_result};
+
+  reg [63:0] convert_pipe_reg[0:FMA_DEPTH-1];
+  reg [FMA_DEPTH-1:0] is_convert_pipe_reg;
+  integer stage;
+
+  always @(posedge clk) begin
+    convert_pipe_reg[0]    <= convert_result;
+    is_convert_pipe_reg[0] <= is_convert;
+    for (stage = 1; stage < FMA_DEPTH; stage = stage + 1) begin
+      convert_pipe_reg[stage]    <= convert_pipe_reg[stage-1];
+      is_convert_pipe_reg[stage] <= is_convert_pipe_reg[stage-1];
+    end
+  end
+
+  reg [63:0] result_reg;
+
+  always @(posedge clk) begin
+    result_reg <= is_convert_pipe_reg[FMA_DEPTH-1] ? convert_pipe_reg[FMA_DEPTH-1] : fma_result;
+  end
+
+  assign result = result_reg;
+
+endmodule

@@ -1,0 +1,429 @@
+// Fused multiply-add datapath
+
+module ceu_fpu_fma #(
+    parameter EXP_W   = 8,
+    parameter FRAC_W  = 23,
+    parameter SLICE_W = 12,
+    parameter DEEP    = 0
+) (
+    input                   clk,
+    input  [EXP_W+FRAC_W:0] a,
+    input  [EXP_W+FRAC_W:0] b,
+    input  [EXP_W+FRAC_W:0] c,
+    output [EXP_W+FRAC_W:0] result
+);
+
+  localparam FP_W = EXP_W + FRAC_W + 1;
+  localparam MAN_W = FRAC_W + 1;
+  localparam PROD_W = 2 * MAN_W;
+  localparam GUARD_W = MAN_W + 1;
+  localparam WIN_W = 3 * MAN_W + 3 + GUARD_W;
+  localparam EXT_W = 2 * WIN_W;
+  localparam SLICES = (MAN_W + SLICE_W - 1) / SLICE_W;
+  localparam PAIRS = (SLICES + 1) / 2;
+  localparam XW = EXP_W + 3;
+  localparam SH_W = $clog2(EXT_W + 1);
+  localparam LZ_W = $clog2(WIN_W + 1);
+  localparam BIAS = (1 << (EXP_W - 1)) - 1;
+
+  localparam signed [XW-1:0] ALIGN_BASE = MAN_W + 4 - BIAS;
+  localparam signed [XW-1:0] TOP_BASE = WIN_W - 1 - GUARD_W - BIAS - 2 * FRAC_W;
+  localparam signed [XW-1:0] MAX_ALIGN = EXT_W - MAN_W;
+  localparam signed [XW-1:0] EXP_MAX = (1 << EXP_W) - 1;
+  localparam signed [XW-1:0] WIN_X = WIN_W;
+  localparam signed [XW-1:0] ONE_X = 1;
+  localparam [MAN_W:0] SLICE_ONES = ~({(MAN_W + 1) {1'b1}} << SLICE_W);
+  localparam [FP_W-1:0] CANON_NAN = {1'b0, {EXP_W{1'b1}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
+  localparam [EXP_W-1:0] EXP_ONES = {EXP_W{1'b1}};
+  localparam [FRAC_W-1:0] FRAC_ZERO = {FRAC_W{1'b0}};
+
+  // Unpack the operands
+
+  wire             sign_a;
+  wire             sign_b;
+  wire             sign_c;
+  wire [EXP_W-1:0] exp_a;
+  wire [EXP_W-1:0] exp_b;
+  wire [EXP_W-1:0] exp_c;
+  wire [MAN_W-1:0] man_a;
+  wire [MAN_W-1:0] man_b;
+  wire [MAN_W-1:0] man_c;
+  wire             zero_a;
+  wire             zero_b;
+  wire             zero_c;
+  wire             inf_a;
+  wire             inf_b;
+  wire             inf_c;
+  wire             nan_a;
+  wire             nan_b;
+  wire             nan_c;
+
+  ceu_fpu_unpack #(
+      .EXP_W (EXP_W),
+      .FRAC_W(FRAC_W)
+  ) u_unpack_a (
+      .value   (a),
+      .sign    (sign_a),
+      .exponent(exp_a),
+      .mantissa(man_a),
+      .is_zero (zero_a),
+      .is_inf  (inf_a),
+      .is_nan  (nan_a)
+  );
+
+  ceu_fpu_unpack #(
+      .EXP_W (EXP_W),
+      .FRAC_W(FRAC_W)
+  ) u_unpack_b (
+      .value   (b),
+      .sign    (sign_b),
+      .exponent(exp_b),
+      .mantissa(man_b),
+      .is_zero (zero_b),
+      .is_inf  (inf_b),
+      .is_nan  (nan_b)
+  );
+
+  ceu_fpu_unpack #(
+      .EXP_W (EXP_W),
+      .FRAC_W(FRAC_W)
+  ) u_unpack_c (
+      .value   (c),
+      .sign    (sign_c),
+      .exponent(exp_c),
+      .mantissa(man_c),
+      .is_zero (zero_c),
+      .is_inf  (inf_c),
+      .is_nan  (nan_c)
+  );
+
+  // Resolve NaN, infinity and zero products
+  wire prod_sign = sign_a ^ sign_b;
+  wire prod_inf = inf_a | inf_b;
+  wire prod_zero = zero_a | zero_b;
+  wire invalid = nan_a | nan_b | nan_c | (inf_a & zero_b) | (zero_a & inf_b) |
+      (prod_inf & inf_c & (prod_sign ^ sign_c));
+  wire special_s1 = invalid | prod_inf | inf_c | prod_zero;
+
+  reg [FP_W-1:0] special_value_s1;
+
+  always @* begin
+    if (invalid) begin
+      special_value_s1 = CANON_NAN;
+    end else if (prod_inf) begin
+      special_value_s1 = {prod_sign, EXP_ONES, FRAC_ZERO};
+    end else if (inf_c) begin
+      special_value_s1 = {sign_c, EXP_ONES, FRAC_ZERO};
+    end else if (zero_c) begin
+      special_value_s1 = {prod_sign & sign_c, {(FP_W - 1) {1'b0}}};
+    end else begin
+      special_value_s1 = c;
+    end
+  end
+
+  // Multiply by slices of the second mantissa
+  wire [SLICES*PROD_W-1:0] partial_s1;
+
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      localparam [MAN_W-1:0] MASK = SLICE_ONES[MAN_W-1:0] << (slice * SLICE_W);
+      wire [MAN_W-1:0] man_b_part = man_b & MASK;
+
+      assign partial_s1[slice*PROD_W+:PROD_W] = {{MAN_W{1'b0}}, man_a} *
+          {{MAN_W{1'b0}}, man_b_part};
+    end
+  endgenerate
+
+  // Compute the addend shift and the window exponent
+  wire signed [XW-1:0] exp_sum_s1 = $signed({3'b000, exp_a}) + $signed({3'b000, exp_b});
+  wire signed [XW-1:0] align_s1 = exp_sum_s1 - $signed({3'b000, exp_c}) + ALIGN_BASE;
+  wire signed [XW-1:0] top_s1 = exp_sum_s1 + TOP_BASE;
+
+  reg [SLICES*PROD_W-1:0] partial_s2_reg;
+  reg [MAN_W-1:0] man_c_s2_reg;
+  reg signed [XW-1:0] align_s2_reg;
+  reg signed [XW-1:0] top_s2_reg;
+  reg sub_s2_reg;
+  reg prod_sign_s2_reg;
+  reg sign_c_s2_reg;
+  reg zero_c_s2_reg;
+  reg special_s2_reg;
+  reg [FP_W-1:0] special_value_s2_reg;
+
+  always @(posedge clk) begin
+    partial_s2_reg       <= partial_s1;
+    man_c_s2_reg         <= man_c;
+    align_s2_reg         <= align_s1;
+    top_s2_reg           <= top_s1;
+    sub_s2_reg           <= prod_sign ^ sign_c;
+    prod_sign_s2_reg     <= prod_sign;
+    sign_c_s2_reg        <= sign_c;
+    zero_c_s2_reg        <= zero_c;
+    special_s2_reg       <= special_s1;
+    special_value_s2_reg <= special_value_s1;
+  end
+
+  // Sum the partial products in pairs
+
+  reg [PAIRS*PROD_W-1:0] pair_sum_s2;
+  integer pair;
+
+  always @* begin
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      if (2 * pair + 1 < SLICES) begin
+        pair_sum_s2[pair*PROD_W+:PROD_W] = partial_s2_reg[2*pair*PROD_W+:PROD_W] +
+            partial_s2_reg[(2*pair+1)*PROD_W+:PROD_W];
+      end else begin
+        pair_sum_s2[pair*PROD_W+:PROD_W] = partial_s2_reg[2*pair*PROD_W+:PROD_W];
+      end
+    end
+  end
+
+  // Clamp the addend shift. A negative shift keeps the addend at the top
+  // of the window, and the window exponent then follows the addend.
+  wire align_neg = align_s2_reg[XW-1];
+  wire align_big = align_s2_reg > MAX_ALIGN;
+  wire [SH_W-1:0] align_amount = align_neg ? {SH_W{1'b0}} :
+      align_big ? MAX_ALIGN[SH_W-1:0] : align_s2_reg[SH_W-1:0];
+  wire [EXT_W-1:0] addend_ext = {man_c_s2_reg, {(EXT_W - MAN_W) {1'b0}}} >> align_amount;
+  wire [WIN_W-1:0] addend_win_s2 = addend_ext[EXT_W-1:WIN_W];
+  wire addend_sticky_s2 = |addend_ext[WIN_W-1:0];
+  wire signed [XW-1:0] top_adj_s2 = (align_neg & ~zero_c_s2_reg) ? top_s2_reg - align_s2_reg : top_s2_reg;
+
+  // Split the product sum for the deep pipeline
+  localparam MID_W = PAIRS * PROD_W + WIN_W + 1 + XW + 4 + FP_W;
+
+  wire [PAIRS*PROD_W-1:0] pair_sum_mid;
+  wire [WIN_W-1:0] addend_win_mid;
+  wire addend_sticky_mid;
+  wire [XW-1:0] top_adj_mid;
+  wire sub_mid;
+  wire prod_sign_mid;
+  wire sign_c_mid;
+  wire special_mid;
+  wire [FP_W-1:0] special_value_mid;
+
+  ceu_fpu_stage #(
+      .WIDTH (MID_W),
+      .ENABLE(DEEP)
+  ) u_stage_mid (
+      .clk(clk),
+      .d({
+        pair_sum_s2,
+        addend_win_s2,
+        addend_sticky_s2,
+        top_adj_s2,
+        sub_s2_reg,
+        prod_sign_s2_reg,
+        sign_c_s2_reg,
+        special_s2_reg,
+        special_value_s2_reg
+      }),
+      .q({
+        pair_sum_mid,
+        addend_win_mid,
+        addend_sticky_mid,
+        top_adj_mid,
+        sub_mid,
+        prod_sign_mid,
+        sign_c_mid,
+        special_mid,
+        special_value_mid
+      })
+  );
+
+  reg [PROD_W-1:0] prod_mid;
+
+  always @* begin
+    prod_mid = {PROD_W{1'b0}};
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+      prod_mid = prod_mid + pair_sum_mid[pair*PROD_W+:PROD_W];
+    end
+  end
+
+  reg [PROD_W-1:0] prod_s3_reg;
+  reg [WIN_W-1:0] addend_win_s3_reg;
+  reg addend_sticky_s3_reg;
+  reg signed [XW-1:0] top_adj_s3_reg;
+  reg sub_s3_reg;
+  reg prod_sign_s3_reg;
+  reg sign_c_s3_reg;
+  reg special_s3_reg;
+  reg [FP_W-1:0] special_value_s3_reg;
+
+  always @(posedge clk) begin
+    prod_s3_reg          <= prod_mid;
+    addend_win_s3_reg    <= addend_win_mid;
+    addend_sticky_s3_reg <= addend_sticky_mid;
+    top_adj_s3_reg       <= top_adj_mid;
+    sub_s3_reg           <= sub_mid;
+    prod_sign_s3_reg     <= prod_sign_mid;
+    sign_c_s3_reg        <= sign_c_mid;
+    special_s3_reg       <= special_mid;
+    special_value_s3_reg <= special_value_mid;
+  end
+
+  // Add and take the magnitude
+
+  // The product sits GUARD_W bits above the bottom of the window, so that
+  // a subnormal factor still leaves a guard bit. An addend shifted below
+  // the window borrows one from the difference, and its sticky bit stands
+  // for the remainder.
+  wire [WIN_W-1:0] prod_win = {{(WIN_W - PROD_W - GUARD_W) {1'b0}}, prod_s3_reg, {GUARD_W{1'b0}}};
+  wire [WIN_W-1:0] sum_add = prod_win + addend_win_s3_reg;
+  wire [WIN_W:0] diff_pc = {1'b0, prod_win} - {1'b0, addend_win_s3_reg} -
+      {{WIN_W{1'b0}}, addend_sticky_s3_reg};
+  wire [WIN_W-1:0] diff_cp = addend_win_s3_reg - prod_win;
+  wire addend_larger = diff_pc[WIN_W];
+  wire [WIN_W-1:0] magnitude_s3 = ~sub_s3_reg ? sum_add : addend_larger ? diff_cp : diff_pc[WIN_W-1:0];
+  wire sign_s3 = (sub_s3_reg & addend_larger) ? sign_c_s3_reg : prod_sign_s3_reg;
+
+  localparam LATE_W = WIN_W + 3 + XW + FP_W;
+
+  wire [WIN_W-1:0] magnitude_late;
+  wire sticky_late;
+  wire sign_late;
+  wire special_late;
+  wire [XW-1:0] top_adj_late;
+  wire [FP_W-1:0] special_value_late;
+
+  ceu_fpu_stage #(
+      .WIDTH (LATE_W),
+      .ENABLE(DEEP)
+  ) u_stage_late (
+      .clk(clk),
+      .d({
+        magnitude_s3,
+        addend_sticky_s3_reg,
+        sign_s3,
+        special_s3_reg,
+        top_adj_s3_reg,
+        special_value_s3_reg
+      }),
+      .q({magnitude_late, sticky_late, sign_late, special_late, top_adj_late, special_value_late})
+  );
+
+  wire [LZ_W-1:0] lead_zeros;
+
+  ceu_fpu_lzc #(
+      .WIDTH  (WIN_W),
+      .COUNT_W(LZ_W)
+  ) u_lzc (
+      .value(magnitude_late),
+      .count(lead_zeros)
+  );
+
+  // Limit the normalising shift at the minimum exponent
+  wire signed [XW-1:0] lead_zeros_x = $signed({{(XW - LZ_W) {1'b0}}, lead_zeros});
+  wire signed [XW-1:0] exp_norm_late = $signed(top_adj_late) - lead_zeros_x;
+  wire normal_late = exp_norm_late > $signed({XW{1'b0}});
+  wire signed [XW-1:0] shift_late = normal_late ? lead_zeros_x : $signed(top_adj_late) - ONE_X;
+  wire zero_late = ~|magnitude_late & ~sticky_late;
+
+  reg [WIN_W-1:0] magnitude_s4_reg;
+  reg sticky_s4_reg;
+  reg sign_s4_reg;
+  reg special_s4_reg;
+  reg zero_s4_reg;
+  reg normal_s4_reg;
+  reg signed [XW-1:0] exp_norm_s4_reg;
+  reg signed [XW-1:0] shift_s4_reg;
+  reg [FP_W-1:0] special_value_s4_reg;
+
+  always @(posedge clk) begin
+    magnitude_s4_reg     <= magnitude_late;
+    sticky_s4_reg        <= sticky_late;
+    sign_s4_reg          <= sign_late;
+    special_s4_reg       <= special_late;
+    zero_s4_reg          <= zero_late;
+    normal_s4_reg        <= normal_late;
+    exp_norm_s4_reg      <= exp_norm_late;
+    shift_s4_reg         <= shift_late;
+    special_value_s4_reg <= special_value_late;
+  end
+
+  // Normalise below the leading one
+
+  wire shift_right = shift_s4_reg[XW-1];
+  wire signed [XW-1:0] shift_neg = -shift_s4_reg;
+  wire [LZ_W-1:0] left_amount = shift_s4_reg[LZ_W-1:0];
+  wire [LZ_W-1:0] right_amount = (shift_neg > WIN_X) ? WIN_W[LZ_W-1:0] : shift_neg[LZ_W-1:0];
+  wire [2*WIN_W-1:0] right_ext = {magnitude_s4_reg, {WIN_W{1'b0}}} >> right_amount;
+  wire [WIN_W-1:0] left_norm = magnitude_s4_reg << left_amount;
+  wire [WIN_W-1:0] norm_s4 = shift_right ? right_ext[2*WIN_W-1:WIN_W] : left_norm;
+  wire lost_s4 = shift_right & (|right_ext[WIN_W-1:0]);
+  wire [MAN_W-1:0] man_trunc_s4 = norm_s4[WIN_W-1:WIN_W-MAN_W];
+  wire guard_s4 = norm_s4[WIN_W-MAN_W-1];
+  wire rest_s4 = (|norm_s4[WIN_W-MAN_W-2:0]) | sticky_s4_reg | lost_s4;
+
+  localparam ROUND_W = MAN_W + 3 + XW + FP_W + 3;
+
+  wire [MAN_W-1:0] man_trunc;
+  wire guard;
+  wire rest;
+  wire sign_round;
+  wire [XW-1:0] exp_norm_round;
+  wire [FP_W-1:0] special_value_round;
+  wire special_round;
+  wire zero_round;
+  wire normal_round;
+
+  ceu_fpu_stage #(
+      .WIDTH (ROUND_W),
+      .ENABLE(DEEP)
+  ) u_stage_round (
+      .clk(clk),
+      .d({
+        man_trunc_s4,
+        guard_s4,
+        rest_s4,
+        sign_s4_reg,
+        exp_norm_s4_reg,
+        special_value_s4_reg,
+        special_s4_reg,
+        zero_s4_reg,
+        normal_s4_reg
+      }),
+      .q({
+        man_trunc,
+        guard,
+        rest,
+        sign_round,
+        exp_norm_round,
+        special_value_round,
+        special_round,
+        zero_round,
+        normal_round
+      })
+  );
+
+  // Round to nearest even
+  wire round_up = guard & (rest | man_trunc[0]);
+  wire [MAN_W:0] man_round = {1'b0, man_trunc} + {{MAN_W{1'b0}}, round_up};
+  wire signed [XW-1:0] exp_round = normal_round ? $signed(
+      exp_norm_round
+  ) + $signed(
+      {{(XW - 1) {1'b0}}, man_round[MAN_W]}
+  ) : $signed(
+      {{(XW - 1) {1'b0}}, man_round[MAN_W-1]}
+  );
+  wire overflow = exp_round >= EXP_MAX;
+
+  reg [FP_W-1:0] result_round;
+
+  always @* begin
+    if (special_round) begin
+      result_round = special_value_round;
+    end else if (zero_round) begin
+      result_round = {FP_W{1'b0}};
+    end else if (overflow) begin
+      result_round = {sign_round, EXP_ONES, FRAC_ZERO};
+    end else begin
+      result_round = {sign_round, exp_round[EXP_W-1:0], man_round[FRAC_W-1:0]};
+    end
+  end
+
+  assign result = result_round;
+
+endmodule

@@ -1,0 +1,267 @@
+// FPU lane
+
+`include "ceu_defs.vh"
+
+module ceu_fpu_lane (
+    input                   clk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The immediate flag and the reserved bits do not concern the lane.
+    input  [`CEU_POP_W-1:0] op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [          31:0] src_a,
+    input  [          31:0] src_b,
+    input  [          31:0] src_c,
+    output [          31:0] result
+);
+
+  localparam SEL_W = 2;
+  localparam [SEL_W-1:0] SEL_FMA32 = 2'd0;
+  localparam [SEL_W-1:0] SEL_FMA16 = 2'd1;
+  localparam [SEL_W-1:0] SEL_MISC = 2'd2;
+  localparam [SEL_W-1:0] SEL_CVT = 2'd3;
+
+  localparam [31:0] FP32_ONE = 32'h3F80_0000;
+  localparam [31:0] FP32_NEG_ZERO = 32'h8000_0000;
+  localparam [15:0] FP16_ONE = 16'h3C00;
+  localparam [15:0] FP16_NEG_ZERO = 16'h8000;
+
+  wire [7:0] opcode = op[`CEU_POP_OP];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bit 3 of func is the unsigned flag of integer operations.
+  wire [3:0] func = op[`CEU_POP_FUNC];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2:0] neg = op[`CEU_POP_NEG];
+  wire [2:0] abs = op[`CEU_POP_ABS];
+
+  // Decode the operand format
+  wire half_op = (opcode == `CEU_OP_HADD2) | (opcode == `CEU_OP_HMUL2) |
+      (opcode == `CEU_OP_HFMA2) | (opcode == `CEU_OP_HMIN2) | (opcode == `CEU_OP_HMAX2) |
+      (opcode == `CEU_OP_H2F);
+  wire int_source = (opcode == `CEU_OP_I2F) | (opcode == `CEU_OP_U2F);
+
+  // Apply abs, then neg, to the sign bits of each source
+  function [31:0] modify;
+    input [31:0] value;
+    input abs_bit;
+    input neg_bit;
+    input half;
+    input keep;
+    begin
+      modify = value;
+      if (!keep) begin
+        modify[31] = (value[31] & ~abs_bit) ^ neg_bit;
+        if (half) begin
+          modify[15] = (value[15] & ~abs_bit) ^ neg_bit;
+        end
+      end
+    end
+  endfunction
+
+  wire [31:0] a = modify(src_a, abs[0], neg[0], half_op, int_source);
+  wire [31:0] b = modify(src_b, abs[1], neg[1], half_op, 1'b0);
+  wire [31:0] c = modify(src_c, abs[2], neg[2], half_op, 1'b0);
+
+  // Route FADD and FMUL through the fused datapath
+  reg  [31:0] fma_a;
+  reg  [31:0] fma_b;
+  reg  [31:0] fma_c;
+
+  always @* begin
+    fma_a = a;
+    fma_b = b;
+    fma_c = c;
+    case (opcode)
+      `CEU_OP_FADD: begin
+        fma_b = FP32_ONE;
+        fma_c = b;
+      end
+      `CEU_OP_FMUL: begin
+        fma_c = FP32_NEG_ZERO;
+      end
+      `CEU_OP_HADD2: begin
+        fma_b = {FP16_ONE, FP16_ONE};
+        fma_c = b;
+      end
+      `CEU_OP_HMUL2: begin
+        fma_c = {FP16_NEG_ZERO, FP16_NEG_ZERO};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  wire [31:0] fma32_result;
+
+  ceu_fpu_fma #(
+      .EXP_W  (8),
+      .FRAC_W (23),
+      .SLICE_W(12),
+      .DEEP   (0)
+  ) u_fma32 (
+      .clk   (clk),
+      .a     (fma_a),
+      .b     (fma_b),
+      .c     (fma_c),
+      .result(fma32_result)
+  );
+
+  wire [31:0] fma16_result;
+  wire [31:0] min16;
+  wire [31:0] max16;
+  wire [31:0] narrow16;
+
+  genvar half;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_half
+      ceu_fpu_fma #(
+          .EXP_W  (5),
+          .FRAC_W (10),
+          .SLICE_W(11),
+          .DEEP   (0)
+      ) u_fma16 (
+          .clk   (clk),
+          .a     (fma_a[16*half+:16]),
+          .b     (fma_b[16*half+:16]),
+          .c     (fma_c[16*half+:16]),
+          .result(fma16_result[16*half+:16])
+      );
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      // FP16 compares have no instruction, so only min and max are taken.
+      ceu_fpu_minmax #(
+          .EXP_W (5),
+          .FRAC_W(10)
+      ) u_minmax16 (
+          .a        (a[16*half+:16]),
+          .b        (b[16*half+:16]),
+          .minimum  (min16[16*half+:16]),
+          .maximum  (max16[16*half+:16]),
+          .less     (),
+          .equal    (),
+          .unordered()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  // Convert src0 to the low half and src1 to the high half
+  ceu_fpu_narrow #(
+      .IN_EXP_W  (8),
+      .IN_FRAC_W (23),
+      .OUT_EXP_W (5),
+      .OUT_FRAC_W(10)
+  ) u_narrow_lo (
+      .value (a),
+      .result(narrow16[15:0])
+  );
+
+  ceu_fpu_narrow #(
+      .IN_EXP_W  (8),
+      .IN_FRAC_W (23),
+      .OUT_EXP_W (5),
+      .OUT_FRAC_W(10)
+  ) u_narrow_hi (
+      .value (b),
+      .result(narrow16[31:16])
+  );
+
+  wire [31:0] widen32;
+
+  ceu_fpu_widen #(
+      .IN_EXP_W  (5),
+      .IN_FRAC_W (10),
+      .OUT_EXP_W (8),
+      .OUT_FRAC_W(23)
+  ) u_widen (
+      .value (func[0] ? a[31:16] : a[15:0]),
+      .result(widen32)
+  );
+
+  wire [31:0] min32;
+  wire [31:0] max32;
+  wire        less;
+  wire        equal;
+  wire        unordered;
+
+  ceu_fpu_minmax #(
+      .EXP_W (8),
+      .FRAC_W(23)
+  ) u_minmax32 (
+      .a        (a),
+      .b        (b),
+      .minimum  (min32),
+      .maximum  (max32),
+      .less     (less),
+      .equal    (equal),
+      .unordered(unordered)
+  );
+
+  // Evaluate the compare condition
+  reg condition;
+
+  always @* begin
+    case (func[2:0])
+      `CEU_CMP_EQ: condition = equal;
+      `CEU_CMP_NE: condition = ~equal;
+      `CEU_CMP_LT: condition = less;
+      `CEU_CMP_LE: condition = less | equal;
+      `CEU_CMP_GT: condition = ~unordered & ~less & ~equal;
+      `CEU_CMP_GE: condition = ~unordered & ~less;
+      default: condition = 1'b0;
+    endcase
+  end
+
+  // Select the single-stage results
+  reg [31:0] misc_s1;
+  reg [SEL_W-1:0] sel_s1;
+
+  always @* begin
+    misc_s1 = 32'd0;
+    sel_s1  = SEL_MISC;
+    case (opcode)
+      `CEU_OP_FADD, `CEU_OP_FMUL, `CEU_OP_FFMA: sel_s1 = SEL_FMA32;
+      `CEU_OP_HADD2, `CEU_OP_HMUL2, `CEU_OP_HFMA2: sel_s1 = SEL_FMA16;
+      `CEU_OP_I2F, `CEU_OP_U2F, `CEU_OP_F2I, `CEU_OP_F2U: sel_s1 = SEL_CVT;
+      `CEU_OP_FMIN: misc_s1 = min32;
+      `CEU_OP_FMAX: misc_s1 = max32;
+      `CEU_OP_FCMP: misc_s1 = {31'd0, condition};
+      `CEU_OP_HMIN2: misc_s1 = min16;
+      `CEU_OP_HMAX2: misc_s1 = max16;
+      `CEU_OP_F2H2: misc_s1 = narrow16;
+      `CEU_OP_H2F: misc_s1 = widen32;
+      default: begin
+      end
+    endcase
+  end
+
+  wire [31:0] cvt_result;
+
+  ceu_fpu_cvt u_cvt (
+      .clk   (clk),
+      .opcode(opcode),
+      .source(a),
+      .result(cvt_result)
+  );
+
+  // Delay the selection and the single-stage results to stage 4
+  reg [31:0] misc_s2_reg;
+  reg [31:0] misc_s3_reg;
+  reg [31:0] misc_s4_reg;
+  reg [SEL_W-1:0] sel_s2_reg;
+  reg [SEL_W-1:0] sel_s3_reg;
+  reg [SEL_W-1:0] sel_s4_reg;
+
+  always @(posedge clk) begin
+    misc_s2_reg <= misc_s1;
+    misc_s3_reg <= misc_s2_reg;
+    misc_s4_reg <= misc_s3_reg;
+    sel_s2_reg  <= sel_s1;
+    sel_s3_reg  <= sel_s2_reg;
+    sel_s4_reg  <= sel_s3_reg;
+  end
+
+  assign result = (sel_s4_reg == SEL_FMA32) ? fma32_result :
+      (sel_s4_reg == SEL_FMA16) ? fma16_result :
+      (sel_s4_reg == SEL_CVT) ? cvt_result : misc_s4_reg;
+
+endmodule
