@@ -127,6 +127,7 @@ module ceu_core #(
   wire [CTXS-1:0]                     ctx_drain_kill;
   wire [CTXS-1:0]                     ctx_live;
   wire [CTXS-1:0]                     drop_pulse;
+  wire [CTXS-1:0]                     retire_pulse;
   wire [CTXS-1:0]                     inval_req;
   wire [CTXS-1:0]                     ifetch_inval_busy;
   wire [CTXS-1:0]                     ifetch_ctx_busy;
@@ -309,6 +310,7 @@ module ceu_core #(
       .ctx_headroom_warps (ctx_headroom_warps),
       .ctx_headroom_blocks(ctx_headroom_blocks),
       .drop_pulse         (drop_pulse),
+      .retire_pulse       (retire_pulse),
       .perf_grant_valid   (grant_valid),
       .perf_grant_ctx     (perf_grant_ctx),
       .perf_fpu_busy      (fpu_feed_valid & fpu_feed_ready),
@@ -365,6 +367,7 @@ module ceu_core #(
       .ctx_headroom_warps (ctx_headroom_warps),
       .ctx_headroom_blocks(ctx_headroom_blocks),
       .drop_pulse         (drop_pulse),
+      .retire_pulse       (retire_pulse),
       .fault_valid        (fault_valid[`CEU_FSRC_DISPATCH]),
       .fault_report       (fault_report[`CEU_FSRC_DISPATCH*`CEU_FREP_W+:`CEU_FREP_W]),
       .ret_valid          (ret_valid[`CEU_RET_DISPATCH]),
@@ -867,7 +870,7 @@ module ceu_core #(
   assign m_axi_mem_wdata = {`CEU_MEM_DATA_W{1'b0}};
   assign m_axi_mem_wstrb = {`CEU_MEM_DATA_W/8{1'b0}};
   assign m_axi_mem_wlast = 1'b0;
-  assign m_axi_mem_bready = 1'b1;
+  assign m_axi_mem_bready = 1'b0;
   assign m_axi_mem_arvalid = 1'b0;
   assign m_axi_mem_arid = {`CEU_MEM_ID_W{1'b0}};
   assign m_axi_mem_araddr = {`CEU_AXI_ADDR_W{1'b0}};
@@ -879,7 +882,7 @@ module ceu_core #(
   assign m_axi_mem_arprot = 3'd0;
   assign m_axi_mem_arqos = 4'd0;
   assign m_axi_mem_aruser = {`CEU_AXI_USER_W{1'b0}};
-  assign m_axi_mem_rready = 1'b1;
+  assign m_axi_mem_rready = 1'b0;
 
   // Message ports idle until the message unit is in
   assign m_sampler_req_tvalid = 1'b0;
