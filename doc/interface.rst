@@ -1,0 +1,838 @@
+Interface
+=========
+
+Canterbury-EU is delivered as two top levels that share one core. The
+graphics variant ``ceu_g_top`` has the sampler and render-target message
+ports. The compute variant ``ceu_c_top`` drops them and adds FP64 arithmetic.
+Everything else at the ports is identical. The widths, fields and codes named
+here are the macros of ``ceu_defs.vh``, and software finds the same values in
+the C header ``sw/ceu_regs.h``.
+
+Both tops run on one clock, ``clk``, at 333 MHz. Every input is sampled and
+every output changes at the rising edge of ``clk``. There is no other clock
+and no clock crossing.
+
+Clock and reset
+---------------
+
+``rst_n`` is a synchronous, active-low reset. It is sampled at the rising
+edge of ``clk`` like any other input, so it must be held low for at least one
+rising edge. Reset returns every control state to its reset value. The
+register file, caches and SLM are not cleared by reset, and nothing that you
+can observe depends on their contents before they are written.
+
+While ``rst_n`` is low no port accepts a transfer. Every ready output that
+accepts a transfer into the block is forced low combinationally by ``rst_n``,
+so it is low already in the first cycle in which ``rst_n`` is low. Every other
+output takes its reset value at the first rising edge at which ``rst_n`` is
+low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - While ``rst_n`` is low
+   * - ``s_dispatch_tready``
+     - Low. A packet in progress is lost, and the front end must restart its
+       stream with a header beat after reset.
+   * - ``m_done_tvalid``
+     - Low. A completion beat not yet taken is lost.
+   * - ``m_axi_ifetch_arvalid``, ``m_axi_mem_arvalid``, ``m_axi_mem_awvalid``,
+       ``m_axi_mem_wvalid``
+     - Low. Outstanding transactions are dropped, so the fabric must be reset
+       with the block.
+   * - ``m_axi_ifetch_rready``, ``m_axi_mem_rready``, ``m_axi_mem_bready``
+     - Low.
+   * - ``s_apb_pready``, ``s_apb_pslverr``, ``s_apb_prdata``
+     - Low, low, zero. An APB transfer in progress is not completed.
+   * - ``irq``
+     - Low.
+   * - ``ctx_headroom_warps``, ``ctx_headroom_blocks``
+     - Zero. They show the reset quotas from the second cycle after reset.
+   * - ``m_sampler_req_tvalid``, ``m_rt_tvalid``, ``s_sampler_rsp_tready``
+     - Low (G only).
+
+The first transfer after reset ends is accepted normally. A transfer that is
+presented in the first cycle in which ``rst_n`` is high is accepted in that
+cycle when the block is otherwise ready. Reset leaves every context DISABLED
+with the register values given in the register map.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 333 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``s_dispatch_tvalid``
+     - in
+     - 1
+     - Dispatch stream beat valid.
+   * - ``s_dispatch_tready``
+     - out
+     - 1
+     - Dispatch stream beat accepted.
+   * - ``s_dispatch_tdata``
+     - in
+     - 128
+     - Header or payload beat.
+   * - ``s_dispatch_tlast``
+     - in
+     - 1
+     - Last beat of a warp packet.
+   * - ``m_done_tvalid``
+     - out
+     - 1
+     - Completion beat valid.
+   * - ``m_done_tready``
+     - in
+     - 1
+     - Completion beat accepted.
+   * - ``m_done_tdata``
+     - out
+     - ``CEU_DONE_W`` (32)
+     - Completion beat.
+   * - ``m_axi_ifetch_ar*``
+     - out
+     - AXI4
+     - Instruction fetch read address: ``arid`` (``CEU_IF_ID_W``),
+       ``araddr`` (32), ``arlen``, ``arsize``, ``arburst``, ``arlock``,
+       ``arcache``, ``arprot``, ``arqos``, ``aruser`` (``CEU_AXI_USER_W``).
+       ``arready`` is an input.
+   * - ``m_axi_ifetch_r*``
+     - in
+     - AXI4
+     - Instruction fetch read data: ``rid``, ``rdata`` (128), ``rresp``,
+       ``rlast``. ``rready`` is an output.
+   * - ``m_axi_mem_aw*``, ``m_axi_mem_w*``, ``m_axi_mem_b*``,
+       ``m_axi_mem_ar*``, ``m_axi_mem_r*``
+     - out/in
+     - AXI4
+     - Data master with 256-bit data and ``CEU_MEM_ID_W`` (4) ID bits,
+       ``awuser`` and ``aruser`` of ``CEU_AXI_USER_W`` bits.
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``s_apb_paddr``
+     - in
+     - ``CEU_APB_ADDR_W`` (12)
+     - Byte address. Bits 1:0 are ignored.
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - Write strobes. A write must have all four set.
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - Read data, valid in the access phase of a read.
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - High whenever ``rst_n`` is high. Transfers have no wait states.
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - The transfer was refused. Valid in the access phase.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``.
+   * - ``ctx_headroom_warps``
+     - out
+     - 4 x 5
+     - Warp slots that each context can still take, context ``c`` at bits
+       ``5*c+4:5*c``.
+   * - ``ctx_headroom_blocks``
+     - out
+     - 4 x 9
+     - Register blocks that each context can still take, context ``c`` at
+       bits ``9*c+8:9*c``.
+   * - ``m_sampler_req_*``
+     - out
+     - AXI4-Stream, 256
+     - Sampler requests (G only): ``tvalid``, ``tready`` (in), ``tdata``,
+       ``tlast``.
+   * - ``s_sampler_rsp_*``
+     - in
+     - AXI4-Stream, 256
+     - Sampler responses (G only): ``tvalid``, ``tready`` (out), ``tdata``,
+       ``tlast``.
+   * - ``m_rt_*``
+     - out
+     - AXI4-Stream, 256
+     - Render-target writes (G only): ``tvalid``, ``tready`` (in), ``tdata``,
+       ``tlast``.
+
+The data master and the message ports are not yet built. Until they are, the
+data master and the message masters present no request.
+
+Dispatch stream
+---------------
+
+The command front end sends one packet per warp. A packet is a header beat
+followed by ``NPAYLOAD`` payload registers of four beats each, and it ends at
+the beat that has ``tlast`` set. The stream has no ``tkeep`` or ``tstrb``, so
+every byte of every beat is valid. Reserved header bits are ignored.
+
+.. list-table:: Header beat
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``CEU_DH_CTX``
+     - 1:0
+     - Context of the workgroup.
+   * - ``CEU_DH_FIRST``
+     - 2
+     - The packet opens a new workgroup.
+   * - ``CEU_DH_BLOCKS``
+     - 13:8
+     - Register blocks of 8 registers that each warp of the workgroup needs,
+       0 to 32.
+   * - ``CEU_DH_WARPS``
+     - 20:16
+     - Warps in the workgroup, 1 to 16. The value 0 is taken as 1.
+   * - ``CEU_DH_NPAYLOAD``
+     - 31:24
+     - Payload registers that follow, written to ``r0`` upwards.
+   * - ``CEU_DH_PC``
+     - 63:32
+     - Kernel PC, the byte address of the warp's first instruction.
+   * - ``CEU_DH_MASK``
+     - 79:64
+     - Channel mask. It becomes the warp's active mask.
+   * - ``CEU_DH_TAG``
+     - 95:80
+     - Dispatch tag, returned in the warp's completion beat.
+
+Payload register ``j`` is carried by beats ``4j+1`` to ``4j+4`` of the
+packet, counting the header as beat 0. Beat ``4j+1+k`` carries channels
+``4k`` to ``4k+3`` of register ``rj``, with channel ``4k`` in bits 31:0 and
+channel ``4k+3`` in bits 127:96.
+
+These rules decide what a packet writes:
+
+* The packet ends at the beat with ``tlast``, whatever ``NPAYLOAD`` says.
+* A header beat with ``tlast`` set is a warp with no payload.
+* When ``tlast`` comes before the last beat of register ``rj``, the channels
+  of ``rj`` that were received are written and its other channels read as
+  zero. Registers after it are not written.
+* Beats after beat ``4*NPAYLOAD`` are discarded.
+* Payload registers at or above ``8*BLOCKS`` are discarded.
+* Every register of the warp's allocation that the payload does not write
+  reads as zero.
+
+The warp starts at the kernel PC with the channel mask as its active mask,
+an empty mask stack and every predicate bit clear. A warp whose channel mask
+is zero is launched as usual and runs no channel.
+
+Workgroups
+~~~~~~~~~~
+
+Warps of one workgroup arrive back to back. A header with ``FIRST`` set opens
+a workgroup of ``WARPS`` warps, each needing ``BLOCKS`` register blocks, and
+the following headers belong to it until ``WARPS`` packets have been consumed.
+While a workgroup is open, the ``CTX``, ``FIRST``, ``WARPS`` and ``BLOCKS``
+fields of its later headers are ignored. When no workgroup is open, a header
+opens one whether ``FIRST`` is set or not. The ``PC``, ``MASK``, ``TAG`` and
+``NPAYLOAD`` fields are taken from every header.
+
+The whole workgroup's warp slots and register blocks are reserved at its
+first header, all or nothing. At the first header, the workgroup is treated
+by the first rule of this list that applies:
+
+1. The context is not ENABLED. The workgroup is consumed and dropped, and no
+   fault is raised.
+2. The workgroup exceeds the context's quota outright: ``WARPS`` is above the
+   warp quota, ``WARPS * BLOCKS`` is above the block quota, or ``BLOCKS`` is
+   above 32. The workgroup is consumed and dropped, and a fault
+   ``CEU_FAULT_QUOTA`` of the context is reported, which starts its drain.
+3. The context's used warps plus ``WARPS`` are within its warp quota, its
+   used blocks plus ``WARPS * BLOCKS`` are within its block quota, and at
+   least ``WARPS`` slots and ``WARPS * BLOCKS`` blocks are free. The
+   workgroup is placed.
+4. Otherwise the stream is held (``s_dispatch_tready`` low) at the header,
+   and the rules are applied again in the next cycle, with the quotas and
+   context state of that cycle.
+
+Used warps and blocks count the slots and blocks held by the context's live
+warps and those reserved for its open workgroup. Free slots and blocks exclude
+those reserved.
+
+When the context stops being ENABLED while its workgroup is open, the
+workgroup's reservation is released at once, and its remaining packets are
+consumed and dropped as they arrive, even if the context is enabled again in
+the meantime. A warp whose header was accepted before that point has its slot
+and is launched, and is then freed by the drain with status FAULTED or
+KILLED.
+
+A warp is dropped when its header is accepted, and its remaining beats are
+consumed and discarded. Every packet consumed produces exactly one completion
+beat, with status DROPPED for a dropped warp. Every dropped warp also counts
+in the context's ``C_DROPPED`` register.
+
+Completion stream
+-----------------
+
+Each warp produces one completion beat on ``m_done_*``.
+
+.. list-table:: Completion beat
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``CEU_DONE_TAG``
+     - 15:0
+     - Dispatch tag of the warp.
+   * - ``CEU_DONE_CTX``
+     - 17:16
+     - Context of the warp's workgroup.
+   * - ``CEU_DONE_STATUS``
+     - 19:18
+     - How the warp ended (below).
+   * - ``CEU_DONE_SLOT``
+     - 23:20
+     - Warp slot. Zero for a dropped warp.
+   * - ``CEU_DONE_RSVD``
+     - 31:24
+     - Zero.
+
+.. list-table:: Completion status
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Status
+     - Code
+     - Meaning
+   * - ``CEU_DONE_OK``
+     - 0
+     - The warp executed EXIT for its last channel.
+   * - ``CEU_DONE_FAULTED``
+     - 1
+     - The warp was freed by the drain that a fault of its context started.
+   * - ``CEU_DONE_KILLED``
+     - 2
+     - The warp was freed by the drain that a ``KILL`` command started.
+   * - ``CEU_DONE_DROPPED``
+     - 3
+     - The warp was consumed from the stream and never launched.
+
+Beats leave in the order in which warps end. A launched warp ends when
+dispatch starts to free it (the beat is queued before its slot and blocks are
+returned), and a dropped warp ends when its header is accepted. When
+``m_done_tready`` is low, the beat waits with ``tdata`` stable, and the warps
+behind it wait to be freed or dropped, so no beat is ever lost. A warp that
+has executed EXIT keeps its slot and blocks until its beat has been loaded
+into the output register.
+
+Register allocation
+-------------------
+
+Registers are allocated in blocks of 8 from a pool of 256 blocks. Any free
+blocks will do, because each warp keeps its own map of up to 32 blocks, so
+the pool never fragments and the free count alone decides whether a
+workgroup fits. A warp owns registers ``r0`` to ``r(8*BLOCKS-1)``. An
+instruction that names a register outside that range faults (see the
+instruction set, section Register bounds).
+
+The headroom outputs tell the front end how much each context can still take
+without holding the stream:
+
+* ``ctx_headroom_warps[c] = min(quota_warps[c] - used_warps[c], free_slots)``
+* ``ctx_headroom_blocks[c] = min(quota_blocks[c] - used_blocks[c], free_blocks)``
+
+A negative difference, after a quota has been lowered, reads as zero. The
+outputs are registered and show the state of the previous cycle. They do not
+depend on the context state. ``C_HEADROOM`` reads the same values.
+
+Control registers
+-----------------
+
+The APB slave has no wait states. A transfer completes in its access phase,
+with ``s_apb_prdata`` and ``s_apb_pslverr`` valid while ``s_apb_psel``,
+``s_apb_penable`` and ``s_apb_pready`` are high. A write takes effect at the
+end of its access phase, so the logic sees it from the next cycle on.
+
+A write is refused with ``PSLVERR``, and has no effect, when:
+
+* the offset is unmapped or the register is read-only;
+* ``s_apb_pstrb`` is not ``4'hF``;
+* the value breaks a rule given for the register below.
+
+A read of an unmapped offset returns 0 with ``PSLVERR``. A read of a
+write-only register returns 0 without error. Reserved bits read as 0 and
+are ignored on write.
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 10 18 8 16 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - see field
+     - 0x43455547 ("CEUG") on G, 0x43455543 ("CEUC") on C.
+   * - 0x004
+     - ``CAPS``
+     - RO
+     - see field
+     - [0] variant, 1 for C. [15:8] warp slots, 16. [23:16] contexts, 4.
+   * - 0x008
+     - ``MODE``
+     - RW
+     - 2 (SCC)
+     - [1:0] compaction mode: 0 off, 1 BCC, 2 SCC. A write of 3 is refused.
+   * - 0x00C
+     - ``RETRY``
+     - RW
+     - 16
+     - [7:0] atomic retry limit.
+   * - 0x010
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [3:0] fault of context 0 to 3. [7:4] kill-done (drain complete) of
+       context 0 to 3. Write 1 to clear a bit. An event in the same cycle as
+       the clear leaves the bit set.
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [7:0] same layout as ``IRQ_STATUS``.
+   * - 0x018
+     - ``CTX_STATE``
+     - RO
+     - 0
+     - [2c+1:2c] state of context ``c`` (below).
+   * - 0x020
+     - ``CYCLES``
+     - RO
+     - 0
+     - Cycles since reset or ``PERF_CLEAR``.
+   * - 0x024
+     - ``FPU_BUSY``
+     - RO
+     - 0
+     - Cycles in which the FPU pipe accepted a compressed cycle.
+   * - 0x028
+     - ``INT_BUSY``
+     - RO
+     - 0
+     - Cycles in which the integer pipe accepted a compressed cycle.
+   * - 0x030
+     - ``ISSUED_FPU``
+     - RO
+     - 0
+     - Grants on the FPU port.
+   * - 0x034
+     - ``ISSUED_INT``
+     - RO
+     - 0
+     - Grants on the INT port.
+   * - 0x038
+     - ``ISSUED_LSU``
+     - RO
+     - 0
+     - Grants on the LSU port.
+   * - 0x03C
+     - ``ISSUED_CTRL``
+     - RO
+     - 0
+     - Grants on the CTRL port.
+   * - 0x040
+     - ``PERF_CLEAR``
+     - WO
+     - none
+     - Any write clears every counter: the seven above and ``C_DROPPED``,
+       ``C_ISSUED`` and ``C_RETIRED`` of every context.
+
+Counters are 32 bits wide and wrap. A counter reads the value it had at the
+end of the previous cycle. An event in the cycle of a ``PERF_CLEAR`` write is
+not counted.
+
+Each context ``c`` has a block of registers at ``0x100 + 0x40 * c``.
+
+.. list-table:: Per-context registers
+   :header-rows: 1
+   :widths: 10 18 8 16 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``C_CTRL``
+     - RW
+     - 0
+     - Write: one command bit, [0] ENABLE, [1] KILL, [2] INVAL, [3] DISABLE.
+       A write with none or more than one of these bits set is refused.
+       Read: [1:0] state, [4] busy (an ENABLE or INVAL is in progress).
+   * - 0x04
+     - ``C_QUOTA``
+     - RW
+     - 16, 256
+     - [4:0] warp slots, 0 to 16. [24:16] register blocks, 0 to 256. A write
+       with either field above its range is refused.
+   * - 0x08
+     - ``C_WEIGHT``
+     - RW
+     - 1
+     - [7:0] arbitration weight. 0 is taken as 1.
+   * - 0x0C
+     - ``C_SLM_BASE``
+     - RW
+     - 0
+     - [16:0] first byte of the SLM window.
+   * - 0x10
+     - ``C_SLM_LIMIT``
+     - RW
+     - 0
+     - [16:0] byte after the last byte of the SLM window.
+   * - 0x14
+     - ``C_FCAUSE``
+     - RO
+     - 0
+     - [31] a fault is recorded. [7:0] fault code. [11:8] warp slot.
+   * - 0x18
+     - ``C_FPC``
+     - RO
+     - 0
+     - PC of the faulting instruction.
+   * - 0x1C
+     - ``C_FADDR``
+     - RO
+     - 0
+     - Address of the faulting access.
+   * - 0x20
+     - ``C_HEADROOM``
+     - RO
+     - 0
+     - [4:0] warp slots, [24:16] register blocks, as on the headroom outputs.
+   * - 0x24
+     - ``C_DROPPED``
+     - RO
+     - 0
+     - Dropped warps.
+   * - 0x28
+     - ``C_ISSUED``
+     - RO
+     - 0
+     - Instructions granted for the context on all four ports.
+   * - 0x2C
+     - ``C_RETIRED``
+     - RO
+     - 0
+     - Warps completed with status OK.
+
+The global offset 0x01C, offsets 0x044 to 0x0FF, offsets 0x30 to 0x3F of
+each context block and every offset from 0x200 up are unmapped.
+
+SLM window
+~~~~~~~~~~
+
+The window of a context covers the SLM bytes from ``C_SLM_BASE`` up to but
+not including ``C_SLM_LIMIT``. A window whose base is not below its limit is
+empty. A write to ``C_SLM_BASE`` or ``C_SLM_LIMIT`` is refused when:
+
+* the context is not DISABLED or HALTED, or an ENABLE is in progress;
+* the value is not a multiple of 128 or is above 65536;
+* the resulting window is not empty and overlaps the non-empty window of
+  another context.
+
+Because the window can only change while the context is DISABLED or HALTED,
+the next ENABLE zeroes the new window before any warp of the context is
+accepted. To move a window, write the new base first when it lies above the
+old limit (the window is then empty) and the new limit first otherwise.
+
+Context states
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - State
+     - Code
+     - Meaning
+   * - DISABLED
+     - 0
+     - Reset state. Dispatches are dropped.
+   * - ENABLED
+     - 1
+     - Warps are accepted and run.
+   * - DRAINING
+     - 2
+     - A fault or ``KILL`` stopped the context. Its warps are being freed.
+       Dispatches are dropped.
+   * - HALTED
+     - 3
+     - The drain is complete. Dispatches are dropped, and the fault record
+       is kept for software.
+
+The commands of ``C_CTRL`` act as follows. A command refused with
+``PSLVERR`` has no effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Command
+     - Accepted in
+     - Effect
+   * - ENABLE
+     - DISABLED, HALTED, and no ENABLE in progress
+     - Invalidates the context's I-cache and L1 lines, zeroes its SLM
+       window and clears its fault record. The state then becomes ENABLED.
+       Until the invalidation and the zeroing are done the state still reads
+       DISABLED or HALTED and ``C_CTRL`` bit 4 is set, so you poll
+       ``CTX_STATE`` or ``C_CTRL`` for ENABLED.
+   * - KILL
+     - ENABLED
+     - Starts a drain (DRAINING). Its warps end with status KILLED. When
+       no fault is recorded, the code ``CEU_FAULT_KILL`` is recorded with
+       slot, PC and address 0, and the fault interrupt is not raised.
+   * - INVAL
+     - any state
+     - Invalidates the context's I-cache and L1 lines, and marks its fills
+       in flight so that they are not installed. ``C_CTRL`` bit 4 is set
+       until this is done.
+   * - DISABLE
+     - HALTED, or ENABLED with no live warp, and no ENABLE in progress
+     - The state becomes DISABLED.
+
+A context in DRAINING becomes HALTED in the first cycle in which it has no
+live warp and no I-cache or L1 fill outstanding, and then sets its kill-done
+bit in ``IRQ_STATUS``. Kill-done is set by every drain, whether a fault or a
+``KILL`` started it.
+
+Quota and weight writes take effect for the next workgroup placed and the
+next arbitration decision. A lowered quota does not affect warps already
+placed.
+
+Faults
+------
+
+A fault of a context is reported by the unit that detects it. The first
+fault since the context was last enabled is recorded in ``C_FCAUSE``,
+``C_FPC`` and ``C_FADDR``, and later faults are not recorded. Recording a
+fault sets the context's fault bit in ``IRQ_STATUS``. A fault of an ENABLED
+context starts its drain. When several units report faults of one context in
+one cycle, the report of the lowest source number below is recorded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 10 58
+
+   * - Code
+     - Value
+     - Precise
+     - Cause
+   * - ``CEU_FAULT_REG_BOUNDS``
+     - 1
+     - yes
+     - Register index outside the warp's allocation.
+   * - ``CEU_FAULT_SLM_BOUNDS``
+     - 2
+     - yes
+     - SLM address outside the context's window.
+   * - ``CEU_FAULT_STACK_OVER``
+     - 3
+     - yes
+     - Push onto a full mask stack.
+   * - ``CEU_FAULT_STACK_UNDER``
+     - 4
+     - yes
+     - Pop from an empty mask stack.
+   * - ``CEU_FAULT_STACK_FRAME``
+     - 5
+     - yes
+     - Mismatched stack frame.
+   * - ``CEU_FAULT_ILLEGAL``
+     - 6
+     - yes
+     - Illegal or unsupported instruction.
+   * - ``CEU_FAULT_MISALIGNED``
+     - 7
+     - yes
+     - Misaligned memory access.
+   * - ``CEU_FAULT_FETCH``
+     - 8
+     - yes
+     - AXI error on an instruction fetch.
+   * - ``CEU_FAULT_DATA``
+     - 9
+     - no
+     - AXI error on a data read or write. The data is dropped.
+   * - ``CEU_FAULT_NO_EXCL``
+     - 10
+     - no
+     - An exclusive read was not supported. No write is made.
+   * - ``CEU_FAULT_RETRY``
+     - 11
+     - no
+     - The atomic retry limit was reached. No write is made.
+   * - ``CEU_FAULT_QUOTA``
+     - 12
+     - n/a
+     - A workgroup exceeded the context's quota and was dropped.
+   * - ``CEU_FAULT_KILL``
+     - 13
+     - n/a
+     - Recorded by ``KILL`` when no fault was recorded.
+
+.. list-table:: Fault record
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - code
+     - The fault code.
+   * - slot
+     - The warp slot of the faulting instruction. 0 for quota and kill.
+   * - PC
+     - The PC of the faulting instruction. For a quota fault, the kernel PC
+       of the first header. 0 for kill.
+   * - address
+     - The byte address of the faulting access for memory and fetch faults.
+       For a quota fault, bits 31:0 of the first header. Otherwise 0.
+
+.. list-table:: Fault sources, in priority order
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Source
+     - Number
+     - Unit
+   * - ``CEU_FSRC_DISPATCH``
+     - 0
+     - Dispatch (quota).
+   * - ``CEU_FSRC_SIMT``
+     - 1
+     - SIMT control (stack faults, illegal instructions, fetch errors).
+   * - ``CEU_FSRC_FPU_ISS``
+     - 2
+     - FPU issue (register bounds).
+   * - ``CEU_FSRC_INT_ISS``
+     - 3
+     - INT issue (register bounds).
+   * - ``CEU_FSRC_LSU_ISS``
+     - 4
+     - LSU issue (register bounds, SLM bounds, misaligned).
+   * - ``CEU_FSRC_LSU``
+     - 5
+     - Load-store unit (data errors, atomics).
+   * - ``CEU_FSRC_MSG``
+     - 6
+     - Message unit.
+
+A precise fault means that the faulting instruction has no effect and no
+younger instruction of the warp has any effect. Older instructions complete.
+
+Drain
+~~~~~
+
+A drain affects only its own context, and the other contexts continue. In
+DRAINING:
+
+* no instruction of the context is issued;
+* instructions already in a pipe complete and write back;
+* loads still outstanding are drained and their data discarded, and stores
+  are acknowledged;
+* every warp of the context waiting at a barrier is released;
+* each warp is freed, with its slot and register blocks, only once it is
+  idle (no instruction in flight), and its completion beat is FAULTED or
+  KILLED, or OK when it had already executed EXIT;
+* dispatches of the context are dropped;
+* kill-done is signalled only after the context's outstanding I-cache and L1
+  fills have returned.
+
+AXI masters
+-----------
+
+Every read and write address carries the context ID of the request in
+``aruser`` or ``awuser``. A downstream MMU can use it to select the
+context's translation.
+
+The instruction fetch master only reads. Each fill is a 64-byte INCR burst
+of four 128-bit beats (``arlen`` 3, ``arsize`` 4, ``arburst`` INCR) at a
+64-byte aligned address. ``arlock`` is 0. ``arcache``, ``arprot`` and
+``arqos`` are constant. Bursts of different IDs may complete in any order,
+and the beats of one burst must not be interleaved with those of another. A
+burst with ``SLVERR`` or ``DECERR`` on any beat makes every instruction of the
+line fault with ``CEU_FAULT_FETCH`` when it reaches the head of its warp.
+
+The data master is not yet built.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Meeting
+     - Outcome
+   * - Register bank, reads and writes in one cycle
+     - Writes win over reads. Among writers the FPU writeback goes first,
+       then the integer writeback, then dispatch. A losing request waits,
+       and no write is lost.
+   * - Two ports retiring instructions of one warp
+     - The order across ports is free. Each instruction retires exactly
+       once.
+   * - Barrier
+     - The waiting warps of a workgroup are released together when every
+       warp of the workgroup has arrived or ended, and every warp of the
+       workgroup has been dispatched. A drain of the context releases them
+       at once.
+   * - APB write during traffic
+     - The write takes effect from the next cycle. A quota change does not
+       affect workgroups already placed.
+   * - Dispatch for a draining, halted or disabled context
+     - Dropped, with a DROPPED completion beat and a ``C_DROPPED`` count.
+   * - ``KILL`` or fault while a workgroup is half dispatched
+     - Warps already accepted are launched and drained. The remaining warps
+       are dropped.
+   * - ``KILL`` and a fault of one context in one cycle
+     - Both take effect. The fault is recorded, and the warps end KILLED.
+   * - ``DISABLE`` in the cycle a header of the context is accepted
+     - The header counts as a live warp, so the command is refused.
+   * - ``DISABLE`` and a fault of one context in one cycle
+     - The write is not refused, but the fault wins. The fault is recorded
+       and the context drains and then halts.
+   * - Warp completion and a dropped warp in one cycle
+     - The freed warp's beat leaves first.
+   * - SLM bank and word, L1 line, miss entry
+     - Specified with the load-store unit.
