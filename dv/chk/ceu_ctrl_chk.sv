@@ -1,0 +1,100 @@
+// Control block checker
+
+`include "ceu_defs.vh"
+
+module ceu_ctrl_chk (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_apb_psel,
+    input logic                       s_apb_penable,
+    input logic                       s_apb_pwrite,
+    input logic [               31:0] s_apb_prdata,
+    input logic                       s_apb_pready,
+    input logic                       s_apb_pslverr,
+    input logic                       irq,
+    input logic [                7:0] irq_status_reg,
+    input logic [                7:0] irq_enable_reg,
+    input logic [`CEU_CONTEXTS*2-1:0] ctx_state,
+    input logic [  `CEU_CONTEXTS-1:0] ctx_live,
+    input logic [  `CEU_CONTEXTS-1:0] enabling_reg,
+    input logic [  `CEU_CONTEXTS-1:0] ifetch_ctx_busy,
+    input logic [  `CEU_CONTEXTS-1:0] lsu_ctx_busy,
+    input logic [                1:0] cfg_mode
+);
+
+  localparam CTXS = `CEU_CONTEXTS;
+
+  // APB protocol
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+  a_pready_run :
+  assert property (@(posedge clk) rst_n |-> s_apb_pready);
+  a_pslverr_access :
+  assert property (@(posedge clk) s_apb_pslverr |-> s_apb_psel && s_apb_penable && rst_n);
+  a_prdata_idle :
+  assert property (@(posedge clk)
+      !(s_apb_psel && s_apb_penable && !s_apb_pwrite) |-> s_apb_prdata == 32'd0);
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
+  a_mode_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_mode != 2'd3);
+
+  // Context state machine
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTXS; ctx++) begin : g_ctx
+      `define CHK_STATE ctx_state[ctx*2+:2]
+
+      a_from_disabled :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          `CHK_STATE == `CEU_CTX_DISABLED |=> `CHK_STATE inside {`CEU_CTX_DISABLED, `CEU_CTX_ENABLED});
+      a_from_enabled :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          `CHK_STATE == `CEU_CTX_ENABLED |=> `CHK_STATE != `CEU_CTX_HALTED);
+      a_from_draining :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          `CHK_STATE == `CEU_CTX_DRAINING |=> `CHK_STATE inside {`CEU_CTX_DRAINING, `CEU_CTX_HALTED});
+      a_from_halted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          `CHK_STATE == `CEU_CTX_HALTED |=> `CHK_STATE != `CEU_CTX_DRAINING);
+      a_enable_after_inval :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          `CHK_STATE != `CEU_CTX_ENABLED ##1 `CHK_STATE == `CEU_CTX_ENABLED |-> $past(
+          enabling_reg[ctx]
+      ));
+      a_halt_when_empty :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          `CHK_STATE == `CEU_CTX_DRAINING ##1 `CHK_STATE == `CEU_CTX_HALTED |->
+          $past(
+          !ctx_live[ctx] && !ifetch_ctx_busy[ctx] && !lsu_ctx_busy[ctx]
+      ));
+      a_disable_empty :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          `CHK_STATE == `CEU_CTX_ENABLED ##1 `CHK_STATE == `CEU_CTX_DISABLED |-> $past(
+          !ctx_live[ctx]
+      ));
+    end
+  endgenerate
+  `undef CHK_STATE
+
+endmodule
+
+bind ceu_ctrl ceu_ctrl_chk u_ctrl_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_apb_psel     (s_apb_psel),
+    .s_apb_penable  (s_apb_penable),
+    .s_apb_pwrite   (s_apb_pwrite),
+    .s_apb_prdata   (s_apb_prdata),
+    .s_apb_pready   (s_apb_pready),
+    .s_apb_pslverr  (s_apb_pslverr),
+    .irq            (irq),
+    .irq_status_reg (irq_status_reg),
+    .irq_enable_reg (irq_enable_reg),
+    .ctx_state      (ctx_state),
+    .ctx_live       (ctx_live),
+    .enabling_reg   (enabling_reg),
+    .ifetch_ctx_busy(ifetch_ctx_busy),
+    .lsu_ctx_busy   (lsu_ctx_busy),
+    .cfg_mode       (cfg_mode)
+);

@@ -1,0 +1,763 @@
+// Dispatch and warp table
+
+`include "ceu_defs.vh"
+
+module ceu_dispatch (
+    input wire clk,
+    input wire rst_n,
+
+    // Dispatch stream
+    input  wire         s_dispatch_tvalid,
+    output wire         s_dispatch_tready,
+    input  wire [127:0] s_dispatch_tdata,
+    input  wire         s_dispatch_tlast,
+
+    // Completion stream
+    output wire                   m_done_tvalid,
+    input  wire                   m_done_tready,
+    output wire [`CEU_DONE_W-1:0] m_done_tdata,
+
+    // Quotas and context state
+    input wire [`CEU_CONTEXTS*5-1:0] cfg_quota_warps,
+    input wire [`CEU_CONTEXTS*9-1:0] cfg_quota_blocks,
+    input wire [`CEU_CONTEXTS*2-1:0] ctx_state,
+    input wire [  `CEU_CONTEXTS-1:0] ctx_drain_kill,
+
+    // Register file write port
+    output wire                     rf_wr_valid,
+    input  wire                     rf_wr_ready,
+    output wire [              1:0] rf_wr_bank,
+    output wire [   `CEU_ROW_W-1:0] rf_wr_row,
+    output wire [   `CEU_VEC_W-1:0] rf_wr_data,
+    output wire [`CEU_CHANNELS-1:0] rf_wr_mask,
+
+    // Launch
+    output wire                     launch_valid,
+    output wire [  `CEU_SLOT_W-1:0] launch_slot,
+    output wire [   `CEU_CTX_W-1:0] launch_ctx,
+    output wire [    `CEU_PC_W-1:0] launch_pc,
+    output wire [`CEU_CHANNELS-1:0] launch_mask,
+
+    // Warp table
+    output wire [            `CEU_WARPS-1:0] warp_valid,
+    output wire [ `CEU_WARPS*`CEU_CTX_W-1:0] warp_ctx,
+    output wire [`CEU_WARPS*`CEU_NBLK_W-1:0] warp_blocks,
+    output wire [            `CEU_MAP_W-1:0] warp_map,
+
+    // Barriers, exit and free
+    input  wire                   bar_arrive_valid,
+    input  wire [`CEU_SLOT_W-1:0] bar_arrive_slot,
+    output wire [ `CEU_WARPS-1:0] bar_release,
+    input  wire                   exit_valid,
+    input  wire [`CEU_SLOT_W-1:0] exit_slot,
+    input  wire [ `CEU_WARPS-1:0] sb_idle,
+    output wire                   free_valid,
+    output wire [`CEU_SLOT_W-1:0] free_slot,
+
+    // Context status
+    output wire [  `CEU_CONTEXTS-1:0] ctx_live,
+    output wire [`CEU_CONTEXTS*5-1:0] ctx_headroom_warps,
+    output wire [`CEU_CONTEXTS*9-1:0] ctx_headroom_blocks,
+    output wire [  `CEU_CONTEXTS-1:0] drop_pulse,
+    output wire [  `CEU_CONTEXTS-1:0] retire_pulse,
+
+    // Fault report and launch retire event
+    output wire                   fault_valid,
+    output wire [`CEU_FREP_W-1:0] fault_report,
+    output wire                   ret_valid,
+    output wire [ `CEU_RET_W-1:0] ret_bus
+);
+
+  localparam WARPS = `CEU_WARPS;
+  localparam CTXS = `CEU_CONTEXTS;
+  localparam SLOT_W = `CEU_SLOT_W;
+  localparam CTX_W = `CEU_CTX_W;
+  localparam BLOCK_W = `CEU_BLOCK_W;
+  localparam NBLK_W = `CEU_NBLK_W;
+  localparam MAP_ENTRIES = `CEU_MAP_ENTRIES;
+  localparam QWARP_W = 5;
+  localparam QBLK_W = 9;
+  localparam NEED_W = 11;
+  localparam BEAT_W = 10;
+  localparam BEAT_MAX = 10'd1023;
+  localparam BEAT_DATA_W = 128;
+  localparam [NBLK_W-1:0] MAX_BLOCKS = `CEU_MAP_ENTRIES;
+  localparam [QWARP_W-1:0] WARP_COUNT = `CEU_WARPS;
+
+  // Lowest set bit of a 16-bit vector
+  function [3:0] lowest_set;
+    input [15:0] bits;
+    integer i;
+    begin
+      lowest_set = 4'd0;
+      for (i = 15; i >= 0; i = i - 1) begin
+        if (bits[i]) begin
+          lowest_set = i[3:0];
+        end
+      end
+    end
+  endfunction
+
+  // Input buffer
+  reg  [    BEAT_DATA_W:0] fifo_data_reg       [            0:1];
+  reg                      fifo_wr_ptr_reg;
+  reg                      fifo_rd_ptr_reg;
+  reg  [              1:0] fifo_count_reg;
+  wire                     fifo_push;
+  wire                     fifo_pop;
+  wire                     head_valid;
+  wire [  BEAT_DATA_W-1:0] head_data;
+  wire                     head_last;
+
+  // Packet receive
+  reg                      in_packet_reg;
+  reg                      drop_packet_reg;
+  reg  [       BEAT_W-1:0] beat_count_reg;
+
+  // Open workgroup
+  reg                      wg_open_reg;
+  reg                      wg_cancel_reg;
+  reg  [        CTX_W-1:0] wg_ctx_reg;
+  reg  [       NBLK_W-1:0] wg_blocks_reg;
+  reg  [      QWARP_W-1:0] wg_left_reg;
+  reg  [       SLOT_W-1:0] wg_bar_reg;
+  reg  [       NEED_W-1:0] pend_blocks_reg;
+
+  // Warp being built
+  reg                      cur_active_reg;
+  reg                      cur_rx_done_reg;
+  reg  [       SLOT_W-1:0] cur_slot_reg;
+  reg  [        CTX_W-1:0] cur_ctx_reg;
+  reg  [    `CEU_PC_W-1:0] cur_pc_reg;
+  reg  [`CEU_CHANNELS-1:0] cur_mask_reg;
+  reg  [              7:0] cur_npayload_reg;
+  reg  [       NBLK_W-1:0] cur_blocks_reg;
+  reg  [       NBLK_W-1:0] cur_popped_reg;
+  reg  [              8:0] cur_written_reg;
+  reg  [              8:0] zero_index_reg;
+  reg  [      BLOCK_W-1:0] cur_map_reg         [0:MAP_ENTRIES-1];
+  reg  [   `CEU_VEC_W-1:0] assembly_reg;
+
+  // Register file write
+  reg                      wr_valid_reg;
+  reg  [              1:0] wr_bank_reg;
+  reg  [   `CEU_ROW_W-1:0] wr_row_reg;
+  reg  [   `CEU_VEC_W-1:0] wr_data_reg;
+
+  // Warp table
+  reg  [        WARPS-1:0] slot_busy_reg;
+  reg  [        WARPS-1:0] slot_live_reg;
+  reg  [        WARPS-1:0] slot_ended_reg;
+  reg  [  WARPS*CTX_W-1:0] slot_ctx_reg;
+  reg  [ WARPS*NBLK_W-1:0] slot_blocks_reg;
+  reg  [ WARPS*SLOT_W-1:0] slot_bar_reg;
+  reg  [     WARPS*16-1:0] slot_tag_reg;
+  reg  [   `CEU_MAP_W-1:0] warp_map_reg;
+
+  // Per-context usage
+  reg  [      QWARP_W-1:0] live_warps_reg      [       0:CTXS-1];
+  reg  [       QBLK_W-1:0] held_blocks_reg     [       0:CTXS-1];
+
+  // Launch, retire and outputs
+  reg                      launch_valid_reg;
+  reg  [       SLOT_W-1:0] launch_slot_reg;
+  reg  [        CTX_W-1:0] launch_ctx_reg;
+  reg  [    `CEU_PC_W-1:0] launch_pc_reg;
+  reg  [`CEU_CHANNELS-1:0] launch_mask_reg;
+  reg                      ret_active_reg;
+  reg  [       SLOT_W-1:0] ret_slot_reg;
+  reg  [       NBLK_W-1:0] ret_index_reg;
+  reg                      free_valid_reg;
+  reg  [       SLOT_W-1:0] free_slot_reg;
+  reg                      done_valid_reg;
+  reg  [  `CEU_DONE_W-1:0] done_data_reg;
+  reg  [         CTXS-1:0] drop_pulse_reg;
+  reg  [         CTXS-1:0] retire_pulse_reg;
+  reg                      fault_valid_reg;
+  reg  [  `CEU_FREP_W-1:0] fault_report_reg;
+  reg  [ CTXS*QWARP_W-1:0] headroom_warps_reg;
+  reg  [  CTXS*QBLK_W-1:0] headroom_blocks_reg;
+
+  // Buffer the stream so that tready comes from a register
+  assign s_dispatch_tready = rst_n && (fifo_count_reg != 2'd2);
+  assign fifo_push = s_dispatch_tvalid && s_dispatch_tready;
+  assign head_valid = fifo_count_reg != 2'd0;
+  assign head_data = fifo_data_reg[fifo_rd_ptr_reg][BEAT_DATA_W-1:0];
+  assign head_last = fifo_data_reg[fifo_rd_ptr_reg][BEAT_DATA_W];
+
+  always @(posedge clk) begin
+    if (fifo_push) begin
+      fifo_data_reg[fifo_wr_ptr_reg] <= {s_dispatch_tlast, s_dispatch_tdata};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_wr_ptr_reg <= 1'b0;
+      fifo_rd_ptr_reg <= 1'b0;
+      fifo_count_reg  <= 2'd0;
+    end else begin
+      if (fifo_push) begin
+        fifo_wr_ptr_reg <= ~fifo_wr_ptr_reg;
+      end
+      if (fifo_pop) begin
+        fifo_rd_ptr_reg <= ~fifo_rd_ptr_reg;
+      end
+      fifo_count_reg <= fifo_count_reg + {1'b0, fifo_push} - {1'b0, fifo_pop};
+    end
+  end
+
+  // Usage totals and free resources
+  wire [QWARP_W-1:0] pend_warps;
+  wire [ NEED_W-1:0] pend_blocks;
+  wire [QWARP_W-1:0] total_live;
+  wire [ QBLK_W-1:0] total_held;
+  wire [QWARP_W-1:0] free_slots;
+  wire [ NEED_W-1:0] free_blocks;
+
+  assign pend_warps = (wg_open_reg && !wg_cancel_reg) ? wg_left_reg : {QWARP_W{1'b0}};
+  assign pend_blocks = (wg_open_reg && !wg_cancel_reg) ? pend_blocks_reg : {NEED_W{1'b0}};
+  assign total_live = live_warps_reg[0] + live_warps_reg[1] + live_warps_reg[2] + live_warps_reg[3];
+  assign total_held  = held_blocks_reg[0] + held_blocks_reg[1] + held_blocks_reg[2] +
+      held_blocks_reg[3];
+  assign free_slots = WARP_COUNT - total_live - pend_warps;
+  assign free_blocks = `CEU_BLOCKS - {2'b00, total_held} - pend_blocks;
+
+  // Decode the header at the head of the buffer
+  wire [  CTX_W-1:0] field_ctx;
+  wire [ NBLK_W-1:0] field_blocks;
+  wire [QWARP_W-1:0] field_warps;
+  wire [QWARP_W-1:0] first_warps;
+  wire [ NEED_W-1:0] first_need;
+  wire [  CTX_W-1:0] hdr_ctx;
+  wire [ NBLK_W-1:0] hdr_blocks;
+  wire               hdr_enabled;
+  wire [QWARP_W-1:0] quota_warps;
+  wire [ QBLK_W-1:0] quota_blocks;
+  wire               first_over;
+  wire               first_fits;
+
+  assign field_ctx = head_data[`CEU_DH_CTX];
+  assign field_blocks = head_data[`CEU_DH_BLOCKS];
+  assign field_warps = head_data[`CEU_DH_WARPS];
+  assign first_warps = (field_warps == {QWARP_W{1'b0}}) ? 5'd1 : field_warps;
+  assign first_need = first_warps * field_blocks;
+  assign hdr_ctx = wg_open_reg ? wg_ctx_reg : field_ctx;
+  assign hdr_blocks = wg_open_reg ? wg_blocks_reg : field_blocks;
+  assign hdr_enabled = ctx_state[hdr_ctx*2+:2] == `CEU_CTX_ENABLED;
+  assign quota_warps = cfg_quota_warps[hdr_ctx*QWARP_W+:QWARP_W];
+  assign quota_blocks = cfg_quota_blocks[hdr_ctx*QBLK_W+:QBLK_W];
+
+  assign first_over = (first_warps > quota_warps) ||
+      (first_need > {2'b00, quota_blocks}) || (field_blocks > MAX_BLOCKS);
+  assign first_fits = ({1'b0, live_warps_reg[hdr_ctx]} + {1'b0, first_warps} <=
+      {1'b0, quota_warps}) &&
+      ({2'b00, held_blocks_reg[hdr_ctx]} + first_need <= {2'b00, quota_blocks}) &&
+      (first_warps <= free_slots) && (first_need <= free_blocks);
+
+  // Decide on the header: drop, place or hold
+  wire header_phase;
+  wire header_here;
+  wire done_free;
+  wire retire_load;
+  wire drop_ok;
+  wire later_drop;
+  wire first_drop;
+  wire first_place;
+  wire hdr_drop;
+  wire hdr_place;
+  wire hdr_take;
+  wire hdr_fault;
+  wire [SLOT_W-1:0] new_slot;
+  wire [WARPS-1:0] bar_in_use;
+  wire [SLOT_W-1:0] new_bar;
+
+  assign header_phase = !in_packet_reg && !cur_active_reg;
+  assign header_here  = head_valid && header_phase;
+  assign done_free    = !done_valid_reg || m_done_tready;
+  assign drop_ok      = done_free && !retire_load;
+  assign later_drop   = wg_cancel_reg || !hdr_enabled;
+  assign first_drop   = !hdr_enabled || first_over;
+  assign first_place  = hdr_enabled && !first_over && first_fits;
+  assign hdr_drop     = header_here && drop_ok && (wg_open_reg ? later_drop : first_drop);
+  assign hdr_place    = header_here && (wg_open_reg ? !later_drop : first_place);
+  assign hdr_take     = hdr_drop || hdr_place;
+  assign hdr_fault    = hdr_drop && !wg_open_reg && hdr_enabled;
+  assign new_slot     = lowest_set(~slot_busy_reg);
+  assign new_bar      = lowest_set(~bar_in_use);
+
+  // Payload beats of the warp being built
+  wire [           7:0] body_index;
+  wire [           1:0] body_quarter;
+  wire                  body_here;
+  wire                  body_keep;
+  wire                  body_commit;
+  wire                  body_stall;
+  wire                  body_take;
+  wire [`CEU_VEC_W-1:0] body_merged;
+  wire [   BLOCK_W-1:0] body_block;
+
+  assign body_index = beat_count_reg[9:2];
+  assign body_quarter = beat_count_reg[1:0];
+  assign body_here = head_valid && in_packet_reg;
+  assign body_keep    = !drop_packet_reg && (beat_count_reg < {cur_npayload_reg, 2'b00}) &&
+      ({1'b0, body_index} < {cur_blocks_reg, 3'b000});
+  assign body_commit = body_keep && ((body_quarter == 2'd3) || head_last);
+  assign body_stall = body_commit && (wr_valid_reg || ({1'b0, body_index[7:3]} >= cur_popped_reg));
+  assign body_take = body_here && !body_stall;
+  assign body_block = cur_map_reg[body_index[7:3]];
+  assign fifo_pop = hdr_take || body_take;
+
+  genvar quarter;
+  generate
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_merge
+      assign body_merged[quarter*BEAT_DATA_W+:BEAT_DATA_W] = (body_quarter == quarter) ?
+          head_data : assembly_reg[quarter*BEAT_DATA_W+:BEAT_DATA_W];
+    end
+  endgenerate
+
+  // Block allocation, zero fill and launch of the warp being built
+  wire [        8:0] reg_total;
+  wire               pop_block;
+  wire [BLOCK_W-1:0] pool_block;
+  // Pool status is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire               pool_any;
+  wire [        8:0] pool_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire               zero_write;
+  wire [BLOCK_W-1:0] zero_block;
+  wire               launch_now;
+
+  assign reg_total = {cur_blocks_reg, 3'b000};
+  assign pop_block = cur_active_reg && (cur_popped_reg < cur_blocks_reg);
+  assign zero_block = cur_map_reg[zero_index_reg[7:3]];
+  assign zero_write = cur_active_reg && cur_rx_done_reg && (zero_index_reg < reg_total) &&
+      !wr_valid_reg && ({1'b0, zero_index_reg[7:3]} < cur_popped_reg);
+  assign launch_now = cur_active_reg && cur_rx_done_reg && (zero_index_reg >= reg_total) &&
+      !wr_valid_reg && (cur_popped_reg == cur_blocks_reg);
+
+  // Retirement of idle warps that ended or whose context stopped
+  wire [WARPS-1:0] slot_stopped;
+  wire [WARPS-1:0] retire_eligible;
+  wire [SLOT_W-1:0] retire_slot;
+  wire [NBLK_W-1:0] ret_blocks;
+  wire [CTX_W-1:0] ret_ctx;
+  wire ret_release;
+  wire ret_finish;
+  wire [BLOCK_W-1:0] ret_block;
+  wire [1:0] retire_status;
+  wire [CTX_W-1:0] retire_ctx;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_slot_state
+      assign slot_stopped[slot] = ctx_state[slot_ctx_reg[slot*CTX_W+:CTX_W]*2+:2] !=
+          `CEU_CTX_ENABLED;
+    end
+  endgenerate
+
+  assign retire_eligible = slot_live_reg & sb_idle & (slot_ended_reg | slot_stopped);
+  assign retire_slot = lowest_set(retire_eligible);
+  assign retire_load = !ret_active_reg && (retire_eligible != {WARPS{1'b0}}) && done_free;
+  assign retire_ctx = slot_ctx_reg[retire_slot*CTX_W+:CTX_W];
+  assign retire_status   = slot_ended_reg[retire_slot] ? `CEU_DONE_OK :
+      (ctx_drain_kill[retire_ctx] ? `CEU_DONE_KILLED : `CEU_DONE_FAULTED);
+  assign ret_blocks = slot_blocks_reg[ret_slot_reg*NBLK_W+:NBLK_W];
+  assign ret_ctx = slot_ctx_reg[ret_slot_reg*CTX_W+:CTX_W];
+  assign ret_release = ret_active_reg && (ret_index_reg < ret_blocks);
+  assign ret_finish = ret_active_reg && (ret_index_reg == ret_blocks);
+  assign ret_block = warp_map_reg[(ret_slot_reg*MAP_ENTRIES+ret_index_reg)*BLOCK_W+:BLOCK_W];
+
+  ceu_dispatch_pool u_pool (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc_valid  (pop_block),
+      .alloc_block  (pool_block),
+      .alloc_any    (pool_any),
+      .release_valid(ret_release),
+      .release_block(ret_block),
+      .free_count   (pool_free)
+  );
+
+  // Barriers
+  wire [WARPS-1:0] slot_clear;
+
+  generate
+    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_clear
+      assign slot_clear[slot] = ret_finish && (ret_slot_reg == slot);
+    end
+  endgenerate
+
+  ceu_dispatch_bar u_bar (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_busy   (slot_busy_reg),
+      .slot_ended  (slot_ended_reg),
+      .slot_bar    (slot_bar_reg),
+      .slot_drain  (slot_stopped),
+      .slot_clear  (slot_clear),
+      .pend_valid  (wg_open_reg && !wg_cancel_reg),
+      .pend_bar    (wg_bar_reg),
+      .arrive_valid(bar_arrive_valid),
+      .arrive_slot (bar_arrive_slot),
+      .bar_release (bar_release),
+      .bar_in_use  (bar_in_use)
+  );
+
+  // Receive packets
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet_reg   <= 1'b0;
+      drop_packet_reg <= 1'b0;
+      beat_count_reg  <= {BEAT_W{1'b0}};
+    end else if (hdr_take) begin
+      in_packet_reg   <= !head_last;
+      drop_packet_reg <= hdr_drop;
+      beat_count_reg  <= {BEAT_W{1'b0}};
+    end else if (body_take) begin
+      in_packet_reg <= !head_last;
+      if (beat_count_reg != BEAT_MAX) begin
+        beat_count_reg <= beat_count_reg + 1'b1;
+      end
+    end
+  end
+
+  // Track the open workgroup and its reservation
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wg_open_reg     <= 1'b0;
+      wg_cancel_reg   <= 1'b0;
+      wg_ctx_reg      <= {CTX_W{1'b0}};
+      wg_blocks_reg   <= {NBLK_W{1'b0}};
+      wg_left_reg     <= {QWARP_W{1'b0}};
+      wg_bar_reg      <= {SLOT_W{1'b0}};
+      pend_blocks_reg <= {NEED_W{1'b0}};
+    end else if (hdr_take && !wg_open_reg) begin
+      wg_open_reg     <= first_warps != 5'd1;
+      wg_cancel_reg   <= hdr_drop;
+      wg_ctx_reg      <= field_ctx;
+      wg_blocks_reg   <= field_blocks;
+      wg_left_reg     <= first_warps - 5'd1;
+      wg_bar_reg      <= new_bar;
+      pend_blocks_reg <= hdr_drop ? {NEED_W{1'b0}} : first_need - {5'd0, field_blocks};
+    end else if (hdr_take) begin
+      wg_open_reg     <= wg_left_reg != 5'd1;
+      wg_left_reg     <= wg_left_reg - 5'd1;
+      wg_cancel_reg   <= wg_cancel_reg || hdr_drop;
+      pend_blocks_reg <= hdr_drop ? {NEED_W{1'b0}} : pend_blocks_reg - {5'd0, wg_blocks_reg};
+    end else if (wg_open_reg && !hdr_enabled) begin
+      // Release the reservation as soon as the context stops
+      wg_cancel_reg   <= 1'b1;
+      pend_blocks_reg <= {NEED_W{1'b0}};
+    end
+  end
+
+  // Build the warp
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cur_active_reg  <= 1'b0;
+      cur_rx_done_reg <= 1'b0;
+      cur_popped_reg  <= {NBLK_W{1'b0}};
+      cur_written_reg <= 9'd0;
+      zero_index_reg  <= 9'd0;
+    end else begin
+      if (hdr_place) begin
+        cur_active_reg  <= 1'b1;
+        cur_rx_done_reg <= head_last;
+        cur_popped_reg  <= {NBLK_W{1'b0}};
+        cur_written_reg <= 9'd0;
+        zero_index_reg  <= 9'd0;
+      end else begin
+        if (pop_block) begin
+          cur_popped_reg <= cur_popped_reg + 1'b1;
+        end
+        if (body_take && body_commit) begin
+          cur_written_reg <= {1'b0, body_index} + 9'd1;
+        end
+        if (body_take && head_last && !drop_packet_reg) begin
+          cur_rx_done_reg <= 1'b1;
+          zero_index_reg  <= body_commit ? {1'b0, body_index} + 9'd1 : cur_written_reg;
+        end else if (zero_write) begin
+          zero_index_reg <= zero_index_reg + 9'd1;
+        end
+        if (launch_now) begin
+          cur_active_reg  <= 1'b0;
+          cur_rx_done_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Capture the header and the assembled payload
+  always @(posedge clk) begin
+    if (hdr_place) begin
+      cur_slot_reg     <= new_slot;
+      cur_ctx_reg      <= hdr_ctx;
+      cur_pc_reg       <= head_data[`CEU_DH_PC];
+      cur_mask_reg     <= head_data[`CEU_DH_MASK];
+      cur_npayload_reg <= head_data[`CEU_DH_NPAYLOAD];
+      cur_blocks_reg   <= hdr_blocks;
+      assembly_reg     <= {`CEU_VEC_W{1'b0}};
+    end else if (body_take && body_keep) begin
+      assembly_reg <= body_commit ? {`CEU_VEC_W{1'b0}} : body_merged;
+    end
+    if (pop_block) begin
+      cur_map_reg[cur_popped_reg[4:0]] <= pool_block;
+      warp_map_reg[(cur_slot_reg*MAP_ENTRIES+cur_popped_reg)*BLOCK_W+:BLOCK_W] <= pool_block;
+    end
+  end
+
+  // Register file writes, payload first, then zero fill
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg <= 1'b0;
+    end else if (body_take && body_commit) begin
+      wr_valid_reg <= 1'b1;
+    end else if (zero_write) begin
+      wr_valid_reg <= 1'b1;
+    end else if (rf_wr_ready) begin
+      wr_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (body_take && body_commit) begin
+      wr_bank_reg <= body_index[1:0] + cur_slot_reg[1:0];
+      wr_row_reg  <= {body_block, body_index[2]};
+      wr_data_reg <= body_merged;
+    end else if (zero_write) begin
+      wr_bank_reg <= zero_index_reg[1:0] + cur_slot_reg[1:0];
+      wr_row_reg  <= {zero_block, zero_index_reg[2]};
+      wr_data_reg <= {`CEU_VEC_W{1'b0}};
+    end
+  end
+
+  assign rf_wr_valid = wr_valid_reg;
+  assign rf_wr_bank  = wr_bank_reg;
+  assign rf_wr_row   = wr_row_reg;
+  assign rf_wr_data  = wr_data_reg;
+  assign rf_wr_mask  = {`CEU_CHANNELS{1'b1}};
+
+  // Warp table
+  integer index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy_reg   <= {WARPS{1'b0}};
+      slot_live_reg   <= {WARPS{1'b0}};
+      slot_ended_reg  <= {WARPS{1'b0}};
+      slot_ctx_reg    <= {WARPS * CTX_W{1'b0}};
+      slot_blocks_reg <= {WARPS * NBLK_W{1'b0}};
+      slot_bar_reg    <= {WARPS * SLOT_W{1'b0}};
+    end else begin
+      if (hdr_place) begin
+        slot_busy_reg[new_slot]                  <= 1'b1;
+        slot_ctx_reg[new_slot*CTX_W+:CTX_W]      <= hdr_ctx;
+        slot_blocks_reg[new_slot*NBLK_W+:NBLK_W] <= hdr_blocks;
+        slot_bar_reg[new_slot*SLOT_W+:SLOT_W]    <= wg_open_reg ? wg_bar_reg : new_bar;
+      end
+      if (launch_valid_reg) begin
+        slot_live_reg[launch_slot_reg] <= 1'b1;
+      end
+      if (exit_valid && slot_live_reg[exit_slot]) begin
+        slot_ended_reg[exit_slot] <= 1'b1;
+      end
+      if (ret_finish) begin
+        slot_busy_reg[ret_slot_reg]  <= 1'b0;
+        slot_live_reg[ret_slot_reg]  <= 1'b0;
+        slot_ended_reg[ret_slot_reg] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hdr_place) begin
+      slot_tag_reg[new_slot*16+:16] <= head_data[`CEU_DH_TAG];
+    end
+  end
+
+  // Count warps and blocks held by each context
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (index = 0; index < CTXS; index = index + 1) begin
+        live_warps_reg[index]  <= {QWARP_W{1'b0}};
+        held_blocks_reg[index] <= {QBLK_W{1'b0}};
+      end
+    end else begin
+      for (index = 0; index < CTXS; index = index + 1) begin
+        live_warps_reg[index] <= live_warps_reg[index] +
+            {{QWARP_W - 1{1'b0}}, hdr_place && (hdr_ctx == index[CTX_W-1:0])} -
+            {{QWARP_W - 1{1'b0}}, ret_finish && (ret_ctx == index[CTX_W-1:0])};
+        held_blocks_reg[index] <= held_blocks_reg[index] +
+            ((hdr_place && (hdr_ctx == index[CTX_W-1:0])) ? {3'b000, hdr_blocks} : {QBLK_W{1'b0}}) -
+            ((ret_finish && (ret_ctx == index[CTX_W-1:0])) ? {3'b000, ret_blocks} : {QBLK_W{1'b0}});
+      end
+    end
+  end
+
+  // Launch the warp once its registers are written
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      launch_valid_reg <= 1'b0;
+    end else begin
+      launch_valid_reg <= launch_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (launch_now) begin
+      launch_slot_reg <= cur_slot_reg;
+      launch_ctx_reg  <= cur_ctx_reg;
+      launch_pc_reg   <= cur_pc_reg;
+      launch_mask_reg <= cur_mask_reg;
+    end
+  end
+
+  assign launch_valid = launch_valid_reg;
+  assign launch_slot  = launch_slot_reg;
+  assign launch_ctx   = launch_ctx_reg;
+  assign launch_pc    = launch_pc_reg;
+  assign launch_mask  = launch_mask_reg;
+
+  // Walk the block map of the retiring warp
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ret_active_reg <= 1'b0;
+      ret_slot_reg   <= {SLOT_W{1'b0}};
+      ret_index_reg  <= {NBLK_W{1'b0}};
+      free_valid_reg <= 1'b0;
+      free_slot_reg  <= {SLOT_W{1'b0}};
+    end else begin
+      free_valid_reg <= ret_finish;
+      if (ret_finish) begin
+        ret_active_reg <= 1'b0;
+        free_slot_reg  <= ret_slot_reg;
+      end else if (ret_release) begin
+        ret_index_reg <= ret_index_reg + 1'b1;
+      end else if (retire_load) begin
+        ret_active_reg <= 1'b1;
+        ret_slot_reg   <= retire_slot;
+        ret_index_reg  <= {NBLK_W{1'b0}};
+      end
+    end
+  end
+
+  assign free_valid = free_valid_reg;
+  assign free_slot  = free_slot_reg;
+
+  // Completion beats, freed warps ahead of dropped ones
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg <= 1'b0;
+    end else if (retire_load || hdr_drop) begin
+      done_valid_reg <= 1'b1;
+    end else if (m_done_tready) begin
+      done_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retire_load) begin
+      done_data_reg <= {
+        8'd0, retire_slot, retire_status, retire_ctx, slot_tag_reg[retire_slot*16+:16]
+      };
+    end else if (hdr_drop) begin
+      done_data_reg <= {8'd0, {SLOT_W{1'b0}}, `CEU_DONE_DROPPED, hdr_ctx, head_data[`CEU_DH_TAG]};
+    end
+  end
+
+  assign m_done_tvalid = done_valid_reg;
+  assign m_done_tdata  = done_data_reg;
+
+  // Per-context pulses and the quota fault
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_pulse_reg   <= {CTXS{1'b0}};
+      retire_pulse_reg <= {CTXS{1'b0}};
+      fault_valid_reg  <= 1'b0;
+    end else begin
+      for (index = 0; index < CTXS; index = index + 1) begin
+        drop_pulse_reg[index] <= hdr_drop && (hdr_ctx == index[CTX_W-1:0]);
+        retire_pulse_reg[index] <= retire_load && (retire_status == `CEU_DONE_OK) &&
+            (retire_ctx == index[CTX_W-1:0]);
+      end
+      fault_valid_reg <= hdr_fault;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hdr_fault) begin
+      fault_report_reg <= {
+        head_data[31:0], head_data[`CEU_DH_PC], {SLOT_W{1'b0}}, field_ctx, `CEU_FAULT_QUOTA
+      };
+    end
+  end
+
+  assign drop_pulse   = drop_pulse_reg;
+  assign retire_pulse = retire_pulse_reg;
+  assign fault_valid  = fault_valid_reg;
+  assign fault_report = fault_report_reg;
+
+  // Live warps per context, counting a header placed in this cycle
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_ctx
+      wire [QWARP_W-1:0] used_warps;
+      wire [ NEED_W-1:0] used_blocks;
+      wire [QWARP_W-1:0] cap_warps;
+      wire [ NEED_W-1:0] cap_blocks;
+      wire [QWARP_W-1:0] room_warps;
+      wire [ NEED_W-1:0] room_blocks;
+      wire               pend_here;
+
+      assign ctx_live[ctx] = (live_warps_reg[ctx] != {QWARP_W{1'b0}}) ||
+          (hdr_place && (hdr_ctx == ctx));
+
+      // Headroom under the quota and the free resources
+      assign pend_here = wg_ctx_reg == ctx;
+      assign used_warps = live_warps_reg[ctx] + (pend_here ? pend_warps : {QWARP_W{1'b0}});
+      assign used_blocks = {2'b00, held_blocks_reg[ctx]} +
+          (pend_here ? pend_blocks : {NEED_W{1'b0}});
+      assign cap_warps = cfg_quota_warps[ctx*QWARP_W+:QWARP_W];
+      assign cap_blocks = {2'b00, cfg_quota_blocks[ctx*QBLK_W+:QBLK_W]};
+      assign room_warps = (cap_warps > used_warps) ? cap_warps - used_warps : {QWARP_W{1'b0}};
+      assign room_blocks = (cap_blocks > used_blocks) ? cap_blocks - used_blocks : {NEED_W{1'b0}};
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          headroom_warps_reg[ctx*QWARP_W+:QWARP_W] <= {QWARP_W{1'b0}};
+          headroom_blocks_reg[ctx*QBLK_W+:QBLK_W]  <= {QBLK_W{1'b0}};
+        end else begin
+          headroom_warps_reg[ctx*QWARP_W+:QWARP_W] <= (room_warps < free_slots) ?
+              room_warps : free_slots;
+          headroom_blocks_reg[ctx*QBLK_W+:QBLK_W] <= (room_blocks < free_blocks) ?
+              room_blocks[QBLK_W-1:0] : free_blocks[QBLK_W-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  assign ctx_headroom_warps  = headroom_warps_reg;
+  assign ctx_headroom_blocks = headroom_blocks_reg;
+
+  // Warp table outputs
+  assign warp_valid  = slot_live_reg;
+  assign warp_ctx    = slot_ctx_reg;
+  assign warp_blocks = slot_blocks_reg;
+  assign warp_map    = warp_map_reg;
+
+  // Launch retire event
+  reg [`CEU_RET_W-1:0] launch_event;
+  always @(*) begin
+    launch_event = {`CEU_RET_W{1'b0}};
+    launch_event[`CEU_RET_SLOT] = launch_slot_reg;
+    launch_event[`CEU_RET_CTX] = launch_ctx_reg;
+    launch_event[`CEU_RET_PC] = launch_pc_reg;
+    launch_event[`CEU_RET_OP] = `CEU_RET_OP_LAUNCH;
+    launch_event[`CEU_RET_EXEC] = launch_mask_reg;
+  end
+
+  assign ret_valid = launch_valid_reg;
+  assign ret_bus   = launch_event;
+
+endmodule
