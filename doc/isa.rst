@@ -311,7 +311,8 @@ SFU instructions
 ----------------
 
 The special-function unit has one lane and runs on the integer port. Its
-operations read ``src0`` as FP32 and write FP32. Subnormal inputs are taken as
+operations read ``src0`` as FP32 and write FP32, and ignore the ``abs`` and
+``neg`` modifiers. Subnormal inputs are taken as
 zero of the same sign, and results below the smallest normal number are
 flushed to zero of the same sign. Errors are measured against the exact
 result rounded to FP32 and are stated in units in the last place (ulp) of that

@@ -76,6 +76,9 @@ An FP64 operand of a channel is ``{hi, lo}`` in bits 63:0 of ``in_a``,
 ``out_data``. F2D takes FP32 in lane 0 and returns FP64; D2F takes FP64 and
 returns FP32 in lane 0.
 
+The integer pipe holds ``in_ready`` and ``out_valid`` low during reset and
+drops results in flight. SFU operations take no source modifiers.
+
 S2R reaches the integer pipe with its value already in ``in_a`` (the collector
 fills the source latch with the channel numbers, the slot or the context), and
 the pipe returns ``in_a``. MOV returns ``in_b`` when ``imm_en`` is set and
@@ -140,6 +143,9 @@ selects one quad per lane.
    * - ``chan``
      - 64
      - Channel taken by lane ``l`` in cycle ``k``, bits ``16*k+4*l+3:16*k+4*l``.
+
+A disabled entry selects ``swz_sel = l`` and ``quad_sel = k``, so ``chan`` is
+always ``{quad_sel, swz_sel[quad_sel]}``. Mode 3 schedules as OFF.
 
 ``ceu_compact_swz`` applies the per-quad swizzle to a 512-bit vector (or to a
 1024-bit pair, instantiated twice). ``ceu_compact_sel`` picks the four lanes

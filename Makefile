@@ -1,0 +1,120 @@
+# Canterbury-EU build and checks
+
+SHELL := /bin/bash
+BUILD := build
+LOGS := $(BUILD)/logs
+RESULTS := $(LOGS)/results.txt
+RUN := dv/bin/run_test.sh
+
+include tools/tools.mk
+
+# Named seeds become numbers by checksum
+seed = $(shell printf '%s' '$(1)' | cksum | cut -d' ' -f1)
+
+TOP_g := ceu_g_top
+TOP_c := ceu_c_top
+VARIANTS := g c
+
+# Tests of units that have a testbench of their own
+UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu
+
+# Top-level tests
+TOP_TESTS :=
+
+TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: all ci lint elab test test-one model formal formal-run mutants synth clean results-clear summary
+
+all: lint test elab
+
+# CI: every check appends to one results file, then one closing count
+ci: results-clear
+	-$(MAKE) --no-print-directory lint elab test-run mutants-run
+	dv/bin/summary.sh $(RESULTS)
+
+results-clear:
+	@mkdir -p $(LOGS)
+	@rm -f $(RESULTS)
+
+summary:
+	dv/bin/summary.sh $(RESULTS)
+
+# Lint: Verilator and slang on each shipped build
+lint: $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS))
+
+lint-verilator-%:
+	@CHECK_KIND=tool $(RUN) lint-verilator-$* $(LOGS) \
+	  verilator --lint-only -Wall --top-module $(TOP_$*) -f rtl/ceu_$*.f rtl/lint/verilator.vlt
+
+lint-slang-%:
+	@CHECK_KIND=tool $(RUN) lint-slang-$* $(LOGS) \
+	  slang --top $(TOP_$*) -f rtl/ceu_$*.f
+
+# Elaboration: the synthesis front end reads the whole design
+elab: $(addprefix elab-,$(VARIANTS))
+
+elab-%:
+	@CHECK_KIND=tool $(RUN) elab-$* $(LOGS) \
+	  $(ELAB) --top $(TOP_$*) -f rtl/ceu_$*.f
+
+# Tests
+test: results-clear test-run
+	@dv/bin/summary.sh $(RESULTS)
+
+test-run: $(addprefix test-,$(TESTS))
+
+test-one: results-clear test-$(TEST)
+
+$(BUILD)/vec/.done: dv/fp/gen_fp_vectors.py
+	@mkdir -p $(BUILD)/vec
+	python3 dv/fp/gen_fp_vectors.py $(BUILD)/vec --seed fpu-corners
+	@touch $@
+
+test-unit-fpu-%: $(BUILD)/vec/.done
+	@$(RUN) unit-fpu-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/fpu/tb_ceu_fpu.f --top tb --seed $(call seed,fpu-mix) \
+	  -G VARIANT=$(if $(filter c,$*),1,0) +VEC_DIR=$(BUILD)/vec +SEED=$(call seed,fpu-mix)
+
+test-unit-compact:
+	@$(RUN) unit-compact $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/compact/tb.f --top tb_ceu_compact \
+	  --seed $(call seed,compact-round-trip) +SEED=$(call seed,compact-round-trip)
+
+test-unit-ipu:
+	@$(RUN) unit-ipu $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ipu/tb_ipu.f --top tb_ceu_ipu \
+	  --seed $(call seed,ipu-mix) +SEED=$(call seed,ipu-mix)
+
+$(BUILD)/sfu/vectors.txt: dv/fp/gen_sfu_vectors.py
+	@mkdir -p $(BUILD)/sfu
+	python3 dv/fp/gen_sfu_vectors.py $@ --seed sfu-sweep
+
+test-unit-sfu: $(BUILD)/sfu/vectors.txt
+	@$(RUN) unit-sfu $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ipu/tb_sfu.f --top tb_ceu_sfu \
+	  --seed $(call seed,sfu-sweep) +SEED=$(call seed,sfu-sweep) +VEC=$(BUILD)/sfu/vectors.txt
+
+# Formal proofs
+formal: results-clear formal-run
+	@dv/bin/summary.sh $(RESULTS)
+
+formal-run: formal-compact
+
+formal-compact:
+	@CHECK_KIND=tool $(RUN) formal-compact $(LOGS) formal/compact/run.sh
+
+# Protocol models, outside CI
+model:
+	$(MAKE) -C model
+
+# Mutants of the units whose own tests pass
+mutants: results-clear mutants-run
+	@dv/bin/summary.sh $(RESULTS)
+
+mutants-run:
+	@dv/mutants/run.sh $(LOGS)/mutants.txt
+	@awk '{ v = ($$1 == "KILLED") ? "PASS" : "FAIL"; print v, "mutant-" $$2, $$3, $$1 }' \
+	  $(LOGS)/mutants.txt >>$(RESULTS)
+
+clean:
+	rm -rf $(BUILD)
