@@ -1,0 +1,3 @@
++incdir+rtl/include
+-f rtl/ipu/ipu.f
+dv/unit/ipu/tb_ceu_sfu.sv
