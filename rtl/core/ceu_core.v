@@ -148,7 +148,6 @@ module ceu_core #(
   wire [`CEU_MAP_W-1:0]               warp_map;
   wire                                launch_valid;
   wire [`CEU_SLOT_W-1:0]              launch_slot;
-  wire [`CEU_CTX_W-1:0]               launch_ctx;
   wire [`CEU_PC_W-1:0]                launch_pc;
   wire [`CEU_CHANNELS-1:0]            launch_mask;
   wire                                free_valid;
@@ -348,7 +347,6 @@ module ceu_core #(
       .rf_wr_mask         (rf_wr_mask[`CEU_RFW_DISPATCH*`CEU_CHANNELS+:`CEU_CHANNELS]),
       .launch_valid       (launch_valid),
       .launch_slot        (launch_slot),
-      .launch_ctx         (launch_ctx),
       .launch_pc          (launch_pc),
       .launch_mask        (launch_mask),
       .warp_valid         (warp_valid),

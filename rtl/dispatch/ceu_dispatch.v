@@ -34,7 +34,6 @@ module ceu_dispatch (
     // Launch
     output wire                     launch_valid,
     output wire [  `CEU_SLOT_W-1:0] launch_slot,
-    output wire [   `CEU_CTX_W-1:0] launch_ctx,
     output wire [    `CEU_PC_W-1:0] launch_pc,
     output wire [`CEU_CHANNELS-1:0] launch_mask,
 
@@ -615,7 +614,6 @@ module ceu_dispatch (
 
   assign launch_valid = launch_valid_reg;
   assign launch_slot  = launch_slot_reg;
-  assign launch_ctx   = launch_ctx_reg;
   assign launch_pc    = launch_pc_reg;
   assign launch_mask  = launch_mask_reg;
 
