@@ -270,8 +270,9 @@ fault, retires with ``CEU_RET_FAULT`` set and releases its scoreboard entry.
 An instruction with an empty execution mask retires at issue and releases its
 entry. Either of these also pulses ``src_done``. Any other instruction is
 passed to the operand collector on ``iss_valid``/``iss_ready`` as a
-``CEU_ISS_*`` word. ``port_ready`` is low when the issue stage cannot take a
-grant in the next cycle.
+``CEU_ISS_*`` word. The arbiter registers its grant, so ``port_ready`` high in
+a cycle promises that the issue stage can take a grant in the next cycle. A
+register-bounds fault reports the first failing register number in ``ADDR``.
 
 SIMT control
 ------------
@@ -296,7 +297,9 @@ instruction takes a free unit (``iss_ready`` is high while one is free). A
 unit requests the bank of each source it still needs, and the bank scheduler
 grants each bank to one unit per cycle, the oldest request first, unless the
 register file is writing that bank. When a unit holds all its sources it
-pulses ``src_done`` for its warp. A unit whose sources are latched starts
+pulses ``src_done`` for its warp, in the cycle the last source read returns.
+When several units of one port complete together, the pulses go out one per
+cycle. A unit whose sources are latched starts
 feeding its pipe when the pipe is free and the writeback has a free result
 buffer. It allocates that buffer with ``alloc_valid`` in the cycle of its
 first compressed cycle, passing its ``CEU_ISS_*`` word, and then presents one

@@ -1,0 +1,278 @@
+// Operand collector checker
+
+`include "ceu_defs.vh"
+
+module ceu_opcoll_chk #(
+    parameter int PORTS = 2,
+    parameter int PORT_UNITS = `CEU_ALU_COLLECTORS
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [                      PORTS-1:0] iss_valid,
+    input logic [                      PORTS-1:0] iss_ready,
+    input logic [           PORTS*PORT_UNITS-1:0] unit_valid,
+    input logic [           PORTS*PORT_UNITS-1:0] unit_alloc,
+    input logic [           PORTS*PORT_UNITS-1:0] unit_release,
+    input logic [           PORTS*PORT_UNITS-1:0] unit_collected,
+    input logic [           PORTS*PORT_UNITS-1:0] unit_sd_ack,
+    input logic [PORTS*PORT_UNITS*`CEU_BANKS-1:0] unit_req,
+    input logic [PORTS*PORT_UNITS*`CEU_BANKS-1:0] unit_grant,
+    input logic [      (PORTS*PORT_UNITS)**2-1:0] unit_older,
+    input logic [`CEU_BANKS*PORTS*PORT_UNITS-1:0] land_unit,
+    input logic [                 `CEU_BANKS-1:0] rd_req,
+    input logic [                 `CEU_BANKS-1:0] rd_gnt,
+    input logic [                      PORTS-1:0] feed_valid,
+    input logic [                      PORTS-1:0] feed_ready,
+    input logic [           PORTS*`CEU_POP_W-1:0] feed_op,
+    input logic [                    PORTS*4-1:0] feed_lane_en,
+    input logic [        PORTS*3*`CEU_QUAD_W-1:0] feed_data,
+    input logic [          PORTS*`CEU_PTAG_W-1:0] feed_tag,
+    input logic [                    PORTS*2-1:0] feed_unit,
+    input logic [                      PORTS-1:0] alloc_valid,
+    input logic [                    PORTS*2-1:0] alloc_buf,
+    input logic [        PORTS*`CEU_WQ_DEPTH-1:0] buf_free,
+    input logic [                      PORTS-1:0] src_done_valid
+);
+
+  localparam int UNITS = PORTS * PORT_UNITS;
+  localparam int BANKS = `CEU_BANKS;
+
+  // Per-unit history since allocation
+  logic [UNITS-1:0] sd_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sd_seen <= '0;
+    end else begin
+      for (int unit = 0; unit < UNITS; unit++) begin
+        if (unit_alloc[unit]) sd_seen[unit] <= 1'b0;
+        else if (unit_sd_ack[unit]) sd_seen[unit] <= 1'b1;
+      end
+    end
+  end
+
+  // Buffers allocated and not yet matched by a released unit, per port
+  logic [2:0] open_allocs[PORTS];
+  logic [PORTS-1:0] port_release;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      port_release[port] = |unit_release[PORT_UNITS*port+:PORT_UNITS];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < PORTS; port++) open_allocs[port] <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        open_allocs[port] <= open_allocs[port] + 3'(alloc_valid[port]) - 3'(port_release[port]);
+      end
+    end
+  end
+
+  genvar g_unit;
+  generate
+    for (g_unit = 0; g_unit < UNITS; g_unit = g_unit + 1) begin : g_units
+      localparam int PORT = g_unit / PORT_UNITS;
+      localparam int LOCAL = g_unit % PORT_UNITS;
+
+      // A unit is taken only when free
+      a_alloc_free :
+      assert property (@(posedge clk) disable iff (!rst_n) unit_alloc[g_unit] |-> !unit_valid[g_unit]);
+
+      // A unit is freed only by the last cycle of its own instruction entering the pipe
+      a_release_last :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          unit_release[g_unit] |-> (feed_valid[PORT] && feed_ready[PORT] &&
+                                    feed_tag[`CEU_PTAG_W*PORT+`CEU_PTAG_LAST] &&
+                                    (feed_unit[2*PORT+:2] == 2'(LOCAL))));
+
+      a_fall_on_release :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          unit_valid[g_unit]
+      ) |-> $past(
+          unit_release[g_unit]
+      ));
+
+      // The feed takes only a unit that holds its sources
+      a_feed_collected :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (feed_valid[PORT] && (feed_unit[2*PORT+:2] == 2'(LOCAL))) |->
+          (unit_valid[g_unit] && unit_collected[g_unit]));
+
+      // Source-done exactly once per instruction, before the unit is freed
+      a_sd_once :
+      assert property (@(posedge clk) disable iff (!rst_n) unit_sd_ack[g_unit] |-> !sd_seen[g_unit]);
+
+      a_sd_before_release :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          unit_release[g_unit] |-> (sd_seen[g_unit] || unit_sd_ack[g_unit]));
+
+      a_sd_collected :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          unit_sd_ack[g_unit] |-> unit_collected[g_unit]);
+
+      // Reads are requested only while the unit is live
+      a_req_valid :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (|unit_req[BANKS*g_unit+:BANKS]) |-> unit_valid[g_unit]);
+
+      c_unit_reused :
+      cover property (@(posedge clk) disable iff (!rst_n) unit_release[g_unit] ##1 unit_alloc[g_unit]);
+    end
+  endgenerate
+
+  // Bank grants: one unit each, the oldest requester, only when the file grants it
+  genvar g_bank;
+  generate
+    for (g_bank = 0; g_bank < BANKS; g_bank = g_bank + 1) begin : g_banks
+      logic [UNITS-1:0] wants;
+      logic [UNITS-1:0] gets;
+      logic [UNITS-1:0] older_wants;
+      logic [UNITS-1:0] gets_reg;
+      always_comb begin
+        for (int unit = 0; unit < UNITS; unit++) begin
+          wants[unit] = unit_req[BANKS*unit+g_bank];
+          gets[unit]  = unit_grant[BANKS*unit+g_bank];
+        end
+        older_wants = '0;
+        for (int unit = 0; unit < UNITS; unit++) begin
+          if (gets[unit]) older_wants = wants & unit_older[UNITS*unit+:UNITS];
+        end
+      end
+
+      a_one_grant :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gets));
+
+      a_grant_oldest :
+      assert property (@(posedge clk) disable iff (!rst_n) older_wants == '0);
+
+      a_grant_with_file :
+      assert property (@(posedge clk) disable iff (!rst_n) (|gets) == rd_gnt[g_bank]);
+
+      a_req_matches :
+      assert property (@(posedge clk) disable iff (!rst_n) (|wants) == rd_req[g_bank]);
+
+      a_one_landing :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          land_unit[UNITS*g_bank+:UNITS]
+      ));
+
+      // Read data returns the cycle after the grant, to the granted unit
+      always_ff @(posedge clk) begin
+        if (!rst_n) gets_reg <= '0;
+        else gets_reg <= gets;
+      end
+
+      a_landing_follows_grant :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          land_unit[UNITS*g_bank+:UNITS] == gets_reg);
+    end
+  endgenerate
+
+  genvar g_port;
+  generate
+    for (g_port = 0; g_port < PORTS; g_port = g_port + 1) begin : g_ports
+      // A presented compressed cycle is held until the pipe takes it
+      a_feed_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (feed_valid[g_port] && !feed_ready[g_port]) |=>
+          (feed_valid[g_port] &&
+           $stable(
+          feed_op[`CEU_POP_W*g_port+:`CEU_POP_W]
+      ) && $stable(
+          feed_lane_en[4*g_port+:4]
+      ) && $stable(
+          feed_data[3*`CEU_QUAD_W*g_port+:3*`CEU_QUAD_W]
+      ) && $stable(
+          feed_tag[`CEU_PTAG_W*g_port+2+:`CEU_PTAG_W-2]
+      )));
+
+      // Every instruction allocates exactly one free result buffer, on its first cycle
+      a_alloc_first :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_valid[g_port] == (feed_valid[g_port] && feed_ready[g_port] &&
+                                  feed_tag[`CEU_PTAG_W*g_port+`CEU_PTAG_FIRST]));
+
+      a_alloc_free_buffer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          alloc_valid[g_port] |-> buf_free[`CEU_WQ_DEPTH*g_port+alloc_buf[2*g_port+:2]]);
+
+      a_alloc_matched :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (open_allocs[g_port] + 3'(alloc_valid[g_port])) <= 3'd1);
+
+      a_release_matched :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_release[g_port] |-> ((open_allocs[g_port] + 3'(alloc_valid[g_port])) == 3'd1));
+
+      a_tag_buffer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (feed_valid[g_port] && feed_tag[`CEU_PTAG_W*g_port+`CEU_PTAG_FIRST]) |->
+          (feed_tag[`CEU_PTAG_W*g_port+:2] == alloc_buf[2*g_port+:2]));
+
+      // One source-done per port and cycle
+      a_sd_port :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          unit_sd_ack[PORT_UNITS*g_port+:PORT_UNITS]
+      ) && (src_done_valid[g_port] == (|unit_sd_ack[PORT_UNITS*g_port+:PORT_UNITS])));
+
+      // An accepted instruction takes exactly one unit of its port
+      a_iss_one_unit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (iss_valid[g_port] && iss_ready[g_port]) ==
+          $onehot(
+          unit_alloc[PORT_UNITS*g_port+:PORT_UNITS]
+      ));
+
+      a_iss_no_unit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(iss_valid[g_port] && iss_ready[g_port]) |->
+          (unit_alloc[PORT_UNITS*g_port+:PORT_UNITS] == '0));
+
+      // The port accepts an instruction while a unit is free
+      a_iss_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          iss_ready[g_port] == !(&unit_valid[PORT_UNITS*g_port+:PORT_UNITS]));
+
+      c_back_to_back :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          (feed_valid[g_port] && feed_ready[g_port] && feed_tag[`CEU_PTAG_W*g_port+`CEU_PTAG_LAST])
+          ##1 (feed_valid[g_port] && feed_ready[g_port]));
+
+      c_pipe_stall :
+      cover property (@(posedge clk) disable iff (!rst_n) feed_valid[g_port] && !feed_ready[g_port]);
+    end
+  endgenerate
+
+endmodule
+
+bind ceu_opcoll ceu_opcoll_chk u_opcoll_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .iss_valid     ({int_iss_valid, fpu_iss_valid}),
+    .iss_ready     ({int_iss_ready, fpu_iss_ready}),
+    .unit_valid    (unit_valid),
+    .unit_alloc    (unit_alloc),
+    .unit_release  (unit_release),
+    .unit_collected(unit_collected),
+    .unit_sd_ack   (unit_sd_ack),
+    .unit_req      (unit_req),
+    .unit_grant    (unit_grant),
+    .unit_older    (unit_older),
+    .land_unit     (land_unit),
+    .rd_req        (rd_req),
+    .rd_gnt        (rd_gnt),
+    .feed_valid    ({int_feed_valid, fpu_feed_valid}),
+    .feed_ready    ({int_feed_ready, fpu_feed_ready}),
+    .feed_op       ({int_feed_op, fpu_feed_op}),
+    .feed_lane_en  ({int_feed_lane_en, fpu_feed_lane_en}),
+    .feed_data     ({int_feed_c, int_feed_b, int_feed_a, fpu_feed_c, fpu_feed_b, fpu_feed_a}),
+    .feed_tag      ({int_feed_tag, fpu_feed_tag}),
+    .feed_unit     ({u_feed_int.unit_reg, u_feed_fpu.unit_reg}),
+    .alloc_valid   ({int_alloc_valid, fpu_alloc_valid}),
+    .alloc_buf     ({int_alloc_buf, fpu_alloc_buf}),
+    .buf_free      ({int_buf_free, fpu_buf_free}),
+    .src_done_valid({int_src_done_valid, fpu_src_done_valid})
+);

@@ -1,0 +1,165 @@
+// Writeback checker
+
+`include "ceu_defs.vh"
+
+module ceu_wb_chk (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     alloc_valid,
+    input logic [              1:0] alloc_buf,
+    // Only the fields that decide the write are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [   `CEU_ISS_W-1:0] alloc_bus,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [`CEU_WQ_DEPTH-1:0] buf_free,
+    input logic                     res_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [  `CEU_PTAG_W-1:0] res_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                     rf_wr_valid,
+    input logic                     rf_wr_ready,
+    input logic [              1:0] rf_wr_bank,
+    input logic [   `CEU_ROW_W-1:0] rf_wr_row,
+    input logic [   `CEU_VEC_W-1:0] rf_wr_data,
+    input logic [`CEU_CHANNELS-1:0] rf_wr_mask,
+    input logic                     pw_valid,
+    input logic [`CEU_CHANNELS-1:0] pw_mask,
+    input logic                     rel_valid,
+    input logic                     ret_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [   `CEU_RET_W-1:0] ret_bus,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [              1:0] head_buf
+);
+
+  localparam int DEPTH = `CEU_WQ_DEPTH;
+
+  // Last result landed, per buffer
+  logic [DEPTH-1:0] landed;
+  logic [`CEU_CHANNELS-1:0] exec_of[DEPTH];
+  logic [DEPTH-1:0] pred_of;
+  logic [DEPTH-1:0] write_of;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      landed <= '0;
+    end else begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (alloc_valid && alloc_buf == 2'(entry)) landed[entry] <= 1'b0;
+        else if (res_valid && res_tag[`CEU_PTAG_LAST] && res_tag[`CEU_PTAG_BUF] == 2'(entry))
+          landed[entry] <= 1'b1;
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [`CEU_INFO_W-1:0] alloc_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign alloc_info = alloc_bus[`CEU_ISS_INFO];
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      exec_of[alloc_buf]  <= alloc_bus[`CEU_ISS_EXEC];
+      pred_of[alloc_buf]  <= alloc_info[`CEU_INFO_PRED_WR];
+      write_of[alloc_buf] <= alloc_info[`CEU_INFO_DST_WR];
+    end
+  end
+
+  // Allocation only of a free buffer, and results only into a live one
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> buf_free[alloc_buf]);
+
+  a_result_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid |-> !buf_free[res_tag[`CEU_PTAG_BUF]]);
+
+  a_result_before_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid |-> !landed[res_tag[`CEU_PTAG_BUF]]);
+
+  // A buffer writes and retires only after its last result, then is free the next cycle
+  a_write_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rf_wr_valid || pw_valid || ret_valid) |-> (landed[head_buf] && !buf_free[head_buf]));
+
+  a_free_after_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |=> buf_free[$past(head_buf)]);
+
+  a_free_only_by_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) (!$past(
+      ret_valid
+  ) && !$past(
+      !rst_n
+  )) |-> ((buf_free & ~$past(
+      buf_free
+  )) == '0));
+
+  // Register write handshake holds its request
+  a_write_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rf_wr_valid && !rf_wr_ready) |=>
+      (rf_wr_valid && $stable(
+      rf_wr_bank
+  ) && $stable(
+      rf_wr_row
+  ) && $stable(
+      rf_wr_data
+  ) && $stable(
+      rf_wr_mask
+  )));
+
+  // Write and predicate masks are the execution mask
+  a_write_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rf_wr_valid |-> (rf_wr_mask == exec_of[head_buf] && rf_wr_mask != '0));
+
+  a_pred_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> (pw_mask == exec_of[head_buf]));
+
+  a_pred_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> ret_valid);
+
+  a_ret_wmask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid |-> (ret_bus[`CEU_RET_WMASK] ==
+                     (ret_bus[`CEU_RET_DST_WR] ? ret_bus[`CEU_RET_EXEC] : '0)) &&
+                    (ret_bus[`CEU_RET_EXEC] == exec_of[head_buf]) && !ret_bus[`CEU_RET_FAULT]);
+
+  a_ret_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid |-> (ret_bus[`CEU_RET_PRED_WR] == pred_of[head_buf]) &&
+                    (ret_bus[`CEU_RET_DST_WR] == write_of[head_buf]));
+
+  a_rel_with_ret :
+  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> ret_valid);
+
+  c_write_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) rf_wr_valid && !rf_wr_ready);
+
+  c_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) buf_free == '0);
+
+endmodule
+
+bind ceu_wb ceu_wb_chk u_wb_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .alloc_valid(alloc_valid),
+    .alloc_buf  (alloc_buf),
+    .alloc_bus  (alloc_bus),
+    .buf_free   (buf_free),
+    .res_valid  (res_valid),
+    .res_tag    (res_tag),
+    .rf_wr_valid(rf_wr_valid),
+    .rf_wr_ready(rf_wr_ready),
+    .rf_wr_bank (rf_wr_bank),
+    .rf_wr_row  (rf_wr_row),
+    .rf_wr_data (rf_wr_data),
+    .rf_wr_mask (rf_wr_mask),
+    .pw_valid   (pw_valid),
+    .pw_mask    (pw_mask),
+    .rel_valid  (rel_valid),
+    .ret_valid  (ret_valid),
+    .ret_bus    (ret_bus),
+    .head_buf   (head_buf)
+);

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/issue/ceu_issue.v

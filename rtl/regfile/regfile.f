@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/regfile/ceu_regfile.v

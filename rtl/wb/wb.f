@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/wb/ceu_wb.v
