@@ -16,10 +16,12 @@ TOP_c := ceu_c_top
 VARIANTS := g c
 
 # Tests of units that have a testbench of their own
-UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu
+UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
+  unit-simt-random-a unit-simt-random-b unit-simt-nested-c \
+  unit-arbiter-weights-a unit-arbiter-weights-b
 
 # Top-level tests
-TOP_TESTS :=
+TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
@@ -94,14 +96,31 @@ test-unit-sfu: $(BUILD)/sfu/vectors.txt
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/ipu/tb_sfu.f --top tb_ceu_sfu \
 	  --seed $(call seed,sfu-sweep) +SEED=$(call seed,sfu-sweep) +VEC=$(BUILD)/sfu/vectors.txt
 
+test-unit-simt-%:
+	@$(RUN) unit-simt-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/simt/tb_ceu_simt.f --top tb \
+	  --seed $(call seed,simt_$(subst -,_,$*)) +seed=simt_$(subst -,_,$*)
+
+test-unit-arbiter-%:
+	@$(RUN) unit-arbiter-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/arbiter/tb_ceu_arbiter.f --top tb \
+	  --seed $(call seed,arb_$(subst -,_,$*)) +seed=arb_$(subst -,_,$*)
+
+# Top-level tests, each on its own named seed
+$(addprefix test-,$(TOP_TESTS)): test-%:
+	@$(RUN) $* $(LOGS) dv/tests/run.sh $*
+
 # Formal proofs
 formal: results-clear formal-run
 	@dv/bin/summary.sh $(RESULTS)
 
-formal-run: formal-compact
+formal-run: formal-compact formal-arbiter
 
 formal-compact:
 	@CHECK_KIND=tool $(RUN) formal-compact $(LOGS) formal/compact/run.sh
+
+formal-arbiter:
+	@CHECK_KIND=tool $(RUN) formal-arbiter $(LOGS) formal/arbiter/run.sh
 
 # Protocol models, outside CI
 model:

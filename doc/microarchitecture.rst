@@ -248,14 +248,18 @@ pipe cycles of every granted instruction one cycle after the grant
 (``charge_valid``, ``charge_cycles``), and the arbiter charges them to the
 context of the granted warp.
 
-Contexts are served by deficit round robin. Each context has a deficit. When
-the port moves to a context, the context's quantum (``16 * weight``) is added.
-The port stays on a context while its deficit is positive and it has a ready
-warp. A context that has live warps but no ready warp keeps its deficit,
-capped at one quantum, so that it is served as soon as a warp is ready. A
-context with no live warp loses its deficit. Within the context the ready
-warp that was granted least recently on this port wins. A weight of 0 is
-taken as 1.
+Contexts are served by deficit round robin, with a quantum of
+``16 * weight`` (a weight of 0 is taken as 1). The port stays on a context
+while the context has a ready warp and a positive deficit. Otherwise it moves
+to the next context in round-robin order that has a ready warp and a positive
+deficit. If there is none, it moves, in a round-robin order of its own, to the
+next context with a ready warp and adds that context's quantum. A context that
+has live warps but no ready warp keeps its deficit, capped at one quantum, so
+that it is served as soon as a warp is ready. A context with no live warp
+loses its deficit. Each grant is charged its reported pipe cycles, at least
+one: one cycle at the grant and the rest when the charge arrives. Within the
+context the ready warp that was granted least recently on this port wins. The
+grant pulses in the cycle after the decision on ``req`` and ``port_ready``.
 
 Issue
 -----
@@ -284,7 +288,16 @@ it pulses ``ctrl_done`` and, unless the warp ends, faults or waits at a
 barrier, ``redirect`` with the next PC. A warp that executes BAR pulses
 ``bar_arrive`` and completes when ``bar_release`` has its bit. A warp whose
 last channel exits pulses ``exit_valid``. The predicate write ports
-(``pw_*``) write compare results for the channels of ``pw_mask``. Active masks
+(``pw_*``) write compare results for the channels of ``pw_mask``.
+
+Completions leave one per cycle in round-robin order of the slot, so
+``ctrl_done`` can follow its grant by up to 18 cycles. A faulting instruction
+retires with ``NEXT_PC`` equal to its own PC, and an EXIT that ends the warp
+with PC + 16, neither with a redirect. ``bar_release`` is taken only while the
+slot waits at BAR, including the cycle in which the BAR executes, so dispatch
+holds ``bar_release`` high for every slot of a draining context. Frames are
+kept in a RAM and are never rewritten by BREAK, CONTINUE or EXIT: per-warp
+masks of removed channels are applied when a frame is read back. Active masks
 and predicates are read by the issue stages as flat buses (slot ``s``
 at bits ``16*s+15:16*s``, predicate ``p`` of slot ``s`` at
 ``16*(4*s+p)+15:16*(4*s+p)``).

@@ -1,0 +1,96 @@
+// Scoreboard checker, one per warp
+
+`include "ceu_defs.vh"
+
+module ceu_scoreboard_chk (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              launch,
+    input logic                              granted_issue,
+    input logic                              granted_ctrl,
+    input logic                              allocate,
+    input logic [          `CEU_SB_ID_W-1:0] free_pick,
+    input logic [       `CEU_SB_ENTRIES-1:0] valid_reg,
+    input logic [             `CEU_RELS-1:0] rel_hit,
+    input logic [`CEU_RELS*`CEU_SB_ID_W-1:0] rel_id,
+    input logic                              src_done,
+    input logic                              ctrl_done,
+    input logic                              collecting_reg,
+    input logic                              ctrl_wait_reg,
+    input logic                              mem_inc,
+    input logic                              mem_dec,
+    input logic [                       7:0] mem_count_reg,
+    input logic                              ready
+);
+
+  localparam int IdW = `CEU_SB_ID_W;
+
+  // No allocation into a full warp or over a pending entry
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      allocate |-> !(&valid_reg) && !valid_reg[free_pick]);
+
+  // Release only allocated entries, each once
+  generate
+    for (genvar k = 0; k < `CEU_RELS; k++) begin : g_rel
+      a_release_allocated :
+      assert property (@(posedge clk) disable iff (!rst_n || launch)
+          rel_hit[k] |-> valid_reg[rel_id[k*IdW+:IdW]]);
+      for (genvar j = k + 1; j < `CEU_RELS; j++) begin : g_pair
+        a_release_once :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(rel_hit[k] && rel_hit[j] && rel_id[k*IdW+:IdW] == rel_id[j*IdW+:IdW]));
+      end
+    end
+  endgenerate
+
+  // A grant follows a ready cycle, and the grant cycle itself is never ready
+  a_grant_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) granted_issue || granted_ctrl |-> $past(
+      ready
+  ) && !ready);
+
+  a_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(granted_issue && granted_ctrl));
+
+  // Completions match what is outstanding
+  a_src_done_collecting :
+  assert property (@(posedge clk) disable iff (!rst_n) src_done |-> collecting_reg);
+
+  a_ctrl_done_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_done |-> ctrl_wait_reg);
+
+  a_ctrl_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) granted_ctrl |-> !ctrl_wait_reg);
+
+  // Memory counter stays in range
+  a_mem_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_dec && !mem_inc |-> mem_count_reg != 8'd0);
+
+  a_mem_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_inc && !mem_dec |-> mem_count_reg != 8'hFF);
+
+endmodule
+
+bind ceu_scoreboard_warp ceu_scoreboard_chk u_scoreboard_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .launch        (launch),
+    .granted_issue (granted_issue),
+    .granted_ctrl  (granted_ctrl),
+    .allocate      (allocate),
+    .free_pick     (free_pick),
+    .valid_reg     (valid_reg),
+    .rel_hit       (rel_hit),
+    .rel_id        (rel_id),
+    .src_done      (src_done),
+    .ctrl_done     (ctrl_done),
+    .collecting_reg(collecting_reg),
+    .ctrl_wait_reg (ctrl_wait_reg),
+    .mem_inc       (mem_inc),
+    .mem_dec       (mem_dec),
+    .mem_count_reg (mem_count_reg),
+    .ready         (ready)
+);

@@ -1,0 +1,379 @@
+// Warp arbiter testbench
+
+`include "ceu_defs.vh"
+
+module tb;
+
+  localparam int Warps = `CEU_WARPS;
+  localparam int Ctxs = `CEU_CONTEXTS;
+  localparam int Ports = 2;
+  localparam int Window = 10000;
+  localparam int MaxCharge = 31;
+  localparam real Tolerance = 0.05;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic [Warps-1:0] req[Ports];
+  logic [Warps*`CEU_CTX_W-1:0] warp_ctx;
+  logic [Ctxs*8-1:0] cfg_weight;
+  logic [Ctxs-1:0] ctx_live;
+  logic port_ready[Ports];
+  logic grant_valid[Ports];
+  logic [`CEU_SLOT_W-1:0] grant_slot[Ports];
+  logic charge_valid[Ports];
+  logic [4:0] charge_cycles[Ports];
+
+  for (genvar p = 0; p < Ports; p++) begin : g_port
+    ceu_arbiter u_arb (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .req          (req[p]),
+        .warp_ctx     (warp_ctx),
+        .cfg_weight   (cfg_weight),
+        .ctx_live     (ctx_live),
+        .port_ready   (port_ready[p]),
+        .grant_valid  (grant_valid[p]),
+        .grant_slot   (grant_slot[p]),
+        .charge_valid (charge_valid[p]),
+        .charge_cycles(charge_cycles[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Testbench state
+  // ---------------------------------------------------------------------------
+  int errors;
+  longint cycle;
+  longint last_grant[Ports][Warps];
+  logic [Warps-1:0] req_seen[Ports];
+  bit ready_seen[Ports];
+  int wait_now[Ports][Warps];
+  int wait_max;
+  int pending_charge[Ports];
+  int charged[Ports][Ctxs];
+  int history[Ports][Window][Ctxs];
+  longint measured;
+  real worst_rel[Ports];
+  real worst_abs[Ports];
+  int windows_checked;
+  int windows_total;
+  int grants_checked;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endfunction
+
+  function automatic int ctx_of(int w);
+    return int'(warp_ctx[w*`CEU_CTX_W+:`CEU_CTX_W]);
+  endfunction
+
+  function automatic int quantum(int c);
+    int weight = int'(cfg_weight[8*c+:8]);
+    return 16 * (weight == 0 ? 1 : weight);
+  endfunction
+
+  // Bound derived from the deficit rules, as stated in the checker
+  function automatic int wait_bound(int c);
+    int total = 0;
+    int moves;
+    for (int d = 0; d < Ctxs; d++) total += quantum(d);
+    moves = 1 + (3 * (MaxCharge - 1) + quantum(c) - 1) / quantum(c);
+    return Warps + Warps * moves * Ctxs * (1 + total);
+  endfunction
+
+  // Check one grant against the requests of the decision cycle
+  function automatic void check_grant(int p);
+    int g = grant_slot[p];
+    int c = ctx_of(g);
+    if (!ready_seen[p]) fail($sformatf("port %0d granted while port_ready was low", p));
+    if (!req_seen[p][g]) fail($sformatf("port %0d granted warp %0d that did not request", p, g));
+
+    // Least recently granted requester of its context
+    for (int w = 0; w < Warps; w++) begin
+      if (w != g && req_seen[p][w] && ctx_of(w) == c && last_grant[p][w] < last_grant[p][g])
+        fail($sformatf(
+             "port %0d granted warp %0d (last %0d) over older warp %0d (last %0d)",
+             p,
+             g,
+             last_grant[p][g],
+             w,
+             last_grant[p][w]
+             ));
+    end
+    last_grant[p][g] = cycle;
+    grants_checked++;
+  endfunction
+
+  // Sliding window of charged cycles per context
+  function automatic void account(int p, int c, int cycles_charged);
+    charged[p][c] += cycles_charged;
+    history[p][int'(measured%Window)][c] += cycles_charged;
+  endfunction
+
+  function automatic void check_window(int p, int weights[Ctxs]);
+    int total = 0;
+    int weight_sum = 0;
+    for (int c = 0; c < Ctxs; c++) begin
+      total += charged[p][c];
+      weight_sum += (weights[c] == 0 ? 1 : weights[c]);
+    end
+    if (total == 0) begin
+      fail($sformatf("port %0d charged nothing in a window", p));
+      return;
+    end
+    for (int c = 0; c < Ctxs; c++) begin
+      real share = real'(charged[p][c]) / real'(total);
+      real expect_share = real'(weights[c] == 0 ? 1 : weights[c]) / real'(weight_sum);
+      real rel = (share - expect_share) / expect_share;
+      if (rel < 0) rel = -rel;
+      if (rel > worst_rel[p]) worst_rel[p] = rel;
+      if ((share - expect_share) > worst_abs[p]) worst_abs[p] = share - expect_share;
+      if ((expect_share - share) > worst_abs[p]) worst_abs[p] = expect_share - share;
+    end
+    windows_checked++;
+    windows_total++;
+  endfunction
+
+  function automatic void clear_measure();
+    measured = 0;
+    windows_checked = 0;
+    for (int p = 0; p < Ports; p++) begin
+      worst_rel[p] = 0.0;
+      worst_abs[p] = 0.0;
+      for (int c = 0; c < Ctxs; c++) charged[p][c] = 0;
+      for (int i = 0; i < Window; i++) for (int c = 0; c < Ctxs; c++) history[p][i][c] = 0;
+    end
+  endfunction
+
+  // Retire the oldest cycle of the window before adding the new one
+  function automatic void slide();
+    for (int p = 0; p < Ports; p++)
+    for (int c = 0; c < Ctxs; c++) begin
+      charged[p][c] -= history[p][int'(measured%Window)][c];
+      history[p][int'(measured%Window)][c] = 0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    S_SATURATE,
+    S_RANDOM,
+    S_TWO_PORT
+  } scenario_t;
+
+  // Warp model for the two-port case: next port, cycles until ready
+  int next_port[Warps];
+  int ready_in[Warps];
+  int busy[Ports];
+  int fixed_charge;
+
+  task automatic run(string name, scenario_t scenario, int cycles_to_run, int weights[Ctxs],
+                     int ports_used, bit check_shares, int warmup);
+    int grant_charge[Ports];
+    $display("tb_ceu_arbiter: %s: weights %0d:%0d:%0d:%0d, %0d cycles", name, weights[0],
+             weights[1], weights[2], weights[3], cycles_to_run);
+    for (int c = 0; c < Ctxs; c++) cfg_weight[8*c+:8] = 8'(weights[c]);
+    clear_measure();
+    wait_max = 0;
+    for (int p = 0; p < Ports; p++) begin
+      busy[p] = 0;
+      for (int w = 0; w < Warps; w++) wait_now[p][w] = 0;
+    end
+
+    for (int t = 0; t < cycles_to_run + warmup; t++) begin
+      @(negedge clk);
+      cycle++;
+
+      // Observe the grants of this cycle
+      for (int p = 0; p < ports_used; p++) begin
+        charge_valid[p] = 0;
+        if (pending_charge[p] >= 0) begin
+          charge_valid[p]   = 1;
+          charge_cycles[p]  = 5'(grant_charge[p]);
+          pending_charge[p] = -1;
+        end
+        if (grant_valid[p]) begin
+          int g = grant_slot[p];
+          check_grant(p);
+          if (scenario == S_TWO_PORT) grant_charge[p] = fixed_charge;
+          else grant_charge[p] = $urandom_range(1, 16);
+          pending_charge[p] = g;
+          if (t >= warmup) account(p, ctx_of(g), grant_charge[p]);
+          wait_now[p][g] = 0;
+          if (scenario == S_TWO_PORT) begin
+            next_port[g] = 1 - p;
+            ready_in[g] = 3;
+            busy[p] = fixed_charge - 1;
+          end
+        end
+      end
+
+      // Present the requests for the next decision
+      for (int p = 0; p < ports_used; p++) begin
+        logic [Warps-1:0] r = '0;
+        for (int w = 0; w < Warps; w++) begin
+          bit just_granted = grant_valid[p] && grant_slot[p] == w;
+          case (scenario)
+            S_SATURATE: r[w] = !just_granted;
+            S_RANDOM: begin
+              if (req[p][w] && !just_granted) r[w] = 1;
+              else if (!just_granted) r[w] = ($urandom_range(0, 99) < 20);
+            end
+            S_TWO_PORT: r[w] = (next_port[w] == p && ready_in[w] == 0);
+          endcase
+          if (scenario == S_TWO_PORT && grant_valid[1-p] && grant_slot[1-p] == w) r[w] = 0;
+        end
+        req[p] = r;
+        if (scenario == S_TWO_PORT) port_ready[p] = (busy[p] == 0) && !grant_valid[p];
+        else if (scenario == S_RANDOM) port_ready[p] = ($urandom_range(0, 99) < 85);
+        else port_ready[p] = 1;
+        req_seen[p]   = port_ready[p] ? r : '0;
+        ready_seen[p] = port_ready[p];
+        if (busy[p] > 0) busy[p]--;
+      end
+      for (int w = 0; w < Warps; w++) if (ready_in[w] > 0) ready_in[w]--;
+
+      // Track the longest wait with the port ready
+      for (int p = 0; p < ports_used; p++)
+      for (int w = 0; w < Warps; w++) begin
+        if (req[p][w] && port_ready[p]) begin
+          wait_now[p][w]++;
+          if (wait_now[p][w] > wait_max) wait_max = wait_now[p][w];
+          if (wait_now[p][w] > wait_bound(ctx_of(w)))
+            fail($sformatf(
+                 "warp %0d waited %0d cycles on port %0d, bound %0d",
+                 w,
+                 wait_now[p][w],
+                 p,
+                 wait_bound(
+                     ctx_of(w)
+                 )
+                 ));
+        end else if (!req[p][w]) wait_now[p][w] = 0;
+      end
+
+      // Shares over every window once it is full
+      if (t >= warmup) begin
+        measured++;
+        if (check_shares && measured >= Window)
+          for (int p = 0; p < ports_used; p++) check_window(p, weights);
+        slide();
+      end
+      if (t % 20000 == 0) $display("tb_ceu_arbiter: %s: cycle %0d", name, t);
+    end
+
+    for (int p = 0; p < ports_used; p++) begin
+      if (check_shares) begin
+        $display(
+            "tb_ceu_arbiter: %s port %0d: %0d windows, worst share error %.2f%% relative, %.2f%% absolute",
+            name, p, windows_checked / ports_used, 100.0 * worst_rel[p], 100.0 * worst_abs[p]);
+        if (worst_rel[p] > Tolerance)
+          fail($sformatf(
+               "%s port %0d: share off its weight by %.2f%%", name, p, 100.0 * worst_rel[p]));
+      end
+    end
+    $display("tb_ceu_arbiter: %s: longest wait %0d cycles", name, wait_max);
+
+    // Let the last charges land
+    for (int p = 0; p < Ports; p++) begin
+      req[p] = '0;
+      port_ready[p] = 0;
+    end
+    repeat (4) begin
+      @(negedge clk);
+      for (int p = 0; p < Ports; p++) begin
+        charge_valid[p]   = (pending_charge[p] >= 0);
+        charge_cycles[p]  = 5'(grant_charge[p]);
+        pending_charge[p] = -1;
+      end
+    end
+    for (int p = 0; p < Ports; p++) charge_valid[p] = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+  string seed_name;
+  int unsigned seed_value;
+  int weights[Ctxs];
+
+  initial begin
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "arb_default";
+    seed_value = 32'h811C9DC5;
+    foreach (seed_name[i]) seed_value = (seed_value ^ seed_name[i]) * 32'h0100_0193;
+    void'($urandom(seed_value));
+    $display("tb_ceu_arbiter: seed %s (%0d)", seed_name, seed_value);
+
+    for (int p = 0; p < Ports; p++) begin
+      req[p] = '0;
+      port_ready[p] = 0;
+      charge_valid[p] = 0;
+      charge_cycles[p] = '0;
+      pending_charge[p] = -1;
+      for (int w = 0; w < Warps; w++) last_grant[p][w] = w - 1000;
+    end
+    for (int w = 0; w < Warps; w++) warp_ctx[w*`CEU_CTX_W+:`CEU_CTX_W] = 2'(w / 4);
+    ctx_live = '1;
+    cfg_weight = '0;
+    cycle = 0;
+
+    repeat (3) @(negedge clk);
+    rst_n   = 1;
+
+    // Saturating contexts weighted 4:2:1:1
+    weights = '{4, 2, 1, 1};
+    run("saturate_4211", S_SATURATE, 60000, weights, 1, 1, 2000);
+
+    // Saturating contexts with random weights, one of them 0
+    weights = '{$urandom_range(1, 8), $urandom_range(1, 8), 0, $urandom_range(1, 8)};
+    run("saturate_random_weights", S_SATURATE, 40000, weights, 1, 1, 2000);
+
+    // Random requests and port_ready, random contexts with one context empty
+    for (int w = 0; w < Warps; w++) warp_ctx[w*`CEU_CTX_W+:`CEU_CTX_W] = 2'($urandom_range(0, 2));
+    ctx_live = 4'b0111;
+    weights  = '{$urandom_range(0, 6), $urandom_range(0, 6), $urandom_range(0, 6), 3};
+    run("random_requests", S_RANDOM, 60000, weights, 1, 0, 0);
+
+    // Reset in mid-traffic, then a request in the first cycle after it
+    for (int w = 0; w < Warps; w++) warp_ctx[w*`CEU_CTX_W+:`CEU_CTX_W] = 2'(w / 4);
+    ctx_live = '1;
+    weights  = '{4, 2, 1, 1};
+    fork
+      run("reset_under_traffic", S_SATURATE, 300, weights, 1, 0, 0);
+      begin
+        repeat (150) @(negedge clk);
+        rst_n = 0;
+        repeat (2) @(negedge clk);
+        rst_n = 1;
+        for (int w = 0; w < Warps; w++) last_grant[0][w] = w - 1000000;
+      end
+    join
+
+    // Two ports, warps alternating FMA and IADD of four cycles each
+    for (int w = 0; w < Warps; w++) begin
+      next_port[w] = (w / 4 == 3) ? 1 : 0;
+      ready_in[w]  = 0;
+    end
+    fixed_charge = 4;
+    weights = '{4, 2, 1, 1};
+    run("two_ports_fma_iadd", S_TWO_PORT, 60000, weights, 2, 1, 4000);
+
+    $display("tb_ceu_arbiter: %0d passed, %0d failed", grants_checked + windows_total, errors);
+    if (errors == 0) $display("tb_ceu_arbiter: PASS");
+    else $display("tb_ceu_arbiter: FAIL with %0d errors", errors);
+    if (errors != 0) $fatal(1, "arbiter testbench failed");
+    $finish;
+  end
+
+  initial begin
+    #100_000_000;
+    $fatal(1, "watchdog: simulation did not finish");
+  end
+
+endmodule

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/arbiter/ceu_arbiter.v

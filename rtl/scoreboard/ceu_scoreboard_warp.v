@@ -1,0 +1,164 @@
+// Scoreboard state of one warp
+
+`include "ceu_defs.vh"
+
+module ceu_scoreboard_warp (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              launch,
+    input  wire                              head_valid,
+    // Only the operand fields of the head are compared.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [          `CEU_INSTR_W-1:0] head_instr,
+    input  wire [           `CEU_INFO_W-1:0] head_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                              live,
+    input  wire                              granted_issue,
+    input  wire                              granted_ctrl,
+    input  wire [             `CEU_RELS-1:0] rel_hit,
+    input  wire [`CEU_RELS*`CEU_SB_ID_W-1:0] rel_id,
+    input  wire                              src_done,
+    input  wire                              ctrl_done,
+    input  wire                              mem_inc,
+    input  wire                              mem_dec,
+    output wire [          `CEU_SB_ID_W-1:0] free_id,
+    output wire                              ready,
+    output wire                              idle
+);
+
+  localparam ENTRIES = `CEU_SB_ENTRIES;
+  localparam ID_W = `CEU_SB_ID_W;
+  localparam REG_W = `CEU_REG_W;
+  localparam MEM_CNT_W = 8;
+  localparam SOURCES = 3;
+
+  integer e;
+  integer k;
+  integer s;
+
+  // Pending-write entries
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] valid_next;
+  reg [ENTRIES-1:0] is_pred_reg;
+  reg [ENTRIES-1:0] pair_reg;
+  reg [ENTRIES*REG_W-1:0] index_reg;
+  reg collecting_reg;
+  reg ctrl_wait_reg;
+  reg [MEM_CNT_W-1:0] mem_count_reg;
+
+  // Decode the head operands
+  wire no_operands = head_info[`CEU_INFO_ILLEGAL] | head_info[`CEU_INFO_FETCH_ERR];
+  wire on_ctrl = (head_info[`CEU_INFO_PORT] == `CEU_PORT_CTRL);
+  wire [SOURCES-1:0] src_rd = head_info[`CEU_INFO_SRC_RD] & {SOURCES{~no_operands}};
+  wire [SOURCES-1:0] src_pair = head_info[`CEU_INFO_SRC_PAIR];
+  wire dst_wr = head_info[`CEU_INFO_DST_WR] & ~no_operands;
+  wire dst_pair = head_info[`CEU_INFO_DST_PAIR];
+  wire pred_rd = head_info[`CEU_INFO_PRED_RD] & ~no_operands;
+  wire pred_wr = head_info[`CEU_INFO_PRED_WR] & ~no_operands;
+  wire guard_rd = head_info[`CEU_INFO_GUARD_RD] & ~no_operands;
+  wire writes = (dst_wr | pred_wr) & ~on_ctrl;
+  wire fence = (head_instr[`CEU_I_OP] == `CEU_OP_FENCE);
+  wire [SOURCES*REG_W-1:0] src_index = {
+    head_instr[`CEU_I_SRC2], head_instr[`CEU_I_SRC1], head_instr[`CEU_I_SRC0]
+  };
+  wire [REG_W-1:0] dst_index = head_instr[`CEU_I_DST];
+  wire [1:0] gpred = head_instr[`CEU_I_GPRED];
+  wire [1:0] preg = head_instr[`CEU_I_PREG];
+
+  // Compare every operand with every entry
+  // A pair operand is even, so a pair matches on the upper seven bits.
+  reg [ENTRIES-1:0] conflict;
+  reg [REG_W-1:0] entry_index;
+
+  always @* begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      entry_index = index_reg[e*REG_W+:REG_W];
+      conflict[e] = 1'b0;
+      if (is_pred_reg[e]) begin
+        if (guard_rd && entry_index[1:0] == gpred) begin
+          conflict[e] = 1'b1;
+        end
+        if ((pred_rd || pred_wr) && entry_index[1:0] == preg) begin
+          conflict[e] = 1'b1;
+        end
+      end else begin
+        for (s = 0; s < SOURCES; s = s + 1) begin
+          if (src_rd[s] && src_index[s*REG_W+1+:REG_W-1] == entry_index[REG_W-1:1] &&
+              (src_pair[s] || pair_reg[e] || src_index[s*REG_W] == entry_index[0])) begin
+            conflict[e] = 1'b1;
+          end
+        end
+        if (dst_wr && dst_index[REG_W-1:1] == entry_index[REG_W-1:1] &&
+            (dst_pair || pair_reg[e] || dst_index[0] == entry_index[0])) begin
+          conflict[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  wire            hazard = |(conflict & valid_reg);
+
+  // Lowest free entry
+  reg  [ID_W-1:0] free_pick;
+  reg             free_any;
+
+  always @* begin
+    free_pick = {ID_W{1'b0}};
+    free_any  = 1'b0;
+    for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
+      if (!valid_reg[e]) begin
+        free_pick = e[ID_W-1:0];
+        free_any  = 1'b1;
+      end
+    end
+  end
+
+  assign free_id = free_pick;
+
+  assign ready = head_valid & live & ~hazard & (~writes | free_any) & ~collecting_reg &
+      ~ctrl_wait_reg & (~fence | (mem_count_reg == {MEM_CNT_W{1'b0}})) & ~granted_issue &
+      ~granted_ctrl;
+
+  assign idle = ~|valid_reg & ~collecting_reg & ~ctrl_wait_reg &
+      (mem_count_reg == {MEM_CNT_W{1'b0}});
+
+  // Allocate at a grant and free on release
+  wire allocate = granted_issue & writes;
+
+  always @* begin
+    valid_next = valid_reg;
+    for (k = 0; k < `CEU_RELS; k = k + 1) begin
+      if (rel_hit[k]) begin
+        valid_next[rel_id[k*ID_W+:ID_W]] = 1'b0;
+      end
+    end
+    if (allocate) begin
+      valid_next[free_pick] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || launch) begin
+      valid_reg <= {ENTRIES{1'b0}};
+      collecting_reg <= 1'b0;
+      ctrl_wait_reg <= 1'b0;
+      mem_count_reg <= {MEM_CNT_W{1'b0}};
+    end else begin
+      valid_reg <= valid_next;
+      collecting_reg <= granted_issue | (collecting_reg & ~src_done);
+      ctrl_wait_reg <= granted_ctrl | (ctrl_wait_reg & ~ctrl_done);
+      mem_count_reg <= mem_count_reg + {{MEM_CNT_W - 1{1'b0}}, mem_inc} -
+          {{MEM_CNT_W - 1{1'b0}}, mem_dec};
+    end
+  end
+
+  // Record the destination of an allocated entry
+  always @(posedge clk) begin
+    if (allocate) begin
+      is_pred_reg[free_pick] <= ~dst_wr;
+      pair_reg[free_pick] <= dst_wr & dst_pair;
+      index_reg[free_pick*REG_W+:REG_W] <= dst_wr ? dst_index : {{REG_W - 2{1'b0}}, preg};
+    end
+  end
+
+endmodule

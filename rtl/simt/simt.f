@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/simt/ceu_simt_exec.v
+rtl/simt/ceu_simt.v
