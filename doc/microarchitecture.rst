@@ -294,8 +294,9 @@ Completions leave one per cycle in round-robin order of the slot, so
 ``ctrl_done`` can follow its grant by up to 18 cycles. A faulting instruction
 retires with ``NEXT_PC`` equal to its own PC, and an EXIT that ends the warp
 with PC + 16, neither with a redirect. ``bar_release`` is taken only while the
-slot waits at BAR, including the cycle in which the BAR executes, so dispatch
-holds ``bar_release`` high for every slot of a draining context. Frames are
+slot waits at BAR, including the cycle in which the BAR executes. Dispatch
+pulses it only for slots whose arrival it has recorded, also when it releases
+the warps of a draining context. Frames are
 kept in a RAM and are never rewritten by BREAK, CONTINUE or EXIT: per-warp
 masks of removed channels are applied when a frame is read back. Active masks
 and predicates are read by the issue stages as flat buses (slot ``s``

@@ -3,7 +3,8 @@
 #
 # usage: run_test.sh NAME LOGDIR COMMAND...
 # The test passes only when the command exits 0 and its log ends its checks
-# with a line "N passed, 0 failed" where N is at least 1. A test named in
+# with a line "N passed, 0 failed" where N is at least 1. A tool check
+# (CHECK_KIND=tool, for lint and elaboration) is judged by its exit status. A test named in
 # dv/known_failures.txt is run and reported, but its failure is expected.
 
 set -u
@@ -26,7 +27,10 @@ failed=$(sed -E 's/^(.*: )?([0-9]+) passed, ([0-9]+) failed.*/\3/' <<<"$summary"
 
 verdict=FAIL
 reason=""
-if [ "$status" -eq 124 ]; then
+if [ "${CHECK_KIND:-test}" = tool ]; then
+  # A tool check is judged by its exit status alone
+  if [ "$status" -eq 0 ]; then verdict=PASS; else reason="exit status $status"; fi
+elif [ "$status" -eq 124 ]; then
   reason="timed out after ${limit}s"
 elif [ "$status" -ne 0 ]; then
   reason="exit status $status"
