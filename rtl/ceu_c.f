@@ -1,0 +1,3 @@
++incdir+rtl/include
+-f rtl/common.f
+rtl/top/ceu_c_top.v

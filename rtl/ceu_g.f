@@ -1,0 +1,3 @@
++incdir+rtl/include
+-f rtl/common.f
+rtl/top/ceu_g_top.v
