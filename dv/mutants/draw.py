@@ -61,7 +61,7 @@ OPERATORS = [
 SKIP = re.compile(
     r"^\s*(//|/\*|\*|`|module\b|endmodule|input\b|output\b|inout\b|wire\b|"
     r"reg\b|integer\b|localparam\b|parameter\b|genvar\b|begin\b|end\b|"
-    r"endcase|endgenerate|generate\b|else\s*begin\s*$|\)|\.\w+\s*\()"
+    r"endcase|endgenerate|generate\b|else\s*begin\s*$|\)|\.\w+\s*\(|for\s*\()"
 )
 
 
@@ -80,18 +80,33 @@ def candidate_lines(root):
                     body = text.split("//")[0]
                     if not body.strip() or SKIP.match(body):
                         continue
-                    if not any(re.search(op[1], body) for op in OPERATORS):
+                    if not any(re.search(op[1], outside_selects(body)) for op in OPERATORS):
                         continue
                     yield unit, rel, number, text.rstrip("\n")
+
+
+def outside_selects(body):
+    """Mask the text inside bit and part selects, which no operator changes."""
+    masked = []
+    depth = 0
+    for char in body:
+        if char == "[":
+            depth += 1
+        masked.append(char if depth == 0 else "\0")
+        if char == "]" and depth:
+            depth -= 1
+    return "".join(masked)
 
 
 def mutate(text, start):
     """Apply the first operator from position start that changes the line."""
     body, sep, comment = text.partition("//")
+    masked = outside_selects(body)
     for offset in range(len(OPERATORS)):
         name, pattern, replacement = OPERATORS[(start + offset) % len(OPERATORS)]
-        new_body, count = re.subn(pattern, replacement, body, count=1)
-        if count and new_body != body:
+        match = re.search(pattern, masked)
+        if match:
+            new_body = body[: match.start()] + replacement + body[match.end() :]
             return name, new_body + sep + comment
     return None, None
 
