@@ -469,6 +469,9 @@ module ceu_simt (
     fault_word[`CEU_FREP_CTX] = ret_ctx_reg;
     fault_word[`CEU_FREP_SLOT] = ret_slot_reg;
     fault_word[`CEU_FREP_PC] = ret_pc_reg;
+    if (ret_code_reg == `CEU_FAULT_FETCH) begin
+      fault_word[`CEU_FREP_ADDR] = ret_pc_reg;
+    end
   end
 
   assign fault_report = fault_word;
