@@ -1,0 +1,25 @@
+// Directed test selection
+
+class ceu_directed;
+
+  static task run(ceu_env env, string name);
+    ceu_dir::test_name = name;
+    case (name)
+      "r6-ctrl-first": ceu_dir_flow::r6_ctrl_first(env);
+      "barrier": ceu_dir_flow::barrier(env);
+      "stack-limit": ceu_dir_flow::stack_limit(env);
+      "icache": ceu_dir_flow::icache(env);
+      "r2-fragment": ceu_dir_ctx::r2_fragment(env);
+      "r3-reenable": ceu_dir_ctx::r3_reenable(env);
+      "kill-drain": ceu_dir_ctx::kill_drain(env);
+      "slm-window": ceu_dir_ctx::slm_window(env);
+      "apb-traffic": ceu_dir_apb::apb_traffic(env);
+      "reset": ceu_dir_system::reset(env);
+      "drr-alternate": ceu_dir_system::drr_alternate(env);
+      default: ceu_obs::error($sformatf("unknown directed test %s", name));
+    endcase
+    ceu_dir::final_checks(env);
+    env.report(name);
+  endtask
+
+endclass
