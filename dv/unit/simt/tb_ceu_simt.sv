@@ -504,7 +504,7 @@ module tb;
           if (!fault_valid || fault_report[`CEU_FREP_CODE] !== e.code ||
               fault_report[`CEU_FREP_SLOT] !== 4'(s) || fault_report[`CEU_FREP_PC] !== w_pc[s] ||
               fault_report[`CEU_FREP_CTX] !== warp_ctx[s*`CEU_CTX_W+:`CEU_CTX_W] ||
-              fault_report[`CEU_FREP_ADDR] !== '0)
+              fault_report[`CEU_FREP_ADDR] !== ((e.code == `CEU_FAULT_FETCH) ? w_pc[s] : '0))
             fail($sformatf("fault report of warp %0d wrong or missing", s));
           if (redirect_valid) fail($sformatf("redirect after a fault of warp %0d", s));
           faults_seen++;
