@@ -7,6 +7,8 @@ RESULTS := $(LOGS)/results.txt
 RUN := dv/bin/run_test.sh
 
 include tools/tools.mk
+include tools/synth.mk
+include tools/pnr.mk
 
 # Named seeds become numbers by checksum
 seed = $(shell printf '%s' '$(1)' | cksum | cut -d' ' -f1)
@@ -21,11 +23,16 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-arbiter-weights-a unit-arbiter-weights-b
 
 # Top-level tests
-TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr
+TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
+  smoke-c rand-arith-c corner-c rand-ctrl-c
 
-TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+# Directed top-level tests
+DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
+  stack-limit kill-drain reset drr-alternate slm-window
 
-.PHONY: all ci lint elab test test-one model formal formal-run mutants synth clean results-clear summary
+TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS)
+
+.PHONY: all ci lint elab test test-one build-check synth pnr model formal formal-run mutants synth clean results-clear summary
 
 all: lint test elab
 
@@ -50,7 +57,7 @@ lint-verilator-%:
 
 lint-slang-%:
 	@CHECK_KIND=tool $(RUN) lint-slang-$* $(LOGS) \
-	  slang --top $(TOP_$*) -f rtl/ceu_$*.f
+	  slang -Werror --top $(TOP_$*) -f rtl/ceu_$*.f
 
 # Elaboration: the synthesis front end reads the whole design
 elab: $(addprefix elab-,$(VARIANTS))
@@ -66,6 +73,11 @@ test: results-clear test-run
 test-run: $(addprefix test-,$(TESTS))
 
 test-one: results-clear test-$(TEST)
+
+# Check that the design builds in the simulator, for mutants
+build-check:
+	$(SIM) --lint-only $(SIM_FLAGS) -f rtl/ceu_g.f --top $(TOP_g)
+	$(SIM) --lint-only $(SIM_FLAGS) -f rtl/ceu_c.f --top $(TOP_c)
 
 $(BUILD)/vec/.done: dv/fp/gen_fp_vectors.py
 	@mkdir -p $(BUILD)/vec
@@ -107,8 +119,14 @@ test-unit-arbiter-%:
 	  --seed $(call seed,arb_$(subst -,_,$*)) +seed=arb_$(subst -,_,$*)
 
 # Top-level tests, each on its own named seed
-$(addprefix test-,$(TOP_TESTS)): test-%:
+$(addprefix test-,$(filter-out %-c,$(TOP_TESTS))): test-%:
 	@$(RUN) $* $(LOGS) dv/tests/run.sh $*
+
+$(addprefix test-,$(filter %-c,$(TOP_TESTS))): test-%-c:
+	@$(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c $*
+
+$(addprefix test-,$(DIRECTED_TESTS)): test-%:
+	@SIMULATORS=sim $(RUN) $* $(LOGS) dv/tests/directed/run.sh $*
 
 # Formal proofs
 formal: results-clear formal-run
@@ -121,6 +139,43 @@ formal-compact:
 
 formal-arbiter:
 	@CHECK_KIND=tool $(RUN) formal-arbiter $(LOGS) formal/arbiter/run.sh
+
+# Synthesis of every unit and of both tops
+SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfile wb ipu sfu ctrl
+SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) ceu_fpu_g ceu_fpu_c ceu_g_top ceu_c_top
+
+# The whole design is past 40,000 cells, so it is laid out unit by unit
+PNR_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) ceu_fpu_g ceu_fpu_c
+
+synth:
+	@mkdir -p $(BUILD)/syn
+	@rm -f $(BUILD)/syn/summary.txt
+	-@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_BLOCKS))
+	@cat $(BUILD)/syn/summary.txt; ! grep -q '^FAIL' $(BUILD)/syn/summary.txt
+
+synth-ceu_fpu_g:
+	$(call synth_run,ceu_fpu_g,ceu_fpu,-G VARIANT=0 -f rtl/ceu_g.f)
+
+synth-ceu_fpu_c:
+	$(call synth_run,ceu_fpu_c,ceu_fpu,-G VARIANT=1 -f rtl/ceu_c.f)
+
+synth-ceu_c_top:
+	$(call synth_run,ceu_c_top,ceu_c_top,-reset rst_n -f rtl/ceu_c.f)
+
+synth-%:
+	$(call synth_run,$*,$*,-reset rst_n -f rtl/ceu_g.f)
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	@rm -f $(BUILD)/pnr/summary.txt
+	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_BLOCKS))
+	@cat $(BUILD)/pnr/summary.txt; ! grep -q '^FAIL' $(BUILD)/pnr/summary.txt
+
+pnr-ceu_fpu_%: synth-ceu_fpu_%
+	$(call pnr_run,ceu_fpu_$*,ceu_fpu)
+
+pnr-%: synth-%
+	$(call pnr_run,$*,$*)
 
 # Protocol models, outside CI
 model:

@@ -9,7 +9,10 @@ set output_min 50
 
 # Core clock, 333 MHz
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 100 [get_clocks clk]
+set_clock_uncertainty -setup 100 [get_clocks clk]
+
+# Hold compares one edge, so jitter does not apply; 20 ps covers skew error
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port delays, separate minimum and maximum
 set data_inputs [all_inputs -no_clocks]
