@@ -1,0 +1,34 @@
+# Canterbury-EU layout settings, one unit or top at a time
+
+CEU_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= ceu_ctrl
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# Netlist from synthesis, with the project's constraints
+export SYNTH_NETLIST_FILES ?= $(CEU_HOME)/build/syn/$(DESIGN_NICKNAME)/$(DESIGN_NICKNAME).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(CEU_HOME)/syn/ceu.sdc
+
+# Slow corner for optimisation, slow and fast corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros behind the wrappers
+CEU_MACROS = fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(CEU_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CEU_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+# The units have wide ports for their size, so the core is kept sparse and
+# pins may take every track, to give the pin placer enough edge.
+export CORE_UTILIZATION ?= 40
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
