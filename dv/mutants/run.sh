@@ -15,16 +15,41 @@ work=$root/build/mutants
 mkdir -p "$work"
 : >"$results"
 
+# Run a test on a copy of the tree and print its verdict
+verdict_of() {
+  local copy=$1 test=$2
+  make -C "$copy" --no-print-directory test-one TEST="$test" >"$copy.log" 2>&1
+  awk '{print $1}' "$copy/build/logs/results.txt" 2>/dev/null | tail -n 1
+}
+
+# Copy the tracked and new files of the tree
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  (cd "$root" && git ls-files -z --cached --others --exclude-standard | \
+    xargs -0 cp --parents -t "$1")
+}
+
+declare -A baseline
 while IFS=$'\t' read -r id unit file line class operator old new test; do
   case "$id" in "#"*|"") continue ;; esac
   grep -qx "$unit" "$enabled" || continue
 
+  # Check once that the test passes without a fault
+  if [ -z "${baseline[$test]:-}" ]; then
+    copy_tree "$work/baseline"
+    baseline[$test]=$(verdict_of "$work/baseline" "$test")
+    echo "[mutant] baseline $test: ${baseline[$test]:-no result}"
+    rm -rf "$work/baseline"
+  fi
+  if [ "${baseline[$test]}" != PASS ]; then
+    echo "NOBASE $id $unit $test" | tee -a "$results"
+    continue
+  fi
+
   echo "[mutant] $id $unit $file:$line ($operator) against $test"
   copy=$work/$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  (cd "$root" && git ls-files -z --cached --others --exclude-standard | \
-    xargs -0 cp --parents -t "$copy")
+  copy_tree "$copy"
 
   # Apply the one-line fault, or report the row as stale
   if ! python3 "$root/dv/mutants/apply.py" "$copy/$file" "$line" "$old" "$new"; then
@@ -32,12 +57,15 @@ while IFS=$'\t' read -r id unit file line class operator old new test; do
     continue
   fi
 
-  make -C "$copy" --no-print-directory test-one TEST="$test" >"$copy.log" 2>&1
-  verdict=$(awk '{print $1}' "$copy/build/logs/results.txt" 2>/dev/null | tail -n 1)
-  reason=$(grep -h "^$verdict " "$copy/build/logs/results.txt" 2>/dev/null | tail -n 1)
-  if grep -q "compile error\|build error" "$copy.log" && [ "$verdict" != PASS ]; then
+  # A fault that stops the design from building is no kill
+  if ! make -C "$copy" --no-print-directory build-check TEST="$test" >"$copy.build.log" 2>&1; then
     echo "NOBUILD $id $unit $test" | tee -a "$results"
-  elif grep -q "timed out" <<<"$reason"; then
+    rm -rf "$copy"
+    continue
+  fi
+  verdict=$(verdict_of "$copy" "$test")
+  reason=$(tail -n 1 "$copy/build/logs/results.txt" 2>/dev/null)
+  if grep -q "timed out" <<<"$reason"; then
     echo "TIMEOUT $id $unit $test" | tee -a "$results"
   elif [ "$verdict" = FAIL ] || [ "$verdict" = XFAIL ]; then
     echo "KILLED $id $unit $test" | tee -a "$results"
