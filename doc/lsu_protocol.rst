@@ -1,0 +1,423 @@
+LSU Ordering and Protocol Models
+================================
+
+The load-store unit keeps its L1 data cache write-through and non-allocating
+for stores, tracks misses in miss entries that cover a 128-byte region, and
+talks to memory over an AXI4 master whose read and write channels are not
+ordered against each other. Responses on different IDs can return in any
+order. The ordering rules below keep a warp's loads, stores and atomics
+correct on that fabric. Two Murphi models check them before the LSU RTL is
+written, and each counterexample they found is kept as a directed case for
+the LSU testbench.
+
+Ordering rules
+--------------
+
+Rules 1 to 4 are the rules the load-store unit was first planned with.
+Rules 5 to 11 were settled with the models. A write below means a
+store or a global atomic, and a write is *open* on its line from the moment
+the LSU accepts it until its final response: the write response of a store,
+or for an atomic the EXOKAY write response, its fault or its abandonment.
+
+1. A load to a line waits while a write is open on that line, and a region
+   burst never reads a line that has an open write. This includes an atomic
+   between its read and write phases (rule 7).
+2. A write sent while a fill of its line is outstanding marks that line in
+   the miss entry. The fill then serves the loads already waiting on it and
+   is not installed, and no new load merges into a marked line. Marks are
+   kept per line, so the other line of a region burst still installs.
+3. A global atomic reads the line with an exclusive read, applies every
+   channel's operation in channel order, and writes the changed bytes with
+   an exclusive write. OKAY to the exclusive read means the slave has no
+   exclusive monitor, so the atomic is abandoned with no write and the
+   context faults. SLVERR or DECERR in either phase is a data fault with no
+   retry. Only OKAY to the write after an EXOKAY read is retried, from the
+   read, and after the retry limit of the control block the context faults.
+   With a limit of N an atomic makes at most N + 1 exclusive reads. Each
+   sequence in flight has its own AXI ID, and a kill abandons a sequence
+   between its phases. On EXOKAY the L1 copy, if valid, is updated.
+4. SLM has 32 banks of 4 bytes. Channels that meet on one bank at different
+   words are replayed in later cycles, channels on the same word are merged
+   for loads, and atomics on one word are applied in channel order.
+5. At most one write is outstanding per line. Later writes to the line start
+   in the order the LSU accepted them, each after the final response of the
+   one before. This keeps two stores of one warp, or a store behind an
+   atomic, from reaching memory out of order, and keeps the L1 copy equal
+   to memory once the last write is acknowledged.
+6. A write to a line does not start while a fill of that line has loads
+   waiting on it. Loads of every warp count, not only the writer's own. The
+   unrequested line of a region burst has no waiting loads, so it does not
+   hold the write back and is marked under rule 2 instead.
+7. An atomic counts as an open write from acceptance, so a later load of the
+   line waits for its final response (rule 1) and sees its result.
+8. An invalidation of a context (the APB command, or enabling the context)
+   marks every outstanding L1 fill of that context, including the
+   unrequested line of a region burst. Those fills serve their waiting
+   loads and are not installed, and no later load merges into them.
+9. A store updates a valid L1 line when it is sent. A write that was held by
+   rules 5 or 6 passes through the tag pipeline again when it starts, and
+   makes its hit check and L1 update on that pass. The write phase of an
+   atomic also passes through the pipeline, and its hit result is applied
+   on EXOKAY.
+10. A request in the lookup stage is replayed if a fill of its line
+    completed, or the L1 was invalidated, in the cycle of its tag read or in
+    the current cycle. When an invalidation and a fill completion fall in
+    the same cycle, the invalidation wins and the line ends invalid.
+11. A request that waits (rules 1 and 10, or no free miss entry) is replayed
+    from the tag stage, and the same warp's request in the tag stage is
+    replayed with it, so a warp's requests reach the lookup stage in program
+    order. A held write waits in the outstanding write table, not in the
+    pipeline, so it never blocks other warps.
+
+A kill or fault drains the context as follows. Requests not yet accepted are
+dropped, an atomic that has not started or is between its phases is
+abandoned, accepted stores are still sent, and load data that returns is
+discarded. Kill-done is signalled when every AXI transaction of the context
+has completed (fills, writes and exclusive phases), which is stricter than
+waiting for fills alone.
+
+Models
+------
+
+Both models use two warps, two lines in one 128-byte region, two miss
+entries and one exclusive sequence, which is the smallest size at which
+requests collide. The data of a line is one word, and every write stores a
+value unique to that operation, so a checker knows which write a load saw
+and where that write stands in memory order.
+
+The fabric is modelled as it behaves. Every read and write is performed at
+the slave at some point after it is issued, and its response returns at some
+later point, in any order against every other transaction. Each transaction
+is given its own ID, so no rule relies on AXI ID order. A region burst reads
+its two lines as two separate accesses and returns them together. The slave
+keeps an exclusive monitor per line, which every write to the line clears,
+whether a store of this block, a successful exclusive write or a store of
+another master. The slave is one of
+four kinds, chosen in the start state: with a monitor, without one (OKAY to
+an exclusive read, and the exclusive write performed as a plain write), with
+SLVERR on exclusive reads, or with SLVERR on exclusive writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Level
+     - Programs
+     - Progress check
+   * - ``model/lsu_msg.m``
+     - messages: each LSU decision, slave access and response is one step
+     - every pair of programs of up to two operations per warp (load, store,
+       atomic) over both lines, with at most one atomic in all
+     - deadlock detection, because the state graph has no cycle besides the
+       finished state
+   * - ``model/lsu_pipe.m``
+     - cycles: tag stage, lookup stage, write-table issue, one read response
+       and one write response port, with tags, valid bits, miss entries with
+       line bits and marks, and the outstanding write table
+     - two operations for warp 0 and one for warp 1, with at most one atomic
+     - liveness (from every state the finished state is reachable), because
+       replays form cycles
+
+Programs that differ only by swapping the two lines or the two warps are
+checked once. Each model runs twice, once with an APB kill that can fall at any point and
+once with another agent rewriting a line followed by an invalidation. In the
+second run the rewrite falls while a miss entry is in use, because an
+invalidation with no fill in flight cannot leave a stale line.
+
+The properties checked are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Failing message
+   * - A load never returns a younger write of its own warp.
+     - load returned the value of a younger write of its warp
+   * - A load returns its warp's latest earlier write to the line, or a
+       write after it in memory order.
+     - load missed an earlier write of its warp
+   * - A warp's loads of one line never go back in memory order.
+     - load went back in memory order
+   * - A load accepted after an invalidation sees the rewritten data.
+     - load after invalidation returned stale data
+   * - A valid L1 line equals memory whenever no write to it is in flight.
+     - L1 line differs from memory with no write in flight
+   * - A warp's writes to a line reach memory in program order.
+     - writes of a warp reached memory out of program order
+   * - An exclusive write succeeds only when no write came between its read
+       and itself.
+     - exclusive write succeeded over another write
+   * - A finished write updated memory exactly once, and an abandoned atomic
+       not at all.
+     - finished write updated memory other than once, abandoned atomic
+       updated memory, operation updated memory twice
+   * - An atomic ends within the retry limit.
+     - atomic did not end within the retry limit
+   * - Kill-done comes only with no transaction outstanding.
+     - kill done with a transaction outstanding
+   * - A response arrives only for a request that the LSU has outstanding.
+     - fill response for no outstanding read, write response for no
+       outstanding store, and the like
+   * - A waiting load always has a read outstanding for it (pipeline).
+     - load waits on a miss entry that has no read for it
+   * - A warp's requests are accepted in program order (pipeline).
+     - warp requests out of program order
+   * - Every operation and transaction ends.
+     - deadlock, or the liveness property in the pipeline model
+
+What the models leave out:
+
+- SLM, its banks and its atomics (rule 4), which do not touch the fabric.
+- Line replacement. The two lines of a region fall in different sets and no
+  other line competes for a way, so a line leaves the L1 only by
+  invalidation.
+- Error responses to plain loads and stores, which take the drain path that
+  the kill run already covers.
+- More than one context, so isolation between contexts is not checked here.
+- Data widths, byte masks and the coalescer. A line holds one word, and an
+  atomic's arithmetic is reduced to writing a new value.
+- Another master's data writes, except the one rewrite before an
+  invalidation. Another master's stores only clear the exclusive monitor.
+- In the pipeline model, a second operation for warp 1 and the choice of a
+  single-line read for a fully covered load (it always bursts when rule 1
+  allows). The message model covers both. A pipeline run with them was
+  stopped at the five-minute limit after about four million states.
+
+Running the models
+------------------
+
+Rumur generates the checkers (the Debian package ``rumur``). From the
+repository root, run:
+
+.. code-block:: sh
+
+   make model
+
+or ``make -C model all``. The make file generates C into ``build/model/``,
+compiles it with ``cc -O2 -mcx16`` and runs each checker with a limit of 300
+seconds. A configuration that finds an error, or does not finish in time,
+fails the target. The targets ``msg`` and ``pipe`` run one model, and
+``counterexamples`` runs every configuration with one rule removed. Each of
+those must fail with its expected message, and the target fails if a
+configuration finds no error or a different one. Set ``THREADS`` to change
+the checker threads (2 by default). The whole target took about 13 minutes
+on a loaded machine, most of it compiling the 28 generated checkers.
+
+Results
+-------
+
+Measured with rumur 2025.02.02 and two checker threads on a shared machine
+under load:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+   * - lsu_msg, kill
+     - 1,951,636
+     - 4,653,863
+     - 33 s
+   * - lsu_msg, rewrite and invalidate
+     - 6,529,452
+     - 17,070,343
+     - 129 s
+   * - lsu_pipe, kill
+     - 217,681
+     - 1,000,028
+     - 12 s
+   * - lsu_pipe, rewrite and invalidate
+     - 877,258
+     - 3,672,138
+     - 63 s
+
+Every run found no error. With each rule removed, the models gave these
+counterexamples, each of which is a directed case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Model
+     - Counterexample
+     - Directed cases
+   * - 6
+     - both
+     - A warp loads A (miss) and stores to A. The store is sent, the slave
+       performs it before the read, and the load returns the store's value.
+     - ``case_a_load_before_store``
+   * - 5
+     - both
+     - A warp stores twice to A under different IDs, and the slave performs
+       the second first. With an atomic ahead of a store, the store clears
+       the monitor, the retry reads the store's value, and the atomic's write
+       lands after the store.
+     - ``case_b_store_after_atomic``, ``case_b_two_stores``,
+       ``case_b_stores_two_warps``
+   * - 8
+     - both
+     - A fill is performed, memory is rewritten and the L1 invalidated, and
+       the old fill then installs the old data.
+     - ``case_c_invalidate_during_fill``, ``case_c_region_half``
+   * - 7
+     - both
+     - A warp issues an atomic to A and then a load of A. The load is served
+       before the atomic's write and misses the atomic's result. Rule 1 as
+       first written covered only the atomic's write phase.
+     - ``case_d_load_after_atomic``
+   * - 1, burst part, design review R5
+     - both
+     - A store to B is in flight, and a fully covered load of A bursts the
+       region, reads B before the store lands, and installs the old B.
+     - ``r5_region_burst``
+   * - 2, atomic part, design review R5
+     - both
+     - An atomic write to A is sent while A is the unrequested line of a
+       burst in flight. The write does not mark the entry, and the burst
+       installs the old A.
+     - ``r5_atomic_marks_fill``
+   * - 3, form before design review R4
+     - both
+     - With "retry unless EXOKAY", a slave without a monitor performs the
+       exclusive write and answers OKAY, so the atomic retries after it has
+       already written. An SLVERR in either phase retries forever.
+     - ``r4_no_monitor``, ``r4_read_error``, ``r4_write_error``
+   * - 3, retry limit, design review R4
+     - both
+     - Another master clears the monitor before every exclusive write, and
+       the atomic retries without end.
+     - ``r4_retry_limit``, ``r4_retry_success``
+   * - 10
+     - pipeline
+     - A load merges into a fill in the cycle the fill completes and is
+       never served. A store in the lookup stage in the cycle its line's
+       fill completes finds the line invalid, skips the L1 update, and the
+       fill installs the old data. The same happens to a store whose tag
+       read fell in the cycle the fill was written.
+     - ``pipe_fill_race_load``, ``pipe_fill_race_store``,
+       ``pipe_fill_race_tag``
+   * - 11
+     - pipeline
+     - A load replays behind an open write, and its warp's next request in
+       the tag stage enters the lookup stage ahead of it.
+     - ``pipe_replay_order``
+
+The kill cases ``kill_loads_outstanding`` and ``kill_between_phases`` have
+no failing configuration of their own. They cover the drain paths that both
+models check in their kill runs.
+
+Decisions made for the models
+-----------------------------
+
+The first rules left these points open, and the models settle them as the
+rules above state:
+
+- Marks are per line, not per miss entry, so a write to one line of a region
+  does not stop the other line from installing.
+- Rule 6 holds a write behind any warp's waiting loads rather than only the
+  writer's own. The check is then one bit per line of the miss entry, and
+  the cost falls only on the held write, which waits in the write table.
+- Rule 5 covers stores of two warps as well. Without it, the L1 copy of a
+  line hit by two warps' stores could end different from memory.
+- An atomic is an open write from acceptance (rule 7). The message model
+  found the case that needs it, a load served between an older atomic's
+  two phases.
+- The pipeline has a tag stage, which reads the tag RAM, and a lookup
+  stage, which compares the tags, reads the valid flops, miss entries and
+  write table, and updates them in the same cycle. The data RAM access is
+  folded into the lookup stage. A fill writes tag, valid bit and data in the
+  cycle its response is taken, and it serves the loads that were waiting at
+  the start of that cycle.
+- A held write starts through the tag pipeline again (rule 9), because its
+  L1 hit check must see fills that completed while it was held.
+- Waiting is done by replay, not by stalling the lookup stage, so that a
+  load that waits for a write response does not block every other warp.
+- Kill-done waits for every transaction of the context, so that no write of
+  a drained context lands after the context is enabled again.
+- No rule relies on AXI ID order, because the models give every
+  transaction its own ID.
+
+Directed cases
+--------------
+
+Each counterexample is kept as a directed case in ``dv/tests/cases/lsu/``,
+one file per case with the extension ``.case``. The expected results are
+those of the rules above, worked out by hand from the rules. The LSU
+testbench will run them once the LSU exists.
+
+A case file is plain text, one directive per line. A ``#`` starts a comment,
+and blank lines are ignored. Lines are named ``A`` and ``B``, the two 64-byte
+lines of one 128-byte region (``A`` at offset 0). Values are decimal and
+refer to the first 32-bit word of the line. Operations are named
+``W.N``, the N-th operation (from 0) of warp W.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Directive
+     - Meaning
+   * - ``case NAME``
+     - name of the case, equal to the file name
+   * - ``memory LINE VALUE``
+     - initial memory word of the line (0 when not given)
+   * - ``cached LINE``
+     - the line starts valid in the L1 with its memory value
+   * - ``slave exclusive`` or ``slave no-exclusive``
+     - whether the slave has an exclusive monitor (exclusive by default)
+   * - ``retry-limit N``
+     - atomic retry limit in the control block (1 by default)
+   * - ``program W load LINE [full]``
+     - next operation of warp W, a load of one word, or of the whole line
+       with ``full`` (a full load may burst the region)
+   * - ``program W store LINE VALUE``
+     - next operation of warp W, a store of one word
+   * - ``program W atomic-add LINE VALUE``
+     - next operation of warp W, a global atomic add of one word
+   * - ``step ACTION``
+     - next action of the forced order, see below
+   * - ``expect load W.N VALUE|dropped``
+     - value the load writes to its register, or no register write
+   * - ``expect atomic W.N VALUE|dropped``
+     - old value the atomic returns, or no register write
+   * - ``expect memory LINE VALUE``
+     - memory word once every step has been applied
+   * - ``expect fault KIND``
+     - ``none``, ``data``, ``exclusive-unsupported`` or ``retry-limit`` for
+       the context's first fault record
+   * - ``expect no-transaction TXN``
+     - the transaction never appears on the AXI master
+   * - ``expect kill-done after TXN``
+     - kill-done is signalled, and not before the response of TXN
+
+A transaction is named ``fill W.N [LINE]`` (the read that serves load W.N,
+with the line for one half of a region burst), ``write W.N``, or
+``exread W.N #K`` and ``exwrite W.N #K`` (the K-th attempt of atomic W.N).
+The actions are these:
+
+- ``issue W.N``: warp W presents operation N to the LSU. A warp presents
+  nothing else, and it presents its operations in program order.
+- ``perform TXN``: the memory model performs the transaction at the slave,
+  reading the data or applying the write, and sets or checks the monitor.
+- ``respond TXN [okay|exokay|slverr]``: the memory model returns the
+  response, by default the one the slave gives.
+- ``respond TXN same-cycle tag|lookup W.N``: the read response is presented
+  in the cycle in which request W.N is in the tag or lookup stage. For a
+  held store, the lookup is the pass that sends the write.
+- ``other-store LINE``: another master stores into the line's monitored
+  granule. The line's word is unchanged.
+- ``rewrite LINE VALUE``: another agent writes the word directly in memory.
+- ``invalidate``: the APB invalidation command for the context.
+- ``kill``: the APB kill of the context.
+
+The steps give the order the memory model prefers, and it applies them in
+that order. A step whose transaction has not been issued yet is deferred.
+The memory model goes on with the next step and applies a deferred step as
+soon as its transaction is issued, keeping deferred steps in their listed
+order. With the rules above some orders cannot occur (for example, a held
+store cannot be performed before the fill it waits for), so their steps are
+applied later or, if the transaction is never issued, dropped and listed in
+the log. The expectations alone decide the result. Under the rules as they
+were first written, the listed order reproduces the
+counterexample and the expectations fail.
