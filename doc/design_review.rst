@@ -52,7 +52,8 @@ Plan review
      - OKAY to the exclusive read abandons the atomic with a fault and no
        write, an error is a data fault, only OKAY to the write after an
        EXOKAY read is retried, up to a limit set by software.
-     - The load-store protocol models (``make model``). No RTL test until the load-store unit exists.
+     - The load-store protocol models (``make model``) and the cases in
+       ``dv/tests/cases/lsu/``. No RTL test until the load-store unit exists.
    * - R5
      - A region fill overtakes a store to one of its lines and installs the
        line without the store's data.
@@ -60,7 +61,8 @@ Plan review
      - A region burst never reads a line with an unacknowledged write, and a
        fill installs a line only if no write to it was outstanding during
        its read.
-     - The load-store protocol models (``make model``). No RTL test until the load-store unit exists.
+     - The load-store protocol models (``make model``) and the cases in
+       ``dv/tests/cases/lsu/``. No RTL test until the load-store unit exists.
    * - R6
      - The instruction fetched behind an IF issues under the old mask before
        SIMT control writes the new one.
@@ -124,14 +126,18 @@ Second review
        fill is outstanding, memory performs the write first, and the older
        load returns the younger value.
      - data corruption
-     - Settled in the load-store protocol.
-     - The load-store protocol models (``make model``). No RTL test until the load-store unit exists.
+     - A write does not start while a fill of its line has waiting loads
+       (rule 6 of the Load-store ordering document).
+     - The load-store protocol models (``make model``) and the cases in
+       ``dv/tests/cases/lsu/``. No RTL test until the load-store unit exists.
    * - S2
      - A store overtakes an older atomic to the same word, the atomic's
        exclusive write fails, and the retry adds to the stored value.
      - data corruption
-     - Settled in the load-store protocol.
-     - The load-store protocol models (``make model``). No RTL test until the load-store unit exists.
+     - One outstanding write per line, started in order (rule 5), and an
+       atomic is an open write from acceptance (rule 7).
+     - The load-store protocol models (``make model``) and the cases in
+       ``dv/tests/cases/lsu/``. No RTL test until the load-store unit exists.
    * - S3
      - A context with no live warps extends its SLM window over another
        context's old data and reads it.
