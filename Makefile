@@ -30,7 +30,10 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
   stack-limit kill-drain reset drr-alternate slm-window
 
-TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS)
+# Top-level tests that start the core from a random state
+RANDINIT_TESTS := rand-arith-randinit rand-ctrl-randinit reset-randinit
+
+TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(RANDINIT_TESTS)
 
 .PHONY: all ci lint elab test test-one build-check synth pnr model formal formal-run mutants synth clean results-clear summary
 
@@ -127,6 +130,14 @@ $(addprefix test-,$(filter %-c,$(TOP_TESTS))): test-%-c:
 
 $(addprefix test-,$(DIRECTED_TESTS)): test-%:
 	@SIMULATORS=sim $(RUN) $* $(LOGS) dv/tests/directed/run.sh $*
+
+test-rand-arith-randinit test-rand-ctrl-randinit: test-%-randinit:
+	@SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS) $(call SIM_RANDINIT,$(call seed,$*-randinit),ceu_core)" \
+	  $(RUN) $*-randinit $(LOGS) dv/tests/run.sh --seed-name $*-randinit $*
+
+test-reset-randinit:
+	@SIMULATORS=sim SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS) $(call SIM_RANDINIT,$(call seed,reset-randinit),ceu_core)" \
+	  $(RUN) reset-randinit $(LOGS) dv/tests/directed/run.sh reset
 
 # Formal proofs
 formal: results-clear formal-run
