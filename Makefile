@@ -20,7 +20,8 @@ VARIANTS := g c
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-simt-random-a unit-simt-random-b unit-simt-nested-c \
-  unit-arbiter-weights-a unit-arbiter-weights-b
+  unit-arbiter-weights-a unit-arbiter-weights-b \
+  unit-scoreboard-random-a unit-scoreboard-random-b
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -121,6 +122,11 @@ test-unit-arbiter-%:
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/arbiter/tb_ceu_arbiter.f --top tb \
 	  --seed $(call seed,arb_$(subst -,_,$*)) +seed=arb_$(subst -,_,$*)
 
+test-unit-scoreboard-%:
+	@$(RUN) unit-scoreboard-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/scoreboard/tb_ceu_scoreboard.f --top tb \
+	  --seed $(call seed,sb_$(subst -,_,$*)) +seed=sb_$(subst -,_,$*)
+
 # Top-level tests, each on its own named seed
 $(addprefix test-,$(filter-out %-c,$(TOP_TESTS))): test-%:
 	@$(RUN) $* $(LOGS) dv/tests/run.sh $*
@@ -143,7 +149,7 @@ test-reset-randinit:
 formal: results-clear formal-run
 	@dv/bin/summary.sh $(RESULTS)
 
-formal-run: formal-compact formal-arbiter
+formal-run: formal-compact formal-arbiter formal-mutants
 
 formal-compact:
 	@CHECK_KIND=tool $(RUN) formal-compact $(LOGS) formal/compact/run.sh
@@ -187,6 +193,9 @@ pnr-ceu_fpu_%: synth-ceu_fpu_%
 
 pnr-%: synth-%
 	$(call pnr_run,$*,$*)
+
+formal-mutants:
+	@CHECK_KIND=tool $(RUN) formal-mutants $(LOGS) formal/mutants/run.sh $(BUILD)/formal/mutants
 
 # Protocol models, outside CI
 model:

@@ -1,0 +1,3 @@
++incdir+rtl/include
+-f rtl/scoreboard/scoreboard.f
+dv/unit/scoreboard/tb_ceu_scoreboard.sv
