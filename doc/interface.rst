@@ -828,7 +828,9 @@ Where requests meet
    * - ``KILL`` and a fault of one context in one cycle
      - Both take effect. The fault is recorded, and the warps end KILLED.
    * - ``DISABLE`` in the cycle a header of the context is accepted
-     - The header counts as a live warp, so the command is refused.
+     - A header waiting to be placed counts as a live warp from the cycle
+       before it is placed, so the command is refused. The first workgroup
+       placed into a context with no live warp therefore waits one cycle.
    * - ``DISABLE`` and a fault of one context in one cycle
      - The write is not refused, but the fault wins. The fault is recorded
        and the context drains and then halts.

@@ -74,6 +74,7 @@ module ceu_dispatch (
   localparam BLOCK_W = `CEU_BLOCK_W;
   localparam NBLK_W = `CEU_NBLK_W;
   localparam MAP_ENTRIES = `CEU_MAP_ENTRIES;
+  localparam MAP_INDEX_W = $clog2(`CEU_MAP_ENTRIES);
   localparam QWARP_W = 5;
   localparam QBLK_W = 9;
   localparam NEED_W = 11;
@@ -175,6 +176,7 @@ module ceu_dispatch (
   reg                      fault_valid_reg;
   reg  [  `CEU_FREP_W-1:0] fault_report_reg;
   reg  [ CTXS*QWARP_W-1:0] headroom_warps_reg;
+  reg  [         CTXS-1:0] ctx_live_reg;
   reg  [  CTXS*QBLK_W-1:0] headroom_blocks_reg;
 
   // Buffer the stream so that tready comes from a register
@@ -264,6 +266,7 @@ module ceu_dispatch (
   wire first_drop;
   wire first_place;
   wire hdr_drop;
+  wire hdr_fit;
   wire hdr_place;
   wire hdr_take;
   wire hdr_fault;
@@ -279,7 +282,8 @@ module ceu_dispatch (
   assign first_drop   = !hdr_enabled || first_over;
   assign first_place  = hdr_enabled && !first_over && first_fits;
   assign hdr_drop     = header_here && drop_ok && (wg_open_reg ? later_drop : first_drop);
-  assign hdr_place    = header_here && (wg_open_reg ? !later_drop : first_place);
+  assign hdr_fit      = header_here && (wg_open_reg ? !later_drop : first_place);
+  assign hdr_place    = hdr_fit && ctx_live_reg[hdr_ctx];
   assign hdr_take     = hdr_drop || hdr_place;
   assign hdr_fault    = hdr_drop && !wg_open_reg && hdr_enabled;
   assign new_slot     = lowest_set(~slot_busy_reg);
@@ -366,7 +370,7 @@ module ceu_dispatch (
   assign ret_ctx = slot_ctx_reg[ret_slot_reg*CTX_W+:CTX_W];
   assign ret_release = ret_active_reg && (ret_index_reg < ret_blocks);
   assign ret_finish = ret_active_reg && (ret_index_reg == ret_blocks);
-  assign ret_block = warp_map_reg[(ret_slot_reg*MAP_ENTRIES+ret_index_reg)*BLOCK_W+:BLOCK_W];
+  assign ret_block = warp_map_reg[(ret_slot_reg*MAP_ENTRIES+ret_index_reg[MAP_INDEX_W-1:0])*BLOCK_W+:BLOCK_W];
 
   ceu_dispatch_pool u_pool (
       .clk          (clk),
@@ -696,10 +700,15 @@ module ceu_dispatch (
   assign fault_valid  = fault_valid_reg;
   assign fault_report = fault_report_reg;
 
-  // Live warps per context, counting a header placed in this cycle
+  // Live warps per context, counting a header about to be placed
+  // A header of a context with no live warp waits one cycle in which the
+  // context already reads as live, so that a DISABLE in the cycle of its
+  // placement is refused while ctx_live still comes from a register.
   genvar ctx;
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_ctx
+      wire               fit_here;
+      wire               finish_here;
       wire [QWARP_W-1:0] used_warps;
       wire [ NEED_W-1:0] used_blocks;
       wire [QWARP_W-1:0] cap_warps;
@@ -708,8 +717,17 @@ module ceu_dispatch (
       wire [ NEED_W-1:0] room_blocks;
       wire               pend_here;
 
-      assign ctx_live[ctx] = (live_warps_reg[ctx] != {QWARP_W{1'b0}}) ||
-          (hdr_place && (hdr_ctx == ctx));
+      assign fit_here = hdr_fit && (hdr_ctx == ctx);
+      assign finish_here = ret_finish && (ret_ctx == ctx);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          ctx_live_reg[ctx] <= 1'b0;
+        end else begin
+          ctx_live_reg[ctx] <= fit_here || (live_warps_reg[ctx] > 5'd1) ||
+              ((live_warps_reg[ctx] == 5'd1) && !finish_here);
+        end
+      end
 
       // Headroom under the quota and the free resources
       assign pend_here = wg_ctx_reg == ctx;
@@ -734,6 +752,8 @@ module ceu_dispatch (
       end
     end
   endgenerate
+
+  assign ctx_live = ctx_live_reg;
 
   assign ctx_headroom_warps  = headroom_warps_reg;
   assign ctx_headroom_blocks = headroom_blocks_reg;

@@ -73,6 +73,7 @@ module ceu_ifetch #(
   localparam OFFSET_W = 6;
   localparam LINE_W = `CEU_PC_W - OFFSET_W;
   localparam TAG_W = LINE_W - SET_W;
+  localparam TAGS_W = WAYS * TAG_W;
   localparam QPC_W = `CEU_PC_W - 4;
   localparam WORD_W = 2 * INSTR_W;
   localparam WORD_SLICES = WORD_W / 32;
@@ -111,8 +112,7 @@ module ceu_ifetch #(
   reg [  ID_W-1:0] wait_id_reg       [0:WARPS-1];
   reg [SLOT_W-1:0] last_pick_reg;
 
-  // Cache tags and valid bits, all in flops
-  reg [ TAG_W-1:0] tag_reg           [0:LINES-1];
+  // Cache valid bits and line contexts, all in flops
   reg [ CTX_W-1:0] line_ctx_reg      [0:LINES-1];
   reg [ LINES-1:0] line_valid_reg;
   reg [ WAY_W-1:0] victim_reg        [ 0:SETS-1];
@@ -258,15 +258,17 @@ module ceu_ifetch #(
   reg  [  WAYS-1:0] hit_way;
   reg  [  WAYS-1:0] next_hit_way;
   reg  [WORD_W-1:0] hit_word;
+  wire [TAGS_W-1:0] way_tag;
+  wire [TAGS_W-1:0] way_next_tag;
 
   always @* begin
     hit_word = {WORD_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
       hit_way[i] = line_valid_reg[WAYS*s1_set+i] &&
-          (tag_reg[WAYS*s1_set+i] == s1_line[LINE_W-1:SET_W]) &&
+          (way_tag[TAG_W*i+:TAG_W] == s1_line[LINE_W-1:SET_W]) &&
           (line_ctx_reg[WAYS*s1_set+i] == s1_ctx_reg);
       next_hit_way[i] = line_valid_reg[WAYS*next_set+i] &&
-          (tag_reg[WAYS*next_set+i] == next_line[LINE_W-1:SET_W]) &&
+          (way_next_tag[TAG_W*i+:TAG_W] == next_line[LINE_W-1:SET_W]) &&
           (line_ctx_reg[WAYS*next_set+i] == s1_ctx_reg);
       if (hit_way[i]) begin
         hit_word = hit_word | way_rdata[WORD_W*i+:WORD_W];
@@ -313,7 +315,8 @@ module ceu_ifetch #(
       !(|next_match) && free_found;
   wire alloc_valid = s1_fill || s1_prefetch;
   wire [LINE_W-1:0] alloc_line = s1_fill ? s1_line : next_line;
-  wire [SET_W-1:0] alloc_set = alloc_line[SET_W-1:0];
+  wire [WAY_W-1:0] line_victim = victim_reg[s1_set];
+  wire [WAY_W-1:0] next_victim = victim_reg[next_set];
   wire [QPC_W-1:0] s1_next_pc = s1_pc_reg + {{(QPC_W - 2) {1'b0}}, s1_pc_reg[0] ? 2'd1 : 2'd2};
   wire [WORD_W-1:0] s1_word = s1_pc_reg[0] ?
       {{INSTR_W{1'b0}}, hit_word[WORD_W-1:INSTR_W]} : hit_word;
@@ -506,9 +509,17 @@ module ceu_ifetch #(
         fill_err_reg[free_id]   <= 1'b0;
         fill_line_reg[free_id]  <= alloc_line;
         fill_ctx_reg[free_id]   <= s1_ctx_reg;
-        fill_way_reg[free_id]   <= victim_reg[alloc_set];
+        fill_way_reg[free_id]   <= s1_fill ? line_victim : next_victim;
         fill_beat_reg[free_id]  <= 2'd0;
-        victim_reg[alloc_set]   <= victim_reg[alloc_set] + 1'b1;
+      end
+
+      // Advance the victim of the allocated set
+      // Both candidate sets are decoded in parallel with the tag compare, which
+      // keeps the set decode off the hit path.
+      for (i = 0; i < SETS; i = i + 1) begin
+        if ((s1_fill && (s1_set == i[SET_W-1:0])) || (s1_prefetch && (next_set == i[SET_W-1:0]))) begin
+          victim_reg[i] <= victim_reg[i] + 1'b1;
+        end
       end
 
       if (!ar_valid_reg || m_axi_ifetch_arready) begin
@@ -557,9 +568,24 @@ module ceu_ifetch #(
     end
   end
 
+  // Keep one tag array per way, each small enough to stay in flops
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_tag
+      reg [TAG_W-1:0] tag_reg[0:SETS-1];
+
+      always @(posedge clk) begin
+        if (fill_install && (beat_way == way)) begin
+          tag_reg[beat_set] <= fill_line_reg[beat_id_reg][LINE_W-1:SET_W];
+        end
+      end
+
+      assign way_tag[TAG_W*way+:TAG_W] = tag_reg[s1_set];
+      assign way_next_tag[TAG_W*way+:TAG_W] = tag_reg[next_set];
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (fill_install) begin
-      tag_reg[beat_entry]      <= fill_line_reg[beat_id_reg][LINE_W-1:SET_W];
       line_ctx_reg[beat_entry] <= fill_ctx_reg[beat_id_reg];
     end
   end

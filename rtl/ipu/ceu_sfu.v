@@ -44,6 +44,9 @@ module ceu_sfu (
   // 2^40 / (2 pi), split in two 19-bit halves
   localparam [18:0] TURN_HIGH = 19'h517CC;
   localparam [18:0] TURN_LOW = 19'h0DB94;
+  localparam TURN_HALF_W = 19;
+  localparam HALF_SIG_W = 12;
+  localparam TURN_PART_W = HALF_SIG_W + TURN_HALF_W;
 
   // Exponent offsets of the reductions
   localparam [8:0] EX2_SHIFT_BASE = 9'd133;
@@ -118,6 +121,12 @@ module ceu_sfu (
   wire [38:0] ex2_magnitude = (is_zero || ex2_shift[8] || ex2_shift > 9'd38) ? 39'd0 :
       (ex2_wide >> ex2_shift[5:0]);
 
+  // Split the turn products on the significand halves
+  // Form only the four partial products here and sum them in the next stage,
+  // because the whole product does not meet the clock from the input port.
+  wire [HALF_SIG_W-1:0] significand_upper = significand[2*HALF_SIG_W-1:HALF_SIG_W];
+  wire [HALF_SIG_W-1:0] significand_lower = significand[HALF_SIG_W-1:0];
+
   reg [2:0] fn1_reg;
   reg sign1_reg;
   reg [7:0] exponent1_reg;
@@ -125,8 +134,10 @@ module ceu_sfu (
   reg zero1_reg;
   reg [2:0] special1_reg;
   reg [38:0] ex2_magnitude1_reg;
-  reg [42:0] turn_high1_reg;
-  reg [42:0] turn_low1_reg;
+  reg [TURN_PART_W-1:0] turn_high_upper1_reg;
+  reg [TURN_PART_W-1:0] turn_high_lower1_reg;
+  reg [TURN_PART_W-1:0] turn_low_upper1_reg;
+  reg [TURN_PART_W-1:0] turn_low_lower1_reg;
 
   always @(posedge clk) begin
     fn1_reg <= fn;
@@ -136,8 +147,10 @@ module ceu_sfu (
     zero1_reg <= is_zero;
     special1_reg <= special;
     ex2_magnitude1_reg <= ex2_magnitude;
-    turn_high1_reg <= significand * TURN_HIGH;
-    turn_low1_reg <= significand * TURN_LOW;
+    turn_high_upper1_reg <= significand_upper * TURN_HIGH;
+    turn_high_lower1_reg <= significand_lower * TURN_HIGH;
+    turn_low_upper1_reg <= significand_upper * TURN_LOW;
+    turn_low_lower1_reg <= significand_lower * TURN_LOW;
   end
 
   // Sum the turn product and sign the EX2 input
@@ -145,6 +158,20 @@ module ceu_sfu (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [39:0] ex2_fixed = sign1_reg ? (40'd0 - {1'b0, ex2_magnitude1_reg}) : {1'b0, ex2_magnitude1_reg};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Align the partial products of the turn
+  wire [PRODUCT_W-1:0] turn_high_upper_part = {
+    turn_high_upper1_reg, {(HALF_SIG_W + TURN_HALF_W) {1'b0}}
+  };
+  wire [PRODUCT_W-1:0] turn_high_lower_part = {
+    {(PRODUCT_W - TURN_PART_W - TURN_HALF_W) {1'b0}}, turn_high_lower1_reg, {TURN_HALF_W{1'b0}}
+  };
+  wire [PRODUCT_W-1:0] turn_low_upper_part = {
+    {(PRODUCT_W - TURN_PART_W - HALF_SIG_W) {1'b0}}, turn_low_upper1_reg, {HALF_SIG_W{1'b0}}
+  };
+  wire [PRODUCT_W-1:0] turn_low_lower_part = {
+    {(PRODUCT_W - TURN_PART_W) {1'b0}}, turn_low_lower1_reg
+  };
 
   reg [2:0] fn2_reg;
   reg sign2_reg;
@@ -163,7 +190,8 @@ module ceu_sfu (
     zero2_reg <= zero1_reg;
     special2_reg <= special1_reg;
     ex2_fixed2_reg <= ex2_fixed[39:7];
-    turns2_reg <= {turn_high1_reg, 19'd0} + {19'd0, turn_low1_reg};
+    turns2_reg <= turn_high_upper_part + turn_high_lower_part + turn_low_upper_part +
+        turn_low_lower_part;
   end
 
   // Keep the fraction of a turn
