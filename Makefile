@@ -29,7 +29,7 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
-  stack-limit kill-drain reset drr-alternate slm-window
+  stack-limit kill-drain reset drr-alternate slm-window wg-cancel
 
 # Top-level tests that start the core from a random state
 RANDINIT_TESTS := rand-arith-randinit rand-ctrl-randinit reset-randinit

@@ -16,6 +16,7 @@ class ceu_directed;
       "apb-traffic": ceu_dir_apb::apb_traffic(env);
       "reset": ceu_dir_system::reset(env);
       "drr-alternate": ceu_dir_system::drr_alternate(env);
+      "wg-cancel": ceu_dir_cancel::wg_cancel(env);
       default: ceu_obs::error($sformatf("unknown directed test %s", name));
     endcase
     ceu_dir::final_checks(env);
