@@ -1,0 +1,93 @@
+// Events observed inside the core
+
+typedef struct {
+  int port;
+  int slot;
+  int ctx;
+  int unsigned seq;
+  logic [31:0] pc;
+  logic [7:0] op;
+  logic [15:0] exec;
+  logic [7:0] dst;
+  bit dst_wr;
+  bit dst_pair;
+  logic [15:0] wmask;
+  bit pred_wr;
+  logic [1:0] preg;
+  logic [15:0] pmask;
+  logic [15:0] active;
+  logic [31:0] next_pc;
+  bit fault;
+  logic [7:0] code;
+  int unsigned depth;
+  logic [31:0] data[16];
+  logic [31:0] data_hi[16];
+  longint unsigned cycle;
+} ceu_retire_t;
+
+typedef struct {
+  int pipe;
+  int slot;
+  int unsigned seq;
+  logic [15:0] exec;
+  logic [1:0] mode;
+  logic [7:0] op;
+  int cycles;
+} ceu_occupancy_t;
+
+class ceu_obs;
+
+  static ceu_retire_t retires[$];
+  static ceu_occupancy_t occupancy[$];
+  static longint unsigned cycle;
+  static longint unsigned busy[2];
+  static int errors;
+  static int checks;
+
+  static function void error(string text);
+    errors++;
+    $error("[%0d] %s", cycle, text);
+  endfunction
+
+  static function void check(bit ok, string text);
+    checks++;
+    if (!ok) error(text);
+  endfunction
+
+  static function ceu_retire_t decode(int port, logic [`CEU_RET_W-1:0] bus);
+    ceu_retire_t event_fields;
+    event_fields.port = port;
+    event_fields.slot = bus[`CEU_RET_SLOT];
+    event_fields.ctx = bus[`CEU_RET_CTX];
+    event_fields.seq = bus[`CEU_RET_SEQ];
+    event_fields.pc = bus[`CEU_RET_PC];
+    event_fields.op = bus[`CEU_RET_OP];
+    event_fields.exec = bus[`CEU_RET_EXEC];
+    event_fields.dst = bus[`CEU_RET_DST];
+    event_fields.dst_wr = bus[`CEU_RET_DST_WR];
+    event_fields.dst_pair = bus[`CEU_RET_DST_PAIR];
+    event_fields.wmask = bus[`CEU_RET_WMASK];
+    event_fields.pred_wr = bus[`CEU_RET_PRED_WR];
+    event_fields.preg = bus[`CEU_RET_PREG];
+    event_fields.pmask = bus[`CEU_RET_PMASK];
+    event_fields.active = bus[`CEU_RET_ACTIVE];
+    event_fields.next_pc = bus[`CEU_RET_NEXT_PC];
+    event_fields.fault = bus[`CEU_RET_FAULT];
+    event_fields.code = bus[`CEU_RET_CODE];
+    event_fields.depth = bus[`CEU_RET_DEPTH];
+    for (int c = 0; c < `CEU_CHANNELS; c++) begin
+      event_fields.data[c] = bus[256+32*c+:32];
+      event_fields.data_hi[c] = bus[768+32*c+:32];
+    end
+    event_fields.cycle = cycle;
+    return event_fields;
+  endfunction
+
+  static function void clear();
+    retires   = {};
+    occupancy = {};
+    busy[0]   = 0;
+    busy[1]   = 0;
+  endfunction
+
+endclass

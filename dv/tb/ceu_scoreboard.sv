@@ -1,0 +1,429 @@
+// Retire scoreboard against the warp model
+
+class ceu_warp_record;
+  ceu_warp_packet packet;
+  ceu_warp_model model;
+  int slot;
+  bit launched;
+  bit done_seen;
+  bit drained;
+  ceu_retire_t events[int unsigned];
+  int retired;
+endclass
+
+class ceu_scoreboard;
+  ceu_axi_slave imem;
+  bit variant_c;
+  logic [1:0] mode;
+  ceu_warp_packet pending[$];
+  ceu_warp_record slots[16];
+  ceu_warp_record by_tag[int unsigned];
+  bit draining[4];
+  bit killed[4];
+  ceu_occupancy_t open_occupancy[int unsigned];
+  longint unsigned retired_total;
+  longint unsigned wb_retires[2];
+  longint unsigned occupancy_records[2];
+  longint unsigned empty_retires;
+  longint unsigned faults;
+  longint unsigned launches;
+  longint unsigned done_beats;
+  int max_report;
+  bit keep_history;
+  bit verbose;
+  int expected_faults;
+  int expected_drops;
+  longint unsigned drops;
+  int unsigned max_depth;
+  ceu_retire_t history[$];
+
+  function new(ceu_axi_slave imem, bit variant_c);
+    this.imem = imem;
+    this.variant_c = variant_c;
+    mode = `CEU_MODE_SCC;
+    max_report = 20;
+    verbose = $test$plusargs("VERBOSE");
+  endfunction
+
+  // Expected packets, in stream order
+  function void expect_packet(ceu_warp_packet packet);
+    ceu_warp_record record = new();
+    record.packet = packet;
+    pending.push_back(packet);
+    by_tag[packet.tag] = record;
+  endfunction
+
+  function void launch(ceu_retire_t ev);
+    ceu_warp_record record;
+    ceu_warp_packet packet;
+    int index = -1;
+    foreach (pending[i])
+    if (pending[i].ctx == ev.ctx) begin
+      index = i;
+      break;
+    end
+    launches++;
+    if (index < 0) begin
+      ceu_obs::error($sformatf(
+                     "launch of slot %0d context %0d with no packet pending", ev.slot, ev.ctx));
+      return;
+    end
+    packet = pending[index];
+    pending.delete(index);
+    ceu_obs::check(
+        ev.pc == packet.pc, $sformatf(
+        "launch tag %h slot %0d: PC %h, expected %h", packet.tag, ev.slot, ev.pc, packet.pc));
+    if (slots[ev.slot] != null && !finished(slots[ev.slot]))
+      ceu_obs::error(
+          $sformatf(
+          "slot %0d launched while its warp (tag %h) runs", ev.slot, slots[ev.slot].packet.tag));
+    record = by_tag[packet.tag];
+    record.slot = ev.slot;
+    record.launched = 1;
+    record.model = new(ev.slot, packet.ctx, packet.blocks, packet.pc, packet.mask, variant_c);
+    // Payload beats up to tlast and below NPAYLOAD registers, within the allocation
+    for (int b = 0; b < packet.beats(); b++) begin
+      if (b >= 4 * packet.npayload_field()) break;
+      for (int l = 0; l < 4; l++)
+      record.model.load_payload(b / 4, 4 * (b % 4) + l, packet.payload[b/4][4*(b%4)+l]);
+    end
+    record.model.tag = packet.tag;
+    slots[ev.slot]   = record;
+  endfunction
+
+  function bit finished(ceu_warp_record record);
+    return record.model.ended || record.model.faulted;
+  endfunction
+
+  function void retire(ceu_retire_t ev);
+    ceu_warp_record record;
+    if (keep_history) history.push_back(ev);
+    if (ev.port == `CEU_RET_DISPATCH) begin
+      if (ev.op != `CEU_RET_OP_LAUNCH)
+        ceu_obs::error($sformatf("dispatch retire port with opcode %h", ev.op));
+      else launch(ev);
+      return;
+    end
+    record = slots[ev.slot];
+    if (record == null) begin
+      ceu_obs::error($sformatf("retire on slot %0d with no launched warp", ev.slot));
+      return;
+    end
+    if (record.events.exists(ev.seq)) begin
+      ceu_obs::error($sformatf("slot %0d seq %0d retired twice", ev.slot, ev.seq));
+      return;
+    end
+    record.events[ev.seq] = ev;
+    advance(record);
+    if (record.events.size() > 64)
+      ceu_obs::error($sformatf(
+                     "slot %0d: %0d retires wait for seq %0d, which never came",
+                     ev.slot,
+                     record.events.size(),
+                     record.model.seq
+                     ));
+  endfunction
+
+  // Step the model over every retire that is next in program order
+  function void advance(ceu_warp_record record);
+    ceu_expect_t e;
+    ceu_retire_t ev;
+    while (record.events.exists(
+        record.model.seq
+    )) begin
+      ev = record.events[record.model.seq];
+      record.events.delete(record.model.seq);
+      if (finished(record)) begin
+        ceu_obs::error($sformatf("slot %0d seq %0d retired after the warp ended", ev.slot, ev.seq));
+        continue;
+      end
+      record.model.step(imem.read_word128(record.model.pc), e, fetch_error(record.model.pc));
+      if (verbose)
+        $display(
+            "[%0d] retire port %0d %s exec %h wmask %h fault %0d/%0d active %h",
+            ev.cycle,
+            ev.port,
+            where(
+                ev
+            ),
+            ev.exec,
+            ev.wmask,
+            ev.fault,
+            ev.code,
+            ev.active
+        );
+      compare(record, ev, e);
+      record.retired++;
+      retired_total++;
+    end
+  endfunction
+
+  // A fetch burst with an error response covers the whole 64-byte line
+  function bit fetch_error(logic [31:0] pc);
+    logic [31:0] line = pc & ~32'h3F;
+    return imem.in_ranges(imem.read_errors, line, line + 63);
+  endfunction
+
+  function string where(ceu_retire_t ev);
+    return $sformatf("slot %0d seq %0d pc %h op %h", ev.slot, ev.seq, ev.pc, ev.op);
+  endfunction
+
+  function void compare(ceu_warp_record record, ceu_retire_t ev, ceu_expect_t e);
+    string at = where(ev);
+    bit port_ok;
+    // The opcode of an instruction whose fetch failed is unknown
+    if (e.fault && e.code == `CEU_FAULT_FETCH) e.op = ev.op;
+    ceu_obs::check(ev.pc == e.pc && ev.op == e.op && ev.ctx == record.model.ctx, $sformatf(
+                   "%s: pc/op/ctx, expected pc %h op %h ctx %0d", at, e.pc, e.op, record.model.ctx
+                   ));
+
+    // Port of the retire
+    case (e.port_class)
+      `CEU_PORT_FPU:
+      port_ok = (ev.port == ((e.fault || e.exec == 0) ? `CEU_RET_FPU_ISS : `CEU_RET_FPU_WB));
+      `CEU_PORT_INT:
+      port_ok = (ev.port == ((e.fault || e.exec == 0) ? `CEU_RET_INT_ISS : `CEU_RET_INT_WB));
+      `CEU_PORT_LSU: port_ok = ev.port inside {`CEU_RET_LSU_WB, `CEU_RET_LSU_ISS};
+      default: port_ok = (ev.port == `CEU_RET_CTRL);
+    endcase
+    ceu_obs::check(port_ok, $sformatf("%s: retired on port %0d", at, ev.port));
+
+    ceu_obs::check(ev.fault == e.fault && (!e.fault || ev.code == e.code), $sformatf(
+                   "%s: fault %0d code %0d, expected fault %0d code %0d",
+                   at,
+                   ev.fault,
+                   ev.code,
+                   e.fault,
+                   e.code
+                   ));
+    if (e.fault) begin
+      faults++;
+      draining[record.model.ctx] = 1;
+      return;
+    end
+    ceu_obs::check(ev.exec == e.exec, $sformatf("%s: exec %h, expected %h", at, ev.exec, e.exec));
+    if (e.exec == 0) empty_retires++;
+
+    if (e.is_ctrl) begin
+      if (e.depth > max_depth) max_depth = e.depth;
+      ceu_obs::check(ev.active == e.active && ev.depth == e.depth, $sformatf(
+                     "%s: active %h depth %0d, expected active %h depth %0d",
+                     at,
+                     ev.active,
+                     ev.depth,
+                     e.active,
+                     e.depth
+                     ));
+      if (!e.ends)
+        ceu_obs::check(ev.next_pc == e.next_pc, $sformatf(
+                       "%s: next pc %h, expected %h", at, ev.next_pc, e.next_pc));
+      ceu_obs::check(!ev.dst_wr && !ev.pred_wr, $sformatf("%s: control writes a register", at));
+      return;
+    end
+
+    // Register write
+    ceu_obs::check(ev.dst_wr == e.dst_wr, $sformatf(
+                   "%s: dst_wr %0d, expected %0d", at, ev.dst_wr, e.dst_wr));
+    if (e.dst_wr && ev.dst_wr) begin
+      ceu_obs::check(ev.dst == e.dst && ev.dst_pair == e.dst_pair && ev.wmask == e.wmask, $sformatf(
+                     "%s: dst r%0d pair %0d wmask %h, expected r%0d pair %0d wmask %h",
+                     at,
+                     ev.dst,
+                     ev.dst_pair,
+                     ev.wmask,
+                     e.dst,
+                     e.dst_pair,
+                     e.wmask
+                     ));
+      for (int c = 0; c < `CEU_CHANNELS; c++) begin
+        string why;
+        bit accepted;
+        if (!e.wmask[c]) continue;
+        if (e.sfu) begin
+          accepted = ceu_sfu_check::accept(e.op, e.sfu_src[c], ev.data[c], why);
+          ceu_obs::check(accepted, $sformatf(
+                         "%s: channel %0d SFU(%h) = %h, %s", at, c, e.sfu_src[c], ev.data[c], why));
+          record.model.adopt(e.dst, c, ev.data[c]);
+        end else begin
+          ceu_obs::check(
+              ev.data[c] === e.data[c], $sformatf(
+              "%s: r%0d channel %0d = %h, expected %h", at, e.dst, c, ev.data[c], e.data[c]));
+          if (e.dst_pair)
+            ceu_obs::check(ev.data_hi[c] === e.data_hi[c], $sformatf(
+                           "%s: r%0d channel %0d = %h, expected %h",
+                           at,
+                           e.dst + 1,
+                           c,
+                           ev.data_hi[c],
+                           e.data_hi[c]
+                           ));
+        end
+      end
+    end
+
+    // Predicate write
+    ceu_obs::check(ev.pred_wr == e.pred_wr, $sformatf(
+                   "%s: pred_wr %0d, expected %0d", at, ev.pred_wr, e.pred_wr));
+    if (e.pred_wr && ev.pred_wr)
+      ceu_obs::check(ev.preg == e.preg && (ev.pmask & e.exec) == (e.pmask & e.exec), $sformatf(
+                     "%s: p%0d = %h, expected p%0d = %h on exec %h",
+                     at,
+                     ev.preg,
+                     ev.pmask,
+                     e.preg,
+                     e.pmask,
+                     e.exec
+                     ));
+
+    if (ev.port inside {`CEU_RET_FPU_WB, `CEU_RET_INT_WB}) begin
+      wb_retires[ev.port==`CEU_RET_INT_WB]++;
+      match_occupancy(ev, e);
+    end
+  endfunction
+
+  // Pipe cycles an instruction must take
+  function int expected_cycles(logic [1:0] mode, logic [15:0] exec, logic [7:0] op);
+    int active = $countones(exec);
+    int quads = 0;
+    int base;
+    for (int q = 0; q < 4; q++) if (exec[4*q+:4] != 0) quads++;
+    if (ceu_warp_model::is_sfu(op)) begin
+      case (mode)
+        `CEU_MODE_OFF: return 16;
+        `CEU_MODE_BCC: return 4 * quads;
+        default: return active;
+      endcase
+    end
+    case (mode)
+      `CEU_MODE_OFF: base = 4;
+      `CEU_MODE_BCC: base = quads;
+      default: base = (active + 3) / 4;
+    endcase
+    if (ceu_warp_model::is_fp64(op)) return 4 * base;
+    return (base < 1) ? 1 : base;
+  endfunction
+
+  function void occupancy(ceu_occupancy_t record);
+    int unsigned key = (record.slot << 8) | record.seq;
+    occupancy_records[record.pipe]++;
+    if (open_occupancy.exists(key))
+      ceu_obs::error($sformatf("slot %0d seq %0d entered the pipe twice", record.slot, record.seq));
+    open_occupancy[key] = record;
+  endfunction
+
+  function void match_occupancy(ceu_retire_t ev, ceu_expect_t e);
+    int unsigned key = (ev.slot << 8) | ev.seq;
+    ceu_occupancy_t record;
+    int want;
+    if (!open_occupancy.exists(key)) begin
+      ceu_obs::error($sformatf("%s: written back with no pipe cycle seen", where(ev)));
+      return;
+    end
+    record = open_occupancy[key];
+    open_occupancy.delete(key);
+    want = expected_cycles(mode, e.exec, e.op);
+    ceu_obs::check(record.mode == mode && record.exec == e.exec && record.cycles == want, $sformatf(
+                   "%s: %0d pipe cycles in mode %0d for exec %h, expected %0d in mode %0d",
+                   where(
+                       ev
+                   ),
+                   record.cycles,
+                   record.mode,
+                   record.exec,
+                   want,
+                   mode
+                   ));
+  endfunction
+
+  function void done(logic [31:0] beat);
+    int unsigned tag = beat[`CEU_DONE_TAG];
+    ceu_warp_record record;
+    logic [1:0] want;
+    done_beats++;
+    if (!by_tag.exists(tag)) begin
+      ceu_obs::error($sformatf("completion beat %h with unknown tag", beat));
+      return;
+    end
+    record = by_tag[tag];
+    if (record.done_seen) ceu_obs::error($sformatf("second completion beat for tag %h", tag));
+    record.done_seen = 1;
+    ceu_obs::check(beat[`CEU_DONE_CTX] == record.packet.ctx && beat[`CEU_DONE_RSVD] == 0, $sformatf(
+                   "completion %h: context or reserved bits", beat));
+    if (!record.launched) begin
+      drops++;
+      ceu_obs::check(beat[`CEU_DONE_STATUS] == `CEU_DONE_DROPPED && beat[`CEU_DONE_SLOT] == 0,
+                     $sformatf("completion %h of a warp never launched", beat));
+      foreach (pending[i])
+      if (pending[i].tag == tag) begin
+        pending.delete(i);
+        break;
+      end
+      return;
+    end
+    if (record.model.ended) want = `CEU_DONE_OK;
+    else if (killed[record.model.ctx]) want = `CEU_DONE_KILLED;
+    else if (draining[record.model.ctx]) want = `CEU_DONE_FAULTED;
+    else begin
+      ceu_obs::error($sformatf(
+                     "completion %h before the warp ended (seq %0d, pc %h)",
+                     beat,
+                     record.model.seq,
+                     record.model.pc
+                     ));
+      return;
+    end
+    record.drained = (want != `CEU_DONE_OK);
+    ceu_obs::check(
+        beat[`CEU_DONE_STATUS] == want && beat[`CEU_DONE_SLOT] == record.slot, $sformatf(
+        "completion %h: status or slot, expected status %0d slot %0d", beat, want, record.slot));
+    ceu_obs::check(
+        record.events.size() == 0, $sformatf(
+        "completion %h with %0d retires never placed in order", beat, record.events.size()));
+  endfunction
+
+  // Everything is drained when every packet has its completion beat
+  function bit all_done();
+    foreach (by_tag[tag]) if (!by_tag[tag].done_seen) return 0;
+    return 1;
+  endfunction
+
+  function void final_check();
+    int missing = 0;
+    foreach (by_tag[tag]) begin
+      if (!by_tag[tag].done_seen) begin
+        missing++;
+        if (missing <= max_report && by_tag[tag].launched)
+          ceu_obs::error($sformatf(
+                         "tag %h: no completion beat, slot %0d waits at seq %0d pc %h (%h), %0d later retires held",
+                         tag,
+                         by_tag[tag].slot,
+                         by_tag[tag].model.seq,
+                         by_tag[tag].model.pc,
+                         imem.read_word128(
+                             by_tag[tag].model.pc
+                         ),
+                         by_tag[tag].events.size()
+                         ));
+        else if (missing <= max_report)
+          ceu_obs::error($sformatf("tag %h: no completion beat, never launched", tag));
+      end else if (by_tag[tag].launched && !by_tag[tag].drained) begin
+        ceu_obs::check(by_tag[tag].model.ended, $sformatf("tag %h: warp did not end", tag));
+      end
+    end
+    ceu_obs::check(faults == expected_faults, $sformatf(
+                   "%0d faults, expected %0d", faults, expected_faults));
+    ceu_obs::check(drops == expected_drops, $sformatf(
+                   "%0d warps dropped, expected %0d", drops, expected_drops));
+    ceu_obs::check(missing == 0, $sformatf("%0d warps without a completion beat", missing));
+    ceu_obs::check(open_occupancy.size() == 0, $sformatf(
+                   "%0d pipe occupancies never written back", open_occupancy.size()));
+    ceu_obs::check(wb_retires[0] == occupancy_records[0] && wb_retires[1] == occupancy_records[1],
+                   $sformatf(
+                   "writebacks %0d/%0d against pipe occupancies %0d/%0d",
+                   wb_retires[0],
+                   wb_retires[1],
+                   occupancy_records[0],
+                   occupancy_records[1]
+                   ));
+  endfunction
+endclass

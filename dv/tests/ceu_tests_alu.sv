@@ -1,0 +1,244 @@
+// Arithmetic, occupancy and throughput tests
+
+class ceu_tests_alu extends ceu_test_lib;
+
+  // ------------------------------------------------------------------
+  // smoke
+  // ------------------------------------------------------------------
+  static task smoke(ceu_env env);
+    ceu_prog prog = env.new_program();
+    logic [1:0] modes[3] = '{`CEU_MODE_OFF, `CEU_MODE_BCC, (`CEU_MODE_SCC)};
+    void'(prog.add(ceu_prog::s2r(1, `CEU_S2R_CHANNEL)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_I2F, 2, 1)));
+    void'(prog.add(ceu_prog::mov_imm(3, float_bits(1.5))));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_FFMA, 4, 2, 3, 2)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 5, 1, 7)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_FMUL, 6, 4, 2)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_IADD, 7, 0, 5)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_MOV, 8, 7)));
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    setup(env, 1);
+    foreach (modes[m]) begin
+      set_mode(env, modes[m]);
+      env.send(env.packet(0, prog.base, 16'hFFFF, 2, 1));
+      env.send(env.packet(0, prog.base, 16'hA5C3, 2, 1));
+      env.wait_done();
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // rand-arith
+  // ------------------------------------------------------------------
+  static task rand_arith(ceu_env env);
+    logic [1:0] modes[3] = '{`CEU_MODE_OFF, `CEU_MODE_BCC, (`CEU_MODE_SCC)};
+    ceu_prog progs[4];
+    int length;
+    int warps;
+    int contexts;
+    if (!$value$plusargs("LENGTH=%d", length)) length = 300;
+    if (!$value$plusargs("CONTEXTS=%d", contexts)) contexts = 4;
+    if (!$value$plusargs("WARPS=%d", warps)) warps = 16;
+    void'($value$plusargs("SFU_PERCENT=%d", sfu_percent));
+    // Quotas of exactly four warps of four blocks per context
+    setup(env, 4, '{1, 1, 1, 1}, 4, 16);
+    for (int c = 0; c < 4; c++) progs[c] = arith_program(env, length, 32);
+    foreach (modes[m]) begin
+      set_mode(env, modes[m]);
+      for (int w = 0; w < warps; w++) begin
+        logic [15:0] mask = ceu_rand::percent(10) ? 16'hFFFF : 16'(ceu_rand::next());
+        env.send(arith_packet(env, w % contexts, progs[w%4].base, mask, 4, 16));
+      end
+      env.wait_done();
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // occupancy: every mask under SCC and BCC
+  // ------------------------------------------------------------------
+  static function ceu_prog mask_sweep_program(ceu_env env, int masks);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    // r0 first mask of the warp, r6 and r7 FP sources, r5 and r8 accumulators
+    void'(prog.add(ceu_prog::s2r(2, `CEU_S2R_CHANNEL)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_MOV, 3, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    void'(prog.add(ceu_prog::alu(`CEU_OP_SHR, 4, 3, 2)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_AND, 4, 4, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 0, 4, 0, `CEU_CMP_NE)));
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 5, 6, 7, 5), 0, 0)));
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IADD, 8, 8, 3), 0, 0)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 3, 3, 16)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 1, 3, masks, 4'b1000 | `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 1, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    // Read back every channel of both accumulators
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 9, 8, 0)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_FADD, 10, 5, 0)));
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  static task occupancy(ceu_env env);
+    logic [1:0] modes[2] = '{`CEU_MODE_SCC, (`CEU_MODE_BCC)};
+    ceu_prog prog;
+    int masks;
+    string only;
+    if (!$value$plusargs("MASKS=%d", masks)) masks = 65536;
+    prog = mask_sweep_program(env, masks);
+    setup(env, 1);
+    foreach (modes[m]) begin
+      if ($value$plusargs("MODE=%s", only) && only != mode_name(modes[m])) continue;
+      set_mode(env, modes[m]);
+      for (int w = 0; w < 16; w++) begin
+        ceu_warp_packet p = arith_packet(env, 0, prog.base, 16'hFFFF, 2, 9);
+        for (int c = 0; c < `CEU_CHANNELS; c++) begin
+          p.payload[0][c] = w;
+          p.payload[5][c] = 0;
+          p.payload[8][c] = 0;
+        end
+        env.send(p);
+      end
+      env.wait_done();
+      $display("occupancy %s: %0d FPU and %0d INT instructions checked for pipe cycles", mode_name(
+               modes[m]), env.scoreboard.occupancy_records[0], env.scoreboard.occupancy_records[1]);
+    end
+    ceu_obs::check(env.scoreboard.occupancy_records[0] >= 16 * (masks / 16) - 1,
+                   "fewer guarded FFMAs reached the pipe than the sweep holds");
+  endtask
+
+  static task benchmark(ceu_env env);
+    ceu_prog prog;
+    longint unsigned start_cycle;
+    longint unsigned end_cycle;
+    longint unsigned start_busy[2];
+    real fraction[2];
+    logic [31:0] cycles;
+    logic [31:0] counted[2];
+    int iterations;
+    if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = 40;
+    prog = busy_program(env, 32, iterations);
+    setup(env, 1);
+    set_mode(env, `CEU_MODE_SCC);
+    for (int w = 0; w < 16; w++) env.send(arith_packet(env, 0, prog.base, 16'hFFFF, 4, 8));
+
+    // Steady state: from the last launch until the first warp leaves
+    wait (env.scoreboard.launches == 16);
+    repeat (200) @(posedge env.ctl_vif.clk);
+    env.apb.write(`CEU_REG_PERF_CLEAR, 1);
+    start_cycle = ceu_obs::cycle;
+    start_busy  = ceu_obs::busy;
+    wait (env.scoreboard.done_beats > 0 || ceu_obs::errors > 0);
+    end_cycle = ceu_obs::cycle;
+    for (int p = 0; p < 2; p++)
+      fraction[p] = real'(ceu_obs::busy[p] - start_busy[p]) / real'(end_cycle - start_cycle);
+
+    // The busy counters must tell the same story as the pipe observation
+    env.apb.read(`CEU_REG_CYCLES, cycles);
+    env.apb.read(`CEU_REG_FPU_BUSY, counted[0]);
+    env.apb.read(`CEU_REG_INT_BUSY, counted[1]);
+    for (int p = 0; p < 2; p++) begin
+      real from_counter = real'(counted[p]) / real'(cycles);
+      ceu_obs::check(from_counter - fraction[p] < 0.01 && fraction[p] - from_counter < 0.01,
+                     $sformatf(
+                     "%s busy counter gives %.3f, pipe observation %.3f",
+                     p ? "INT" : "FPU",
+                     from_counter,
+                     fraction[p]
+                     ));
+    end
+    env.wait_done();
+    $display("benchmark: %0d cycles of steady state, FPU busy %.3f, INT busy %.3f (target 0.85)",
+             end_cycle - start_cycle, fraction[0], fraction[1]);
+    $display("benchmark: counters %0d cycles, FPU busy %0d, INT busy %0d", cycles, counted[0],
+             counted[1]);
+    ceu_obs::check(end_cycle - start_cycle >= 1000, "steady state shorter than 1000 cycles");
+    ceu_obs::check(fraction[0] >= 0.85, $sformatf("FPU busy %.3f below 0.85", fraction[0]));
+    ceu_obs::check(fraction[1] >= 0.85, $sformatf("INT busy %.3f below 0.85", fraction[1]));
+  endtask
+
+  // ------------------------------------------------------------------
+  // corner cases
+  // ------------------------------------------------------------------
+  static task corner(ceu_env env);
+    ceu_prog empty_prog = env.new_program();
+    ceu_prog lone_prog = env.new_program();
+    ceu_prog bank_prog = env.new_program();
+    ceu_prog noise_prog = env.new_program();
+    logic [1:0] modes[2] = '{`CEU_MODE_SCC, (`CEU_MODE_BCC)};
+    int producer_seq;
+    int waiter_seq;
+
+    // Empty instructions: p0 is all clear at launch
+    void'(empty_prog.add(ceu_prog::guarded(ceu_prog::alu_imm(`CEU_OP_IADD, 2, 1, 5), 0, 0)));
+    void'(empty_prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 3, 2, 1)));
+    void'(empty_prog.add(ceu_prog::alu(`CEU_OP_FFMA, 4, 5, 6, 7)));
+    void'(empty_prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FADD, 8, 4, 4), 0, 0)));
+    void'(empty_prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IADD, 4, 9, 9), 0, 0)));
+    void'(empty_prog.add(ceu_prog::alu(`CEU_OP_FADD, 10, 4, 8)));
+    void'(empty_prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(empty_prog));
+
+    // Lone channel 15 through both pipes
+    void'(lone_prog.add(ceu_prog::alu(`CEU_OP_FFMA, 4, 1, 2, 3)));
+    void'(lone_prog.add(ceu_prog::alu(`CEU_OP_IMAD, 5, 1, 2, 3)));
+    void'(lone_prog.add(ceu_prog::alu(`CEU_OP_FADD, 6, 4, 4)));
+    void'(lone_prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(lone_prog));
+
+    // Sources r4, r8 and r12 share one bank in every slot; r8 is rewritten next
+    void'(bank_prog.add(ceu_prog::alu(`CEU_OP_FFMA, 16, 4, 8, 12)));
+    void'(bank_prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 8, 1, 1)));
+    void'(bank_prog.add(ceu_prog::alu(`CEU_OP_FFMA, 17, 4, 8, 12)));
+    void'(bank_prog.add(ceu_prog::alu(`CEU_OP_FADD, 18, 16, 17)));
+    void'(bank_prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(bank_prog));
+
+    // Other warps writing every bank at the same time
+    for (int i = 0; i < 24; i++)
+      void'(noise_prog.add(ceu_prog::alu(`CEU_OP_FFMA, 16 + i % 8, i % 8, 8 + i % 4, 12)));
+    void'(noise_prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(noise_prog));
+
+    setup(env, 1);
+    env.scoreboard.keep_history = 1;
+    foreach (modes[m]) begin
+      set_mode(env, modes[m]);
+      env.send(arith_packet(env, 0, empty_prog.base, 16'hFFFF, 2, 10));
+      env.send(arith_packet(env, 0, lone_prog.base, 16'h8000, 1, 4));
+      for (int w = 0; w < 6; w++) env.send(arith_packet(env, 0, noise_prog.base, 16'hFFFF, 3, 16));
+      env.send(arith_packet(env, 0, bank_prog.base, 16'hFFFF, 3, 16));
+      env.send(arith_packet(env, 0, bank_prog.base, 16'h0F0F, 3, 16));
+      env.wait_done();
+    end
+
+    // An empty instruction retires only after the write it depends on
+    check_order(env, empty_prog.base, 2, 3, "empty FADD read of pending r4");
+    check_order(env, empty_prog.base, 2, 4, "empty IADD write of pending r4");
+  endtask
+
+  // The retire of instruction `later` must not come before that of `earlier`
+  static function void check_order(ceu_env env, logic [31:0] base, int earlier, int later,
+                                   string what);
+    longint unsigned when[int];
+    int pairs = 0;
+    foreach (env.scoreboard.history[i]) begin
+      ceu_retire_t ev = env.scoreboard.history[i];
+      if (ev.pc == base + 16 * earlier) when[ev.slot] = ev.cycle;
+      if (ev.pc == base + 16 * later && when.exists(ev.slot)) begin
+        pairs++;
+        ceu_obs::check(
+            ev.cycle >= when[ev.slot], $sformatf(
+            "%s: retired at %0d before its producer at %0d", what, ev.cycle, when[ev.slot]));
+        when.delete(ev.slot);
+      end
+    end
+    ceu_obs::check(pairs > 0, $sformatf("%s: no instance observed", what));
+  endfunction
+endclass

@@ -1,0 +1,429 @@
+// Fault, reset, dispatch and register tests
+
+class ceu_tests_system extends ceu_test_lib;
+
+  // ------------------------------------------------------------------
+  // faults: each precise fault once, context halted, then re-enabled
+  // ------------------------------------------------------------------
+  static task faults(ceu_env env);
+    logic [127:0] bad[$];
+    logic [7:0] codes[$];
+    string names[$];
+    logic [127:0] word;
+    logic [31:0] value;
+
+    word = ceu_prog::alu(8'h07, 1, 2, 3);
+    bad.push_back(word);
+    codes.push_back(`CEU_FAULT_ILLEGAL);
+    names.push_back("unlisted opcode");
+    word = ceu_prog::alu(`CEU_OP_IADD, 1, 2, 3);
+    word[`CEU_I_RSVD0] = 2'b01;
+    bad.push_back(word);
+    codes.push_back(`CEU_FAULT_ILLEGAL);
+    names.push_back("reserved bits");
+    bad.push_back(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_NOP), 0, 1));
+    codes.push_back(`CEU_FAULT_ILLEGAL);
+    names.push_back("guarded NOP");
+    bad.push_back(ceu_prog::compare(`CEU_OP_ICMP, 1, 2, 3, 4'd6));
+    codes.push_back(`CEU_FAULT_ILLEGAL);
+    names.push_back("compare condition 6");
+    bad.push_back(ceu_prog::alu(`CEU_OP_S2R, 1, 0, 0, 0, 4'd3));
+    codes.push_back(`CEU_FAULT_ILLEGAL);
+    names.push_back("S2R selector 3");
+    word = ceu_prog::alu(`CEU_OP_LD, 1, 2);
+    word[`CEU_I_SIZE] = `CEU_SIZE_B32;
+    bad.push_back(word);
+    codes.push_back(`CEU_FAULT_ILLEGAL);
+    names.push_back("load before the load-store unit exists");
+    bad.push_back(ceu_prog::alu(`CEU_OP_SAMPLE, 4, 1, 2));
+    codes.push_back(`CEU_FAULT_ILLEGAL);
+    names.push_back("sampler message before the message unit exists");
+    if (!env.variant_c) begin
+      bad.push_back(ceu_prog::alu(`CEU_OP_DADD, 2, 4, 6));
+      codes.push_back(`CEU_FAULT_ILLEGAL);
+      names.push_back("FP64 on the G variant");
+    end else begin
+      bad.push_back(ceu_prog::alu(`CEU_OP_DADD, 2, 5, 6));
+      codes.push_back(`CEU_FAULT_ILLEGAL);
+      names.push_back("odd register pair");
+    end
+    bad.push_back(ceu_prog::ctrl(`CEU_OP_ENDIF));
+    codes.push_back(`CEU_FAULT_STACK_UNDER);
+    names.push_back("ENDIF on an empty stack");
+    bad.push_back(ceu_prog::ctrl(`CEU_OP_BREAK));
+    codes.push_back(`CEU_FAULT_STACK_FRAME);
+    names.push_back("BREAK outside a loop");
+    bad.push_back(ceu_prog::alu(`CEU_OP_IADD, 1, 40, 3));
+    codes.push_back(`CEU_FAULT_REG_BOUNDS);
+    names.push_back("source beyond the allocation");
+    bad.push_back(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FADD, 33, 1, 2), 0, 0));
+    codes.push_back(`CEU_FAULT_REG_BOUNDS);
+    names.push_back("empty instruction writing beyond the allocation");
+
+    env.scoreboard.expected_faults = bad.size() + 1;
+    setup(env, 4);
+
+    // Fetch error on the line of the third instruction
+    begin
+      ceu_prog prog = env.new_program();
+      ceu_axi_range_t range;
+      void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 8, 0, 1)));
+      void'(prog.add(ceu_prog::alu(`CEU_OP_FMUL, 9, 1, 2)));
+      void'(prog.add(ceu_prog::alu(`CEU_OP_FMUL, 10, 1, 2)));
+      void'(prog.add(ceu_prog::alu(`CEU_OP_FMUL, 11, 1, 2)));
+      void'(prog.add(ceu_prog::alu(`CEU_OP_FMUL, 12, 1, 2)));
+      void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+      void'(env.load(prog));
+      range.lo = prog.base + 64;
+      range.hi = prog.base + 127;
+      env.ifetch.read_errors.push_back(range);
+      $display("[%0d] fault case: fetch error response in context 3", ceu_obs::cycle);
+      env.send(arith_packet(env, 3, prog.base, 16'hFFFF, 4, 4));
+      env.wait_done();
+      env.apb.read(ceu_apb_driver::ctx_reg(3, `CEU_REG_C_FCAUSE), value);
+      ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_FETCH, $sformatf(
+                     "fetch error: fault cause %h", value));
+      env.apb.read(ceu_apb_driver::ctx_reg(3, `CEU_REG_C_FPC), value);
+      ceu_obs::check(value == prog.base + 64, $sformatf("fetch error: fault PC %h", value));
+      env.apb.write(`CEU_REG_IRQ_STATUS, 32'h88);
+      env.apb.enable_context(3);
+      env.scoreboard.draining[3] = 0;
+    end
+    foreach (bad[i]) begin
+      ceu_prog prog = env.new_program();
+      int ctx = i % 4;
+      logic [31:0] fault_pc;
+      void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 8, 0, 1)));
+      void'(prog.add(ceu_prog::alu(`CEU_OP_FMUL, 9, 1, 2)));
+      fault_pc = prog.here();
+      void'(prog.add(bad[i]));
+      void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 10, 0, 1)));
+      void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+      void'(env.load(prog));
+      $display("[%0d] fault case: %s in context %0d", ceu_obs::cycle, names[i], ctx);
+      env.send(arith_packet(env, ctx, prog.base, 16'(ceu_rand::next()) | 16'h1, 4, 4));
+      env.wait_done();
+
+      // Record, state and interrupt status of the context
+      env.apb.read(ceu_apb_driver::ctx_reg(ctx, `CEU_REG_C_FCAUSE), value);
+      ceu_obs::check(value[31] && value[7:0] == codes[i], $sformatf(
+                     "%s: fault cause %h, expected code %0d", names[i], value, codes[i]));
+      env.apb.read(ceu_apb_driver::ctx_reg(ctx, `CEU_REG_C_FPC), value);
+      ceu_obs::check(value == fault_pc, $sformatf(
+                     "%s: fault PC %h, expected %h", names[i], value, fault_pc));
+      env.apb.read(`CEU_REG_CTX_STATE, value);
+      ceu_obs::check(value[2*ctx+:2] == `CEU_CTX_HALTED, $sformatf(
+                     "%s: context state %0d, expected HALTED", names[i], value[2*ctx+:2]));
+      env.apb.read(`CEU_REG_IRQ_STATUS, value);
+      ceu_obs::check(
+          value[ctx] && value[4+ctx], $sformatf(
+          "%s: IRQ_STATUS %h lacks fault or kill-done of context %0d", names[i], value, ctx));
+      env.apb.write(`CEU_REG_IRQ_STATUS, 32'h11 << ctx);
+
+      // Enable the context again for the next case
+      env.apb.enable_context(ctx);
+      env.scoreboard.draining[ctx] = 0;
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // reset: in mid-traffic, then a transfer in the first cycle after it
+  // ------------------------------------------------------------------
+  static task reset_test(ceu_env env);
+    ceu_prog prog = arith_program(env, 200, 32);
+    process sender;
+    logic [31:0] value;
+    bit slverr;
+    int accepted_at;
+    int cycles_after;
+    ceu_warp_packet late;
+    setup(env, 2);
+    for (int round = 0; round < 3; round++) begin
+      // Traffic on two contexts
+      fork
+        begin
+          sender = process::self();
+          for (int w = 0; w < 8; w++)
+          env.send(arith_packet(env, w % 2, prog.base, 16'(ceu_rand::next()) | 16'h1, 4, 16));
+        end
+      join_none
+      repeat (ceu_rand::range(300, 3000)) @(posedge env.ctl_vif.clk);
+      $display("[%0d] reset in mid-traffic, round %0d, %0d instructions retired so far",
+               ceu_obs::cycle, round, env.scoreboard.retired_total);
+      sender.kill();
+
+      // Reset for a few cycles, dropping everything in flight
+      env.ctl_vif.rst_n <= 0;
+      env.dispatch.idle();
+      env.apb.idle();
+      repeat (ceu_rand::range(1, 8)) @(posedge env.ctl_vif.clk);
+      env.ifetch.reset();
+      env.mem.reset();
+      ceu_obs::clear();
+      env.scoreboard = new(env.ifetch, env.variant_c);
+
+      // Present a dispatch header and an APB read in the first cycle after reset
+      late = env.packet(0, prog.base, 16'hFFFF, 4, 0);
+      env.scoreboard.expect_packet(late);
+      env.ctl_vif.rst_n <= 1;
+      env.dispatch_vif.tvalid <= 1;
+      env.dispatch_vif.tdata <= {128'd0, late.header()};
+      env.dispatch_vif.tlast <= 1;
+      fork
+        begin
+          cycles_after = 0;
+          do begin
+            @(posedge env.ctl_vif.clk);
+            cycles_after++;
+          end while (!env.dispatch_vif.tready && cycles_after < 100);
+          accepted_at = cycles_after;
+          env.dispatch.idle();
+        end
+        begin
+          env.apb.transfer(0, `CEU_REG_ID, 0, value, slverr);
+        end
+      join
+      ceu_obs::check(
+          accepted_at == 1, $sformatf(
+          "header presented in the first cycle after reset accepted in cycle %0d", accepted_at));
+      ceu_obs::check(!slverr && value == (env.variant_c ? 32'h4345_5543 : 32'h4345_5547), $sformatf(
+                     "ID read in the first cycles after reset: %h", value));
+
+      // Contexts are DISABLED after reset, so that warp is dropped
+      env.wait_done();
+      ceu_obs::check(env.scoreboard.drops == 1, "warp sent to a disabled context not dropped");
+      env.scoreboard.drops = 0;
+      env.apb.read(`CEU_REG_CTX_STATE, value);
+      ceu_obs::check(value[7:0] == 0, $sformatf("context states %h after reset", value[7:0]));
+      env.apb.read(`CEU_REG_MODE, value);
+      ceu_obs::check(value[1:0] == `CEU_MODE_SCC, $sformatf("MODE %h after reset", value));
+
+      // Normal operation again
+      env.apb.enable_context(0);
+      env.apb.enable_context(1);
+      for (int w = 0; w < 4; w++)
+      env.send(arith_packet(env, w % 2, prog.base, 16'(ceu_rand::next()) | 16'h1, 4, 16));
+      env.wait_done();
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // dispatch: payload rules, workgroups, drops and the quota fault
+  // ------------------------------------------------------------------
+  static function ceu_prog echo_program(ceu_env env, int regs, int to);
+    ceu_prog prog = env.new_program();
+    for (int j = 0; j < regs; j++) void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, to + j, j, 0)));
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  static task dispatch_test(ceu_env env);
+    ceu_prog echo = echo_program(env, 16, 16);
+    ceu_prog in_place = echo_program(env, 8, 0);
+    ceu_warp_packet p;
+    logic [31:0] value;
+    logic [127:0] quota_header;
+
+    // Context 0 open, context 1 with a quota of two warps, contexts 2 and 3 disabled
+    env.reset();
+    env.start();
+    env.apb.enable_context(0);
+    env.apb.enable_context(1, 2, 16);
+
+    $display("[%0d] dispatch: full payload", ceu_obs::cycle);
+    env.send(env.packet(0, echo.base, 16'hFFFF, 4, 8));
+
+    $display("[%0d] dispatch: tlast inside r3", ceu_obs::cycle);
+    p = env.packet(0, echo.base, 16'hFFFF, 4, 8);
+    p.payload_beats = 14;
+    env.send(p);
+
+    $display("[%0d] dispatch: beats beyond NPAYLOAD", ceu_obs::cycle);
+    p = env.packet(0, echo.base, 16'hFFFF, 4, 6);
+    p.npayload = 3;
+    env.send(p);
+
+    $display("[%0d] dispatch: header with tlast", ceu_obs::cycle);
+    p = env.packet(0, echo.base, 16'hFFFF, 4, 0);
+    p.npayload = 5;
+    env.send(p);
+
+    $display("[%0d] dispatch: payload beyond the allocation", ceu_obs::cycle);
+    env.send(env.packet(0, in_place.base, 16'hFFFF, 1, 12));
+
+    $display("[%0d] dispatch: warp with an empty channel mask", ceu_obs::cycle);
+    env.send(env.packet(0, echo.base, 16'h0000, 4, 2));
+
+    // Later headers of a workgroup carry fields that must be ignored
+    $display("[%0d] dispatch: workgroup of three", ceu_obs::cycle);
+    for (int w = 0; w < 3; w++) begin
+      p = env.packet(0, echo.base, 16'(ceu_rand::next()), 4, 4, 3, w == 0);
+      if (w > 0) begin
+        p.header_ctx = 2;
+        p.header_first = 1;
+        p.header_blocks = 0;
+        p.header_warps = 9;
+      end
+      env.send(p);
+    end
+    env.wait_done();
+
+    $display("[%0d] dispatch: disabled context", ceu_obs::cycle);
+    env.scoreboard.expected_drops = 1;
+    env.send(env.packet(2, echo.base, 16'hFFFF, 4, 1));
+    env.wait_done();
+    env.apb.read(ceu_apb_driver::ctx_reg(2, `CEU_REG_C_DROPPED), value);
+    ceu_obs::check(value == 1, $sformatf("context 2 dropped count %0d", value));
+    env.apb.read(ceu_apb_driver::ctx_reg(2, `CEU_REG_C_FCAUSE), value);
+    ceu_obs::check(!value[31], "a drop for a disabled context recorded a fault");
+
+    $display("[%0d] dispatch: workgroup above the warp quota", ceu_obs::cycle);
+    env.scoreboard.expected_drops = 4;
+    env.scoreboard.draining[1] = 1;
+    for (int w = 0; w < 3; w++) begin
+      p = env.packet(1, echo.base, 16'hFFFF, 4, 1, 3, w == 0);
+      if (w == 0) quota_header = p.header();
+      env.send(p);
+    end
+    env.wait_done();
+    env.apb.read(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_FCAUSE), value);
+    ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_QUOTA, $sformatf(
+                   "quota fault cause %h", value));
+    env.apb.read(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_FPC), value);
+    ceu_obs::check(value == echo.base, $sformatf("quota fault PC %h", value));
+    env.apb.read(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_FADDR), value);
+    ceu_obs::check(value == quota_header[31:0], $sformatf(
+                   "quota fault address %h, expected header bits %h", value, quota_header[31:0]));
+    env.apb.read(`CEU_REG_CTX_STATE, value);
+    ceu_obs::check(value[3:2] == `CEU_CTX_HALTED && value[1:0] == `CEU_CTX_ENABLED, $sformatf(
+                   "context states %h after the quota fault", value[7:0]));
+  endtask
+
+  // ------------------------------------------------------------------
+  // kill: one context killed in mid-traffic, the others unaffected
+  // ------------------------------------------------------------------
+  static task kill_test(ceu_env env);
+    ceu_prog prog = busy_program(env, 16, 30);
+    logic [31:0] value;
+    int polls = 0;
+    setup(env, 4);
+    for (int w = 0; w < 16; w++)
+      env.send(arith_packet(env, w % 4, prog.base, 16'(ceu_rand::next()) | 16'h1, 4, 8));
+    wait (env.scoreboard.launches == 16);
+    repeat (ceu_rand::range(500, 2000)) @(posedge env.ctl_vif.clk);
+    $display("[%0d] kill context 2", ceu_obs::cycle);
+    env.scoreboard.killed[2]   = 1;
+    env.scoreboard.draining[2] = 1;
+    env.apb.write(ceu_apb_driver::ctx_reg(2, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_KILL);
+    env.wait_done();
+    do begin
+      env.apb.read(`CEU_REG_CTX_STATE, value);
+      polls++;
+    end while (value[5:4] != `CEU_CTX_HALTED && polls < 1000);
+    ceu_obs::check(
+        value[7:0] == {`CEU_CTX_ENABLED, `CEU_CTX_HALTED, `CEU_CTX_ENABLED, `CEU_CTX_ENABLED},
+        $sformatf("context states %h after the kill", value[7:0]));
+    env.apb.read(ceu_apb_driver::ctx_reg(2, `CEU_REG_C_FCAUSE), value);
+    ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_KILL, $sformatf("kill record %h", value));
+    env.apb.read(`CEU_REG_IRQ_STATUS, value);
+    ceu_obs::check(value[6] && !value[2], $sformatf(
+                   "IRQ_STATUS %h: kill-done of context 2 only, no fault bit", value));
+  endtask
+
+  // ------------------------------------------------------------------
+  // apb: reset values and refused accesses
+  // ------------------------------------------------------------------
+  static task apb_test(ceu_env env);
+    logic [31:0] value;
+    logic [31:0] rdata;
+    bit slverr;
+    env.reset();
+    env.start();
+
+    // Reset values
+    env.apb.read(`CEU_REG_ID, value);
+    ceu_obs::check(value == (env.variant_c ? 32'h4345_5543 : 32'h4345_5547), $sformatf(
+                   "ID %h", value));
+    env.apb.read(`CEU_REG_CAPS, value);
+    ceu_obs::check(value[0] == env.variant_c && value[15:8] == 16 && value[23:16] == 4, $sformatf(
+                   "CAPS %h", value));
+    env.apb.read(`CEU_REG_MODE, value);
+    ceu_obs::check(value == `CEU_MODE_SCC, $sformatf("MODE reset value %h", value));
+    env.apb.read(`CEU_REG_RETRY, value);
+    ceu_obs::check(value == 16, $sformatf("RETRY reset value %h", value));
+    for (int c = 0; c < 4; c++) begin
+      env.apb.read(ceu_apb_driver::ctx_reg(c, `CEU_REG_C_QUOTA), value);
+      ceu_obs::check(value == {7'd0, 9'd256, 11'd0, 5'd16}, $sformatf(
+                     "context %0d quota reset value %h", c, value));
+      env.apb.read(ceu_apb_driver::ctx_reg(c, `CEU_REG_C_WEIGHT), value);
+      ceu_obs::check(value == 1, $sformatf("context %0d weight reset value %h", c, value));
+    end
+
+    // Refused writes have no effect
+    env.apb.write(`CEU_REG_MODE, 3, 1);
+    env.apb.read(`CEU_REG_MODE, value);
+    ceu_obs::check(value == `CEU_MODE_SCC, "a refused MODE write changed the mode");
+    env.apb.transfer(1, `CEU_REG_MODE, `CEU_MODE_BCC, rdata, slverr, 4'h7);
+    ceu_obs::check(slverr, "a write with partial strobes was accepted");
+    env.apb.read(`CEU_REG_MODE, value);
+    ceu_obs::check(value == `CEU_MODE_SCC, "a partial-strobe write changed the mode");
+    env.apb.write(`CEU_REG_ID, 0, 1);
+    env.apb.write(12'h01C, 0, 1);
+    env.apb.read(12'h01C, value, 1);
+    ceu_obs::check(value == 0, "an unmapped read returned data");
+    env.apb.read(12'h200, value, 1);
+    env.apb.read(ceu_apb_driver::ctx_reg(1, 6'h30), value, 1);
+    env.apb.read(`CEU_REG_PERF_CLEAR, value);
+    ceu_obs::check(value == 0, "a write-only register read non-zero");
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_QUOTA), 32'd17, 1);
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_QUOTA), {7'd0, 9'd257, 16'd4}, 1);
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_CTRL), 32'h3, 1);
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_CTRL), 32'h0, 1);
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_DISABLE, 1);
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_KILL, 1);
+
+    // SLM windows: granule, range and overlap
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_SLM_BASE), 32'd100, 1);
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_SLM_LIMIT), 32'd65536 + 128, 1);
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_SLM_LIMIT), 32'd4096);
+    env.apb.write(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_SLM_BASE), 32'd2048);
+    env.apb.write(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_SLM_LIMIT), 32'd8192, 1);
+    env.apb.write(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_SLM_BASE), 32'd4096);
+    env.apb.write(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_SLM_LIMIT), 32'd8192);
+    env.apb.read(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_SLM_BASE), value);
+    ceu_obs::check(value == 4096, $sformatf("context 1 SLM base %0d", value));
+
+    // A window cannot change while the context is enabled
+    env.apb.enable_context(1);
+    env.apb.write(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_SLM_LIMIT), 32'd16384, 1);
+    env.apb.write(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_ENABLE, 1);
+    env.apb.write(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_DISABLE);
+    env.apb.read(`CEU_REG_CTX_STATE, value);
+    ceu_obs::check(value[3:2] == `CEU_CTX_DISABLED, $sformatf("context 1 state %0d", value[3:2]));
+  endtask
+
+  // ------------------------------------------------------------------
+  // case: one assembled program on one warp per mode
+  // ------------------------------------------------------------------
+  static task program_case(ceu_env env);
+    ceu_prog prog = env.new_program();
+    logic [1:0] modes[3] = '{`CEU_MODE_OFF, `CEU_MODE_BCC, (`CEU_MODE_SCC)};
+    string path;
+    string only;
+    int mask;
+    if (!$value$plusargs("HEX=%s", path)) ceu_obs::error("case test needs +HEX=program.hex");
+    if (!$value$plusargs("MASK=%h", mask)) mask = 16'hFFFF;
+    prog.load_hex(path);
+    ceu_obs::check(prog.words.size() > 0, $sformatf("%s holds no instruction", path));
+    void'(env.load(prog));
+    $display("case %s: %0d instructions", path, prog.words.size());
+    setup(env, 1);
+    foreach (modes[m]) begin
+      if ($value$plusargs("MODE=%s", only) && only != mode_name(modes[m])) continue;
+      set_mode(env, modes[m]);
+      env.send(arith_packet(env, 0, prog.base, 16'(mask), 32, 16));
+      env.wait_done();
+    end
+  endtask
+endclass
