@@ -25,7 +25,8 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
-  smoke-c rand-arith-c corner-c rand-ctrl-c
+  smoke-c rand-arith-c corner-c rand-ctrl-c \
+  fp-selftest asm-selftest axi-selftest
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
