@@ -32,10 +32,13 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
   stack-limit kill-drain reset drr-alternate slm-window wg-cancel
 
+# Hand-written programs, each run under the reference model
+CASE_TESTS := $(addprefix case-,$(basename $(notdir $(wildcard dv/tests/cases/*.s))))
+
 # Top-level tests that start the core from a random state
 RANDINIT_TESTS := rand-arith-randinit rand-ctrl-randinit reset-randinit
 
-TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(RANDINIT_TESTS)
+TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_TESTS)
 
 .PHONY: all ci lint elab test test-one build-check synth pnr model formal formal-run mutants synth clean results-clear summary
 
@@ -134,6 +137,9 @@ $(addprefix test-,$(filter-out %-c,$(TOP_TESTS))): test-%:
 
 $(addprefix test-,$(filter %-c,$(TOP_TESTS))): test-%-c:
 	@$(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c $*
+
+$(addprefix test-,$(CASE_TESTS)): test-case-%:
+	@$(RUN) case-$* $(LOGS) dv/tests/run.sh case:dv/tests/cases/$*.s
 
 $(addprefix test-,$(DIRECTED_TESTS)): test-%:
 	@SIMULATORS=sim $(RUN) $* $(LOGS) dv/tests/directed/run.sh $*
