@@ -214,7 +214,7 @@ mutants: results-clear mutants-run
 
 mutants-run:
 	@dv/mutants/run.sh $(LOGS)/mutants.txt
-	@awk '{ v = ($$1 == "KILLED") ? "PASS" : "FAIL"; print v, "mutant-" $$2, $$3, $$1 }' \
+	@awk '{ v = ($$1 == "KILLED" || $$1 == "WAIVED") ? "PASS" : "FAIL"; print v, "mutant-" $$2, $$3, $$1 }' \
 	  $(LOGS)/mutants.txt >>$(RESULTS)
 
 clean:

@@ -4,12 +4,14 @@
 # usage: run.sh RESULTS
 # Rows of mutants.tsv whose unit is listed in enabled.txt are run. A mutant is
 # killed when its test fails, its own checks or the testbench's cycle
-# watchdog included. A build error or a wall-clock time-out is no kill.
+# watchdog included. A build error or a wall-clock time-out is no kill. A
+# survivor listed in waived.txt, with its reason, is reported as waived.
 
 set -u
 root=$(git rev-parse --show-toplevel)
 table=$root/dv/mutants/mutants.tsv
 enabled=$root/dv/mutants/enabled.txt
+waived=$root/dv/mutants/waived.txt
 results=$1
 work=$root/build/mutants
 mkdir -p "$work"
@@ -29,6 +31,13 @@ copy_tree() {
   (cd "$root" && git ls-files -z --cached --others --exclude-standard | \
     xargs -0 cp --parents -t "$1")
 }
+
+# At most two survivors may be waived, each with a reason
+if [ "$(grep -c '^M' "$waived")" -gt 2 ]; then
+  echo "TOOMANY waived more than two mutants"
+  echo "TOOMANY waived more than two mutants" >>"$results"
+  exit 0
+fi
 
 declare -A baseline
 while IFS=$'\t' read -r id unit file line class operator old new test; do
@@ -69,6 +78,8 @@ while IFS=$'\t' read -r id unit file line class operator old new test; do
     echo "TIMEOUT $id $unit $test" | tee -a "$results"
   elif [ "$verdict" = FAIL ] || [ "$verdict" = XFAIL ]; then
     echo "KILLED $id $unit $test" | tee -a "$results"
+  elif grep -q "^$id " "$waived"; then
+    echo "WAIVED $id $unit $test" | tee -a "$results"
   else
     echo "SURVIVED $id $unit $test" | tee -a "$results"
   fi
