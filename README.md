@@ -1,0 +1,81 @@
+# Canterbury-EU
+
+Canterbury-EU is a SIMD16 shader execution unit. It holds 16 warps of 16
+channels, issues their instructions to two 4-lane ALU pipes, and compresses
+each divergent instruction into the fewest pipe cycles its channel mask
+allows, by basic cycle compression (BCC) or swizzled cycle compression (SCC).
+Up to four contexts share it under hardware isolation. The RTL is
+Verilog-2005, and the checkers and testbench are SystemVerilog.
+
+```
+ s_dispatch --> dispatch / warp table --> ifetch + I$ --> decode, ibuf (2/warp)
+                    |                       |  m_axi_ifetch
+                    v                       v
+                scoreboard ------------> arbiters (FPU, INT, LSU, CTRL ports)
+                                            |                 |
+                      issue: exec mask, bounds check,     SIMT control
+                      bank and row, compaction schedule   (masks, stack, predicates)
+                                            |
+                 operand collectors (4 per ALU port) <--> register file (4 banks x 512 x 512 bit)
+                                            |
+                      per-quad swizzle, per-lane quad select
+                             |                         |
+                         FPU pipe                  INT pipe + SFU
+                             |                         |
+                      inverse swizzle into result buffers, masked register write
+                                            |
+                                  scoreboard release, retire
+ s_apb --> control block (quotas, weights, SLM windows, faults, kill, counters, irq)
+```
+
+## Features
+
+- 16 warp slots, 16 channels each, four contexts with per-context warp and
+  register quotas, all-or-nothing workgroup placement and barriers.
+- 128 KiB register file in four single-ported banks with a per-warp block map
+  and a per-slot bank skew.
+- Two 4-lane pipes: FP32 FMA, packed FP16x2 and conversions (FP64 FMA at
+  quarter rate on the C variant), and integer with a one-lane SFU.
+- Compaction modes OFF, BCC and SCC, selectable at run time.
+- Context-weighted deficit round-robin issue and a 16-deep mask stack per warp
+  for structured control flow.
+- Two variants: `ceu_g_top` (graphics) and `ceu_c_top` (compute).
+
+The specification is in `doc/`: the instruction set (`doc/isa.rst`), the
+interface and registers (`doc/interface.rst`), compaction (`doc/compaction.rst`),
+the unit interfaces (`doc/microarchitecture.rst`), the load-store protocol
+(`doc/lsu_protocol.rst`), the review table (`doc/design_review.rst`) and the
+known issues (`doc/known_issues.rst`). Software sees the block through
+`sw/ceu_regs.h`.
+
+## Using it
+
+The test command is
+
+```
+make lint test elab
+```
+
+`make model` runs the load-store protocol models and `make synth` synthesizes
+the design. The commands of the simulator, synthesis and equivalence tools are
+in `tools/`, whose README says which tool runs each step.
+
+## Measured results
+
+Each figure names the `make test` test that measures it. The requirements'
+targets are in the second column.
+
+| Figure | Target | Measured | Test |
+| --- | --- | --- | --- |
+| Pipe occupancy under SCC, every one of 65,536 masks | max(1, ceil(n/4)) cycles | exact for every FPU and integer instruction | `occupancy` |
+| Pipe occupancy under BCC, every mask | one cycle per non-empty quad | exact | `occupancy` |
+| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 89.2% | `benchmark` |
+| Integer pipe busy, same run | at least 85% | 98.9% | `benchmark` |
+| Context shares at weights 4:2:1:1, every 10,000-cycle window | within 5% of weight | within 5% on both ports | `drr`, `drr-alternate` |
+| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | not measured (no load-store unit) | none |
+
+Synthesis of each top (`make synth-ceu_g_top`, `make synth-ceu_c_top`; ASAP7
+slow corner, RVT, 3.0 ns) gives 314,615 cells for the G design and 380,287
+for the C design, and meets the clock by the synthesis tool's layout
+estimate with 17 ps and 49 ps to spare. The design has not been placed and
+routed as a whole; see `doc/known_issues.rst`.
