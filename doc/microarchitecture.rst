@@ -386,10 +386,12 @@ Faults and drain
 ----------------
 
 Each fault source reports on ``fault_valid`` with a ``CEU_FREP_*`` word.
-After an ``inval_req`` or ``slm_zero_req`` pulse, the matching busy input must
-be high from the following cycle until the work is done, and ``ceu_ctrl``
-samples it from the cycle after the pulse. ``ceu_ctrl`` records the first fault of each context and puts it into the
+``ceu_ctrl`` records the first fault of each context and puts it into the
 draining state. In that state no warp of the context is ready, collected
 instructions complete, barriers are released, and dispatch frees each slot
 when it is idle. The context halts when it has no live warp and no fill
 outstanding.
+
+After an ``inval_req`` or ``slm_zero_req`` pulse, the matching busy input must
+be high from the following cycle until the work is done, and ``ceu_ctrl``
+samples it from the cycle after the pulse.
