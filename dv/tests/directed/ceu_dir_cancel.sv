@@ -208,7 +208,137 @@ class ceu_dir_cancel;
     ceu_dir::note("context 0 is disabled between two warps of a workgroup, then enabled again");
     disabled_midway(env, spin, 0, opening_drops);
     drops += opening_drops;
+
+    ceu_dir::note("context 1 is killed and enabled again while its workgroup streams in");
+    killed_under_stream(env, spin, 1, opening_drops);
+    drops += opening_drops;
     ceu_dir::expected_drops = drops;
+  endtask
+
+  // Stream one-beat headers of an open workgroup across a KILL and the ENABLE after it
+  static task killed_under_stream(ceu_env env, ceu_prog spin, int ctx, output int drops);
+    localparam int Offsets = 6;
+    localparam int Warps = 16;
+    int prompt_starts = 0;
+
+    drops = 0;
+    for (int offset = 0; offset < Offsets; offset++) begin
+      ceu_warp_packet group[Warps];
+      longint unsigned taken[Warps];
+      int fresh_tags[2];
+      int dropped_here = 0;
+      int refused = 0;
+      bit slverr;
+      logic [31:0] state;
+      logic [31:0] dropped_before;
+      logic [31:0] dropped_after;
+      longint unsigned kill_end;
+      longint unsigned enable_end;
+
+      ceu_dir::rd(env, ceu_dir::creg(ctx, `CEU_REG_C_DROPPED), dropped_before);
+      for (int w = 0; w < Warps; w++) begin
+        group[w] = ceu_dir_ctx::spin_packet(env, spin, ctx, 1, 1, 16'hFFFF, Warps, w == 0);
+        if (w > 0) begin
+          group[w].npayload = 0;
+          group[w].payload_beats = 0;
+        end
+      end
+
+      // Let the first warp exit so that the KILL has nothing to drain
+      ceu_dir::send(env, group[0]);
+      ceu_dir::finish_all(env);
+      expect_status(group[0].tag, `CEU_DONE_OK, "first warp of the streamed workgroup");
+
+      // Retry ENABLE right behind the KILL until the context has halted
+      env.scoreboard.killed[ctx] = 1;
+      fork
+        begin
+          ceu_dir::command(env, ctx, `CEU_CCTRL_KILL);
+          kill_end = ceu_dir::now();
+          do begin
+            ceu_dir::wr_strb(env, ceu_dir::creg(ctx, `CEU_REG_C_CTRL), 32'd1 << `CEU_CCTRL_ENABLE,
+                             4'hF, slverr);
+            refused += slverr;
+          end while (slverr && refused < 1000);
+          env.scoreboard.killed[ctx]   = 0;
+          env.scoreboard.draining[ctx] = 0;
+          do begin
+            ceu_dir::rd(env, `CEU_REG_CTX_STATE, state);
+          end while (state[2*ctx+:2] != `CEU_CTX_ENABLED && ceu_dir::now() - kill_end < 1000);
+          enable_end = ceu_dir::now();
+        end
+        begin
+          // Offer a header every cycle. A cycle without one while the context is stopped would
+          // cancel the workgroup on its own and hide a late cancel.
+          ceu_dir::idle(env, offset);
+          for (int w = 1; w < Warps; w++) begin
+            ceu_dir::send(env, group[w]);
+            taken[w] = ceu_dir::now();
+          end
+        end
+      join
+      ceu_dir::check(!slverr, $sformatf("ENABLE of context %0d refused %0d times", ctx, refused));
+      ceu_dir::check(state[2*ctx+:2] == `CEU_CTX_ENABLED, $sformatf(
+                     "context %0d not ENABLED after the KILL", ctx));
+      ceu_dir::note($sformatf(
+                    "offset %0d: KILL at %0d, ENABLED read at %0d after %0d refusals",
+                    offset,
+                    kill_end,
+                    enable_end,
+                    refused
+                    ));
+      ceu_dir::note($sformatf(
+                    "offset %0d: headers taken from %0d to %0d", offset, taken[1], taken[Warps-1]));
+      ceu_dir::check(taken[Warps-1] > enable_end, $sformatf(
+                     "offset %0d: the last header was taken at %0d, before ENABLED was read at %0d",
+                     offset,
+                     taken[Warps-1],
+                     enable_end
+                     ));
+
+      // Wait for every completion beat
+      ceu_dir::finish_all(env);
+
+      // Check that every header taken after the KILL was dropped without a launch
+      for (int w = 1; w < Warps; w++) begin
+        int status = done_status(group[w].tag);
+        if (status == `CEU_DONE_DROPPED) dropped_here++;
+        if (taken[w] > kill_end) begin
+          expect_status(group[w].tag, `CEU_DONE_DROPPED, $sformatf(
+                        "offset %0d: warp %0d sent after the KILL", offset, w));
+          ceu_dir::check(ceu_dir::launch_cycle(group[w].tag) < 0, $sformatf(
+                         "offset %0d: warp %0d sent after the KILL was launched", offset, w));
+        end else begin
+          ceu_dir::check(
+              status inside {`CEU_DONE_KILLED, `CEU_DONE_DROPPED}, $sformatf(
+              "offset %0d: warp %0d sent during the KILL ended %s", offset, w, status_name(status)
+              ));
+        end
+      end
+      if (taken[1] <= kill_end + 1) prompt_starts++;
+
+      ceu_dir::note("a new workgroup of the context runs normally");
+      for (int w = 0; w < 2; w++) begin
+        ceu_warp_packet p = ceu_dir_ctx::spin_packet(env, spin, ctx, 1, 20, 16'hFFFF, 2, w == 0);
+        fresh_tags[w] = p.tag;
+        ceu_dir::send(env, p);
+      end
+      ceu_dir::finish_all(env);
+      foreach (fresh_tags[w])
+      expect_status(fresh_tags[w], `CEU_DONE_OK, $sformatf("warp %0d of the next workgroup", w));
+
+      ceu_dir::rd(env, ceu_dir::creg(ctx, `CEU_REG_C_DROPPED), dropped_after);
+      ceu_dir::check(dropped_after - dropped_before == dropped_here, $sformatf(
+                     "C_DROPPED of context %0d grew by %0d, expected %0d",
+                     ctx,
+                     dropped_after - dropped_before,
+                     dropped_here
+                     ));
+      drops += dropped_here;
+    end
+
+    // Check that the sweep started the stream as the KILL took effect
+    ceu_dir::check(prompt_starts > 0, "no offset started the stream within a cycle of the KILL");
   endtask
 
   // Disable the context once the first warp has exited, with the workgroup still open
