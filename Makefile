@@ -25,8 +25,8 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
-  smoke-c rand-arith-c corner-c rand-ctrl-c \
-  fp-selftest asm-selftest axi-selftest
+  faults dispatch kill apb smoke-c rand-arith-c corner-c rand-ctrl-c \
+  fp-selftest asm-selftest axi-selftest reset-mid
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
@@ -46,7 +46,7 @@ all: lint test elab
 
 # CI: every check appends to one results file, then one closing count
 ci: results-clear
-	-$(MAKE) --no-print-directory lint elab test-run mutants-run
+	-$(MAKE) --no-print-directory lint elab test-run mutants-run formal-mutants
 	dv/bin/summary.sh $(RESULTS)
 
 results-clear:
@@ -132,8 +132,11 @@ test-unit-scoreboard-%:
 	  --seed $(call seed,sb_$(subst -,_,$*)) +seed=sb_$(subst -,_,$*)
 
 # Top-level tests, each on its own named seed
-$(addprefix test-,$(filter-out %-c,$(TOP_TESTS))): test-%:
+$(addprefix test-,$(filter-out %-c reset-mid,$(TOP_TESTS))): test-%:
 	@$(RUN) $* $(LOGS) dv/tests/run.sh $*
+
+test-reset-mid:
+	@$(RUN) reset-mid $(LOGS) dv/tests/run.sh reset
 
 $(addprefix test-,$(filter %-c,$(TOP_TESTS))): test-%-c:
 	@$(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c $*
@@ -214,7 +217,7 @@ mutants: results-clear mutants-run
 
 mutants-run:
 	@dv/mutants/run.sh $(LOGS)/mutants.txt
-	@awk '{ v = ($$1 == "KILLED" || $$1 == "WAIVED") ? "PASS" : "FAIL"; print v, "mutant-" $$2, $$3, $$1 }' \
+	@awk '{ v = ($$1 == "KILLED" || $$1 == "WAIVED" || $$1 == "PROVED") ? "PASS" : "FAIL"; print v, "mutant-" $$2, $$3, $$1 }' \
 	  $(LOGS)/mutants.txt >>$(RESULTS)
 
 clean:

@@ -5,7 +5,9 @@
 # Rows of mutants.tsv whose unit is listed in enabled.txt are run. A mutant is
 # killed when its test fails, its own checks or the testbench's cycle
 # watchdog included. A build error or a wall-clock time-out is no kill. A
-# survivor listed in waived.txt, with its reason, is reported as waived.
+# survivor listed in waived.txt, with its reason, is reported as waived, and
+# a row with an equivalence proof in formal/mutants/ as proved: that proof
+# runs under make formal-mutants.
 
 set -u
 root=$(git rev-parse --show-toplevel)
@@ -43,6 +45,13 @@ declare -A baseline
 while IFS=$'\t' read -r id unit file line class operator old new test; do
   case "$id" in "#"*|"") continue ;; esac
   grep -qx "$unit" "$enabled" || continue
+
+  # A row proved equivalent is checked by its proof, not by a test
+  proof=$root/formal/mutants/$(tr '[:upper:]' '[:lower:]' <<<"$id")_$unit.eqy
+  if [ -f "$proof" ]; then
+    echo "PROVED $id $unit formal/mutants/$(basename "$proof")" | tee -a "$results"
+    continue
+  fi
 
   # Check once that the test passes without a fault
   if [ -z "${baseline[$test]:-}" ]; then
