@@ -69,8 +69,8 @@ targets are in the second column.
 | --- | --- | --- | --- |
 | Pipe occupancy under SCC, every one of 65,536 masks | max(1, ceil(n/4)) cycles | exact for every FPU and integer instruction | `occupancy` |
 | Pipe occupancy under BCC, every mask | one cycle per non-empty quad | exact | `occupancy` |
-| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 89.2% | `benchmark` |
-| Integer pipe busy, same run | at least 85% | 98.9% | `benchmark` |
+| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.5% | `benchmark` |
+| Integer pipe busy, same run | at least 85% | 97.4% | `benchmark` |
 | Context shares at weights 4:2:1:1, every 10,000-cycle window | within 5% of weight | within 5% on both ports | `drr`, `drr-alternate` |
 | Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | not measured (no load-store unit) | none |
 
