@@ -53,12 +53,20 @@ known issues (`doc/known_issues.rst`). Software sees the block through
 The test command is
 
 ```
-make lint test elab
+make ci
 ```
 
-`make model` runs the load-store protocol models and `make synth` synthesizes
-the design. The commands of the simulator, synthesis and equivalence tools are
-in `tools/`, whose README says which tool runs each step.
+It runs `make lint` (Verilator and slang on both builds), `make elab` (the
+synthesis front end on both builds), `make test` (unit, top-level and
+directed tests in the simulator), the mutants of `dv/mutants/` and the
+equivalence proof of a mutant, and closes with one `N passed, N failed`
+line. `.ci/run` installs what these need and calls it.
+
+Outside CI, `make formal` runs the compaction and arbiter proofs, `make
+model` the load-store protocol models, `make synth` synthesis of every unit
+and both tops, and `make pnr` the unit-by-unit layout. The commands of the
+simulator, synthesis, the router and the equivalence checker are in
+`tools/`, whose README says which tool runs each step.
 
 ## Measured results
 
