@@ -40,14 +40,23 @@ RANDINIT_TESTS := rand-arith-randinit rand-ctrl-randinit reset-randinit
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_TESTS)
 
-.PHONY: all ci lint elab test test-one build-check synth pnr model formal formal-run mutants synth clean results-clear summary
+.PHONY: all ci lint elab test test-one build-check synth pnr model formal formal-run mutants clean results-clear summary
 
 all: lint test elab
 
 # CI: every check appends to one results file, then one closing count
+CI_CHECKS := $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS)) \
+  $(addprefix elab-,$(VARIANTS)) $(TESTS) formal-mutants
+
+# CI: every check appends to one results file, then one closing count; a
+# check that left no result, or a make that failed, counts as a failure
 ci: results-clear
-	-$(MAKE) --no-print-directory lint elab test-run mutants-run formal-mutants
-	dv/bin/summary.sh $(RESULTS)
+	@$(MAKE) --no-print-directory -k lint elab test-run mutants-run formal-mutants || \
+	  echo "FAIL make exit status $$?" >>$(RESULTS)
+	@for check in $(CI_CHECKS); do \
+	  grep -q "^[A-Z]* $$check " $(RESULTS) || echo "FAIL $$check no result" >>$(RESULTS); \
+	done
+	@dv/bin/summary.sh $(RESULTS)
 
 results-clear:
 	@mkdir -p $(LOGS)
@@ -75,7 +84,11 @@ elab-%:
 	  $(ELAB) --top $(TOP_$*) -f rtl/ceu_$*.f
 
 # Tests
-test: results-clear test-run
+test: results-clear
+	@$(MAKE) --no-print-directory -k test-run || echo "FAIL make exit status $$?" >>$(RESULTS)
+	@for check in $(TESTS); do \
+	  grep -q "^[A-Z]* $$check " $(RESULTS) || echo "FAIL $$check no result" >>$(RESULTS); \
+	done
 	@dv/bin/summary.sh $(RESULTS)
 
 test-run: $(addprefix test-,$(TESTS))
