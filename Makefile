@@ -53,10 +53,7 @@ CI_CHECKS := $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(
 ci: results-clear
 	@$(MAKE) --no-print-directory -k lint elab test-run mutants-run formal-mutants || \
 	  echo "FAIL make exit status $$?" >>$(RESULTS)
-	@for check in $(CI_CHECKS); do \
-	  grep -q "^[A-Z]* $$check " $(RESULTS) || echo "FAIL $$check no result" >>$(RESULTS); \
-	done
-	@dv/bin/summary.sh $(RESULTS)
+	@dv/bin/summary.sh $(RESULTS) $(CI_CHECKS)
 
 results-clear:
 	@mkdir -p $(LOGS)
@@ -86,10 +83,7 @@ elab-%:
 # Tests
 test: results-clear
 	@$(MAKE) --no-print-directory -k test-run || echo "FAIL make exit status $$?" >>$(RESULTS)
-	@for check in $(TESTS); do \
-	  grep -q "^[A-Z]* $$check " $(RESULTS) || echo "FAIL $$check no result" >>$(RESULTS); \
-	done
-	@dv/bin/summary.sh $(RESULTS)
+	@dv/bin/summary.sh $(RESULTS) $(TESTS)
 
 test-run: $(addprefix test-,$(TESTS))
 
