@@ -395,3 +395,147 @@ outstanding.
 After an ``inval_req`` or ``slm_zero_req`` pulse, the matching busy input must
 be high from the following cycle until the work is done, and ``ceu_ctrl``
 samples it from the cycle after the pulse.
+
+Load-store path
+---------------
+
+Memory and message instructions issue on the LSU port. ``ceu_issue``
+serves this port as it serves the ALU ports, with a charge of one cycle per
+instruction. For SAMPLE it places the physical addresses of ``dst+2`` and
+``dst+3`` in ``CEU_ISS_SRC2_PA`` and ``CEU_ISS_SRC2_PB``, and for RTWRITE it
+reads ``src0`` to ``src0+3`` as the pairs ``SRC0`` and ``SRC1`` (``SRC1`` is
+``src0+2``). ``CEU_INFO_QUAD`` marks both, so the scoreboard and the bounds
+check cover four registers.
+
+``ceu_opcoll`` holds two collector units for the LSU port on the shared bank
+scheduler. A unit gathers up to six 512-bit latches (``CEU_LSRC_*``: the
+low and high registers of ``src0``, ``src1`` and ``src2``) and offers them
+on ``lsu_coll_valid``/``lsu_coll_ready`` with its ``CEU_ISS_*`` word. It
+does not pulse ``src_done`` itself. Message instructions (``CEU_INFO_MSG``)
+go to ``ceu_msg`` and every other one to ``ceu_lsu_agu``.
+
+``ceu_lsu_agu`` forms each channel's address, ``src0 + imm``, checks
+alignment and, for SLM, the context's window, and then either faults
+precisely or accepts the instruction. In both cases it pulses ``src_done``
+(``CEU_SD_LSU_COLL``). A fault retires the instruction on
+``CEU_RET_LSU_AGU`` with ``CEU_RET_FAULT``, releases its scoreboard entry
+(``CEU_REL_LSU_AGU``) and reports on ``CEU_FSRC_LSU_AGU``. An accepted
+instruction takes an entry of the instruction table in ``ceu_lsu_ret``
+(``itab_alloc_*``, the ``CEU_ISS_*`` word and the entry number), increments
+the warp's memory counter (``mem_inc``), and is passed as a ``CEU_LI_*``
+word to the coalescer (global) or to ``ceu_lsu_slm``. For SLM,
+``CEU_LI_ADDR`` holds each channel's SLM byte address, base plus offset.
+
+``ceu_lsu_coal`` turns a global instruction into line requests
+(``CEU_LR_*``), one per cycle, in the order of the lowest channel of each
+line. A request carries the channels on the line, the byte offset of each,
+and for a store the line-aligned data and byte strobes. Where two channels
+of one store write the same byte, the higher channel's byte is written. For
+an atomic, ``DATA0`` and ``DATA1`` hold ``src1`` and ``src2`` per channel,
+not line-aligned. ``FULL`` is set on a load that reads every byte of the
+line, and ``LAST`` on the instruction's last line.
+
+``ceu_lsu_l1`` runs the tag and lookup stages, the L1 arrays, the miss
+entries, the outstanding write table and the global atomic sequences under
+the rules of the load-store ordering document. It sends reads and writes to
+``ceu_lsu_axi`` as tagged commands, and takes their responses back by tag.
+
+.. list-table:: Commands between ``ceu_lsu_l1`` and ``ceu_lsu_axi``
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``rd_cmd_valid``, ``rd_cmd_ready``
+     - 1
+     - A read is offered, and taken when both are high.
+   * - ``rd_cmd_tag``
+     - ``CEU_AXI_TAG_W``
+     - Returned with every line of the response. For an exclusive read, bits
+       1:0 name the exclusive sequence.
+   * - ``rd_cmd_addr``
+     - 32
+     - Line address, 64-byte aligned, or 128-byte aligned for a pair.
+   * - ``rd_cmd_pair``
+     - 1
+     - Read the whole 128-byte region (four beats).
+   * - ``rd_cmd_excl``, ``rd_cmd_ctx``
+     - 1, 2
+     - Exclusive read, and the context for ``aruser``.
+   * - ``rd_rsp_valid``, ``rd_rsp_ready``
+     - 1
+     - One 64-byte line of a response. Low ready holds ``rready`` low.
+   * - ``rd_rsp_tag``, ``rd_rsp_half``
+     - 8, 1
+     - The command's tag, and which line of a pair (0 for the lower).
+   * - ``rd_rsp_data``, ``rd_rsp_resp``
+     - 512, 2
+     - The line, and the worst response of its two beats (EXOKAY only when
+       both beats are EXOKAY).
+   * - ``wr_cmd_valid``, ``wr_cmd_ready``
+     - 1
+     - A write of one line is offered.
+   * - ``wr_cmd_tag``, ``wr_cmd_addr``
+     - 8, 32
+     - Tag, and 64-byte aligned address.
+   * - ``wr_cmd_data``, ``wr_cmd_strb``
+     - 512, 64
+     - Line-aligned data and byte strobes.
+   * - ``wr_cmd_excl``, ``wr_cmd_ctx``
+     - 1, 2
+     - Exclusive write, and the context for ``awuser``.
+   * - ``wr_rsp_valid``, ``wr_rsp_tag``, ``wr_rsp_resp``
+     - 1, 8, 2
+     - A write response. ``ceu_lsu_l1`` always takes it.
+   * - ``ctx_busy``
+     - 4
+     - A context has a command taken and not yet answered.
+
+Exclusive commands use AXI IDs 12 to 15, one per sequence (``CEU_XSEQS``).
+Other commands use IDs 0 to 11. The AXI master keeps the tags of each ID in
+issue order, because AXI returns the responses of one ID in order.
+
+Every completion reaches ``ceu_lsu_ret`` as a piece (``CEU_LP_*``): the
+instruction table entry, the channels completed, and either a 64-byte line
+with each channel's byte offset (``RAW``, for loads served by the L1 or a
+fill) or the final value of each channel in ``DATA_LO`` and ``DATA_HI``
+(SLM loads and atomics, already extended). A store's piece carries no data.
+``ERR`` completes the channels with no register write. With a ``CODE`` other
+than ``CEU_FAULT_KILL`` it also faults the context with that code and
+``ADDR`` (``CEU_FSRC_LSU``). Requests of a draining context that are dropped
+before they reach memory are completed with ``ERR`` and ``CEU_FAULT_KILL``.
+The return unit takes pieces from ``ceu_lsu_l1``, ``ceu_lsu_slm`` and
+``ceu_lsu_coal`` on valid/ready pairs.
+
+``ceu_lsu_ret`` writes each piece of a load or atomic into the destination
+through the LSU register-file writer (``CEU_RFW_LSU``), with the piece's
+channels as write enable, two writes for a pair. Each write is reported on
+``CEU_RET_LSU_WB`` with ``CEU_RET_PART`` set, except the write that
+completes the instruction, which is its retirement. A store retires when its
+last piece arrives, with no write. A dropped instruction retires with
+``CEU_RET_FAULT`` and code ``CEU_FAULT_KILL`` or its fault code, and makes
+no further write. At retirement the unit releases the scoreboard entry
+(``CEU_REL_LSU_WB``), decrements the warp's memory counter (``mem_dec``)
+and frees the table entry.
+
+``ceu_lsu_slm`` takes SLM instructions in order and serves every channel
+that does not meet another channel on its bank at a different word in the
+same cycle. Loads of one word merge, and atomics on one word are applied in
+channel order by ``ceu_lsu_atom_alu``, which is also used by the global
+atomic sequences. On ``slm_zero_req`` it writes zeros over the context's
+window, every bank at once, and holds ``slm_zero_busy`` until done.
+
+``ceu_lsu`` joins these units. Its ``lsu_inval_busy`` and ``lsu_ctx_busy``
+outputs go to ``ceu_ctrl``.
+
+Message path
+------------
+
+``ceu_msg`` takes collected SAMPLE and RTWRITE instructions from the LSU
+collectors. It pulses ``src_done`` (``CEU_SD_MSG``) when it has latched the
+sources. SAMPLE writes its response through the message writer
+(``CEU_RFW_MSG``) and reports each write on ``CEU_RET_MSG`` like the LSU,
+releasing its scoreboard entry (``CEU_REL_MSG``) with the last write.
+RTWRITE retires on ``CEU_RET_MSG`` once its sources are latched. Errors
+report on ``CEU_FSRC_MSG`` with ``CEU_FAULT_MSG``.

@@ -220,7 +220,10 @@ module ceu_core #(
 
   // Register file
   wire [`CEU_RF_WRITERS-1:0]          rf_wr_valid;
+  // Writers not yet in use leave their ready unread
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`CEU_RF_WRITERS-1:0]          rf_wr_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`CEU_RF_WRITERS*2-1:0]        rf_wr_bank;
   wire [`CEU_RF_WRITERS*`CEU_ROW_W-1:0] rf_wr_row;
   wire [`CEU_RF_WRITERS*`CEU_VEC_W-1:0] rf_wr_data;
@@ -733,6 +736,35 @@ module ceu_core #(
   assign fault_report[`CEU_FSRC_LSU*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
   assign fault_valid[`CEU_FSRC_MSG] = 1'b0;
   assign fault_report[`CEU_FSRC_MSG*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
+  assign fault_valid[`CEU_FSRC_LSU_AGU] = 1'b0;
+  assign fault_report[`CEU_FSRC_LSU_AGU*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
+  assign src_done_valid[`CEU_SD_MSG] = 1'b0;
+  assign src_done_slot[`CEU_SD_MSG*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
+  assign rel_valid[`CEU_REL_LSU_AGU] = 1'b0;
+  assign rel_slot[`CEU_REL_LSU_AGU*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
+  assign rel_id[`CEU_REL_LSU_AGU*`CEU_SB_ID_W+:`CEU_SB_ID_W] = {`CEU_SB_ID_W{1'b0}};
+  assign rel_valid[`CEU_REL_MSG] = 1'b0;
+  assign rel_slot[`CEU_REL_MSG*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
+  assign rel_id[`CEU_REL_MSG*`CEU_SB_ID_W+:`CEU_SB_ID_W] = {`CEU_SB_ID_W{1'b0}};
+  assign ret_valid[`CEU_RET_LSU_AGU] = 1'b0;
+  assign ret_bus[`CEU_RET_LSU_AGU*`CEU_RET_W+:`CEU_RET_W] = {`CEU_RET_W{1'b0}};
+  assign ret_valid[`CEU_RET_MSG] = 1'b0;
+  assign ret_bus[`CEU_RET_MSG*`CEU_RET_W+:`CEU_RET_W] = {`CEU_RET_W{1'b0}};
+
+  // Register file writers not yet in use
+  genvar idle_writer;
+  generate
+    for (idle_writer = `CEU_RFW_LSU; idle_writer < `CEU_RFW_DISPATCH + `CEU_RFW_DISP_PORTS;
+         idle_writer = idle_writer + 1) begin : g_idle_writer
+      if (idle_writer != `CEU_RFW_DISPATCH) begin : g_tie
+        assign rf_wr_valid[idle_writer] = 1'b0;
+        assign rf_wr_bank[idle_writer*2+:2] = 2'd0;
+        assign rf_wr_row[idle_writer*`CEU_ROW_W+:`CEU_ROW_W] = {`CEU_ROW_W{1'b0}};
+        assign rf_wr_data[idle_writer*`CEU_VEC_W+:`CEU_VEC_W] = {`CEU_VEC_W{1'b0}};
+        assign rf_wr_mask[idle_writer*`CEU_CHANNELS+:`CEU_CHANNELS] = {`CEU_CHANNELS{1'b0}};
+      end
+    end
+  endgenerate
 
   // Register file
   ceu_regfile u_regfile (

@@ -241,7 +241,9 @@
 `define CEU_INFO_ILLEGAL    15
 `define CEU_INFO_FETCH_ERR  16
 `define CEU_INFO_GUARD_RD   17
-`define CEU_INFO_RSVD       19:18
+`define CEU_INFO_MSG        18
+// SAMPLE writes dst to dst+3, RTWRITE reads src0 to src0+3
+`define CEU_INFO_QUAD       19
 
 // ---------------------------------------------------------------------------
 // Issued instruction (issue stage to operand collector)
@@ -272,7 +274,7 @@
 // ---------------------------------------------------------------------------
 // Retire event (one per instruction, observed by the testbench)
 // ---------------------------------------------------------------------------
-`define CEU_RET_PORTS       8
+`define CEU_RET_PORTS       10
 `define CEU_RET_FPU_WB      0
 `define CEU_RET_INT_WB      1
 `define CEU_RET_LSU_WB      2
@@ -281,6 +283,8 @@
 `define CEU_RET_INT_ISS     5
 `define CEU_RET_LSU_ISS     6
 `define CEU_RET_DISPATCH    7
+`define CEU_RET_LSU_AGU     8
+`define CEU_RET_MSG         9
 
 `define CEU_RET_W           1280
 `define CEU_RET_SLOT        3:0
@@ -302,33 +306,42 @@
 `define CEU_RET_FAULT       163
 `define CEU_RET_CODE        171:164
 `define CEU_RET_DEPTH       176:172
-`define CEU_RET_RSVD        255:177
+// A register write made for the instruction before it retires
+`define CEU_RET_PART        177
+`define CEU_RET_RSVD        255:178
 `define CEU_RET_DATA        767:256
 `define CEU_RET_DATA_HI     1279:768
 
 // Scoreboard release inputs
-`define CEU_RELS            6
+`define CEU_RELS            8
 `define CEU_REL_FPU_WB      0
 `define CEU_REL_INT_WB      1
 `define CEU_REL_LSU_WB      2
 `define CEU_REL_FPU_ISS     3
 `define CEU_REL_INT_ISS     4
 `define CEU_REL_LSU_ISS     5
+`define CEU_REL_LSU_AGU     6
+`define CEU_REL_MSG         7
 
 // Source-done inputs: the instruction has latched its sources
-`define CEU_SDS             6
+`define CEU_SDS             7
 `define CEU_SD_FPU_COLL     0
 `define CEU_SD_INT_COLL     1
 `define CEU_SD_LSU_COLL     2
 `define CEU_SD_FPU_ISS      3
 `define CEU_SD_INT_ISS      4
 `define CEU_SD_LSU_ISS      5
+`define CEU_SD_MSG          6
 
 // Register file writers, lowest index first on a bank
-`define CEU_RF_WRITERS      3
+`define CEU_RF_WRITERS      8
 `define CEU_RFW_FPU         0
 `define CEU_RFW_INT         1
-`define CEU_RFW_DISPATCH    2
+`define CEU_RFW_LSU         2
+`define CEU_RFW_MSG         3
+// Dispatch has one writer per bank, writer CEU_RFW_DISPATCH + b on bank b
+`define CEU_RFW_DISPATCH    4
+`define CEU_RFW_DISP_PORTS  4
 
 // Predicate writers (compares)
 `define CEU_PW_PORTS        2
@@ -353,6 +366,7 @@
 `define CEU_FAULT_RETRY         8'd11
 `define CEU_FAULT_QUOTA         8'd12
 `define CEU_FAULT_KILL          8'd13
+`define CEU_FAULT_MSG           8'd14
 
 // Fault report bus: {code, ctx, slot, pc, addr}
 `define CEU_FREP_W          78
@@ -361,7 +375,7 @@
 `define CEU_FREP_SLOT       13:10
 `define CEU_FREP_PC         45:14
 `define CEU_FREP_ADDR       77:46
-`define CEU_FSRC            7
+`define CEU_FSRC            8
 `define CEU_FSRC_DISPATCH   0
 `define CEU_FSRC_SIMT       1
 `define CEU_FSRC_FPU_ISS    2
@@ -369,6 +383,7 @@
 `define CEU_FSRC_LSU_ISS    4
 `define CEU_FSRC_LSU        5
 `define CEU_FSRC_MSG        6
+`define CEU_FSRC_LSU_AGU    7
 
 // ---------------------------------------------------------------------------
 // Context states
@@ -423,6 +438,82 @@
 `define CEU_MSG_DATA_W      256
 
 // ---------------------------------------------------------------------------
+// Load-store unit
+// ---------------------------------------------------------------------------
+`define CEU_LINE_BYTES      64
+`define CEU_LINE_W          512
+`define CEU_LINE_ADDR_W     26
+`define CEU_L1_WAYS         4
+`define CEU_L1_SETS         128
+`define CEU_MISS_ENTRIES    64
+`define CEU_MISS_ID_W       6
+`define CEU_ITAB_ENTRIES    128
+`define CEU_ITAB_W          7
+`define CEU_XSEQS           4
+`define CEU_AXI_TAG_W       8
+
+// Memory operation kinds
+`define CEU_MOP_LD          2'd0
+`define CEU_MOP_ST          2'd1
+`define CEU_MOP_ATOM        2'd2
+
+// Operand latches of a load-store collector unit, 512 bits each
+`define CEU_LSRC_SRC0_LO    0
+`define CEU_LSRC_SRC0_HI    1
+`define CEU_LSRC_SRC1_LO    2
+`define CEU_LSRC_SRC1_HI    3
+`define CEU_LSRC_SRC2_LO    4
+`define CEU_LSRC_SRC2_HI    5
+`define CEU_LSRC_N          6
+
+// Memory instruction after the address check (to the coalescer or SLM)
+`define CEU_LI_W            1600
+`define CEU_LI_ITAB         6:0
+`define CEU_LI_CTX          8:7
+`define CEU_LI_SLOT         12:9
+`define CEU_LI_OP           14:13
+`define CEU_LI_SIZE         17:15
+`define CEU_LI_FUNC         21:18
+`define CEU_LI_SPACE        22
+`define CEU_LI_EXEC         38:23
+`define CEU_LI_RSVD         63:39
+`define CEU_LI_ADDR         575:64
+`define CEU_LI_DATA0        1087:576
+`define CEU_LI_DATA1        1599:1088
+
+// Line request (coalescer to L1 pipeline)
+`define CEU_LR_W            1280
+`define CEU_LR_KIND         1:0
+`define CEU_LR_CTX          3:2
+`define CEU_LR_SLOT         7:4
+`define CEU_LR_ITAB         14:8
+`define CEU_LR_LINE         40:15
+`define CEU_LR_MASK         56:41
+`define CEU_LR_OFFS         152:57
+`define CEU_LR_SIZE         155:153
+`define CEU_LR_FUNC         159:156
+`define CEU_LR_FULL         160
+`define CEU_LR_LAST         161
+`define CEU_LR_RSVD         191:162
+`define CEU_LR_STRB         255:192
+`define CEU_LR_DATA0        767:256
+`define CEU_LR_DATA1        1279:768
+
+// Completion piece (L1, SLM and drops to the return unit)
+`define CEU_LP_W            1280
+`define CEU_LP_ITAB         6:0
+`define CEU_LP_MASK         22:7
+`define CEU_LP_RAW          23
+`define CEU_LP_ERR          24
+`define CEU_LP_RSVD0        31:25
+`define CEU_LP_CODE         39:32
+`define CEU_LP_ADDR         71:40
+`define CEU_LP_OFFS         167:72
+`define CEU_LP_RSVD1        255:168
+`define CEU_LP_DATA_LO      767:256
+`define CEU_LP_DATA_HI      1279:768
+
+// ---------------------------------------------------------------------------
 // APB register map (byte offsets)
 // ---------------------------------------------------------------------------
 `define CEU_APB_ADDR_W      12
@@ -441,6 +532,10 @@
 `define CEU_REG_ISSUED_LSU  12'h038
 `define CEU_REG_ISSUED_CTRL 12'h03C
 `define CEU_REG_PERF_CLEAR  12'h040
+`define CEU_REG_MSG_ERRORS  12'h044
+
+// IRQ_STATUS bits beyond the per-context fault and kill-done bits
+`define CEU_IRQ_MSG_ERROR   8
 
 // Per-context block: 0x100 + 0x40 * context
 `define CEU_REG_CTX_BASE    12'h100
