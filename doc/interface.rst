@@ -250,6 +250,24 @@ The warp starts at the kernel PC with the channel mask as its active mask,
 an empty mask stack and every predicate bit clear. A warp whose channel mask
 is zero is launched as usual and runs no channel.
 
+Warp launch
+~~~~~~~~~~~
+
+Dispatch writes a placed warp's registers through one register-file writer
+per bank, so up to four registers are written in a cycle. Each payload
+register is written as soon as its fourth beat arrives. The zero fill of the
+registers at or above ``NPAYLOAD`` starts when the warp's blocks are taken
+and runs beside the payload, one register per bank and cycle, wherever no
+higher-priority writer claims the bank. The registers below ``NPAYLOAD`` that
+a short packet leaves unwritten are zeroed once ``tlast`` has arrived. The
+warp is launched when every register is written.
+
+A warp of ``R`` registers with ``P`` payload registers, placed while no
+other writer uses the banks, issues its first instruction at most
+``4*P + ceil(R/4) + 16`` cycles after its header beat is accepted, when its
+first instruction hits in the instruction cache. The ``launch-time`` test
+measures this for 32 and 256 registers.
+
 Workgroups
 ~~~~~~~~~~
 
@@ -807,8 +825,8 @@ Where requests meet
      - Outcome
    * - Register bank, reads and writes in one cycle
      - Writes win over reads. Among writers the FPU writeback goes first,
-       then the integer writeback, then dispatch. A losing request waits,
-       and no write is lost.
+       then the integer writeback, the load-store unit, the message unit,
+       and dispatch last. A losing request waits, and no write is lost.
    * - Two ports retiring instructions of one warp
      - The order across ports is free. Each instruction retires exactly
        once.

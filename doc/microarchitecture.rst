@@ -169,8 +169,9 @@ unit with per-warp state initialises it for that slot on this pulse. A warp
 leaves with one ``free_valid`` pulse, after which the slot may be launched
 again at the earliest in the following cycle.
 
-Dispatch writes payload and zero fill through its own register-file write
-port, one 512-bit row per accepted write with every channel enabled.
+Dispatch writes payload and zero fill through four register-file writers,
+``CEU_RFW_DISPATCH + b`` on bank ``b``, one 512-bit row per accepted write
+with every channel enabled. They have the lowest priority of all writers.
 
 Dispatch frees a warp when ``sb_idle`` is high for its slot and either the
 warp has ended (``exit_valid``) or its context is draining. It then sends the

@@ -10,11 +10,12 @@ module ceu_dispatch_chk (
     input logic                              m_done_tvalid,
     input logic                              m_done_tready,
     input logic [           `CEU_DONE_W-1:0] m_done_tdata,
-    input logic                              rf_wr_valid,
-    input logic                              rf_wr_ready,
-    input logic [                       1:0] rf_wr_bank,
-    input logic [            `CEU_ROW_W-1:0] rf_wr_row,
-    input logic [            `CEU_VEC_W-1:0] rf_wr_data,
+    input logic [            `CEU_BANKS-1:0] rf_wr_valid,
+    input logic [            `CEU_BANKS-1:0] rf_wr_ready,
+    input logic [          `CEU_BANKS*2-1:0] rf_wr_bank,
+    input logic [ `CEU_BANKS*`CEU_ROW_W-1:0] rf_wr_row,
+    input logic [ `CEU_BANKS*`CEU_VEC_W-1:0] rf_wr_data,
+    input logic [            `CEU_BANKS-1:0] wr_payload_reg,
     input logic                              launch_valid,
     input logic [           `CEU_SLOT_W-1:0] launch_slot,
     input logic                              free_valid,
@@ -105,16 +106,24 @@ module ceu_dispatch_chk (
   ));
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count_reg <= 2'd2);
-  a_rf_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rf_wr_valid && !rf_wr_ready |=>
-      rf_wr_valid && $stable(
-      rf_wr_bank
-  ) && $stable(
-      rf_wr_row
-  ) && $stable(
-      rf_wr_data
-  ));
+  // Hold each bank writer's request until it is taken
+  for (genvar bank = 0; bank < `CEU_BANKS; bank++) begin : g_rf_bank
+    a_rf_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rf_wr_valid[bank] && !rf_wr_ready[bank] |=>
+        rf_wr_valid[bank] && $stable(
+        rf_wr_row[bank*`CEU_ROW_W+:`CEU_ROW_W]
+    ) && $stable(
+        rf_wr_data[bank*`CEU_VEC_W+:`CEU_VEC_W]
+    ));
+    a_rf_own_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rf_wr_bank[bank*2+:2] == bank);
+  end
+
+  // At most one payload register is in flight
+  a_one_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rf_wr_valid & wr_payload_reg));
 
   // Pool conservation
   a_pool_conserved :
@@ -159,6 +168,7 @@ bind ceu_dispatch ceu_dispatch_chk u_dispatch_chk (
     .rf_wr_bank(rf_wr_bank),
     .rf_wr_row(rf_wr_row),
     .rf_wr_data(rf_wr_data),
+    .wr_payload_reg(wr_payload_reg),
     .launch_valid(launch_valid),
     .launch_slot(launch_slot),
     .free_valid(free_valid),

@@ -342,12 +342,12 @@ module ceu_core #(
       .cfg_quota_blocks   (cfg_quota_blocks),
       .ctx_state          (ctx_state),
       .ctx_drain_kill     (ctx_drain_kill),
-      .rf_wr_valid        (rf_wr_valid[`CEU_RFW_DISPATCH]),
-      .rf_wr_ready        (rf_wr_ready[`CEU_RFW_DISPATCH]),
-      .rf_wr_bank         (rf_wr_bank[`CEU_RFW_DISPATCH*2+:2]),
-      .rf_wr_row          (rf_wr_row[`CEU_RFW_DISPATCH*`CEU_ROW_W+:`CEU_ROW_W]),
-      .rf_wr_data         (rf_wr_data[`CEU_RFW_DISPATCH*`CEU_VEC_W+:`CEU_VEC_W]),
-      .rf_wr_mask         (rf_wr_mask[`CEU_RFW_DISPATCH*`CEU_CHANNELS+:`CEU_CHANNELS]),
+      .rf_wr_valid        (rf_wr_valid[`CEU_RFW_DISPATCH+:`CEU_RFW_DISP_PORTS]),
+      .rf_wr_ready        (rf_wr_ready[`CEU_RFW_DISPATCH+:`CEU_RFW_DISP_PORTS]),
+      .rf_wr_bank         (rf_wr_bank[`CEU_RFW_DISPATCH*2+:`CEU_RFW_DISP_PORTS*2]),
+      .rf_wr_row          (rf_wr_row[`CEU_RFW_DISPATCH*`CEU_ROW_W+:`CEU_RFW_DISP_PORTS*`CEU_ROW_W]),
+      .rf_wr_data         (rf_wr_data[`CEU_RFW_DISPATCH*`CEU_VEC_W+:`CEU_RFW_DISP_PORTS*`CEU_VEC_W]),
+      .rf_wr_mask         (rf_wr_mask[`CEU_RFW_DISPATCH*`CEU_CHANNELS+:`CEU_RFW_DISP_PORTS*`CEU_CHANNELS]),
       .launch_valid       (launch_valid),
       .launch_slot        (launch_slot),
       .launch_pc          (launch_pc),
@@ -754,15 +754,13 @@ module ceu_core #(
   // Register file writers not yet in use
   genvar idle_writer;
   generate
-    for (idle_writer = `CEU_RFW_LSU; idle_writer < `CEU_RFW_DISPATCH + `CEU_RFW_DISP_PORTS;
+    for (idle_writer = `CEU_RFW_LSU; idle_writer <= `CEU_RFW_MSG;
          idle_writer = idle_writer + 1) begin : g_idle_writer
-      if (idle_writer != `CEU_RFW_DISPATCH) begin : g_tie
-        assign rf_wr_valid[idle_writer] = 1'b0;
-        assign rf_wr_bank[idle_writer*2+:2] = 2'd0;
-        assign rf_wr_row[idle_writer*`CEU_ROW_W+:`CEU_ROW_W] = {`CEU_ROW_W{1'b0}};
-        assign rf_wr_data[idle_writer*`CEU_VEC_W+:`CEU_VEC_W] = {`CEU_VEC_W{1'b0}};
-        assign rf_wr_mask[idle_writer*`CEU_CHANNELS+:`CEU_CHANNELS] = {`CEU_CHANNELS{1'b0}};
-      end
+      assign rf_wr_valid[idle_writer] = 1'b0;
+      assign rf_wr_bank[idle_writer*2+:2] = 2'd0;
+      assign rf_wr_row[idle_writer*`CEU_ROW_W+:`CEU_ROW_W] = {`CEU_ROW_W{1'b0}};
+      assign rf_wr_data[idle_writer*`CEU_VEC_W+:`CEU_VEC_W] = {`CEU_VEC_W{1'b0}};
+      assign rf_wr_mask[idle_writer*`CEU_CHANNELS+:`CEU_CHANNELS] = {`CEU_CHANNELS{1'b0}};
     end
   endgenerate
 

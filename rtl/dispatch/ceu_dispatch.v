@@ -23,13 +23,13 @@ module ceu_dispatch (
     input wire [`CEU_CONTEXTS*2-1:0] ctx_state,
     input wire [  `CEU_CONTEXTS-1:0] ctx_drain_kill,
 
-    // Register file write port
-    output wire                     rf_wr_valid,
-    input  wire                     rf_wr_ready,
-    output wire [              1:0] rf_wr_bank,
-    output wire [   `CEU_ROW_W-1:0] rf_wr_row,
-    output wire [   `CEU_VEC_W-1:0] rf_wr_data,
-    output wire [`CEU_CHANNELS-1:0] rf_wr_mask,
+    // Register file write ports, writer b on bank b
+    output wire [              `CEU_BANKS-1:0] rf_wr_valid,
+    input  wire [              `CEU_BANKS-1:0] rf_wr_ready,
+    output wire [            `CEU_BANKS*2-1:0] rf_wr_bank,
+    output wire [   `CEU_BANKS*`CEU_ROW_W-1:0] rf_wr_row,
+    output wire [   `CEU_BANKS*`CEU_VEC_W-1:0] rf_wr_data,
+    output wire [`CEU_BANKS*`CEU_CHANNELS-1:0] rf_wr_mask,
 
     // Launch
     output wire                     launch_valid,
@@ -134,15 +134,15 @@ module ceu_dispatch (
   reg  [       NBLK_W-1:0] cur_blocks_reg;
   reg  [       NBLK_W-1:0] cur_popped_reg;
   reg  [              8:0] cur_written_reg;
-  reg  [              8:0] zero_index_reg;
+  reg  [              6:0] zero_row_reg        [0:`CEU_BANKS-1];
   reg  [      BLOCK_W-1:0] cur_map_reg         [0:MAP_ENTRIES-1];
   reg  [   `CEU_VEC_W-1:0] assembly_reg;
 
   // Register file write
-  reg                      wr_valid_reg;
-  reg  [              1:0] wr_bank_reg;
-  reg  [   `CEU_ROW_W-1:0] wr_row_reg;
-  reg  [   `CEU_VEC_W-1:0] wr_data_reg;
+  reg  [   `CEU_BANKS-1:0] wr_valid_reg;
+  reg  [   `CEU_BANKS-1:0] wr_payload_reg;
+  reg  [   `CEU_ROW_W-1:0] wr_row_reg          [0:`CEU_BANKS-1];
+  reg  [   `CEU_VEC_W-1:0] payload_data_reg;
 
   // Warp table
   reg  [        WARPS-1:0] slot_busy_reg;
@@ -299,6 +299,9 @@ module ceu_dispatch (
   wire                  body_take;
   wire [`CEU_VEC_W-1:0] body_merged;
   wire [   BLOCK_W-1:0] body_block;
+  wire [           1:0] body_bank;
+  wire                  payload_busy;
+  wire [`CEU_BANKS-1:0] bank_free;
 
   assign body_index = beat_count_reg[9:2];
   assign body_quarter = beat_count_reg[1:0];
@@ -306,7 +309,9 @@ module ceu_dispatch (
   assign body_keep    = !drop_packet_reg && (beat_count_reg < {cur_npayload_reg, 2'b00}) &&
       ({1'b0, body_index} < {cur_blocks_reg, 3'b000});
   assign body_commit = body_keep && ((body_quarter == 2'd3) || head_last);
-  assign body_stall = body_commit && (wr_valid_reg || ({1'b0, body_index[7:3]} >= cur_popped_reg));
+  assign body_bank = body_index[1:0] + cur_slot_reg[1:0];
+  assign body_stall = body_commit && (payload_busy || !bank_free[body_bank] ||
+      ({1'b0, body_index[7:3]} >= cur_popped_reg));
   assign body_take = body_here && !body_stall;
   assign body_block = cur_map_reg[body_index[7:3]];
   assign fifo_pop = hdr_take || body_take;
@@ -328,17 +333,45 @@ module ceu_dispatch (
   wire               pool_any;
   wire [        8:0] pool_free;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire               zero_write;
-  wire [BLOCK_W-1:0] zero_block;
+  wire [ `CEU_BANKS-1:0] zero_write;
+  wire [ `CEU_BANKS-1:0] zero_skip;
+  wire [ `CEU_BANKS-1:0] zero_done;
+  wire [        8:0] zero_start;
+  wire [`CEU_BANKS*`CEU_ROW_W-1:0] zero_row;
+  wire [ `CEU_BANKS-1:0] payload_write;
   wire               launch_now;
 
   assign reg_total = {cur_blocks_reg, 3'b000};
   assign pop_block = cur_active_reg && (cur_popped_reg < cur_blocks_reg);
-  assign zero_block = cur_map_reg[zero_index_reg[7:3]];
-  assign zero_write = cur_active_reg && cur_rx_done_reg && (zero_index_reg < reg_total) &&
-      !wr_valid_reg && ({1'b0, zero_index_reg[7:3]} < cur_popped_reg);
-  assign launch_now = cur_active_reg && cur_rx_done_reg && (zero_index_reg >= reg_total) &&
-      !wr_valid_reg && (cur_popped_reg == cur_blocks_reg);
+  assign payload_busy = |(wr_valid_reg & wr_payload_reg);
+  assign bank_free = ~wr_valid_reg | rf_wr_ready;
+
+  // Zero fill may run ahead of the payload above the registers it carries
+  assign zero_start = ({1'b0, cur_npayload_reg} < reg_total) ? {1'b0, cur_npayload_reg} : reg_total;
+
+  // Walk each bank's rows of the warp, one register a cycle per bank
+  genvar fill_bank;
+  generate
+    for (fill_bank = 0; fill_bank < `CEU_BANKS; fill_bank = fill_bank + 1) begin : g_fill
+      wire [1:0] offset = fill_bank[1:0] - cur_slot_reg[1:0];
+      wire [8:0] fill_reg = {zero_row_reg[fill_bank], offset};
+      wire       payload_here = body_take && body_commit && (body_bank == fill_bank);
+      wire       fill_live = cur_active_reg && !zero_done[fill_bank];
+      wire       written = fill_reg < cur_written_reg;
+      wire       zero_ok = (fill_reg >= zero_start) || cur_rx_done_reg;
+      wire       block_ready = {1'b0, fill_reg[7:3]} < cur_popped_reg;
+
+      assign zero_row[fill_bank*`CEU_ROW_W+:`CEU_ROW_W] = {cur_map_reg[fill_reg[7:3]], fill_reg[2]};
+      assign payload_write[fill_bank] = payload_here;
+      assign zero_done[fill_bank] = fill_reg >= reg_total;
+      assign zero_skip[fill_bank] = fill_live && written;
+      assign zero_write[fill_bank] = fill_live && !written && zero_ok && block_ready &&
+          bank_free[fill_bank] && !payload_here;
+    end
+  endgenerate
+
+  assign launch_now = cur_active_reg && cur_rx_done_reg && (&zero_done) &&
+      !(|wr_valid_reg) && (cur_popped_reg == cur_blocks_reg);
 
   // Retirement of idle warps that ended or whose context stopped
   wire [WARPS-1:0] slot_stopped;
@@ -463,14 +496,12 @@ module ceu_dispatch (
       cur_rx_done_reg <= 1'b0;
       cur_popped_reg  <= {NBLK_W{1'b0}};
       cur_written_reg <= 9'd0;
-      zero_index_reg  <= 9'd0;
     end else begin
       if (hdr_place) begin
         cur_active_reg  <= 1'b1;
         cur_rx_done_reg <= head_last;
         cur_popped_reg  <= {NBLK_W{1'b0}};
         cur_written_reg <= 9'd0;
-        zero_index_reg  <= 9'd0;
       end else begin
         if (pop_block) begin
           cur_popped_reg <= cur_popped_reg + 1'b1;
@@ -480,9 +511,6 @@ module ceu_dispatch (
         end
         if (body_take && head_last && !drop_packet_reg) begin
           cur_rx_done_reg <= 1'b1;
-          zero_index_reg  <= body_commit ? {1'b0, body_index} + 9'd1 : cur_written_reg;
-        end else if (zero_write) begin
-          zero_index_reg <= zero_index_reg + 9'd1;
         end
         if (launch_now) begin
           cur_active_reg  <= 1'b0;
@@ -511,36 +539,70 @@ module ceu_dispatch (
     end
   end
 
-  // Register file writes, payload first, then zero fill
+  // Step each bank's fill row
+  integer row_bank;
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_valid_reg <= 1'b0;
-    end else if (body_take && body_commit) begin
-      wr_valid_reg <= 1'b1;
-    end else if (zero_write) begin
-      wr_valid_reg <= 1'b1;
-    end else if (rf_wr_ready) begin
-      wr_valid_reg <= 1'b0;
+      for (row_bank = 0; row_bank < `CEU_BANKS; row_bank = row_bank + 1) begin
+        zero_row_reg[row_bank] <= 7'd0;
+      end
+    end else begin
+      for (row_bank = 0; row_bank < `CEU_BANKS; row_bank = row_bank + 1) begin
+        if (hdr_place) begin
+          zero_row_reg[row_bank] <= 7'd0;
+        end else if (zero_write[row_bank] || zero_skip[row_bank]) begin
+          zero_row_reg[row_bank] <= zero_row_reg[row_bank] + 7'd1;
+        end
+      end
     end
   end
 
+  // Register file writes, the payload before the zero fill on each bank
+  integer wr_bank;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg   <= {`CEU_BANKS{1'b0}};
+      wr_payload_reg <= {`CEU_BANKS{1'b0}};
+    end else begin
+      for (wr_bank = 0; wr_bank < `CEU_BANKS; wr_bank = wr_bank + 1) begin
+        if (payload_write[wr_bank]) begin
+          wr_valid_reg[wr_bank]   <= 1'b1;
+          wr_payload_reg[wr_bank] <= 1'b1;
+        end else if (zero_write[wr_bank]) begin
+          wr_valid_reg[wr_bank]   <= 1'b1;
+          wr_payload_reg[wr_bank] <= 1'b0;
+        end else if (rf_wr_ready[wr_bank]) begin
+          wr_valid_reg[wr_bank] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  integer data_bank;
   always @(posedge clk) begin
     if (body_take && body_commit) begin
-      wr_bank_reg <= body_index[1:0] + cur_slot_reg[1:0];
-      wr_row_reg  <= {body_block, body_index[2]};
-      wr_data_reg <= body_merged;
-    end else if (zero_write) begin
-      wr_bank_reg <= zero_index_reg[1:0] + cur_slot_reg[1:0];
-      wr_row_reg  <= {zero_block, zero_index_reg[2]};
-      wr_data_reg <= {`CEU_VEC_W{1'b0}};
+      payload_data_reg <= body_merged;
+    end
+    for (data_bank = 0; data_bank < `CEU_BANKS; data_bank = data_bank + 1) begin
+      if (payload_write[data_bank]) begin
+        wr_row_reg[data_bank] <= {body_block, body_index[2]};
+      end else if (zero_write[data_bank]) begin
+        wr_row_reg[data_bank] <= zero_row[data_bank*`CEU_ROW_W+:`CEU_ROW_W];
+      end
     end
   end
 
-  assign rf_wr_valid = wr_valid_reg;
-  assign rf_wr_bank  = wr_bank_reg;
-  assign rf_wr_row   = wr_row_reg;
-  assign rf_wr_data  = wr_data_reg;
-  assign rf_wr_mask  = {`CEU_CHANNELS{1'b1}};
+  genvar out_bank;
+  generate
+    for (out_bank = 0; out_bank < `CEU_BANKS; out_bank = out_bank + 1) begin : g_wr_out
+      assign rf_wr_valid[out_bank] = wr_valid_reg[out_bank];
+      assign rf_wr_bank[out_bank*2+:2] = out_bank[1:0];
+      assign rf_wr_row[out_bank*`CEU_ROW_W+:`CEU_ROW_W] = wr_row_reg[out_bank];
+      assign rf_wr_data[out_bank*`CEU_VEC_W+:`CEU_VEC_W] =
+          wr_payload_reg[out_bank] ? payload_data_reg : {`CEU_VEC_W{1'b0}};
+      assign rf_wr_mask[out_bank*`CEU_CHANNELS+:`CEU_CHANNELS] = {`CEU_CHANNELS{1'b1}};
+    end
+  endgenerate
 
   // Warp table
   integer index;
