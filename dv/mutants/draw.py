@@ -7,7 +7,10 @@ Each drawn line gets the first operator of the fixed list, starting at a
 position given by its draw order, that changes the line. New draws only add
 rows: rows already in the table keep their ID and text.
 
-usage: draw.py COUNT [--seed NAME] [--table FILE]
+A later draw for units added after the first names them with --units, so
+that their rows are drawn from their own lines only.
+
+usage: draw.py COUNT [--seed NAME] [--table FILE] [--units UNIT,...]
 """
 
 import argparse
@@ -31,7 +34,15 @@ UNITS = {
     "opcoll": "rtl/opcoll",
     "regfile": "rtl/regfile",
     "wb": "rtl/wb",
+    "lsu": "rtl/lsu",
+    "msg": "rtl/msg",
 }
+
+# Units of the first draw, which a draw without --units takes
+FIRST_DRAW = [
+    "compact", "fpu", "ipu", "dispatch", "ctrl", "ifetch", "decode",
+    "scoreboard", "arbiter", "simt", "issue", "opcoll", "regfile", "wb",
+]
 
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|grant|req|busy|free|count|pending|stall|done|"
@@ -65,9 +76,11 @@ SKIP = re.compile(
 )
 
 
-def candidate_lines(root):
+def candidate_lines(root, units):
     """Yield (unit, path, line number, text) for every mutable logic line."""
     for unit, folder in UNITS.items():
+        if unit not in units:
+            continue
         path = os.path.join(root, folder)
         if not os.path.isdir(path):
             continue
@@ -116,7 +129,9 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("--seed", default="canterbury-mutants")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--units", default=",".join(FIRST_DRAW))
     args = parser.parse_args()
+    units = args.units.split(",")
 
     root = subprocess.run(
         ["git", "rev-parse", "--show-toplevel"], capture_output=True, text=True, check=True
@@ -130,7 +145,7 @@ def main():
     taken = {(row[2], row[3]) for row in rows}
 
     pools = {"control": [], "datapath": []}
-    for unit, rel, number, text in candidate_lines(root):
+    for unit, rel, number, text in candidate_lines(root, units):
         if (rel, str(number)) in taken:
             continue
         kind = "control" if CONTROL_WORDS.search(text) else "datapath"
