@@ -53,6 +53,8 @@ class ceu_axi_slave;
   longint unsigned now;
   int reads_done;
   int writes_done;
+  // Counts resets, so a burst cut by a reset sends no further beat
+  int unsigned epoch;
 
   function new(virtual ceu_axi_if vif, string name, int bytes_per_beat);
     this.vif = vif;
@@ -85,6 +87,7 @@ class ceu_axi_slave;
 
   // Reset drops every transaction in flight
   function void reset();
+    epoch++;
     foreach (reads[i]) reads[i] = {};
     foreach (responses[i]) responses[i] = {};
     writes = {};
@@ -176,6 +179,7 @@ class ceu_axi_slave;
     int ready_ids[$];
     logic [255:0] data;
     logic [31:0] addr;
+    int unsigned started;
     forever begin
       // Pick a ready ID at random, so bursts complete out of order across IDs
       ready_ids = {};
@@ -187,7 +191,8 @@ class ceu_axi_slave;
       end
       burst =
           reads[ready_ids[in_order?0 : ceu_rand::timing_range(0, ready_ids.size()-1)]].pop_front();
-      for (int beat = 0; beat < burst.len; beat++) begin
+      started = epoch;
+      for (int beat = 0; beat < burst.len && started == epoch; beat++) begin
         while (ceu_rand::timing_percent(
             r_gap_percent
         )) begin
@@ -203,7 +208,7 @@ class ceu_axi_slave;
         vif.rdata <= data;
         vif.rresp <= burst.resp;
         vif.rlast <= (beat == burst.len - 1);
-        do @(posedge vif.clk); while (!vif.rready);
+        do @(posedge vif.clk); while (!vif.rready && started == epoch);
         if (trace)
           $display(
               "[%0d] %s R id %0d beat %0d addr %h resp %0d",
@@ -289,6 +294,7 @@ class ceu_axi_slave;
   task run_bresp();
     ceu_axi_burst_t burst;
     int ready_ids[$];
+    int unsigned started;
     forever begin
       ready_ids = {};
       foreach (responses[i])
@@ -302,7 +308,8 @@ class ceu_axi_slave;
       vif.bvalid <= 1;
       vif.bid <= burst.id;
       vif.bresp <= burst.resp;
-      do @(posedge vif.clk); while (!vif.bready);
+      started = epoch;
+      do @(posedge vif.clk); while (!vif.bready && started == epoch);
       vif.bvalid <= 0;
       writes_done++;
     end

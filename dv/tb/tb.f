@@ -8,3 +8,4 @@ dv/tb/ceu_tb_if.sv
 dv/tb/ceu_tb_pkg.sv
 dv/tb/ceu_ret_mon.sv
 dv/tb/tb_top.sv
+-f dv/chk/top_chk.f

@@ -1,0 +1,12 @@
+dv/chk/ceu_arbiter_chk.sv
+dv/chk/ceu_ctrl_chk.sv
+dv/chk/ceu_decode_chk.sv
+dv/chk/ceu_dispatch_chk.sv
+dv/chk/ceu_fpu_chk.sv
+dv/chk/ceu_ifetch_chk.sv
+dv/chk/ceu_issue_chk.sv
+dv/chk/ceu_opcoll_chk.sv
+dv/chk/ceu_regfile_chk.sv
+dv/chk/ceu_scoreboard_chk.sv
+dv/chk/ceu_simt_chk.sv
+dv/chk/ceu_wb_chk.sv
