@@ -21,7 +21,8 @@ VARIANTS := g c
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-simt-random-a unit-simt-random-b unit-simt-nested-c \
   unit-arbiter-weights-a unit-arbiter-weights-b \
-  unit-scoreboard-random-a unit-scoreboard-random-b
+  unit-scoreboard-random-a unit-scoreboard-random-b \
+  unit-msg-random-a unit-msg-random-b
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -137,6 +138,11 @@ test-unit-scoreboard-%:
 	@$(RUN) unit-scoreboard-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/scoreboard/tb_ceu_scoreboard.f --top tb \
 	  --seed $(call seed,sb_$(subst -,_,$*)) +seed=sb_$(subst -,_,$*)
+
+test-unit-msg-%:
+	@$(RUN) unit-msg-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/msg/tb_ceu_msg.f --top tb \
+	  --seed $(call seed,msg_$(subst -,_,$*)) +seed=msg_$(subst -,_,$*)
 
 # Top-level tests, each on its own named seed
 $(addprefix test-,$(filter-out %-c reset-mid,$(TOP_TESTS))): test-%:

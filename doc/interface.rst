@@ -51,7 +51,8 @@ low.
    * - ``ctx_headroom_warps``, ``ctx_headroom_blocks``
      - Zero. They show the reset quotas from the second cycle after reset.
    * - ``m_sampler_req_tvalid``, ``m_rt_tvalid``, ``s_sampler_rsp_tready``
-     - Low (G only).
+     - Low (G only). A packet in progress is cut off, and the sampler and
+       render target must be reset with the block.
 
 The first transfer after reset ends is accepted normally. A transfer that is
 presented in the first cycle in which ``rst_n`` is high is accepted in that
@@ -423,13 +424,14 @@ are ignored on write.
      - RW1C
      - 0
      - [3:0] fault of context 0 to 3. [7:4] kill-done (drain complete) of
-       context 0 to 3. Write 1 to clear a bit. An event in the same cycle as
-       the clear leaves the bit set.
+       context 0 to 3. [8] message error (``CEU_IRQ_MSG_ERROR``), set by
+       every event that counts in ``MSG_ERRORS``. Write 1 to clear a bit. An
+       event in the same cycle as the clear leaves the bit set.
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [7:0] same layout as ``IRQ_STATUS``.
+     - [8:0] same layout as ``IRQ_STATUS``.
    * - 0x018
      - ``CTX_STATE``
      - RO
@@ -476,6 +478,12 @@ are ignored on write.
      - none
      - Any write clears every counter: the seven above and ``C_DROPPED``,
        ``C_ISSUED`` and ``C_RETIRED`` of every context.
+   * - 0x044
+     - ``MSG_ERRORS``
+     - RO
+     - 0
+     - Message errors that no context could be charged with (see Message
+       ports). ``PERF_CLEAR`` does not clear it. It stays 0 on C.
 
 Counters are 32 bits wide and wrap. A counter reads the value it had at the
 end of the previous cycle. An event in the cycle of a ``PERF_CLEAR`` write is
@@ -556,7 +564,7 @@ Each context ``c`` has a block of registers at ``0x100 + 0x40 * c``.
      - 0
      - Warps completed with status OK.
 
-The global offset 0x01C, offsets 0x044 to 0x0FF, offsets 0x30 to 0x3F of
+The global offset 0x01C, offsets 0x048 to 0x0FF, offsets 0x30 to 0x3F of
 each context block and every offset from 0x200 up are unmapped.
 
 SLM window
@@ -711,6 +719,11 @@ one cycle, the report of the lowest source number below is recorded.
      - 13
      - n/a
      - Recorded by ``KILL`` when no fault was recorded.
+   * - ``CEU_FAULT_MSG``
+     - 14
+     - no
+     - A sampler response reported an error or had the wrong length. No
+       register is written (G only).
 
 .. list-table:: Fault record
    :header-rows: 1
@@ -727,7 +740,8 @@ one cycle, the report of the lowest source number below is recorded.
        of the first header. 0 for kill.
    * - address
      - The byte address of the faulting access for memory and fetch faults.
-       For a quota fault, bits 31:0 of the first header. Otherwise 0.
+       For a quota fault, bits 31:0 of the first header. For a message
+       fault, the word given in Message ports. Otherwise 0.
 
 .. list-table:: Fault sources, in priority order
    :header-rows: 1
@@ -796,6 +810,219 @@ line fault with ``CEU_FAULT_FETCH`` when it reaches the head of its warp.
 
 The data master is not yet built.
 
+Message ports
+-------------
+
+The G variant sends the SAMPLE and RTWRITE instructions of the instruction
+set as packets on three AXI4-Stream ports of 256 bits. A SAMPLE sends one
+request on ``m_sampler_req_*`` and receives exactly one response on
+``s_sampler_rsp_*``, which the unit writes to ``dst`` to ``dst+3``. An
+RTWRITE sends one packet on ``m_rt_*`` and receives no response. The
+streams have no ``tkeep``, ``tstrb``, ``tid`` or ``tdest``, so every byte of
+every beat is valid and a packet is a run of beats ending at the beat with
+``tlast``. A ``tvalid`` once raised holds with ``tdata`` and ``tlast``
+until the beat is taken, and either side may hold the other off at any beat.
+
+Beats are numbered from 0 within a packet. Beat 0 is the header. A data beat
+carries half of one 512-bit register: channels 0 to 7 in the first beat of
+the register and channels 8 to 15 in the second, channel ``8h+i`` in bits
+``32i+31:32i`` of its beat.
+
+Requests
+~~~~~~~~
+
+Both request streams use the same header.
+
+.. list-table:: Request header (beat 0)
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``TAG``
+     - Sampler: the request's tag, ``2 * SLOT + n``, where ``n`` (0 or 1)
+       is the entry of the slot's tag table that the request holds. Render
+       target: 0.
+   * - 9:8
+     - ``CTX``
+     - Context of the warp.
+   * - 13:10
+     - ``SLOT``
+     - Warp slot.
+   * - 15:14
+     - reserved
+     - 0.
+   * - 31:16
+     - ``MASK``
+     - Execution mask of the instruction, bit ``i`` for channel ``i``.
+   * - 63:32
+     - ``INDEX``
+     - The instruction's ``imm``: the sampler state index for SAMPLE, the
+       render target for RTWRITE.
+   * - 255:64
+     - reserved
+     - 0.
+
+.. list-table:: Request data beats
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Packet
+     - Beats
+     - Carries
+   * - SAMPLE
+     - 1, 2
+     - Coordinate ``u``, the register ``src0``.
+   * - SAMPLE
+     - 3, 4
+     - Coordinate ``v``, the register ``src1``, or ``imm`` in every
+       channel when ``imm_en`` is set. ``tlast`` is set on beat 4.
+   * - RTWRITE
+     - ``2k+1``, ``2k+2``
+     - Component ``k`` (0 to 3), the register ``src0+k``. ``tlast`` is
+       set on beat 8.
+
+Every field of a channel outside ``MASK`` is 0 in the data beats. Requests
+leave on each stream in the order in which the unit takes the instructions
+from the operand collectors, and the order between the two streams is free.
+
+Sampler responses
+~~~~~~~~~~~~~~~~~
+
+.. list-table:: Response header (beat 0)
+   :header-rows: 1
+   :widths: 14 12 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``TAG``
+     - The tag of the request answered.
+   * - 8
+     - ``ERR``
+     - The sampler could not serve the request.
+   * - 15:9
+     - reserved
+     - Ignored.
+   * - 31:16
+     - ``STATUS``
+     - The sampler's own status code, kept in the fault address.
+   * - 255:32
+     - reserved
+     - Ignored.
+
+A response without ``ERR`` has nine beats. Beats ``2k+1`` and ``2k+2``
+carry component ``k`` of every channel, which is written to ``dst+k``, and
+``tlast`` is set on beat 8. The fields of channels outside the request's
+``MASK`` are ignored. A response with ``ERR`` may have any length, and its
+beats are taken up to ``tlast`` and discarded.
+
+A tag is outstanding from the cycle in which its request header is first
+presented until the outcome of its response is decided. Each slot has two tag entries, so a
+warp has at most two SAMPLE requests outstanding, and a third SAMPLE waits in
+its operand collector until a tag of its slot is free. Responses may return
+in any order, and each is matched to its request by its tag alone.
+
+The unit takes no response beat from the last beat of a response until its
+fourth write, so a response is taken at most every 14 cycles (nine beats,
+one cycle to judge it and four writes). The four writes go to ``dst``,
+``dst+1``, ``dst+2`` and ``dst+3`` in that order, one masked 512-bit
+register write each, with ``MASK`` as channel enable, and the first is
+offered in the second cycle after the last beat is taken. Each of the first three is
+reported on the message retire port with ``CEU_RET_PART`` set. The fourth is
+the retirement of the SAMPLE, and its scoreboard entry is released with it.
+Nothing is written until the whole response has been taken, so a response
+is written completely or not at all.
+
+An RTWRITE retires, with no register write, in the cycle in which the unit
+takes it and latches its sources. Its packet is sent afterwards, whole,
+even if its context drains meanwhile.
+
+Errors, kill and drain
+~~~~~~~~~~~~~~~~~~~~~~
+
+The outcome of a response is decided in the cycle after its last beat is
+taken, by the first row of this table that applies, with the tags and context
+states of that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Response
+     - Outcome
+   * - ``TAG`` is not outstanding
+     - Taken up to ``tlast`` and discarded. One message error.
+   * - The tag was invalidated by a slot free (below)
+     - Discarded. Nothing is written, retired or released. One message
+       error if ``ERR`` is set or the length is wrong.
+   * - The request's context is not ENABLED
+     - Discarded. The SAMPLE retires as dropped (``CEU_RET_FAULT`` with
+       ``CEU_FAULT_KILL``) and releases its entry, with no write. One
+       message error if ``ERR`` is set or the length is wrong.
+   * - ``ERR`` set
+     - Discarded. The SAMPLE retires with ``CEU_RET_FAULT`` and
+       ``CEU_FAULT_MSG`` and no write, and the context faults (cause 1).
+   * - ``tlast`` before beat 8
+     - The packet ends at ``tlast``. The SAMPLE faults as for ``ERR``
+       (cause 2).
+   * - No ``tlast`` on beat 8
+     - Beats are taken up to ``tlast`` and discarded. The SAMPLE faults as
+       for ``ERR`` (cause 3).
+   * - Otherwise
+     - Written to ``dst`` to ``dst+3`` as above.
+
+A message error is an error that cannot be charged to a running context. It
+increments ``MSG_ERRORS`` and sets bit ``CEU_IRQ_MSG_ERROR`` of
+``IRQ_STATUS``. A message fault is reported on source ``CEU_FSRC_MSG`` with
+code ``CEU_FAULT_MSG``, the slot and PC of the SAMPLE, and this address:
+
+.. list-table:: Message fault address
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bits
+     - Value
+   * - 7:0
+     - ``TAG`` of the response.
+   * - 9:8
+     - Cause: 1 ``ERR`` set, 2 packet too short, 3 packet too long.
+   * - 15:10
+     - 0.
+   * - 31:16
+     - ``STATUS`` of the response header.
+
+A fault or ``KILL`` affects the message unit as follows:
+
+* A SAMPLE whose context is not ENABLED in the cycle before its request
+  header would be presented is dropped. It retires as dropped
+  (``CEU_RET_FAULT`` with ``CEU_FAULT_KILL``) with no packet and no write,
+  and frees its tag.
+* An RTWRITE whose context is not ENABLED when the unit takes it retires as
+  dropped and sends no packet.
+* A request whose header has been presented is sent whole.
+* Responses to the context's requests are taken and discarded, as the
+  table gives.
+* The context does not halt, and kill-done is not signalled, while any of
+  its sampler requests awaits a response or any of its render-target
+  packets is not completely sent. The sampler must therefore answer every
+  request.
+
+When dispatch frees a slot, the slot's tags in use are invalidated, so a
+warp launched later into that slot never receives an earlier warp's data. A
+SAMPLE of that slot whose request has not started is then sent or dropped as
+usual, but it does not retire, and a response of that slot whose writes have
+begun makes no further write or report. Dispatch frees a slot only when its
+scoreboard is idle, which is after its SAMPLEs have retired, so this does
+not happen in normal operation.
+
+A response sent after a reset for a request made before it is taken as an
+unknown tag, or as the answer to a later request that holds the same tag,
+so the sampler must be reset with the block.
+
 Where requests meet
 -------------------
 
@@ -838,3 +1065,19 @@ Where requests meet
      - The freed warp's beat leaves first.
    * - SLM bank and word, L1 line, miss entry
      - Specified with the load-store unit.
+   * - Register bank, a sampler response write and other writes
+     - The FPU, integer and load-store writebacks go ahead of the message
+       unit's write, and the message unit goes ahead of dispatch. The
+       write waits, and the unit takes no response beat meanwhile.
+   * - Two outstanding SAMPLEs, of one warp or of different warps
+     - Their responses may return in any order. Each is written only to the
+       slot and registers of the request that its tag names.
+   * - SAMPLE followed by an instruction that reads or writes
+       ``dst`` to ``dst+3``, or RTWRITE of registers that a SAMPLE writes
+     - The scoreboard holds the later instruction until the SAMPLE has
+       retired.
+   * - SAMPLE and RTWRITE of one warp
+     - The order between the two streams is free.
+   * - ``KILL`` or a fault while SAMPLEs of the context are outstanding
+     - Unsent requests are dropped, sent requests are answered and their
+       responses discarded, and kill-done waits for the last response.

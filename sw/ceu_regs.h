@@ -23,6 +23,7 @@
 #define CEU_REG_ISSUED_LSU          0x038u
 #define CEU_REG_ISSUED_CTRL         0x03Cu
 #define CEU_REG_PERF_CLEAR          0x040u
+#define CEU_REG_MSG_ERRORS          0x044u
 
 /* Per-context registers */
 #define CEU_CONTEXTS                4u
@@ -64,6 +65,7 @@
 #define CEU_IRQ_KILL_DONE(ctx)      (1u << (4u + (ctx)))
 #define CEU_IRQ_FAULT_MASK          0x0Fu
 #define CEU_IRQ_KILL_DONE_MASK      0xF0u
+#define CEU_IRQ_MSG_ERROR           (1u << 8)
 
 /* CTX_STATE */
 #define CEU_CTX_STATE_SHIFT(ctx)    (2u * (ctx))
@@ -122,5 +124,16 @@
 #define CEU_FAULT_RETRY             11u
 #define CEU_FAULT_QUOTA             12u
 #define CEU_FAULT_KILL              13u
+#define CEU_FAULT_MSG               14u
+
+/* Message fault address */
+#define CEU_MSG_FADDR_TAG_MASK      0xFFu
+#define CEU_MSG_FADDR_CAUSE_SHIFT   8u
+#define CEU_MSG_FADDR_CAUSE_MASK    (0x3u << CEU_MSG_FADDR_CAUSE_SHIFT)
+#define CEU_MSG_CAUSE_ERR           1u
+#define CEU_MSG_CAUSE_SHORT         2u
+#define CEU_MSG_CAUSE_LONG          3u
+#define CEU_MSG_FADDR_STATUS_SHIFT  16u
+#define CEU_MSG_FADDR_STATUS_MASK   (0xFFFFu << CEU_MSG_FADDR_STATUS_SHIFT)
 
 #endif

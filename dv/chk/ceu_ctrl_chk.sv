@@ -12,8 +12,10 @@ module ceu_ctrl_chk (
     input logic                       s_apb_pready,
     input logic                       s_apb_pslverr,
     input logic                       irq,
-    input logic [                7:0] irq_status_reg,
-    input logic [                7:0] irq_enable_reg,
+    input logic [ `CEU_IRQ_MSG_ERROR:0] irq_status_reg,
+    input logic [ `CEU_IRQ_MSG_ERROR:0] irq_enable_reg,
+    input logic                       msg_error,
+    input logic [               31:0] msg_errors_reg,
     input logic [`CEU_CONTEXTS*2-1:0] ctx_state,
     input logic [  `CEU_CONTEXTS-1:0] ctx_live,
     input logic [  `CEU_CONTEXTS-1:0] enabling_reg,
@@ -36,6 +38,12 @@ module ceu_ctrl_chk (
       !(s_apb_psel && s_apb_penable && !s_apb_pwrite) |-> s_apb_prdata == 32'd0);
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
+  a_msg_error_sets_irq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_error |=> irq_status_reg[`CEU_IRQ_MSG_ERROR]);
+  a_msg_errors_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n ##1 rst_n |-> msg_errors_reg == $past(msg_errors_reg) + {31'd0, $past(msg_error)});
   a_mode_legal :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_mode != 2'd3);
 
@@ -91,6 +99,8 @@ bind ceu_ctrl ceu_ctrl_chk u_ctrl_chk (
     .irq            (irq),
     .irq_status_reg (irq_status_reg),
     .irq_enable_reg (irq_enable_reg),
+    .msg_error      (msg_error),
+    .msg_errors_reg (msg_errors_reg),
     .ctx_state      (ctx_state),
     .ctx_live       (ctx_live),
     .enabling_reg   (enabling_reg),

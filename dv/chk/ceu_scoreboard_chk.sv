@@ -20,6 +20,8 @@ module ceu_scoreboard_chk (
     input logic                              mem_inc,
     input logic                              mem_dec,
     input logic [                       7:0] mem_count_reg,
+    input logic                              quad_dst,
+    input logic [   `CEU_SB_ENTRIES*2-1:0] span_reg,
     input logic                              ready
 );
 
@@ -63,6 +65,11 @@ module ceu_scoreboard_chk (
   a_ctrl_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) granted_ctrl |-> !ctrl_wait_reg);
 
+  // A SAMPLE entry covers four registers
+  a_quad_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || launch)
+      allocate && quad_dst |=> span_reg[$past(free_pick)*2+:2] == 2'd3);
+
   // Memory counter stays in range
   a_mem_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -92,5 +99,7 @@ bind ceu_scoreboard_warp ceu_scoreboard_chk u_scoreboard_chk (
     .mem_inc       (mem_inc),
     .mem_dec       (mem_dec),
     .mem_count_reg (mem_count_reg),
+    .quad_dst      (quad_dst),
+    .span_reg      (span_reg),
     .ready         (ready)
 );

@@ -57,6 +57,9 @@ module ceu_ctrl #(
     input wire [  `CEU_CONTEXTS-1:0] drop_pulse,
     input wire [  `CEU_CONTEXTS-1:0] retire_pulse,
 
+    // Message errors not tied to a context
+    input wire msg_error,
+
     // Performance events
     input wire [           `CEU_PORTS-1:0] perf_grant_valid,
     input wire [`CEU_PORTS*`CEU_CTX_W-1:0] perf_grant_ctx,
@@ -79,6 +82,7 @@ module ceu_ctrl #(
   localparam [31:0] SLM_MAX = `CEU_SLM_BYTES;
   localparam [7:0] RETRY_RESET = 8'd16;
   localparam [7:0] WEIGHT_RESET = 8'd1;
+  localparam IRQ_BITS = `CEU_IRQ_MSG_ERROR + 1;
   localparam COUNTERS = 7;
   localparam CNT_CYCLES = 0;
   localparam CNT_FPU_BUSY = 1;
@@ -114,14 +118,15 @@ module ceu_ctrl #(
   reg  [         CTXS*4-1:0] fault_slot_reg;
   reg  [        CTXS*32-1:0] fault_pc_reg;
   reg  [        CTXS*32-1:0] fault_addr_reg;
-  reg  [                7:0] irq_status_reg;
-  reg  [                7:0] irq_enable_reg;
+  reg  [       IRQ_BITS-1:0] irq_status_reg;
+  reg  [       IRQ_BITS-1:0] irq_enable_reg;
 
   // Counters
   reg  [    COUNTERS*32-1:0] counter_reg;
   reg  [        CTXS*32-1:0] ctx_dropped_reg;
   reg  [        CTXS*32-1:0] ctx_issued_reg;
   reg  [        CTXS*32-1:0] ctx_retired_reg;
+  reg  [               31:0] msg_errors_reg;
 
   // Decode the access
   wire                       access;
@@ -366,7 +371,7 @@ module ceu_ctrl #(
     if (!rst_n) begin
       mode_reg       <= `CEU_MODE_SCC;
       retry_reg      <= RETRY_RESET;
-      irq_enable_reg <= 8'd0;
+      irq_enable_reg <= {IRQ_BITS{1'b0}};
     end else if (wr_accept && in_global) begin
       if (word == `CEU_REG_MODE) begin
         mode_reg <= s_apb_pwdata[1:0];
@@ -375,7 +380,7 @@ module ceu_ctrl #(
         retry_reg <= s_apb_pwdata[7:0];
       end
       if (word == `CEU_REG_IRQ_ENABLE) begin
-        irq_enable_reg <= s_apb_pwdata[7:0];
+        irq_enable_reg <= s_apb_pwdata[IRQ_BITS-1:0];
       end
     end
   end
@@ -408,10 +413,20 @@ module ceu_ctrl #(
   // Interrupt status, set wins over clear
   always @(posedge clk) begin
     if (!rst_n) begin
-      irq_status_reg <= 8'd0;
+      irq_status_reg <= {IRQ_BITS{1'b0}};
     end else begin
       irq_status_reg <= (irq_status_reg &
-          ~(irq_status_write ? s_apb_pwdata[7:0] : 8'd0)) | {kill_done, fault_new};
+          ~(irq_status_write ? s_apb_pwdata[IRQ_BITS-1:0] : {IRQ_BITS{1'b0}})) |
+          {msg_error, kill_done, fault_new};
+    end
+  end
+
+  // Count message errors, untouched by PERF_CLEAR
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      msg_errors_reg <= 32'd0;
+    end else begin
+      msg_errors_reg <= msg_errors_reg + {31'd0, msg_error};
     end
   end
 
@@ -468,8 +483,8 @@ module ceu_ctrl #(
         };
         `CEU_REG_MODE: read_value = {30'd0, mode_reg};
         `CEU_REG_RETRY: read_value = {24'd0, retry_reg};
-        `CEU_REG_IRQ_STATUS: read_value = {24'd0, irq_status_reg};
-        `CEU_REG_IRQ_ENABLE: read_value = {24'd0, irq_enable_reg};
+        `CEU_REG_IRQ_STATUS: read_value = {{32 - IRQ_BITS{1'b0}}, irq_status_reg};
+        `CEU_REG_IRQ_ENABLE: read_value = {{32 - IRQ_BITS{1'b0}}, irq_enable_reg};
         `CEU_REG_CTX_STATE: read_value = {{32 - CTXS * 2{1'b0}}, state_reg};
         `CEU_REG_CYCLES: read_value = counter_reg[CNT_CYCLES*32+:32];
         `CEU_REG_FPU_BUSY: read_value = counter_reg[CNT_FPU_BUSY*32+:32];
@@ -479,6 +494,7 @@ module ceu_ctrl #(
         `CEU_REG_ISSUED_LSU: read_value = counter_reg[(CNT_ISSUED+PORT_LSU)*32+:32];
         `CEU_REG_ISSUED_CTRL: read_value = counter_reg[(CNT_ISSUED+PORT_CTRL)*32+:32];
         `CEU_REG_PERF_CLEAR: read_value = 32'd0;
+        `CEU_REG_MSG_ERRORS: read_value = msg_errors_reg;
         default: read_legal = 1'b0;
       endcase
     end else if (in_ctx) begin

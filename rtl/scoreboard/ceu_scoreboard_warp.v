@@ -40,7 +40,7 @@ module ceu_scoreboard_warp (
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES-1:0] valid_next;
   reg [ENTRIES-1:0] is_pred_reg;
-  reg [ENTRIES-1:0] pair_reg;
+  reg [ENTRIES*2-1:0] span_reg;
   reg [ENTRIES*REG_W-1:0] index_reg;
   reg collecting_reg;
   reg ctrl_wait_reg;
@@ -53,6 +53,8 @@ module ceu_scoreboard_warp (
   wire [SOURCES-1:0] src_pair = head_info[`CEU_INFO_SRC_PAIR];
   wire dst_wr = head_info[`CEU_INFO_DST_WR] & ~no_operands;
   wire dst_pair = head_info[`CEU_INFO_DST_PAIR];
+  wire quad_dst = head_info[`CEU_INFO_QUAD] & head_info[`CEU_INFO_DST_WR];
+  wire quad_src0 = head_info[`CEU_INFO_QUAD] & ~head_info[`CEU_INFO_DST_WR];
   wire pred_rd = head_info[`CEU_INFO_PRED_RD] & ~no_operands;
   wire pred_wr = head_info[`CEU_INFO_PRED_WR] & ~no_operands;
   wire guard_rd = head_info[`CEU_INFO_GUARD_RD] & ~no_operands;
@@ -65,14 +67,49 @@ module ceu_scoreboard_warp (
   wire [1:0] gpred = head_instr[`CEU_I_GPRED];
   wire [1:0] preg = head_instr[`CEU_I_PREG];
 
+  // Size each operand as its last register offset: 0 single, 1 pair, 3 quad
+  reg [SOURCES*2-1:0] src_span;
+  wire [1:0] dst_span = quad_dst ? 2'd3 : {1'b0, dst_pair};
+
+  always @* begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      src_span[s*2+:2] = {1'b0, src_pair[s]};
+    end
+    if (quad_src0) begin
+      src_span[1:0] = 2'd3;
+    end
+  end
+
+  // Test two register ranges for overlap
+  // A quad need not be aligned and may end past r255, so the ranges are
+  // compared through their 9-bit difference rather than their end indices.
+  function automatic ranges_overlap;
+    input [REG_W-1:0] first_a;
+    input [1:0] span_a;
+    input [REG_W-1:0] first_b;
+    input [1:0] span_b;
+    reg [REG_W:0] diff;
+    begin
+      diff = {1'b0, first_a} - {1'b0, first_b};
+      if (diff[REG_W:2] == {(REG_W - 1) {1'b0}}) begin
+        ranges_overlap = diff[1:0] <= span_b;
+      end else if (diff[REG_W:2] == {(REG_W - 1) {1'b1}}) begin
+        ranges_overlap = (3'd4 - {1'b0, diff[1:0]}) <= {1'b0, span_a};
+      end else begin
+        ranges_overlap = 1'b0;
+      end
+    end
+  endfunction
+
   // Compare every operand with every entry
-  // A pair operand is even, so a pair matches on the upper seven bits.
   reg [ENTRIES-1:0] conflict;
   reg [REG_W-1:0] entry_index;
+  reg [1:0] entry_span;
 
   always @* begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
       entry_index = index_reg[e*REG_W+:REG_W];
+      entry_span  = span_reg[e*2+:2];
       conflict[e] = 1'b0;
       if (is_pred_reg[e]) begin
         if (guard_rd && entry_index[1:0] == gpred) begin
@@ -83,13 +120,13 @@ module ceu_scoreboard_warp (
         end
       end else begin
         for (s = 0; s < SOURCES; s = s + 1) begin
-          if (src_rd[s] && src_index[s*REG_W+1+:REG_W-1] == entry_index[REG_W-1:1] &&
-              (src_pair[s] || pair_reg[e] || src_index[s*REG_W] == entry_index[0])) begin
+          if (src_rd[s] && ranges_overlap(
+                  src_index[s*REG_W+:REG_W], src_span[s*2+:2], entry_index, entry_span
+              )) begin
             conflict[e] = 1'b1;
           end
         end
-        if (dst_wr && dst_index[REG_W-1:1] == entry_index[REG_W-1:1] &&
-            (dst_pair || pair_reg[e] || dst_index[0] == entry_index[0])) begin
+        if (dst_wr && ranges_overlap(dst_index, dst_span, entry_index, entry_span)) begin
           conflict[e] = 1'b1;
         end
       end
@@ -156,7 +193,7 @@ module ceu_scoreboard_warp (
   always @(posedge clk) begin
     if (allocate) begin
       is_pred_reg[free_pick] <= ~dst_wr;
-      pair_reg[free_pick] <= dst_wr & dst_pair;
+      span_reg[free_pick*2+:2] <= dst_wr ? dst_span : 2'd0;
       index_reg[free_pick*REG_W+:REG_W] <= dst_wr ? dst_index : {{REG_W - 2{1'b0}}, preg};
     end
   end

@@ -87,7 +87,7 @@ module tb;
   // Reference state of each warp
   bit entry_valid[Warps][Entries];
   bit entry_pred[Warps][Entries];
-  bit entry_pair[Warps][Entries];
+  int entry_span[Warps][Entries];
   int entry_index[Warps][Entries];
   bit collecting[Warps];
   int ctrl_timer[Warps];
@@ -115,6 +115,8 @@ module tb;
   int stat_ctrl_wait;
   int stat_fence_wait;
   int stat_ctx_off;
+  int stat_quad_hazard;
+  int stat_quad_heads;
 
   function automatic void fail(string msg);
     errors++;
@@ -129,11 +131,21 @@ module tb;
     return head_info[w*InfoW+:InfoW];
   endfunction
 
-  // Register ranges overlap, a pair covering an even register and the next
-  function automatic bit overlaps(int a, bit a_pair, int b, bit b_pair);
-    int a_top = a_pair ? a + 1 : a;
-    int b_top = b_pair ? b + 1 : b;
-    return !(a_top < b || b_top < a);
+  // Register ranges overlap; a range is its first register and its count less one
+  // (0 single, 1 pair, 3 for the four registers of a SAMPLE or RTWRITE)
+  function automatic bit overlaps(int a, int a_span, int b, int b_span);
+    return !(a + a_span < b || b + b_span < a);
+  endfunction
+
+  // Operand sizes of a head, with or without its quad operand widened
+  function automatic int src_span(logic [InfoW-1:0] info, int s, bit use_quad);
+    if (use_quad && s == 0 && info[`CEU_INFO_QUAD] && !info[`CEU_INFO_DST_WR]) return 3;
+    return info[`CEU_INFO_SRC_PAIR] [s] ? 1 : 0;
+  endfunction
+
+  function automatic int dst_span(logic [InfoW-1:0] info, bit use_quad);
+    if (use_quad && info[`CEU_INFO_QUAD] && info[`CEU_INFO_DST_WR]) return 3;
+    return info[`CEU_INFO_DST_PAIR] ? 1 : 0;
   endfunction
 
   function automatic bit head_writes(int w);
@@ -143,11 +155,10 @@ module tb;
   endfunction
 
   // Compare the head with every pending entry
-  function automatic bit head_hazard(int w);
+  function automatic bit head_hazard(int w, bit use_quad = 1);
     logic [InstrW-1:0] instr = instr_of(w);
     logic [InfoW-1:0] info = info_of(w);
     logic [Sources-1:0] src_rd = info[`CEU_INFO_SRC_RD];
-    logic [Sources-1:0] src_pair = info[`CEU_INFO_SRC_PAIR];
     bit hit = 0;
     for (int e = 0; e < Entries; e++) begin
       if (!entry_valid[w][e]) continue;
@@ -158,13 +169,13 @@ module tb;
           hit = 1;
       end else begin
         for (int s = 0; s < Sources; s++) begin
-          if (src_rd[s] && overlaps(int'(instr[16+8*s+:8]), src_pair[s], entry_index[w][e],
-                                    entry_pair[w][e]))
+          if (src_rd[s] && overlaps(int'(instr[16+8*s+:8]), src_span(info, s, use_quad),
+                                    entry_index[w][e], entry_span[w][e]))
             hit = 1;
         end
         if (info[`CEU_INFO_DST_WR] &&
-            overlaps(int'(instr[`CEU_I_DST]), info[`CEU_INFO_DST_PAIR], entry_index[w][e],
-                     entry_pair[w][e]))
+            overlaps(int'(instr[`CEU_I_DST]), dst_span(info, use_quad), entry_index[w][e],
+                     entry_span[w][e]))
           hit = 1;
       end
     end
@@ -195,6 +206,7 @@ module tb;
     bit ctrl_wait = ctrl_timer[w] != 0;
     if (head_valid[w] && warp_valid[w] && !context_enabled(w)) stat_ctx_off++;
     if (live && hazard) stat_hazard++;
+    if (live && hazard && !head_hazard(w, 0)) stat_quad_hazard++;
     if (live && full) stat_full++;
     if (live && collecting[w]) stat_collecting++;
     if (live && ctrl_wait) stat_ctrl_wait++;
@@ -217,6 +229,21 @@ module tb;
       info[`CEU_INFO_PORT] = `CEU_PORT_CTRL;
       if (kind < 2) info[`CEU_INFO_ILLEGAL] = 1'b1;
       else info[`CEU_INFO_FETCH_ERR] = 1'b1;
+    end else if (kind < 14) begin
+      // SAMPLE writes dst to dst+3 and reads src0, src1; RTWRITE reads src0 to src0+3
+      bit sample = kind < 9;
+      int first = $urandom_range(0, 7) == 0 ? $urandom_range(252, 255) :
+          $urandom_range(0, reg_span - 1);
+      instr[`CEU_I_OP] = sample ? `CEU_OP_SAMPLE : `CEU_OP_RTWRITE;
+      info[`CEU_INFO_PORT] = `CEU_PORT_LSU;
+      info[`CEU_INFO_MSG] = 1'b1;
+      info[`CEU_INFO_QUAD] = 1'b1;
+      instr[`CEU_I_SRC0] = 8'(sample ? $urandom_range(0, reg_span - 1) : first);
+      instr[`CEU_I_SRC1] = 8'($urandom_range(0, reg_span - 1));
+      instr[`CEU_I_DST] = 8'(first);
+      info[`CEU_INFO_SRC_RD] = sample ? 3'b011 : 3'b001;
+      info[`CEU_INFO_DST_WR] = sample;
+      stat_quad_heads++;
     end else begin
       for (int s = 0; s < Sources; s++) begin
         bit pair = $urandom_range(0, 3) == 0;
@@ -422,7 +449,7 @@ module tb;
           int e = alloc_id[p];
           entry_valid[w][e] = 1;
           entry_pred[w][e] = !info[`CEU_INFO_DST_WR];
-          entry_pair[w][e] = info[`CEU_INFO_DST_WR] && info[`CEU_INFO_DST_PAIR];
+          entry_span[w][e] = info[`CEU_INFO_DST_WR] ? dst_span(info, 1) : 0;
           entry_index[w][e] = info[`CEU_INFO_DST_WR] ? int'(instr[`CEU_I_DST]) :
               int'(instr[`CEU_I_PREG]);
         end
@@ -554,11 +581,13 @@ module tb;
              stat_full, stat_collecting);
     $display("tb_ceu_scoreboard: held back by control %0d, fence %0d, context %0d", stat_ctrl_wait,
              stat_fence_wait, stat_ctx_off);
+    $display("tb_ceu_scoreboard: %0d quad heads, %0d holds seen only through a quad operand",
+             stat_quad_heads, stat_quad_hazard);
 
     // Every rule must have held a warp back at least once
     checks++;
     if (stat_hazard == 0 || stat_full == 0 || stat_collecting == 0 || stat_ctrl_wait == 0 ||
-        stat_fence_wait == 0 || stat_ctx_off == 0 || stat_launches == 0)
+        stat_fence_wait == 0 || stat_ctx_off == 0 || stat_launches == 0 || stat_quad_hazard == 0)
       fail("the stimulus did not reach every ready rule");
 
     $display("tb_ceu_scoreboard: %0d passed, %0d failed", checks - errors, errors);
