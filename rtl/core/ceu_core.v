@@ -309,6 +309,7 @@ module ceu_core #(
       .slm_zero_busy      ({CTXS{1'b0}}),
       .ifetch_ctx_busy    (ifetch_ctx_busy),
       .lsu_ctx_busy       ({CTXS{1'b0}}),
+      .msg_error          (1'b0),
       .ctx_headroom_warps (ctx_headroom_warps),
       .ctx_headroom_blocks(ctx_headroom_blocks),
       .drop_pulse         (drop_pulse),

@@ -13,7 +13,7 @@ class ceu_dir_apb;
     ceu_prog mixed = ceu_dir::load_case(env, "r6_ctrl_first", 32'h0020_0000);
     ceu_prog stream = ceu_dir_ctx::straight_program(env, 32'h0033_0000, 200);
     ceu_prog illegal = env.new_program();
-    logic [11:0] unmapped[$] = '{12'h01C, 12'h044, 12'h048, 12'h080, 12'h0FC, 12'h130, 12'h13C,
+    logic [11:0] unmapped[$] = '{12'h01C, 12'h048, 12'h080, 12'h0FC, 12'h130, 12'h13C,
                                  12'h170, 12'h1F0, 12'h200, 12'h400, 12'h800, 12'hFFC};
     logic [11:0] read_only[$];
     logic [5:0] ctx_read_only[7] = '{`CEU_REG_C_FCAUSE, `CEU_REG_C_FPC, `CEU_REG_C_FADDR,
@@ -74,7 +74,7 @@ class ceu_dir_apb;
       expect_refused_read(env, unmapped[i]);
       ceu_dir::wr(env, unmapped[i], 32'hFFFF_FFFF, 1);
     end
-    read_only = '{`CEU_REG_ID, `CEU_REG_CAPS, `CEU_REG_CTX_STATE, `CEU_REG_CYCLES, `CEU_REG_FPU_BUSY,
+    read_only = '{`CEU_REG_ID, `CEU_REG_CAPS, `CEU_REG_MSG_ERRORS, `CEU_REG_CTX_STATE, `CEU_REG_CYCLES, `CEU_REG_FPU_BUSY,
                   `CEU_REG_INT_BUSY, `CEU_REG_ISSUED_FPU, `CEU_REG_ISSUED_INT, `CEU_REG_ISSUED_LSU,
                   `CEU_REG_ISSUED_CTRL};
     for (int c = 0; c < 4; c++) foreach (ctx_read_only[k]) read_only.push_back(ceu_dir::creg(c, ctx_read_only[k]));
