@@ -21,7 +21,9 @@ VARIANTS := g c
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-simt-random-a unit-simt-random-b unit-simt-nested-c \
   unit-arbiter-weights-a unit-arbiter-weights-b \
-  unit-scoreboard-random-a unit-scoreboard-random-b
+  unit-scoreboard-random-a unit-scoreboard-random-b \
+  unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
+  unit-lsu-slm-random-a unit-lsu-slm-random-b
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -122,6 +124,21 @@ test-unit-sfu: $(BUILD)/sfu/vectors.txt
 	@$(RUN) unit-sfu $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/ipu/tb_sfu.f --top tb_ceu_sfu \
 	  --seed $(call seed,sfu-sweep) +SEED=$(call seed,sfu-sweep) +VEC=$(BUILD)/sfu/vectors.txt
+
+test-unit-lsu-alu: $(BUILD)/vec/.done
+	@$(RUN) unit-lsu-alu $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_alu/tb_ceu_lsu_atom_alu.f --top tb_ceu_lsu_atom_alu \
+	  --seed $(call seed,lsu-alu-mix) +SEED=$(call seed,lsu-alu-mix) +VEC_DIR=$(BUILD)/vec
+
+test-unit-lsu-axi-%:
+	@$(RUN) unit-lsu-axi-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_axi/tb_ceu_lsu_axi.f --top tb_ceu_lsu_axi \
+	  --seed $(call seed,lsu_axi_$(subst -,_,$*)) +SEED=$(call seed,lsu_axi_$(subst -,_,$*))
+
+test-unit-lsu-slm-%:
+	@$(RUN) unit-lsu-slm-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_slm/tb_ceu_lsu_slm.f --top tb_ceu_lsu_slm \
+	  --seed $(call seed,lsu_slm_$(subst -,_,$*)) +SEED=$(call seed,lsu_slm_$(subst -,_,$*))
 
 test-unit-simt-%:
 	@$(RUN) unit-simt-$* $(LOGS) \

@@ -794,7 +794,95 @@ and the beats of one burst must not be interleaved with those of another. A
 burst with ``SLVERR`` or ``DECERR`` on any beat makes every instruction of the
 line fault with ``CEU_FAULT_FETCH`` when it reaches the head of its warp.
 
-The data master is not yet built.
+The data master carries the line reads and writes of the L1 data cache and
+the two phases of each global atomic. Its data bus is 256 bits wide, so a
+64-byte line takes two beats.
+
+.. list-table:: Data master bursts
+   :header-rows: 1
+   :widths: 22 14 14 50
+
+   * - Transfer
+     - ``AxLEN``
+     - Address
+     - Notes
+   * - Line read
+     - 1
+     - 64-byte aligned
+     - ``arsize`` 5, ``arburst`` INCR.
+   * - Region read
+     - 3
+     - 128-byte aligned
+     - Both lines of a 128-byte region in one burst.
+   * - Line write
+     - 1
+     - 64-byte aligned
+     - ``wstrb`` carries the byte enables of the store.
+   * - Half-line write
+     - 0
+     - 32-byte aligned
+     - Sent instead of a line write when the strobes touch only one 32-byte
+       half of the line (the address is then that half's). A write with no
+       strobe set is sent this way at the lower half.
+
+.. list-table:: Data master constant fields
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Field
+     - Value
+     - Meaning
+   * - ``arcache``, ``awcache``
+     - 0b0011
+     - Normal, non-cacheable, bufferable.
+   * - ``arprot``, ``awprot``
+     - 0b010
+     - Unprivileged, non-secure, data.
+   * - ``arqos``, ``awqos``
+     - 0
+     - No priority.
+
+Exclusive accesses have ``arlock`` or ``awlock`` set and use IDs 12 to 15,
+one for each atomic sequence that can be in flight. Every other transfer
+uses IDs 0 to 11. A new transfer takes the next of these IDs in round-robin
+order, skipping any ID whose tracking is full. Reads and writes are tracked
+separately, so one ID number can be in use on both at once.
+
+The master relies only on the ordering that AXI4 gives. Responses of one ID
+must return in the order of their addresses. Responses of different IDs may
+return in any order, and the read data beats of different IDs may be
+interleaved. Reads and writes are not ordered against each other, so the
+load-store unit orders them itself, as the document LSU Ordering and
+Protocol Models describes.
+
+.. list-table:: Data master limits
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Limit
+     - Value
+   * - Reads outstanding on one ID
+     - 16
+   * - Writes outstanding on one ID
+     - 8
+   * - Reads outstanding in all
+     - 192 on IDs 0 to 11, plus up to 16 on each exclusive ID
+   * - Writes outstanding in all
+     - 96 on IDs 0 to 11, plus up to 8 on each exclusive ID
+
+Because a full ID is skipped, at least 128 reads and 64 writes can always be
+outstanding, whatever order the responses take. The load-store unit issues
+no more than that (64 miss entries of two lines, and 64 writes).
+
+Every channel takes backpressure in any cycle. ``awvalid`` and ``wvalid`` are
+offered independently, so the write data of a burst can come before, with
+or after its address. ``bready`` is high whenever ``rst_n`` is high.
+``rready`` is low while a line read earlier is still waiting to be taken by
+the L1, so the fabric must be able to hold read data. A line is passed on
+with the worst response of its two beats, in the order DECERR, SLVERR,
+OKAY, EXOKAY, so that it reads EXOKAY only when both beats were EXOKAY. A
+read beat or write response with an ID that has nothing outstanding is taken
+and dropped. This never happens on a fabric that keeps the protocol.
 
 Where requests meet
 -------------------
@@ -836,5 +924,30 @@ Where requests meet
        and the context drains and then halts.
    * - Warp completion and a dropped warp in one cycle
      - The freed warp's beat leaves first.
-   * - SLM bank and word, L1 line, miss entry
+   * - SLM channels of one instruction on one bank at different words
+     - Served in later cycles, in channel order. A load or store channel is
+       served in the first cycle in which every lower channel still waiting
+       on its bank is on its own word. A b64 access occupies two adjacent
+       banks of one row. Atomic channels wait in the same way, and up to
+       four words on different banks are worked on at once.
+   * - SLM channels of one instruction on one word
+     - Loads read it once. Stores are merged byte by byte, and where two
+       channels write one byte the higher channel's byte is kept. Atomics
+       are applied one channel per cycle in channel order, and each channel
+       returns the value it found, so it sees the result of the channel
+       before it.
+   * - SLM instructions of one or several contexts on one bank or word
+     - Served in the order in which the SLM accepted them. Every access of
+       an instruction takes effect before any access of the next one.
+   * - SLM instruction of a context that starts draining
+     - An instruction that has not yet made its first access completes with
+       one piece that has ``ERR`` set, code ``CEU_FAULT_KILL`` and every
+       executing channel, and it makes no access. An instruction already in
+       progress finishes normally.
+   * - SLM zeroing and instructions
+     - Zeroing writes one 128-byte row of the window per cycle, from
+       ``C_SLM_BASE`` up, and holds every SLM instruction of every context
+       until it is done. Instructions of the context being enabled are held
+       by dispatch and do not reach the SLM.
+   * - L1 line, miss entry
      - Specified with the load-store unit.

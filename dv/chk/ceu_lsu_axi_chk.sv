@@ -1,0 +1,416 @@
+// Data AXI master checker
+
+`include "ceu_defs.vh"
+
+module ceu_lsu_axi_chk (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         rd_cmd_valid,
+    input logic                         rd_cmd_ready,
+    input logic [   `CEU_AXI_TAG_W-1:0] rd_cmd_tag,
+    input logic [  `CEU_AXI_ADDR_W-1:0] rd_cmd_addr,
+    input logic                         rd_cmd_pair,
+    input logic                         rd_cmd_excl,
+    input logic [       `CEU_CTX_W-1:0] rd_cmd_ctx,
+    input logic                         rd_rsp_valid,
+    input logic                         rd_rsp_ready,
+    input logic [   `CEU_AXI_TAG_W-1:0] rd_rsp_tag,
+    input logic                         rd_rsp_half,
+    input logic [                  1:0] rd_rsp_resp,
+    input logic                         wr_cmd_valid,
+    input logic                         wr_cmd_ready,
+    input logic [   `CEU_AXI_TAG_W-1:0] wr_cmd_tag,
+    input logic [  `CEU_AXI_ADDR_W-1:0] wr_cmd_addr,
+    input logic [      `CEU_LINE_W-1:0] wr_cmd_data,
+    input logic [  `CEU_LINE_BYTES-1:0] wr_cmd_strb,
+    input logic                         wr_cmd_excl,
+    input logic [       `CEU_CTX_W-1:0] wr_cmd_ctx,
+    input logic [    `CEU_CONTEXTS-1:0] ctx_busy,
+    input logic                         m_axi_mem_awvalid,
+    input logic                         m_axi_mem_awready,
+    input logic [    `CEU_MEM_ID_W-1:0] m_axi_mem_awid,
+    input logic [  `CEU_AXI_ADDR_W-1:0] m_axi_mem_awaddr,
+    input logic [                  7:0] m_axi_mem_awlen,
+    input logic                         m_axi_mem_awlock,
+    input logic [  `CEU_AXI_USER_W-1:0] m_axi_mem_awuser,
+    input logic                         m_axi_mem_wvalid,
+    input logic                         m_axi_mem_wready,
+    input logic [  `CEU_MEM_DATA_W-1:0] m_axi_mem_wdata,
+    input logic [`CEU_MEM_DATA_W/8-1:0] m_axi_mem_wstrb,
+    input logic                         m_axi_mem_wlast,
+    input logic                         m_axi_mem_bvalid,
+    input logic                         m_axi_mem_bready,
+    input logic [    `CEU_MEM_ID_W-1:0] m_axi_mem_bid,
+    input logic [                  1:0] m_axi_mem_bresp,
+    input logic                         m_axi_mem_arvalid,
+    input logic                         m_axi_mem_arready,
+    input logic [    `CEU_MEM_ID_W-1:0] m_axi_mem_arid,
+    input logic [  `CEU_AXI_ADDR_W-1:0] m_axi_mem_araddr,
+    input logic [                  7:0] m_axi_mem_arlen,
+    input logic                         m_axi_mem_arlock,
+    input logic [  `CEU_AXI_USER_W-1:0] m_axi_mem_aruser,
+    input logic                         m_axi_mem_rvalid,
+    input logic                         m_axi_mem_rready,
+    input logic [    `CEU_MEM_ID_W-1:0] m_axi_mem_rid,
+    input logic [  `CEU_MEM_DATA_W-1:0] m_axi_mem_rdata,
+    input logic [                  1:0] m_axi_mem_rresp,
+    input logic                         m_axi_mem_rlast,
+    // Tag queue flags of the unit
+    input logic [                 15:0] rd_full,
+    input logic [                 15:0] wr_full,
+    input logic [    `CEU_MEM_ID_W-1:0] rd_id,
+    input logic [    `CEU_MEM_ID_W-1:0] wr_id
+);
+
+  localparam int IDS = 16;
+  localparam int CTXS = `CEU_CONTEXTS;
+  localparam int PLAIN_IDS = 12;
+
+  logic ar_fire;
+  logic aw_fire;
+  logic w_fire;
+  logic r_fire;
+  logic b_fire;
+  logic rd_accept;
+  logic wr_accept;
+  int unsigned r_open[IDS];
+  int unsigned b_open[IDS];
+  int unsigned r_beats[IDS];
+  logic [7:0] r_len[IDS][$];
+  logic [1:0] r_ctx[IDS][$];
+  logic [1:0] b_ctx[IDS][$];
+  logic [7:0] head_len[IDS];
+  logic [CTXS-1:0] axi_ctx_open;
+  int w_owed;
+  int w_len_q[$];
+  int aw_len_q[$];
+  int w_beat;
+  logic wr_single;
+  int w_head_len;
+  int aw_head_len;
+
+  assign ar_fire = m_axi_mem_arvalid && m_axi_mem_arready;
+  assign aw_fire = m_axi_mem_awvalid && m_axi_mem_awready;
+  assign w_fire = m_axi_mem_wvalid && m_axi_mem_wready;
+  assign r_fire = m_axi_mem_rvalid && m_axi_mem_rready;
+  assign b_fire = m_axi_mem_bvalid && m_axi_mem_bready;
+  assign rd_accept = rd_cmd_valid && rd_cmd_ready;
+  assign wr_accept = wr_cmd_valid && wr_cmd_ready;
+
+  // Track bursts per ID, in order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) begin
+        r_open[id]  <= 0;
+        b_open[id]  <= 0;
+        r_beats[id] <= 0;
+        r_len[id].delete();
+        r_ctx[id].delete();
+        b_ctx[id].delete();
+      end
+    end else begin
+      if (ar_fire) begin
+        r_len[m_axi_mem_arid].push_back(m_axi_mem_arlen);
+        r_ctx[m_axi_mem_arid].push_back(m_axi_mem_aruser);
+      end
+      if (aw_fire) begin
+        b_ctx[m_axi_mem_awid].push_back(m_axi_mem_awuser);
+      end
+      if (r_fire && r_open[m_axi_mem_rid] != 0) begin
+        r_beats[m_axi_mem_rid] <= m_axi_mem_rlast ? 0 : r_beats[m_axi_mem_rid] + 1;
+        if (m_axi_mem_rlast) begin
+          void'(r_len[m_axi_mem_rid].pop_front());
+          void'(r_ctx[m_axi_mem_rid].pop_front());
+        end
+      end
+      if (b_fire && b_open[m_axi_mem_bid] != 0) begin
+        void'(b_ctx[m_axi_mem_bid].pop_front());
+      end
+      for (int id = 0; id < IDS; id++) begin
+        r_open[id] <= r_open[id] + ((ar_fire && m_axi_mem_arid == id) ? 1 : 0) -
+            ((r_fire && m_axi_mem_rlast && m_axi_mem_rid == id && r_open[id] != 0) ? 1 : 0);
+        b_open[id] <= b_open[id] + ((aw_fire && m_axi_mem_awid == id) ? 1 : 0) -
+            ((b_fire && m_axi_mem_bid == id && b_open[id] != 0) ? 1 : 0);
+      end
+    end
+  end
+
+  always_comb begin
+    axi_ctx_open = '0;
+    for (int id = 0; id < IDS; id++) begin
+      head_len[id] = (r_len[id].size() != 0) ? r_len[id][0] : 8'd0;
+      for (int n = 0; n < r_ctx[id].size(); n++) axi_ctx_open[r_ctx[id][n]] = 1'b1;
+      for (int n = 0; n < b_ctx[id].size(); n++) axi_ctx_open[b_ctx[id][n]] = 1'b1;
+    end
+  end
+
+  // Count W beats owed to accepted AW bursts, which may also run ahead
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_owed <= 0;
+    end else begin
+      w_owed <= w_owed + (aw_fire ? int'(m_axi_mem_awlen) + 1 : 0) - (w_fire ? 1 : 0);
+    end
+  end
+
+  // Beats of each write command, one when its strobes touch one half only
+  assign wr_single = (wr_cmd_strb[63:32] == 32'd0) || (wr_cmd_strb[31:0] == 32'd0);
+  always_comb begin
+    w_head_len  = (w_len_q.size() != 0) ? w_len_q[0] : 0;
+    aw_head_len = (aw_len_q.size() != 0) ? aw_len_q[0] : 0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_len_q.delete();
+      aw_len_q.delete();
+      w_beat <= 0;
+    end else begin
+      if (wr_accept) begin
+        w_len_q.push_back(wr_single ? 1 : 2);
+        aw_len_q.push_back(wr_single ? 1 : 2);
+      end
+      if (w_fire) begin
+        w_beat <= m_axi_mem_wlast ? 0 : w_beat + 1;
+        if (m_axi_mem_wlast && w_len_q.size() != 0) void'(w_len_q.pop_front());
+      end
+      if (aw_fire && aw_len_q.size() != 0) void'(aw_len_q.pop_front());
+    end
+  end
+
+  // Nothing is taken in reset
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !rd_cmd_ready && !wr_cmd_ready && !m_axi_mem_rready && !m_axi_mem_bready);
+
+  // Master channels hold while waiting
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_mem_arvalid && !m_axi_mem_arready |=> m_axi_mem_arvalid && $stable(
+      m_axi_mem_arid
+  ) && $stable(
+      m_axi_mem_araddr
+  ) && $stable(
+      m_axi_mem_arlen
+  ) && $stable(
+      m_axi_mem_arlock
+  ) && $stable(
+      m_axi_mem_aruser
+  ));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_mem_awvalid && !m_axi_mem_awready |=> m_axi_mem_awvalid && $stable(
+      m_axi_mem_awid
+  ) && $stable(
+      m_axi_mem_awaddr
+  ) && $stable(
+      m_axi_mem_awlen
+  ) && $stable(
+      m_axi_mem_awlock
+  ) && $stable(
+      m_axi_mem_awuser
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_mem_wvalid && !m_axi_mem_wready |=> m_axi_mem_wvalid && $stable(
+      m_axi_mem_wdata
+  ) && $stable(
+      m_axi_mem_wstrb
+  ) && $stable(
+      m_axi_mem_wlast
+  ));
+  a_rd_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_rsp_valid && !rd_rsp_ready |=> rd_rsp_valid && $stable(
+      rd_rsp_tag
+  ) && $stable(
+      rd_rsp_half
+  ) && $stable(
+      rd_rsp_resp
+  ));
+
+  // Slave and command channels hold while waiting, as the other side must
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_mem_rvalid && !m_axi_mem_rready |=> m_axi_mem_rvalid && $stable(
+      m_axi_mem_rid
+  ) && $stable(
+      m_axi_mem_rdata
+  ) && $stable(
+      m_axi_mem_rresp
+  ) && $stable(
+      m_axi_mem_rlast
+  ));
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_mem_bvalid && !m_axi_mem_bready |=> m_axi_mem_bvalid && $stable(
+      m_axi_mem_bid
+  ) && $stable(
+      m_axi_mem_bresp
+  ));
+  a_rd_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(
+      rd_cmd_tag
+  ) && $stable(
+      rd_cmd_addr
+  ) && $stable(
+      rd_cmd_pair
+  ) && $stable(
+      rd_cmd_excl
+  ) && $stable(
+      rd_cmd_ctx
+  ));
+  a_wr_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
+      wr_cmd_tag
+  ) && $stable(
+      wr_cmd_addr
+  ) && $stable(
+      wr_cmd_data
+  ) && $stable(
+      wr_cmd_strb
+  ) && $stable(
+      wr_cmd_excl
+  ) && $stable(
+      wr_cmd_ctx
+  ));
+
+  // Burst shapes and IDs
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_mem_arvalid |-> (m_axi_mem_arlen == 8'd1 && m_axi_mem_araddr[5:0] == 6'd0) ||
+      (m_axi_mem_arlen == 8'd3 && m_axi_mem_araddr[6:0] == 7'd0));
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_mem_awvalid |-> (m_axi_mem_awlen == 8'd1 && m_axi_mem_awaddr[5:0] == 6'd0) ||
+      (m_axi_mem_awlen == 8'd0 && m_axi_mem_awaddr[4:0] == 5'd0));
+  a_ar_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_mem_arvalid |-> (m_axi_mem_arlock == (m_axi_mem_arid >= PLAIN_IDS)));
+  a_aw_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_mem_awvalid |-> (m_axi_mem_awlock == (m_axi_mem_awid >= PLAIN_IDS)));
+  a_rd_excl_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_accept && rd_cmd_excl |-> rd_id == {2'b11, rd_cmd_tag[1:0]});
+  a_wr_excl_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_accept && wr_cmd_excl |-> wr_id == {2'b11, wr_cmd_tag[1:0]});
+
+  // Tag queues: a command is taken only into a queue with room
+  a_rd_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_accept |-> !rd_full[rd_id]);
+  a_wr_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_accept |-> !wr_full[wr_id]);
+
+  // Responses only for IDs with a burst outstanding, rlast on the last beat
+  a_r_open :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> r_open[m_axi_mem_rid] != 0);
+  a_b_open :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> b_open[m_axi_mem_bid] != 0);
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire && r_open[m_axi_mem_rid] != 0 |->
+      (m_axi_mem_rlast == (r_beats[m_axi_mem_rid] == head_len[m_axi_mem_rid])));
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_fire |-> (w_head_len != 0) && (m_axi_mem_wlast == (w_beat == w_head_len - 1)));
+  a_aw_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_fire |-> (aw_head_len == int'(m_axi_mem_awlen) + 1));
+
+  // Bursts outstanding per ID stay within the tag queues
+  generate
+    for (genvar id = 0; id < IDS; id++) begin : g_id
+      a_rd_id_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) r_open[id] <= 16);
+      a_wr_id_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) b_open[id] <= 8);
+    end
+  endgenerate
+
+  // A context with a transaction on the bus is busy
+  generate
+    for (genvar c = 0; c < CTXS; c++) begin : g_ctx
+      a_ctx_busy :
+      assert property (@(posedge clk) disable iff (!rst_n) axi_ctx_open[c] |-> ctx_busy[c]);
+    end
+  endgenerate
+
+  // Cases the tests must reach
+  c_interleave :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_fire && !m_axi_mem_rlast ##1 r_fire && $changed(
+      m_axi_mem_rid
+  ));
+  c_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && m_axi_mem_arlen == 8'd3);
+  c_single_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_mem_awlen == 8'd0);
+  c_w_before_aw :
+  cover property (@(posedge clk) disable iff (!rst_n) w_fire && w_owed <= 0 && !aw_fire);
+  c_excl :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && m_axi_mem_arlock);
+
+endmodule
+
+bind ceu_lsu_axi ceu_lsu_axi_chk u_lsu_axi_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rd_cmd_valid     (rd_cmd_valid),
+    .rd_cmd_ready     (rd_cmd_ready),
+    .rd_cmd_tag       (rd_cmd_tag),
+    .rd_cmd_addr      (rd_cmd_addr),
+    .rd_cmd_pair      (rd_cmd_pair),
+    .rd_cmd_excl      (rd_cmd_excl),
+    .rd_cmd_ctx       (rd_cmd_ctx),
+    .rd_rsp_valid     (rd_rsp_valid),
+    .rd_rsp_ready     (rd_rsp_ready),
+    .rd_rsp_tag       (rd_rsp_tag),
+    .rd_rsp_half      (rd_rsp_half),
+    .rd_rsp_resp      (rd_rsp_resp),
+    .wr_cmd_valid     (wr_cmd_valid),
+    .wr_cmd_ready     (wr_cmd_ready),
+    .wr_cmd_tag       (wr_cmd_tag),
+    .wr_cmd_addr      (wr_cmd_addr),
+    .wr_cmd_data      (wr_cmd_data),
+    .wr_cmd_strb      (wr_cmd_strb),
+    .wr_cmd_excl      (wr_cmd_excl),
+    .wr_cmd_ctx       (wr_cmd_ctx),
+    .ctx_busy         (ctx_busy),
+    .m_axi_mem_awvalid(m_axi_mem_awvalid),
+    .m_axi_mem_awready(m_axi_mem_awready),
+    .m_axi_mem_awid   (m_axi_mem_awid),
+    .m_axi_mem_awaddr (m_axi_mem_awaddr),
+    .m_axi_mem_awlen  (m_axi_mem_awlen),
+    .m_axi_mem_awlock (m_axi_mem_awlock),
+    .m_axi_mem_awuser (m_axi_mem_awuser),
+    .m_axi_mem_wvalid (m_axi_mem_wvalid),
+    .m_axi_mem_wready (m_axi_mem_wready),
+    .m_axi_mem_wdata  (m_axi_mem_wdata),
+    .m_axi_mem_wstrb  (m_axi_mem_wstrb),
+    .m_axi_mem_wlast  (m_axi_mem_wlast),
+    .m_axi_mem_bvalid (m_axi_mem_bvalid),
+    .m_axi_mem_bready (m_axi_mem_bready),
+    .m_axi_mem_bid    (m_axi_mem_bid),
+    .m_axi_mem_bresp  (m_axi_mem_bresp),
+    .m_axi_mem_arvalid(m_axi_mem_arvalid),
+    .m_axi_mem_arready(m_axi_mem_arready),
+    .m_axi_mem_arid   (m_axi_mem_arid),
+    .m_axi_mem_araddr (m_axi_mem_araddr),
+    .m_axi_mem_arlen  (m_axi_mem_arlen),
+    .m_axi_mem_arlock (m_axi_mem_arlock),
+    .m_axi_mem_aruser (m_axi_mem_aruser),
+    .m_axi_mem_rvalid (m_axi_mem_rvalid),
+    .m_axi_mem_rready (m_axi_mem_rready),
+    .m_axi_mem_rid    (m_axi_mem_rid),
+    .m_axi_mem_rdata  (m_axi_mem_rdata),
+    .m_axi_mem_rresp  (m_axi_mem_rresp),
+    .m_axi_mem_rlast  (m_axi_mem_rlast),
+    .rd_full          (rd_full),
+    .wr_full          (wr_full),
+    .rd_id            (rd_id),
+    .wr_id            (wr_id)
+);

@@ -1,0 +1,149 @@
+// Shared local memory checker
+
+`include "ceu_defs.vh"
+
+module ceu_lsu_slm_chk (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        in_valid,
+    input logic                        in_ready,
+    input logic [       `CEU_LI_W-1:0] in_bus,
+    input logic [`CEU_CONTEXTS*17-1:0] cfg_slm_base,
+    input logic [`CEU_CONTEXTS*17-1:0] cfg_slm_limit,
+    input logic [   `CEU_CONTEXTS-1:0] slm_zero_req,
+    input logic [   `CEU_CONTEXTS-1:0] slm_zero_busy,
+    input logic                        piece_valid,
+    input logic                        piece_ready,
+    input logic [       `CEU_LP_W-1:0] piece_bus,
+    input logic [   `CEU_CONTEXTS-1:0] ctx_busy,
+    // Pass, queue and zeroing state of the unit
+    input logic                        issue,
+    input logic [   `CEU_CHANNELS-1:0] served,
+    input logic [   `CEU_CHANNELS-1:0] cur_remaining_reg,
+    input logic                        cur_valid_reg,
+    input logic [      `CEU_CTX_W-1:0] cur_ctx_reg,
+    input logic [                 2:0] fifo_count_reg,
+    input logic                        d_piece_reg,
+    input logic                        atom_push,
+    input logic                        head_last,
+    input logic                        zero_write,
+    input logic [                 9:0] zero_row_reg,
+    input logic [      `CEU_CTX_W-1:0] zero_ctx_reg
+);
+
+  localparam int CTXS = `CEU_CONTEXTS;
+  localparam int FIFO_DEPTH = 4;
+
+  logic piece_fire;
+  logic [`CEU_CHANNELS-1:0] piece_seen;
+  logic [16:0] zero_addr;
+  logic [16:0] zero_base;
+  logic [16:0] zero_limit;
+
+  assign piece_fire = piece_valid && piece_ready;
+  assign zero_addr  = {zero_row_reg, 7'd0};
+  assign zero_base  = cfg_slm_base[17*zero_ctx_reg+:17];
+  assign zero_limit = cfg_slm_limit[17*zero_ctx_reg+:17];
+
+  // Channels already completed for the instruction at the head
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      piece_seen <= '0;
+    end else if (piece_fire) begin
+      piece_seen <= head_last ? '0 : (piece_seen | piece_bus[`CEU_LP_MASK]);
+    end
+  end
+
+  // Handshakes
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !in_ready);
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready |=> in_valid && $stable(
+      in_bus
+  ));
+  a_piece_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_valid && !piece_ready |=> piece_valid && $stable(
+      piece_bus
+  ));
+
+  // Piece queue occupancy
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count_reg <= FIFO_DEPTH);
+  a_queue_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_piece_reg || atom_push |-> fifo_count_reg < FIFO_DEPTH);
+  a_queue_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(d_piece_reg && atom_push));
+  a_queue_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) piece_valid == (fifo_count_reg != 0));
+
+  // No channel is served twice
+  a_served_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> (served & ~cur_remaining_reg) == '0);
+  a_piece_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_fire |-> (piece_bus[`CEU_LP_MASK] & piece_seen) == '0);
+  a_piece_not_raw :
+  assert property (@(posedge clk) disable iff (!rst_n) piece_valid |-> !piece_bus[`CEU_LP_RAW]);
+
+  // Zeroing writes only inside the window, and is seen as busy
+  a_zero_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_write |-> (zero_addr >= zero_base) && (zero_addr < zero_limit));
+  a_zero_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) zero_write |-> slm_zero_busy[zero_ctx_reg]);
+
+  generate
+    for (genvar c = 0; c < CTXS; c++) begin : g_ctx
+      a_zero_req_busy :
+      assert property (@(posedge clk) disable iff (!rst_n) slm_zero_req[c] |=> slm_zero_busy[c]);
+      a_ctx_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cur_valid_reg && (cur_ctx_reg == c) |-> ctx_busy[c]);
+    end
+  endgenerate
+
+  // Cases the tests must reach
+  c_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) issue && (cur_remaining_reg & ~served) != '0);
+  c_kill_piece :
+  cover property (@(posedge clk) disable iff (!rst_n) piece_fire && piece_bus[`CEU_LP_ERR]);
+  c_zero_under_traffic :
+  cover property (@(posedge clk) disable iff (!rst_n) zero_write && cur_valid_reg);
+  c_atom_chain :
+  cover property (@(posedge clk) disable iff (!rst_n) atom_push [* 8]);
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fifo_count_reg == FIFO_DEPTH);
+
+endmodule
+
+bind ceu_lsu_slm ceu_lsu_slm_chk u_lsu_slm_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .in_valid         (in_valid),
+    .in_ready         (in_ready),
+    .in_bus           (in_bus),
+    .cfg_slm_base     (cfg_slm_base),
+    .cfg_slm_limit    (cfg_slm_limit),
+    .slm_zero_req     (slm_zero_req),
+    .slm_zero_busy    (slm_zero_busy),
+    .piece_valid      (piece_valid),
+    .piece_ready      (piece_ready),
+    .piece_bus        (piece_bus),
+    .ctx_busy         (ctx_busy),
+    .issue            (issue),
+    .served           (served),
+    .cur_remaining_reg(cur_remaining_reg),
+    .cur_valid_reg    (cur_valid_reg),
+    .cur_ctx_reg      (cur_ctx_reg),
+    .fifo_count_reg   (fifo_count_reg),
+    .d_piece_reg      (d_piece_reg),
+    .atom_push        (atom_push),
+    .head_last        (head_last),
+    .zero_write       (zero_write),
+    .zero_row_reg     (zero_row_reg),
+    .zero_ctx_reg     (zero_ctx_reg)
+);

@@ -1,0 +1,658 @@
+// Data AXI master unit test
+
+`include "ceu_defs.vh"
+
+module tb_ceu_lsu_axi;
+
+  localparam int Ids = 16;
+  localparam int Ctxs = `CEU_CONTEXTS;
+  localparam logic [31:0] ReadBase = 32'h1000_0000;
+  localparam logic [31:0] WriteBase = 32'h2000_0000;
+
+  typedef struct {
+    logic [7:0]  tag;
+    logic [31:0] addr;
+    bit          pair;
+    bit          excl;
+    int          ctx;
+    int          lines_left;
+  } rd_cmd_t;
+
+  typedef struct {
+    logic [7:0]   tag;
+    logic [31:0]  addr;
+    logic [511:0] data;
+    logic [63:0]  strb;
+    bit           excl;
+    int           ctx;
+  } wr_cmd_t;
+
+  typedef struct {
+    logic [31:0] addr;
+    int          beats;
+    int          sent;
+    bit          lock;
+    logic [1:0]  resp[4];
+  } burst_t;
+
+  typedef struct {
+    logic [3:0]  id;
+    logic [31:0] addr;
+    int          beats;
+    bit          lock;
+  } aw_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  logic rd_cmd_valid;
+  logic rd_cmd_ready;
+  logic [7:0] rd_cmd_tag;
+  logic [31:0] rd_cmd_addr;
+  logic rd_cmd_pair;
+  logic rd_cmd_excl;
+  logic [1:0] rd_cmd_ctx;
+  logic rd_rsp_valid;
+  logic rd_rsp_ready;
+  logic [7:0] rd_rsp_tag;
+  logic rd_rsp_half;
+  logic [511:0] rd_rsp_data;
+  logic [1:0] rd_rsp_resp;
+  logic wr_cmd_valid;
+  logic wr_cmd_ready;
+  logic [7:0] wr_cmd_tag;
+  logic [31:0] wr_cmd_addr;
+  logic [511:0] wr_cmd_data;
+  logic [63:0] wr_cmd_strb;
+  logic wr_cmd_excl;
+  logic [1:0] wr_cmd_ctx;
+  logic wr_rsp_valid;
+  logic [7:0] wr_rsp_tag;
+  logic [1:0] wr_rsp_resp;
+  logic [Ctxs-1:0] ctx_busy;
+
+  logic awvalid;
+  logic awready;
+  logic [3:0] awid;
+  logic [31:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic [3:0] awqos;
+  logic [1:0] awuser;
+  logic wvalid;
+  logic wready;
+  logic [255:0] wdata;
+  logic [31:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [3:0] bid;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [3:0] arid;
+  logic [31:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arlock;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic [3:0] arqos;
+  logic [1:0] aruser;
+  logic rvalid;
+  logic rready;
+  logic [3:0] rid;
+  logic [255:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+
+  // Testbench state
+  rd_cmd_t rd_open[int];
+  wr_cmd_t wr_open[int];
+  burst_t r_queue[Ids][$];
+  aw_t aw_queue[$];
+  logic [255:0] w_data_queue[$];
+  logic [31:0] w_strb_queue[$];
+  bit w_last_queue[$];
+  logic [7:0] b_queue_resp[Ids][$];
+  bit b_queue_lock[Ids][$];
+  logic [7:0] memory[logic [31:0]];
+  logic [7:0] expect_memory[logic [31:0]];
+  logic [1:0] line_resp[int];
+  logic [1:0] resp_expected[$];
+  bit excl_rd_busy[4];
+  bit excl_wr_busy[4];
+  int busy_count[Ctxs];
+  int passed = 0;
+  int failed = 0;
+  int reads_done = 0;
+  int writes_done = 0;
+  int rd_tag_next = 0;
+  int wr_tag_next = 0;
+  int ready_percent = 70;
+  int seed;
+  bit stop_traffic = 0;
+
+  always #5 clk = ~clk;
+
+  ceu_lsu_axi u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_cmd_valid     (rd_cmd_valid),
+      .rd_cmd_ready     (rd_cmd_ready),
+      .rd_cmd_tag       (rd_cmd_tag),
+      .rd_cmd_addr      (rd_cmd_addr),
+      .rd_cmd_pair      (rd_cmd_pair),
+      .rd_cmd_excl      (rd_cmd_excl),
+      .rd_cmd_ctx       (rd_cmd_ctx),
+      .rd_rsp_valid     (rd_rsp_valid),
+      .rd_rsp_ready     (rd_rsp_ready),
+      .rd_rsp_tag       (rd_rsp_tag),
+      .rd_rsp_half      (rd_rsp_half),
+      .rd_rsp_data      (rd_rsp_data),
+      .rd_rsp_resp      (rd_rsp_resp),
+      .wr_cmd_valid     (wr_cmd_valid),
+      .wr_cmd_ready     (wr_cmd_ready),
+      .wr_cmd_tag       (wr_cmd_tag),
+      .wr_cmd_addr      (wr_cmd_addr),
+      .wr_cmd_data      (wr_cmd_data),
+      .wr_cmd_strb      (wr_cmd_strb),
+      .wr_cmd_excl      (wr_cmd_excl),
+      .wr_cmd_ctx       (wr_cmd_ctx),
+      .wr_rsp_valid     (wr_rsp_valid),
+      .wr_rsp_tag       (wr_rsp_tag),
+      .wr_rsp_resp      (wr_rsp_resp),
+      .ctx_busy         (ctx_busy),
+      .m_axi_mem_awvalid(awvalid),
+      .m_axi_mem_awready(awready),
+      .m_axi_mem_awid   (awid),
+      .m_axi_mem_awaddr (awaddr),
+      .m_axi_mem_awlen  (awlen),
+      .m_axi_mem_awsize (awsize),
+      .m_axi_mem_awburst(awburst),
+      .m_axi_mem_awlock (awlock),
+      .m_axi_mem_awcache(awcache),
+      .m_axi_mem_awprot (awprot),
+      .m_axi_mem_awqos  (awqos),
+      .m_axi_mem_awuser (awuser),
+      .m_axi_mem_wvalid (wvalid),
+      .m_axi_mem_wready (wready),
+      .m_axi_mem_wdata  (wdata),
+      .m_axi_mem_wstrb  (wstrb),
+      .m_axi_mem_wlast  (wlast),
+      .m_axi_mem_bvalid (bvalid),
+      .m_axi_mem_bready (bready),
+      .m_axi_mem_bid    (bid),
+      .m_axi_mem_bresp  (bresp),
+      .m_axi_mem_arvalid(arvalid),
+      .m_axi_mem_arready(arready),
+      .m_axi_mem_arid   (arid),
+      .m_axi_mem_araddr (araddr),
+      .m_axi_mem_arlen  (arlen),
+      .m_axi_mem_arsize (arsize),
+      .m_axi_mem_arburst(arburst),
+      .m_axi_mem_arlock (arlock),
+      .m_axi_mem_arcache(arcache),
+      .m_axi_mem_arprot (arprot),
+      .m_axi_mem_arqos  (arqos),
+      .m_axi_mem_aruser (aruser),
+      .m_axi_mem_rvalid (rvalid),
+      .m_axi_mem_rready (rready),
+      .m_axi_mem_rid    (rid),
+      .m_axi_mem_rdata  (rdata),
+      .m_axi_mem_rresp  (rresp),
+      .m_axi_mem_rlast  (rlast)
+  );
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $error("tb_ceu_lsu_axi: %s", what);
+    end
+  endtask
+
+  // Read-only memory: each word is a function of its address
+  function automatic logic [31:0] word_at(logic [31:0] addr);
+    return (addr * 32'h9E37_79B1) ^ 32'h5BD1_E995;
+  endfunction
+
+  function automatic logic [255:0] beat_at(logic [31:0] addr);
+    logic [255:0] beat;
+    for (int k = 0; k < 8; k++) beat[32*k+:32] = word_at(addr + 4 * k);
+    return beat;
+  endfunction
+
+  function automatic logic [1:0] rank(logic [1:0] resp);
+    case (resp)
+      `CEU_RESP_EXOKAY: return 0;
+      `CEU_RESP_OKAY: return 1;
+      `CEU_RESP_SLVERR: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] random_resp(bit lock);
+    int pick = $urandom_range(0, 99);
+    if (pick < 4) return `CEU_RESP_SLVERR;
+    if (pick < 6) return `CEU_RESP_DECERR;
+    if (lock && pick < 90) return `CEU_RESP_EXOKAY;
+    return `CEU_RESP_OKAY;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Slave: address channels
+  // ---------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    arready <= ($urandom_range(0, 99) < ready_percent);
+    awready <= ($urandom_range(0, 99) < ready_percent);
+    wready  <= ($urandom_range(0, 99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready) begin
+      automatic burst_t burst;
+      burst.addr  = araddr;
+      burst.beats = int'(arlen) + 1;
+      burst.sent  = 0;
+      burst.lock  = arlock;
+      for (int k = 0; k < 4; k++) burst.resp[k] = random_resp(arlock);
+      r_queue[arid].push_back(burst);
+      check(arsize == 3'd5 && arburst == 2'b01 && (arlen == 8'd1 || arlen == 8'd3), $sformatf(
+            "read burst shape len %0d size %0d burst %0d", arlen, arsize, arburst));
+      check(arcache == 4'b0011 && arprot == 3'b010 && arqos == 4'd0, "read attributes");
+    end
+    if (rst_n && awvalid && awready) begin
+      automatic aw_t aw;
+      aw.id = awid;
+      aw.addr = awaddr;
+      aw.beats = int'(awlen) + 1;
+      aw.lock = awlock;
+      aw_queue.push_back(aw);
+      check(awsize == 3'd5 && awburst == 2'b01 && (awlen <= 8'd1), $sformatf(
+            "write burst shape len %0d size %0d burst %0d", awlen, awsize, awburst));
+      check(awcache == 4'b0011 && awprot == 3'b010 && awqos == 4'd0, "write attributes");
+    end
+    if (rst_n && wvalid && wready) begin
+      w_data_queue.push_back(wdata);
+      w_strb_queue.push_back(wstrb);
+      w_last_queue.push_back(wlast);
+    end
+  end
+
+  // Apply complete writes in address order and queue their responses
+  always @(posedge clk) begin
+    if (rst_n && aw_queue.size() != 0 && w_data_queue.size() >= aw_queue[0].beats) begin
+      automatic aw_t aw = aw_queue.pop_front();
+      for (int n = 0; n < aw.beats; n++) begin
+        automatic logic [255:0] data = w_data_queue.pop_front();
+        automatic logic [31:0] strb = w_strb_queue.pop_front();
+        automatic bit last = w_last_queue.pop_front();
+        check(last == (n == aw.beats - 1), "wlast not on the last beat");
+        for (int k = 0; k < 32; k++) begin
+          if (strb[k]) memory[aw.addr+32*n+k] = data[8*k+:8];
+        end
+      end
+      b_queue_resp[aw.id].push_back(random_resp(aw.lock));
+      b_queue_lock[aw.id].push_back(aw.lock);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Slave: read data, interleaved across IDs, in order within one
+  // ---------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+    end else if (!rvalid || rready) begin
+      automatic int candidates[$];
+      if (rvalid && rready) begin
+        // Expect the worst response of the line's two beats
+        automatic int key = {rid, 4'(r_queue[rid][0].sent / 2)};
+        if (r_queue[rid][0].sent % 2 == 0) begin
+          line_resp[key] = rresp;
+        end else begin
+          resp_expected.push_back((rank(rresp) > rank(line_resp[key])) ? rresp : line_resp[key]);
+        end
+        r_queue[rid][0].sent++;
+        if (r_queue[rid][0].sent == r_queue[rid][0].beats) void'(r_queue[rid].pop_front());
+      end
+      for (int id = 0; id < Ids; id++) if (r_queue[id].size() != 0) candidates.push_back(id);
+      if (candidates.size() != 0 && $urandom_range(0, 99) < ready_percent) begin
+        automatic int id = candidates[$urandom_range(0, candidates.size()-1)];
+        automatic burst_t burst = r_queue[id][0];
+        rvalid <= 1'b1;
+        rid <= 4'(id);
+        rdata <= beat_at(burst.addr + 32 * burst.sent);
+        rresp <= burst.resp[burst.sent];
+        rlast <= (burst.sent == burst.beats - 1);
+      end else begin
+        rvalid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bvalid <= 1'b0;
+    end else if (!bvalid || bready) begin
+      automatic int candidates[$];
+      for (int id = 0; id < Ids; id++) if (b_queue_resp[id].size() != 0) candidates.push_back(id);
+      if (candidates.size() != 0 && $urandom_range(0, 99) < ready_percent) begin
+        automatic int id = candidates[$urandom_range(0, candidates.size()-1)];
+        bvalid <= 1'b1;
+        bid <= 4'(id);
+        bresp <= b_queue_resp[id].pop_front();
+        void'(b_queue_lock[id].pop_front());
+      end else begin
+        bvalid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Command side checks
+  // ---------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    rd_rsp_ready <= rst_n && ($urandom_range(0, 99) < ready_percent);
+  end
+
+  // Busy count per context, moved on the same edges as the unit's and
+  // compared between edges
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < Ctxs; c++) begin
+        check(ctx_busy[c] == (busy_count[c] != 0), $sformatf(
+              "ctx_busy[%0d] %0d with %0d commands outstanding", c, ctx_busy[c], busy_count[c]));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rd_rsp_valid && rd_rsp_ready) begin
+      automatic int tag = rd_rsp_tag;
+      if (!rd_open.exists(tag)) begin
+        check(0, $sformatf("read response for tag %0d with no read outstanding", tag));
+      end else begin
+        automatic rd_cmd_t cmd = rd_open[tag];
+        automatic logic [31:0] line_addr = cmd.addr + 64 * rd_rsp_half;
+        automatic logic [511:0] want = {beat_at(line_addr + 32), beat_at(line_addr)};
+        check(rd_rsp_data === want, $sformatf("read tag %0d half %0d data", tag, rd_rsp_half));
+        check(cmd.pair || !rd_rsp_half, $sformatf("read tag %0d half 1 of a single line", tag));
+        check(rd_rsp_half == ((cmd.pair ? 2 : 1) - cmd.lines_left), $sformatf(
+              "read tag %0d lines out of order", tag));
+        cmd.lines_left--;
+        rd_open[tag] = cmd;
+        if (cmd.lines_left == 0) begin
+          rd_open.delete(tag);
+          reads_done++;
+          busy_count[cmd.ctx]--;
+          if (cmd.excl) excl_rd_busy[tag%4] = 0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rd_rsp_valid && rd_rsp_ready) begin
+      if (resp_expected.size() == 0) check(0, "read response with no line assembled");
+      else check(rd_rsp_resp == resp_expected.pop_front(), "read line response not the worst beat");
+    end
+  end
+
+  logic [1:0] b_expected[$];
+  always @(posedge clk) begin
+    if (rst_n && bvalid && bready) b_expected.push_back(bresp);
+    if (rst_n && wr_rsp_valid) begin
+      automatic int tag = wr_rsp_tag;
+      if (!wr_open.exists(tag)) begin
+        check(0, $sformatf("write response for tag %0d with no write outstanding", tag));
+      end else begin
+        automatic wr_cmd_t cmd = wr_open[tag];
+        if (b_expected.size() == 0) check(0, "write response with no B taken");
+        else check(wr_rsp_resp == b_expected.pop_front(), "write response code");
+        wr_open.delete(tag);
+        writes_done++;
+        busy_count[cmd.ctx]--;
+        if (cmd.excl) excl_wr_busy[tag%4] = 0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Command drivers
+  // ---------------------------------------------------------------------
+
+  task automatic read_traffic(input int count);
+    for (int n = 0; n < count && !stop_traffic; n++) begin
+      rd_cmd_t cmd;
+      int tag;
+      bit excl = ($urandom_range(0, 9) == 0);
+      int seq_index = $urandom_range(0, 3);
+      while (rd_open.size() >= 128 || (excl && excl_rd_busy[seq_index])) @(posedge clk);
+      if (stop_traffic) break;
+      do begin
+        tag = rd_tag_next;
+        rd_tag_next = (rd_tag_next + 1) % 256;
+      end while (rd_open.exists(
+          tag
+      ) || (excl && (tag % 4 != seq_index)));
+      cmd.tag = 8'(tag);
+      cmd.pair = excl ? 0 : $urandom_range(0, 1);
+      cmd.addr = ReadBase +
+          (cmd.pair ? 128 * $urandom_range(0, 4095) : 64 * $urandom_range(0, 8191));
+      cmd.excl = excl;
+      cmd.ctx = $urandom_range(0, Ctxs - 1);
+      cmd.lines_left = cmd.pair ? 2 : 1;
+      rd_cmd_valid <= 1'b1;
+      rd_cmd_tag   <= cmd.tag;
+      rd_cmd_addr  <= cmd.addr;
+      rd_cmd_pair  <= cmd.pair;
+      rd_cmd_excl  <= cmd.excl;
+      rd_cmd_ctx   <= 2'(cmd.ctx);
+      // A command once offered stays offered until taken or reset
+      do @(posedge clk); while (!(rd_cmd_ready && rst_n) && rst_n);
+      rd_cmd_valid <= 1'b0;
+      if (rd_cmd_ready && rst_n) begin
+        rd_open[tag] = cmd;
+        busy_count[cmd.ctx]++;
+        if (excl) excl_rd_busy[seq_index] = 1;
+      end
+      repeat ($urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : 0) @(posedge clk);
+    end
+  endtask
+
+  // Writes go to lines that no outstanding write touches, so the order in
+  // which the slave applies them does not matter
+  task automatic write_traffic(input int count);
+    for (int n = 0; n < count && !stop_traffic; n++) begin
+      wr_cmd_t cmd;
+      int tag;
+      bit excl = ($urandom_range(0, 9) == 0);
+      int seq_index = $urandom_range(0, 3);
+      bit clash;
+      while (wr_open.size() >= 64 || (excl && excl_wr_busy[seq_index])) @(posedge clk);
+      if (stop_traffic) break;
+      do begin
+        tag = wr_tag_next;
+        wr_tag_next = (wr_tag_next + 1) % 256;
+      end while (wr_open.exists(
+          tag
+      ) || (excl && (tag % 4 != seq_index)));
+      do begin
+        cmd.addr = WriteBase + 64 * $urandom_range(0, 255);
+        clash = 0;
+        foreach (wr_open[t]) if (wr_open[t].addr == cmd.addr) clash = 1;
+      end while (clash);
+      cmd.tag = 8'(tag);
+      for (int k = 0; k < 16; k++) cmd.data[32*k+:32] = $urandom();
+      case ($urandom_range(
+          0, 4
+      ))
+        0: cmd.strb = {32'd0, 32'($urandom())};
+        1: cmd.strb = {32'($urandom()), 32'd0};
+        2: cmd.strb = '1;
+        3: cmd.strb = 64'd0;
+        default: cmd.strb = {32'($urandom()), 32'($urandom())};
+      endcase
+      cmd.excl = excl;
+      cmd.ctx  = $urandom_range(0, Ctxs - 1);
+      wr_cmd_valid <= 1'b1;
+      wr_cmd_tag   <= cmd.tag;
+      wr_cmd_addr  <= cmd.addr;
+      wr_cmd_data  <= cmd.data;
+      wr_cmd_strb  <= cmd.strb;
+      wr_cmd_excl  <= cmd.excl;
+      wr_cmd_ctx   <= 2'(cmd.ctx);
+      // A command once offered stays offered until taken or reset
+      do @(posedge clk); while (!(wr_cmd_ready && rst_n) && rst_n);
+      wr_cmd_valid <= 1'b0;
+      if (wr_cmd_ready && rst_n) begin
+        wr_open[tag] = cmd;
+        busy_count[cmd.ctx]++;
+        if (excl) excl_wr_busy[seq_index] = 1;
+        for (int k = 0; k < 64; k++) if (cmd.strb[k]) expect_memory[cmd.addr+k] = cmd.data[8*k+:8];
+      end
+      repeat ($urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : 0) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_idle();
+    int n = 0;
+    while ((rd_open.size() != 0 || wr_open.size() != 0) && n < 50000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(n < 50000, "commands still outstanding");
+    repeat (2) @(posedge clk);
+    check(ctx_busy == 0, "ctx_busy high with nothing outstanding");
+  endtask
+
+  task automatic check_memory();
+    int bytes = 0;
+    foreach (expect_memory[a]) begin
+      check(memory.exists(a) && memory[a] == expect_memory[a], $sformatf("memory byte %08h", a));
+      bytes++;
+    end
+    foreach (memory[a]) check(expect_memory.exists(a), $sformatf("stray write to %08h", a));
+    $display("tb_ceu_lsu_axi: %0d written bytes compared", bytes);
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    check(!rd_cmd_ready && !wr_cmd_ready && !rready && !bready, "ready high in reset");
+    check(!arvalid && !awvalid && !wvalid, "valid high in reset");
+    for (int id = 0; id < Ids; id++) begin
+      r_queue[id].delete();
+      b_queue_resp[id].delete();
+      b_queue_lock[id].delete();
+    end
+    aw_queue.delete();
+    w_data_queue.delete();
+    w_strb_queue.delete();
+    w_last_queue.delete();
+    rd_open.delete();
+    wr_open.delete();
+    resp_expected.delete();
+    b_expected.delete();
+    line_resp.delete();
+    memory.delete();
+    expect_memory.delete();
+    for (int c = 0; c < Ctxs; c++) busy_count[c] = 0;
+    for (int s = 0; s < 4; s++) begin
+      excl_rd_busy[s] = 0;
+      excl_wr_busy[s] = 0;
+    end
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) $fatal(1, "tb_ceu_lsu_axi: +SEED missing");
+    void'($urandom(seed));
+    rd_cmd_valid = 1'b0;
+    wr_cmd_valid = 1'b0;
+    rvalid = 1'b0;
+    bvalid = 1'b0;
+    do_reset();
+
+    $display("tb_ceu_lsu_axi: reads and writes, ready 70%% of cycles");
+    fork
+      read_traffic(3000);
+      write_traffic(1500);
+    join
+    wait_idle();
+    check_memory();
+
+    $display("tb_ceu_lsu_axi: reads and writes, ready every cycle");
+    ready_percent = 100;
+    fork
+      read_traffic(2000);
+      write_traffic(1000);
+    join
+    wait_idle();
+    check_memory();
+
+    $display("tb_ceu_lsu_axi: reads and writes, ready 25%% of cycles");
+    ready_percent = 25;
+    fork
+      read_traffic(1000);
+      write_traffic(500);
+    join
+    wait_idle();
+    check_memory();
+
+    $display("tb_ceu_lsu_axi: reset in mid traffic");
+    ready_percent = 60;
+    fork
+      read_traffic(1000);
+      write_traffic(1000);
+      begin
+        repeat (800) @(posedge clk);
+        stop_traffic = 1;
+        do_reset();
+      end
+    join
+    stop_traffic = 0;
+
+    // A command in the first cycle after reset is taken
+    rd_cmd_valid <= 1'b1;
+    rd_cmd_tag   <= 8'd7;
+    rd_cmd_addr  <= ReadBase;
+    rd_cmd_pair  <= 1'b1;
+    rd_cmd_excl  <= 1'b0;
+    rd_cmd_ctx   <= 2'd3;
+    @(posedge clk);
+    check(rd_cmd_ready, "read command not taken in the first cycle after reset");
+    rd_open[7] = '{tag: 8'd7, addr: ReadBase, pair: 1, excl: 0, ctx: 3, lines_left: 2};
+    busy_count[3]++;
+    rd_cmd_valid <= 1'b0;
+    fork
+      read_traffic(500);
+      write_traffic(300);
+    join
+    wait_idle();
+    check_memory();
+
+    $display("tb_ceu_lsu_axi: %0d reads and %0d writes completed", reads_done, writes_done);
+    check(reads_done > 6000 && writes_done > 3000, "too few commands completed");
+    $display("tb_ceu_lsu_axi: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $display("tb_ceu_lsu_axi: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_ceu_lsu_axi: time out");
+  end
+
+endmodule

@@ -1,0 +1,490 @@
+// Data AXI master
+
+`include "ceu_defs.vh"
+
+module ceu_lsu_axi (
+    input wire clk,
+    input wire rst_n,
+
+    // Read commands and responses
+    input  wire                       rd_cmd_valid,
+    output wire                       rd_cmd_ready,
+    input  wire [ `CEU_AXI_TAG_W-1:0] rd_cmd_tag,
+    input  wire [`CEU_AXI_ADDR_W-1:0] rd_cmd_addr,
+    input  wire                       rd_cmd_pair,
+    input  wire                       rd_cmd_excl,
+    input  wire [     `CEU_CTX_W-1:0] rd_cmd_ctx,
+    output wire                       rd_rsp_valid,
+    input  wire                       rd_rsp_ready,
+    output wire [ `CEU_AXI_TAG_W-1:0] rd_rsp_tag,
+    output wire                       rd_rsp_half,
+    output wire [    `CEU_LINE_W-1:0] rd_rsp_data,
+    output wire [                1:0] rd_rsp_resp,
+
+    // Write commands and responses
+    input  wire                       wr_cmd_valid,
+    output wire                       wr_cmd_ready,
+    input  wire [ `CEU_AXI_TAG_W-1:0] wr_cmd_tag,
+    input  wire [`CEU_AXI_ADDR_W-1:0] wr_cmd_addr,
+    input  wire [    `CEU_LINE_W-1:0] wr_cmd_data,
+    input  wire [`CEU_LINE_BYTES-1:0] wr_cmd_strb,
+    input  wire                       wr_cmd_excl,
+    input  wire [     `CEU_CTX_W-1:0] wr_cmd_ctx,
+    output wire                       wr_rsp_valid,
+    output wire [ `CEU_AXI_TAG_W-1:0] wr_rsp_tag,
+    output wire [                1:0] wr_rsp_resp,
+
+    output wire [`CEU_CONTEXTS-1:0] ctx_busy,
+
+    // AXI4 data master
+    output wire                         m_axi_mem_awvalid,
+    input  wire                         m_axi_mem_awready,
+    output wire [    `CEU_MEM_ID_W-1:0] m_axi_mem_awid,
+    output wire [  `CEU_AXI_ADDR_W-1:0] m_axi_mem_awaddr,
+    output wire [                  7:0] m_axi_mem_awlen,
+    output wire [                  2:0] m_axi_mem_awsize,
+    output wire [                  1:0] m_axi_mem_awburst,
+    output wire                         m_axi_mem_awlock,
+    output wire [                  3:0] m_axi_mem_awcache,
+    output wire [                  2:0] m_axi_mem_awprot,
+    output wire [                  3:0] m_axi_mem_awqos,
+    output wire [  `CEU_AXI_USER_W-1:0] m_axi_mem_awuser,
+    output wire                         m_axi_mem_wvalid,
+    input  wire                         m_axi_mem_wready,
+    output wire [  `CEU_MEM_DATA_W-1:0] m_axi_mem_wdata,
+    output wire [`CEU_MEM_DATA_W/8-1:0] m_axi_mem_wstrb,
+    output wire                         m_axi_mem_wlast,
+    input  wire                         m_axi_mem_bvalid,
+    output wire                         m_axi_mem_bready,
+    input  wire [    `CEU_MEM_ID_W-1:0] m_axi_mem_bid,
+    input  wire [                  1:0] m_axi_mem_bresp,
+    output wire                         m_axi_mem_arvalid,
+    input  wire                         m_axi_mem_arready,
+    output wire [    `CEU_MEM_ID_W-1:0] m_axi_mem_arid,
+    output wire [  `CEU_AXI_ADDR_W-1:0] m_axi_mem_araddr,
+    output wire [                  7:0] m_axi_mem_arlen,
+    output wire [                  2:0] m_axi_mem_arsize,
+    output wire [                  1:0] m_axi_mem_arburst,
+    output wire                         m_axi_mem_arlock,
+    output wire [                  3:0] m_axi_mem_arcache,
+    output wire [                  2:0] m_axi_mem_arprot,
+    output wire [                  3:0] m_axi_mem_arqos,
+    output wire [  `CEU_AXI_USER_W-1:0] m_axi_mem_aruser,
+    input  wire                         m_axi_mem_rvalid,
+    output wire                         m_axi_mem_rready,
+    input  wire [    `CEU_MEM_ID_W-1:0] m_axi_mem_rid,
+    input  wire [  `CEU_MEM_DATA_W-1:0] m_axi_mem_rdata,
+    input  wire [                  1:0] m_axi_mem_rresp,
+    input  wire                         m_axi_mem_rlast
+);
+
+  localparam IDS = 1 << `CEU_MEM_ID_W;
+  localparam ID_W = `CEU_MEM_ID_W;
+  localparam PLAIN_IDS = 12;
+  localparam [ID_W-1:0] LAST_PLAIN = PLAIN_IDS - 1;
+  localparam RD_DEPTH = 16;
+  localparam RD_PTR_W = 4;
+  localparam WR_DEPTH = 8;
+  localparam WR_PTR_W = 3;
+  localparam TAG_W = `CEU_AXI_TAG_W;
+  localparam CTX_W = `CEU_CTX_W;
+  localparam CTXS = `CEU_CONTEXTS;
+  localparam BEAT_W = `CEU_MEM_DATA_W;
+  localparam STRB_W = `CEU_MEM_DATA_W / 8;
+  localparam QUEUE_W = CTX_W + TAG_W;
+  localparam RD_COUNT_W = 9;
+  localparam WR_COUNT_W = 8;
+
+  // Constant attributes: normal non-cacheable bufferable, unprivileged
+  // non-secure data, no priority
+  localparam [3:0] AX_CACHE = 4'b0011;
+  localparam [2:0] AX_PROT = 3'b010;
+  localparam [3:0] AX_QOS = 4'b0000;
+  localparam [2:0] AX_SIZE = 3'd5;
+  localparam [1:0] AX_BURST_INCR = 2'b01;
+
+  // Pick the first ID from the round-robin pointer whose queue has room
+  function [ID_W:0] pick_plain;
+    input [PLAIN_IDS-1:0] open;
+    input [ID_W-1:0] start;
+    integer step;
+    reg [ID_W:0] index;
+    reg [ID_W:0] found;
+    begin
+      found = {1'b1, {ID_W{1'b0}}};
+      for (step = PLAIN_IDS - 1; step >= 0; step = step - 1) begin
+        index = {1'b0, start} + step[ID_W:0];
+        if (index >= PLAIN_IDS) begin
+          index = index - PLAIN_IDS[ID_W:0];
+        end
+        if (open[index[ID_W-1:0]]) begin
+          found = index;
+        end
+      end
+      pick_plain = found;
+    end
+  endfunction
+
+  // Rank a response so that errors are worst and EXOKAY best
+  function [1:0] rank;
+    input [1:0] resp;
+    begin
+      case (resp)
+        `CEU_RESP_EXOKAY: rank = 2'd0;
+        `CEU_RESP_OKAY:   rank = 2'd1;
+        `CEU_RESP_SLVERR: rank = 2'd2;
+        default:          rank = 2'd3;
+      endcase
+    end
+  endfunction
+
+  function [1:0] worst;
+    input [1:0] first;
+    input [1:0] second;
+    begin
+      worst = (rank(first) >= rank(second)) ? first : second;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Read address
+  // ---------------------------------------------------------------------
+
+  wire [IDS-1:0] rd_full;
+  wire [IDS-1:0] rd_empty;
+  wire [QUEUE_W-1:0] rd_head;
+
+  reg ar_valid_reg;
+  reg [ID_W-1:0] ar_id_reg;
+  reg [`CEU_AXI_ADDR_W-1:0] ar_addr_reg;
+  reg ar_pair_reg;
+  reg ar_lock_reg;
+  reg [CTX_W-1:0] ar_ctx_reg;
+  reg [ID_W-1:0] rd_rr_reg;
+
+  wire [ID_W:0] rd_plain = pick_plain(~rd_full[PLAIN_IDS-1:0], rd_rr_reg);
+  wire [ID_W-1:0] rd_excl_id = {2'b11, rd_cmd_tag[1:0]};
+  wire [ID_W-1:0] rd_id = rd_cmd_excl ? rd_excl_id : rd_plain[ID_W-1:0];
+  wire rd_id_open = rd_cmd_excl ? !rd_full[rd_excl_id] : !rd_plain[ID_W];
+  wire ar_free = !ar_valid_reg || m_axi_mem_arready;
+  wire rd_accept = rd_cmd_valid && rd_cmd_ready;
+
+  assign rd_cmd_ready = rst_n && ar_free && rd_id_open;
+
+  // Load the address register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_reg <= 1'b0;
+      rd_rr_reg <= {ID_W{1'b0}};
+    end else begin
+      if (rd_accept) begin
+        ar_valid_reg <= 1'b1;
+      end else if (m_axi_mem_arready) begin
+        ar_valid_reg <= 1'b0;
+      end
+      if (rd_accept && !rd_cmd_excl) begin
+        rd_rr_reg <= (rd_id == LAST_PLAIN) ? {ID_W{1'b0}} : rd_id + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_accept) begin
+      ar_id_reg   <= rd_id;
+      ar_addr_reg <= rd_cmd_addr;
+      ar_pair_reg <= rd_cmd_pair;
+      ar_lock_reg <= rd_cmd_excl;
+      ar_ctx_reg  <= rd_cmd_ctx;
+    end
+  end
+
+  assign m_axi_mem_arvalid = ar_valid_reg && rst_n;
+  assign m_axi_mem_arid = ar_id_reg;
+  assign m_axi_mem_araddr = ar_addr_reg;
+  assign m_axi_mem_arlen = ar_pair_reg ? 8'd3 : 8'd1;
+  assign m_axi_mem_arsize = AX_SIZE;
+  assign m_axi_mem_arburst = AX_BURST_INCR;
+  assign m_axi_mem_arlock = ar_lock_reg;
+  assign m_axi_mem_arcache = AX_CACHE;
+  assign m_axi_mem_arprot = AX_PROT;
+  assign m_axi_mem_arqos = AX_QOS;
+  assign m_axi_mem_aruser = ar_ctx_reg;
+
+  // ---------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------
+
+  reg [1:0] beat_reg[0:IDS-1];
+  reg [1:0] first_resp_reg[0:IDS-1];
+  reg [BEAT_W-1:0] first_beat_reg[0:IDS-1];
+  reg rsp_valid_reg;
+  reg [TAG_W-1:0] rsp_tag_reg;
+  reg rsp_half_reg;
+  reg rsp_last_reg;
+  reg [CTX_W-1:0] rsp_ctx_reg;
+  reg [1:0] rsp_resp_reg;
+  reg [`CEU_LINE_W-1:0] rsp_data_reg;
+
+  wire r_fire = m_axi_mem_rvalid && m_axi_mem_rready;
+  wire [1:0] r_beat = beat_reg[m_axi_mem_rid];
+  wire r_known = !rd_empty[m_axi_mem_rid];
+  wire r_second = r_beat[0];
+  wire rd_rsp_fire = rsp_valid_reg && rd_rsp_ready;
+
+  assign m_axi_mem_rready = rst_n && (!rsp_valid_reg || rd_rsp_ready);
+
+  // Count beats per ID
+  genvar id;
+  generate
+    for (id = 0; id < IDS; id = id + 1) begin : g_beat
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          beat_reg[id] <= 2'd0;
+        end else if (r_fire && (m_axi_mem_rid == id)) begin
+          beat_reg[id] <= m_axi_mem_rlast ? 2'd0 : beat_reg[id] + 2'd1;
+        end
+      end
+    end
+  endgenerate
+
+  // Hold the first beat of each line
+  always @(posedge clk) begin
+    if (r_fire && !r_second) begin
+      first_beat_reg[m_axi_mem_rid] <= m_axi_mem_rdata;
+      first_resp_reg[m_axi_mem_rid] <= m_axi_mem_rresp;
+    end
+  end
+
+  // Present a line on its second beat. Beats for an ID with nothing
+  // outstanding are taken and dropped.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= 1'b0;
+    end else if (r_fire && r_second && r_known) begin
+      rsp_valid_reg <= 1'b1;
+    end else if (rd_rsp_fire) begin
+      rsp_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_fire && r_second && r_known) begin
+      rsp_tag_reg  <= rd_head[TAG_W-1:0];
+      rsp_ctx_reg  <= rd_head[QUEUE_W-1:TAG_W];
+      rsp_half_reg <= r_beat[1];
+      rsp_last_reg <= m_axi_mem_rlast;
+      rsp_resp_reg <= worst(first_resp_reg[m_axi_mem_rid], m_axi_mem_rresp);
+      rsp_data_reg <= {m_axi_mem_rdata, first_beat_reg[m_axi_mem_rid]};
+    end
+  end
+
+  ceu_lsu_axi_idq #(
+      .IDS  (IDS),
+      .ID_W (ID_W),
+      .DEPTH(RD_DEPTH),
+      .PTR_W(RD_PTR_W),
+      .WIDTH(QUEUE_W)
+  ) u_rd_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rd_accept),
+      .push_id  (rd_id),
+      .push_data({rd_cmd_ctx, rd_cmd_tag}),
+      .pop      (r_fire && m_axi_mem_rlast && r_known),
+      .pop_id   (m_axi_mem_rid),
+      .head_data(rd_head),
+      .full     (rd_full),
+      .empty    (rd_empty)
+  );
+
+  assign rd_rsp_valid = rsp_valid_reg;
+  assign rd_rsp_tag   = rsp_tag_reg;
+  assign rd_rsp_half  = rsp_half_reg;
+  assign rd_rsp_data  = rsp_data_reg;
+  assign rd_rsp_resp  = rsp_resp_reg;
+
+  // ---------------------------------------------------------------------
+  // Write address and data
+  // ---------------------------------------------------------------------
+
+  wire [IDS-1:0] wr_full;
+  wire [IDS-1:0] wr_empty;
+  wire [QUEUE_W-1:0] wr_head;
+
+  reg aw_valid_reg;
+  reg [ID_W-1:0] aw_id_reg;
+  reg [`CEU_AXI_ADDR_W-1:0] aw_addr_reg;
+  reg aw_single_reg;
+  reg aw_lock_reg;
+  reg [CTX_W-1:0] aw_ctx_reg;
+  reg [ID_W-1:0] wr_rr_reg;
+  reg w_valid_reg;
+  reg w_beat_reg;
+  reg w_single_reg;
+  reg [`CEU_LINE_W-1:0] w_data_reg;
+  reg [`CEU_LINE_BYTES-1:0] w_strb_reg;
+
+  wire [ID_W:0] wr_plain = pick_plain(~wr_full[PLAIN_IDS-1:0], wr_rr_reg);
+  wire [ID_W-1:0] wr_excl_id = {2'b11, wr_cmd_tag[1:0]};
+  wire [ID_W-1:0] wr_id = wr_cmd_excl ? wr_excl_id : wr_plain[ID_W-1:0];
+  wire wr_id_open = wr_cmd_excl ? !wr_full[wr_excl_id] : !wr_plain[ID_W];
+  wire w_fire = m_axi_mem_wvalid && m_axi_mem_wready;
+  wire aw_free = !aw_valid_reg || m_axi_mem_awready;
+  wire w_free = !w_valid_reg || (w_fire && m_axi_mem_wlast);
+  wire wr_accept = wr_cmd_valid && wr_cmd_ready;
+
+  // Send one beat when the strobes touch one half only
+  wire lower_only = ~|wr_cmd_strb[`CEU_LINE_BYTES-1:STRB_W];
+  wire upper_only = ~|wr_cmd_strb[STRB_W-1:0] && !lower_only;
+
+  assign wr_cmd_ready = rst_n && aw_free && w_free && wr_id_open;
+
+  // Load the address and data registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid_reg <= 1'b0;
+      w_valid_reg <= 1'b0;
+      wr_rr_reg <= {ID_W{1'b0}};
+    end else begin
+      if (wr_accept) begin
+        aw_valid_reg <= 1'b1;
+      end else if (m_axi_mem_awready) begin
+        aw_valid_reg <= 1'b0;
+      end
+      if (wr_accept) begin
+        w_valid_reg <= 1'b1;
+      end else if (w_fire && m_axi_mem_wlast) begin
+        w_valid_reg <= 1'b0;
+      end
+      if (wr_accept && !wr_cmd_excl) begin
+        wr_rr_reg <= (wr_id == LAST_PLAIN) ? {ID_W{1'b0}} : wr_id + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_accept) begin
+      aw_id_reg <= wr_id;
+      aw_addr_reg <= {
+        wr_cmd_addr[`CEU_AXI_ADDR_W-1:6], wr_cmd_addr[5] | upper_only, wr_cmd_addr[4:0]
+      };
+      aw_single_reg <= lower_only || upper_only;
+      aw_lock_reg <= wr_cmd_excl;
+      aw_ctx_reg <= wr_cmd_ctx;
+      w_single_reg <= lower_only || upper_only;
+      w_data_reg <= wr_cmd_data;
+      w_strb_reg <= wr_cmd_strb;
+    end
+  end
+
+  // Step through the beats
+  always @(posedge clk) begin
+    if (wr_accept) begin
+      w_beat_reg <= upper_only;
+    end else if (w_fire) begin
+      w_beat_reg <= 1'b1;
+    end
+  end
+
+  assign m_axi_mem_awvalid = aw_valid_reg && rst_n;
+  assign m_axi_mem_awid = aw_id_reg;
+  assign m_axi_mem_awaddr = aw_addr_reg;
+  assign m_axi_mem_awlen = aw_single_reg ? 8'd0 : 8'd1;
+  assign m_axi_mem_awsize = AX_SIZE;
+  assign m_axi_mem_awburst = AX_BURST_INCR;
+  assign m_axi_mem_awlock = aw_lock_reg;
+  assign m_axi_mem_awcache = AX_CACHE;
+  assign m_axi_mem_awprot = AX_PROT;
+  assign m_axi_mem_awqos = AX_QOS;
+  assign m_axi_mem_awuser = aw_ctx_reg;
+
+  assign m_axi_mem_wvalid = w_valid_reg && rst_n;
+  assign m_axi_mem_wdata = w_beat_reg ? w_data_reg[`CEU_LINE_W-1:BEAT_W] : w_data_reg[BEAT_W-1:0];
+  assign m_axi_mem_wstrb = w_beat_reg ? w_strb_reg[`CEU_LINE_BYTES-1:STRB_W] : w_strb_reg[STRB_W-1:0];
+  assign m_axi_mem_wlast = w_single_reg || w_beat_reg;
+
+  // ---------------------------------------------------------------------
+  // Write responses
+  // ---------------------------------------------------------------------
+
+  reg wr_rsp_valid_reg;
+  reg [TAG_W-1:0] wr_rsp_tag_reg;
+  reg [CTX_W-1:0] wr_rsp_ctx_reg;
+  reg [1:0] wr_rsp_resp_reg;
+
+  wire b_fire = m_axi_mem_bvalid && m_axi_mem_bready;
+  wire b_known = !wr_empty[m_axi_mem_bid];
+
+  assign m_axi_mem_bready = rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_rsp_valid_reg <= 1'b0;
+    end else begin
+      wr_rsp_valid_reg <= b_fire && b_known;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_fire) begin
+      wr_rsp_tag_reg  <= wr_head[TAG_W-1:0];
+      wr_rsp_ctx_reg  <= wr_head[QUEUE_W-1:TAG_W];
+      wr_rsp_resp_reg <= m_axi_mem_bresp;
+    end
+  end
+
+  ceu_lsu_axi_idq #(
+      .IDS  (IDS),
+      .ID_W (ID_W),
+      .DEPTH(WR_DEPTH),
+      .PTR_W(WR_PTR_W),
+      .WIDTH(QUEUE_W)
+  ) u_wr_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (wr_accept),
+      .push_id  (wr_id),
+      .push_data({wr_cmd_ctx, wr_cmd_tag}),
+      .pop      (b_fire && b_known),
+      .pop_id   (m_axi_mem_bid),
+      .head_data(wr_head),
+      .full     (wr_full),
+      .empty    (wr_empty)
+  );
+
+  assign wr_rsp_valid = wr_rsp_valid_reg;
+  assign wr_rsp_tag   = wr_rsp_tag_reg;
+  assign wr_rsp_resp  = wr_rsp_resp_reg;
+
+  // ---------------------------------------------------------------------
+  // Commands outstanding per context
+  // ---------------------------------------------------------------------
+
+  reg [RD_COUNT_W-1:0] rd_count_reg[0:CTXS-1];
+  reg [WR_COUNT_W-1:0] wr_count_reg[0:CTXS-1];
+
+  genvar c;
+  generate
+    for (c = 0; c < CTXS; c = c + 1) begin : g_ctx
+      wire rd_up = rd_accept && (rd_cmd_ctx == c);
+      wire rd_down = rd_rsp_fire && rsp_last_reg && (rsp_ctx_reg == c);
+      wire wr_up = wr_accept && (wr_cmd_ctx == c);
+      wire wr_down = wr_rsp_valid_reg && (wr_rsp_ctx_reg == c);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          rd_count_reg[c] <= {RD_COUNT_W{1'b0}};
+          wr_count_reg[c] <= {WR_COUNT_W{1'b0}};
+        end else begin
+          rd_count_reg[c] <= rd_count_reg[c] + {{(RD_COUNT_W - 1) {1'b0}}, rd_up} -
+              {{(RD_COUNT_W - 1) {1'b0}}, rd_down};
+          wr_count_reg[c] <= wr_count_reg[c] + {{(WR_COUNT_W - 1) {1'b0}}, wr_up} -
+              {{(WR_COUNT_W - 1) {1'b0}}, wr_down};
+        end
+      end
+
+      assign ctx_busy[c] = (rd_count_reg[c] != 0) || (wr_count_reg[c] != 0);
+    end
+  endgenerate
+
+endmodule
