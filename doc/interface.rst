@@ -750,16 +750,44 @@ one cycle, the report of the lowest source number below is recorded.
      - INT issue (register bounds).
    * - ``CEU_FSRC_LSU_ISS``
      - 4
-     - LSU issue (register bounds, SLM bounds, misaligned).
+     - LSU issue (register bounds).
    * - ``CEU_FSRC_LSU``
      - 5
      - Load-store unit (data errors, atomics).
    * - ``CEU_FSRC_MSG``
      - 6
      - Message unit.
+   * - ``CEU_FSRC_LSU_AGU``
+     - 7
+     - Load-store address check (misaligned, SLM bounds).
 
 A precise fault means that the faulting instruction has no effect and no
 younger instruction of the warp has any effect. Older instructions complete.
+
+Memory address faults
+~~~~~~~~~~~~~~~~~~~~~
+
+Every LD, ST and ATOM is checked before any of its channels is performed.
+The check covers the channels of the execution mask, and the address of
+channel ``c`` is ``src0[c] + imm`` with 32-bit wrap. A channel fails when:
+
+* its address is not a multiple of the access size of 1, 2, 4 or 8 bytes
+  (misaligned);
+* the access is to SLM and its bytes do not all lie in the context's window,
+  that is the window is empty or ``offset + size`` is above
+  ``C_SLM_LIMIT - C_SLM_BASE`` (SLM bounds). The offset is the whole 32-bit
+  address, so an offset of 65536 or more always fails.
+
+When any channel fails, the instruction faults precisely. No channel reads
+or writes memory, the destination keeps its value, and the instruction
+retires with ``FAULT`` set. When a channel is misaligned the code is
+``CEU_FAULT_MISALIGNED``, also when other channels are outside the window.
+Otherwise it is ``CEU_FAULT_SLM_BOUNDS``. The recorded address is that of
+the lowest executing channel that fails the check the code names, and for
+SLM it is the offset, not ``C_SLM_BASE`` plus the offset.
+
+A global access that passes goes to the byte address it names. An SLM access
+that passes goes to SLM byte ``C_SLM_BASE + offset``.
 
 Drain
 ~~~~~

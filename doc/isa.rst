@@ -354,9 +354,13 @@ result, or as an absolute error.
 Memory instructions
 -------------------
 
-The address of channel ``c`` is ``src0[c] + imm`` (32-bit, wrapping). For SLM
-it is an offset into the context's SLM window. An address that is not a
-multiple of the access size is misaligned.
+The address of channel ``c`` is ``src0[c] + imm`` (32-bit, wrapping), so
+``imm`` is always the offset and ``imm_en`` is not used. For SLM the address
+is an offset into the context's SLM window. An address that is not a multiple
+of the access size (1, 2, 4 or 8 bytes) is misaligned. The address check
+covers the channels of the execution mask only, and a failing instruction
+faults precisely, as the interface specification describes under "Memory
+address faults".
 
 .. list-table::
    :header-rows: 1
@@ -489,6 +493,11 @@ Message instructions (G variant)
      - Send the four registers ``src0`` to ``src0+3`` of the executing
        channels to render target ``imm``.
 
+The ``dst`` of SAMPLE and the ``src0`` of RTWRITE are quad operands: four
+registers starting at a multiple of 4. The ``src0`` and ``src1`` of SAMPLE
+are single registers. ``imm`` is an index here, not an operand, so
+``imm_en`` is not used.
+
 Illegal encodings
 -----------------
 
@@ -500,8 +509,10 @@ An instruction faults as illegal, precisely, when any of these holds:
   variant;
 * a pair operand names an odd register, or an FP64 operation sets
   ``imm_en``;
+* a quad operand names a register that is not a multiple of 4;
 * LD or ST has a ``size`` above 5, or ATOM has a ``size`` other than b32 or a
   ``func`` above 12;
+* a memory or message instruction sets ``imm_en``;
 * FCMP or ICMP has ``func[2:0]`` above 5, S2R has ``func`` above 2;
 * a control instruction other than IF, BREAK, CONTINUE and EXIT sets
   ``gen``.
@@ -510,8 +521,8 @@ Register bounds
 ---------------
 
 A warp owns ``8 * blocks`` registers, where ``blocks`` comes from its dispatch
-header. Every register that an instruction reads or writes, including the
-second register of a pair, must be below that count. Otherwise the
+header. Every register that an instruction reads or writes, including every
+register of a pair or quad, must be below that count. Otherwise the
 instruction faults precisely with a register-bounds fault and has no effect.
 The check is made at issue, also for an instruction whose execution mask is
 empty.

@@ -119,6 +119,30 @@ module ceu_decode_chk (
           head_seq[SEQ_W*w+:SEQ_W]
       ) + 1'b1));
 
+      // Memory and message instructions go to the load-store port, quads aligned to four
+      logic [INSTR_W-1:0] instr;
+      logic [ INFO_W-1:0] info;
+      logic [        7:0] dst;
+      logic [        7:0] src0;
+      assign instr = head_instr[INSTR_W*w+:INSTR_W];
+      assign info  = head_info[INFO_W*w+:INFO_W];
+      assign dst   = instr[`CEU_I_DST];
+      assign src0  = instr[`CEU_I_SRC0];
+
+      a_lsu_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_valid[w] && !faulting[w] |->
+          ((info[`CEU_INFO_PORT] == `CEU_PORT_LSU) == (info[`CEU_INFO_MEM] || info[`CEU_INFO_MSG])));
+
+      a_quad_msg :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_valid[w] && info[`CEU_INFO_QUAD] |-> info[`CEU_INFO_MSG] && !info[`CEU_INFO_MEM]);
+
+      a_quad_aligned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_valid[w] && info[`CEU_INFO_QUAD] |->
+          (info[`CEU_INFO_DST_WR] ? (dst[1:0] == 2'b00) : (src0[1:0] == 2'b00)));
+
       c_two_deep :
       cover property (@(posedge clk) disable iff (!rst_n) ibuf_count[2*w+:2] == 2'd2);
     end

@@ -5,6 +5,7 @@
 module ceu_issue_chk (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  lsu_port,
     input logic                  grant_valid,
     input logic                  port_ready,
     input logic                  charge_valid,
@@ -97,6 +98,42 @@ module ceu_issue_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       fault_valid == (ret_valid && ret_bus[`CEU_RET_FAULT]));
 
+  // The load-store port charges one cycle per instruction
+  a_lsu_charge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_port && charge_valid |-> charge_cycles == 5'd1);
+
+  // A quad lies in one block, so its upper pair shares the row two banks on
+  function automatic logic quad_ok(logic [`CEU_ISS_W-1:0] word);
+    logic [`CEU_INFO_W-1:0] info;
+    logic [`CEU_PHYS_W-1:0] base;
+    logic [`CEU_PHYS_W-1:0] upper_a;
+    logic [`CEU_PHYS_W-1:0] upper_b;
+    info = word[`CEU_ISS_INFO];
+    if (!info[`CEU_INFO_QUAD]) return 1'b1;
+    if (info[`CEU_INFO_DST_WR]) begin
+      base = word[`CEU_ISS_DST_PA];
+      upper_a = word[`CEU_ISS_SRC2_PA];
+      upper_b = word[`CEU_ISS_SRC2_PB];
+    end else begin
+      base = word[`CEU_ISS_SRC0_PA];
+      upper_a = word[`CEU_ISS_SRC1_PA];
+      upper_b = word[`CEU_ISS_SRC1_PB];
+    end
+    return (upper_a == {2'(base[`CEU_PHYS_W-1-:2] + 2'd2), base[`CEU_ROW_W-1:0]}) &&
+        (upper_b == {2'(base[`CEU_PHYS_W-1-:2] + 2'd3), base[`CEU_ROW_W-1:0]});
+  endfunction
+
+  a_quad_phys :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid |-> quad_ok(iss_bus));
+
+  logic [`CEU_INFO_W-1:0] iss_info;
+  assign iss_info = iss_bus[`CEU_ISS_INFO];
+
+  a_quad_lsu_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid && iss_info[`CEU_INFO_QUAD] |-> lsu_port);
+
   c_empty_retire :
   cover property (@(posedge clk) disable iff (!rst_n) ret_valid && !ret_bus[`CEU_RET_FAULT]);
 
@@ -111,6 +148,7 @@ endmodule
 bind ceu_issue ceu_issue_chk u_issue_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .lsu_port      (PORT == `CEU_PORT_LSU),
     .grant_valid   (grant_valid),
     .port_ready    (port_ready),
     .charge_valid  (charge_valid),

@@ -4,37 +4,45 @@
 
 module ceu_opcoll_chk #(
     parameter int PORTS = 2,
-    parameter int PORT_UNITS = `CEU_ALU_COLLECTORS
+    parameter int PORT_UNITS = `CEU_ALU_COLLECTORS,
+    parameter int LSU_UNITS = `CEU_LSU_COLLECTORS
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic [                      PORTS-1:0] iss_valid,
-    input logic [                      PORTS-1:0] iss_ready,
-    input logic [           PORTS*PORT_UNITS-1:0] unit_valid,
-    input logic [           PORTS*PORT_UNITS-1:0] unit_alloc,
-    input logic [           PORTS*PORT_UNITS-1:0] unit_release,
-    input logic [           PORTS*PORT_UNITS-1:0] unit_collected,
-    input logic [           PORTS*PORT_UNITS-1:0] unit_sd_ack,
-    input logic [PORTS*PORT_UNITS*`CEU_BANKS-1:0] unit_req,
-    input logic [PORTS*PORT_UNITS*`CEU_BANKS-1:0] unit_grant,
-    input logic [      (PORTS*PORT_UNITS)**2-1:0] unit_older,
-    input logic [`CEU_BANKS*PORTS*PORT_UNITS-1:0] land_unit,
-    input logic [                 `CEU_BANKS-1:0] rd_req,
-    input logic [                 `CEU_BANKS-1:0] rd_gnt,
-    input logic [                      PORTS-1:0] feed_valid,
-    input logic [                      PORTS-1:0] feed_ready,
-    input logic [           PORTS*`CEU_POP_W-1:0] feed_op,
-    input logic [                    PORTS*4-1:0] feed_lane_en,
-    input logic [        PORTS*3*`CEU_QUAD_W-1:0] feed_data,
-    input logic [          PORTS*`CEU_PTAG_W-1:0] feed_tag,
-    input logic [                    PORTS*2-1:0] feed_unit,
-    input logic [                      PORTS-1:0] alloc_valid,
-    input logic [                    PORTS*2-1:0] alloc_buf,
-    input logic [        PORTS*`CEU_WQ_DEPTH-1:0] buf_free,
-    input logic [                      PORTS-1:0] src_done_valid
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic [                                  PORTS-1:0] iss_valid,
+    input logic [                                  PORTS-1:0] iss_ready,
+    input logic [             PORTS*PORT_UNITS+LSU_UNITS-1:0] unit_valid,
+    input logic [             PORTS*PORT_UNITS+LSU_UNITS-1:0] unit_alloc,
+    input logic [             PORTS*PORT_UNITS+LSU_UNITS-1:0] unit_release,
+    input logic [                       PORTS*PORT_UNITS-1:0] unit_collected,
+    input logic [                       PORTS*PORT_UNITS-1:0] unit_sd_ack,
+    input logic [(PORTS*PORT_UNITS+LSU_UNITS)*`CEU_BANKS-1:0] unit_req,
+    input logic [(PORTS*PORT_UNITS+LSU_UNITS)*`CEU_BANKS-1:0] unit_grant,
+    input logic [        (PORTS*PORT_UNITS+LSU_UNITS)**2-1:0] unit_older,
+    input logic [`CEU_BANKS*(PORTS*PORT_UNITS+LSU_UNITS)-1:0] land_unit,
+    input logic [                             `CEU_BANKS-1:0] rd_req,
+    input logic [                             `CEU_BANKS-1:0] rd_gnt,
+    input logic [                                  PORTS-1:0] feed_valid,
+    input logic [                                  PORTS-1:0] feed_ready,
+    input logic [                       PORTS*`CEU_POP_W-1:0] feed_op,
+    input logic [                                PORTS*4-1:0] feed_lane_en,
+    input logic [                    PORTS*3*`CEU_QUAD_W-1:0] feed_data,
+    input logic [                      PORTS*`CEU_PTAG_W-1:0] feed_tag,
+    input logic [                                PORTS*2-1:0] feed_unit,
+    input logic [                                  PORTS-1:0] alloc_valid,
+    input logic [                                PORTS*2-1:0] alloc_buf,
+    input logic [                    PORTS*`CEU_WQ_DEPTH-1:0] buf_free,
+    input logic [                                  PORTS-1:0] src_done_valid,
+    input logic                                               lsu_iss_valid,
+    input logic                                               lsu_iss_ready,
+    input logic                                               lsu_coll_valid,
+    input logic                                               lsu_coll_ready,
+    input logic [                             `CEU_ISS_W-1:0] lsu_coll_bus,
+    input logic [                 `CEU_LSRC_N*`CEU_VEC_W-1:0] lsu_coll_src
 );
 
   localparam int UNITS = PORTS * PORT_UNITS;
+  localparam int ALL = UNITS + LSU_UNITS;
   localparam int BANKS = `CEU_BANKS;
 
   // Per-unit history since allocation
@@ -127,18 +135,18 @@ module ceu_opcoll_chk #(
   genvar g_bank;
   generate
     for (g_bank = 0; g_bank < BANKS; g_bank = g_bank + 1) begin : g_banks
-      logic [UNITS-1:0] wants;
-      logic [UNITS-1:0] gets;
-      logic [UNITS-1:0] older_wants;
-      logic [UNITS-1:0] gets_reg;
+      logic [ALL-1:0] wants;
+      logic [ALL-1:0] gets;
+      logic [ALL-1:0] older_wants;
+      logic [ALL-1:0] gets_reg;
       always_comb begin
-        for (int unit = 0; unit < UNITS; unit++) begin
+        for (int unit = 0; unit < ALL; unit++) begin
           wants[unit] = unit_req[BANKS*unit+g_bank];
           gets[unit]  = unit_grant[BANKS*unit+g_bank];
         end
         older_wants = '0;
-        for (int unit = 0; unit < UNITS; unit++) begin
-          if (gets[unit]) older_wants = wants & unit_older[UNITS*unit+:UNITS];
+        for (int unit = 0; unit < ALL; unit++) begin
+          if (gets[unit]) older_wants = wants & unit_older[ALL*unit+:ALL];
         end
       end
 
@@ -155,9 +163,7 @@ module ceu_opcoll_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) (|wants) == rd_req[g_bank]);
 
       a_one_landing :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-          land_unit[UNITS*g_bank+:UNITS]
-      ));
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(land_unit[ALL*g_bank+:ALL]));
 
       // Read data returns the cycle after the grant, to the granted unit
       always_ff @(posedge clk) begin
@@ -166,8 +172,7 @@ module ceu_opcoll_chk #(
       end
 
       a_landing_follows_grant :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          land_unit[UNITS*g_bank+:UNITS] == gets_reg);
+      assert property (@(posedge clk) disable iff (!rst_n) land_unit[ALL*g_bank+:ALL] == gets_reg);
     end
   endgenerate
 
@@ -246,6 +251,51 @@ module ceu_opcoll_chk #(
     end
   endgenerate
 
+  // Load-store units: taken when free, offered until taken, freed by the take
+  logic [LSU_UNITS-1:0] lsu_alloc;
+  logic [LSU_UNITS-1:0] lsu_release;
+  logic [LSU_UNITS-1:0] lsu_valid;
+  assign lsu_alloc   = unit_alloc[UNITS+:LSU_UNITS];
+  assign lsu_release = unit_release[UNITS+:LSU_UNITS];
+  assign lsu_valid   = unit_valid[UNITS+:LSU_UNITS];
+
+  a_lsu_iss_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_iss_ready == !(&lsu_valid));
+
+  a_lsu_iss_one_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) (lsu_iss_valid && lsu_iss_ready) ? $onehot(
+      lsu_alloc
+  ) : (lsu_alloc == '0));
+
+  a_lsu_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (lsu_alloc & lsu_valid) == '0);
+
+  a_lsu_coll_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_coll_valid && !lsu_coll_ready |=>
+      lsu_coll_valid && $stable(
+      lsu_coll_bus
+  ) && $stable(
+      lsu_coll_src
+  ));
+
+  a_lsu_release_take :
+  assert property (@(posedge clk) disable iff (!rst_n) (lsu_coll_valid && lsu_coll_ready) ? $onehot(
+      lsu_release
+  ) : (lsu_release == '0));
+
+  a_lsu_release_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (lsu_release & ~lsu_valid) == '0);
+
+  a_lsu_offer_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_coll_valid |-> (|lsu_valid));
+
+  c_lsu_both_units :
+  cover property (@(posedge clk) disable iff (!rst_n) &lsu_valid);
+
+  c_lsu_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) lsu_coll_valid && !lsu_coll_ready);
+
 endmodule
 
 bind ceu_opcoll ceu_opcoll_chk u_opcoll_chk (
@@ -274,5 +324,11 @@ bind ceu_opcoll ceu_opcoll_chk u_opcoll_chk (
     .alloc_valid   ({int_alloc_valid, fpu_alloc_valid}),
     .alloc_buf     ({int_alloc_buf, fpu_alloc_buf}),
     .buf_free      ({int_buf_free, fpu_buf_free}),
-    .src_done_valid({int_src_done_valid, fpu_src_done_valid})
+    .src_done_valid({int_src_done_valid, fpu_src_done_valid}),
+    .lsu_iss_valid (lsu_iss_valid),
+    .lsu_iss_ready (lsu_iss_ready),
+    .lsu_coll_valid(lsu_coll_valid),
+    .lsu_coll_ready(lsu_coll_ready),
+    .lsu_coll_bus  (lsu_coll_bus),
+    .lsu_coll_src  (lsu_coll_src)
 );

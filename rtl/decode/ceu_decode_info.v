@@ -13,18 +13,13 @@ module ceu_decode_info #(
     output reg  [ `CEU_INFO_W-1:0] info
 );
 
-  // Memory and message instructions fault as illegal on the control port
-  // while the load-store and message units are absent. Clear this flag to
-  // route them to their own units.
-  localparam MEM_MSG_AS_ILLEGAL = 1'b1;
-
   localparam SRC0 = 0;
   localparam SRC1 = 1;
   localparam SRC2 = 2;
 
   wire [7:0] opcode = instr[`CEU_I_OP];
 
-  // Only bit 0 of a register number matters, for pair alignment
+  // Only the low bits of a register number matter, for pair and quad alignment
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] dst = instr[`CEU_I_DST];
   wire [7:0] src0 = instr[`CEU_I_SRC0];
@@ -50,8 +45,10 @@ module ceu_decode_info #(
   reg        pred_wr;
   reg        mem;
   reg        one_lane;
-  reg        unbuilt;
+  reg        msg;
+  reg        quad;
   reg        odd_pair;
+  reg        odd_quad;
   reg        illegal;
 
   // Classify the opcode
@@ -68,7 +65,8 @@ module ceu_decode_info #(
     pred_wr   = 1'b0;
     mem       = 1'b0;
     one_lane  = 1'b0;
-    unbuilt   = 1'b0;
+    msg       = 1'b0;
+    quad      = 1'b0;
 
     case (opcode)
       `CEU_OP_FADD, `CEU_OP_FMUL, `CEU_OP_FMIN, `CEU_OP_FMAX,
@@ -186,8 +184,7 @@ module ceu_decode_info #(
         dst_wr    = 1'b1;
         dst_pair  = (size == `CEU_SIZE_B64);
         mem       = 1'b1;
-        unbuilt   = MEM_MSG_AS_ILLEGAL;
-        bad_field = (size > `CEU_SIZE_B64);
+        bad_field = (size > `CEU_SIZE_B64) || imm_en;
       end
       `CEU_OP_ST: begin
         known     = 1'b1;
@@ -195,8 +192,7 @@ module ceu_decode_info #(
         src_rd    = 3'b011;
         src_pair  = (size == `CEU_SIZE_B64) ? 3'b010 : 3'b000;
         mem       = 1'b1;
-        unbuilt   = MEM_MSG_AS_ILLEGAL;
-        bad_field = (size > `CEU_SIZE_B64);
+        bad_field = (size > `CEU_SIZE_B64) || imm_en;
       end
       `CEU_OP_ATOM: begin
         known     = 1'b1;
@@ -204,8 +200,7 @@ module ceu_decode_info #(
         src_rd    = 3'b111;
         dst_wr    = 1'b1;
         mem       = 1'b1;
-        unbuilt   = MEM_MSG_AS_ILLEGAL;
-        bad_field = (size != `CEU_SIZE_B32) || (func > `CEU_ATOM_FMAX);
+        bad_field = (size != `CEU_SIZE_B32) || (func > `CEU_ATOM_FMAX) || imm_en;
       end
       `CEU_OP_IF, `CEU_OP_BREAK, `CEU_OP_CONT, `CEU_OP_EXIT: begin
         known = 1'b1;
@@ -215,16 +210,25 @@ module ceu_decode_info #(
         known     = 1'b1;
         bad_field = gen;
       end
+      // A quad operand is marked as a pair as well, and QUAD widens it to four registers
       `CEU_OP_SAMPLE: begin
-        known   = !is_c;
-        src_rd  = 3'b011;
-        dst_wr  = 1'b1;
-        unbuilt = MEM_MSG_AS_ILLEGAL;
+        known     = !is_c;
+        port      = `CEU_PORT_LSU;
+        src_rd    = 3'b011;
+        dst_wr    = 1'b1;
+        dst_pair  = 1'b1;
+        msg       = 1'b1;
+        quad      = 1'b1;
+        bad_field = imm_en;
       end
       `CEU_OP_RTWRITE: begin
-        known   = !is_c;
-        src_rd  = 3'b001;
-        unbuilt = MEM_MSG_AS_ILLEGAL;
+        known     = !is_c;
+        port      = `CEU_PORT_LSU;
+        src_rd    = 3'b001;
+        src_pair  = 3'b001;
+        msg       = 1'b1;
+        quad      = 1'b1;
+        bad_field = imm_en;
       end
       default: begin
         known = 1'b0;
@@ -238,13 +242,15 @@ module ceu_decode_info #(
     end
   end
 
-  // Check pair alignment and the remaining illegal rules
+  // Check pair and quad alignment and the remaining illegal rules
   always @* begin
     odd_pair = (src_rd[SRC0] & src_pair[SRC0] & src0[0]) |
                (src_rd[SRC1] & src_pair[SRC1] & src1[0]) |
                (src_rd[SRC2] & src_pair[SRC2] & src2[0]) |
                (dst_wr & dst_pair & dst[0]);
-    illegal = !known || (reserved != 2'b00) || bad_field || odd_pair || (fp64 && imm_en) || unbuilt;
+    odd_quad = quad & ((src_rd[SRC0] & src_pair[SRC0] & src0[1]) | (dst_wr & dst_pair & dst[1]));
+    illegal = !known || (reserved != 2'b00) || bad_field || odd_pair || odd_quad ||
+        (fp64 && imm_en);
   end
 
   // Assemble the summary, which carries no operand for a faulting instruction
@@ -268,6 +274,8 @@ module ceu_decode_info #(
       info[`CEU_INFO_ONE_LANE] = one_lane;
       info[`CEU_INFO_QUARTER]  = fp64;
       info[`CEU_INFO_GUARD_RD] = gen;
+      info[`CEU_INFO_MSG]      = msg;
+      info[`CEU_INFO_QUAD]     = quad;
     end
   end
 

@@ -1,13 +1,10 @@
-// ALU issue stage
+// Issue stage
 
 `include "ceu_defs.vh"
 
-// Both ports share this logic, so PORT only names the instance
-/* verilator lint_off UNUSEDPARAM */
 module ceu_issue #(
     parameter PORT = `CEU_PORT_FPU
 ) (
-    /* verilator lint_on UNUSEDPARAM */
     input  wire                                           clk,
     input  wire                                           rst_n,
     input  wire                                           grant_valid,
@@ -48,6 +45,7 @@ module ceu_issue #(
   localparam LIMIT_W = REG_W + 1;
   localparam OPERANDS = 4;
   localparam OPERAND_DST = 3;
+  localparam LSU = (PORT == `CEU_PORT_LSU);
 
   // Issue register, loaded on a grant
   reg held_reg;
@@ -99,6 +97,11 @@ module ceu_issue #(
   wire dst_pair = info_reg[`CEU_INFO_DST_PAIR];
   wire writes_any = dst_write | info_reg[`CEU_INFO_PRED_WR];
 
+  // SAMPLE writes a quad destination and RTWRITE reads a quad source
+  wire quad = LSU && info_reg[`CEU_INFO_QUAD];
+  wire quad_dst = quad & dst_write;
+  wire quad_src = quad & ~dst_write;
+
   reg [REG_W-1:0] operand_reg_num[0:OPERANDS-1];
   reg [OPERANDS-1:0] operand_used;
   reg [OPERANDS-1:0] operand_pair;
@@ -107,6 +110,8 @@ module ceu_issue #(
   reg [PHYS_W-1:0] operand_pb[0:OPERANDS-1];
   reg [LIMIT_W-1:0] limit;
   reg [LIMIT_W-1:0] second_num;
+  reg [LIMIT_W-1:0] last_num;
+  reg [OPERANDS-1:0] operand_quad;
   reg [BLOCK_W-1:0] map_block;
   reg [BLOCK_W-1:0] map_block_second;
   reg [REG_W-1:0] fault_reg_num;
@@ -120,13 +125,16 @@ module ceu_issue #(
     operand_reg_num[OPERAND_DST] = instr_reg[`CEU_I_DST];
     operand_used = {dst_write, src_read};
     operand_pair = {dst_pair, src_pair};
+    operand_quad = {quad_dst, 2'b00, quad_src};
     limit = {blocks_reg, 3'b000};
     fault_reg_num = {REG_W{1'b0}};
     for (operand = OPERANDS - 1; operand >= 0; operand = operand - 1) begin
       second_num = {1'b0, operand_reg_num[operand]} + {{REG_W{1'b0}}, 1'b1};
+      last_num = {1'b0, operand_reg_num[operand]} + {{(REG_W - 1) {1'b0}}, 2'd3};
       operand_fail[operand] = operand_used[operand] &&
           (({1'b0, operand_reg_num[operand]} >= limit) ||
-           (operand_pair[operand] && (second_num >= limit)));
+           (operand_pair[operand] && (second_num >= limit)) ||
+           (operand_quad[operand] && (last_num >= limit)));
       if (operand_fail[operand]) begin
         fault_reg_num = operand_reg_num[operand];
       end
@@ -139,6 +147,14 @@ module ceu_issue #(
       operand_pb[operand] = {second_num[1:0] + slot_reg[1:0], map_block_second, second_num[2]};
     end
   end
+
+  // Translate the upper half of a quad, which lies in the block of its first register
+  wire [REG_W-3:0] quad_base =
+      quad_dst ? operand_reg_num[OPERAND_DST][REG_W-1:2] : operand_reg_num[0][REG_W-1:2];
+  wire [BLOCK_W-1:0] quad_block =
+      warp_map[BLOCK_W*(`CEU_MAP_ENTRIES*slot_reg+quad_base[REG_W-3:1])+:BLOCK_W];
+  wire [PHYS_W-1:0] quad_pa = {2'd2 + slot_reg[1:0], quad_block, quad_base[0]};
+  wire [PHYS_W-1:0] quad_pb = {2'd3 + slot_reg[1:0], quad_block, quad_base[0]};
 
   // Compaction schedule of the newest grant, for the charge
   wire [CHANNELS-1:0] charge_exec = fresh_spare_reg ? spare_exec_reg : exec_reg;
@@ -191,7 +207,7 @@ module ceu_issue #(
 
   assign port_ready = ~(head_after & (spare_after | grant_valid));
   assign charge_valid = fresh_reg;
-  assign charge_cycles = sched_charge;
+  assign charge_cycles = LSU ? 5'd1 : sched_charge;
 
   // Fields of the granted head
   wire [`CEU_PC_W-1:0] grant_pc = head_pc[`CEU_PC_W*grant_slot+:`CEU_PC_W];
@@ -276,12 +292,12 @@ module ceu_issue #(
   assign iss_bus[`CEU_ISS_SEQ] = seq_reg;
   assign iss_bus[`CEU_ISS_MODE] = mode_reg;
   assign iss_bus[`CEU_ISS_SRC0_PA] = operand_pa[0];
-  assign iss_bus[`CEU_ISS_SRC1_PA] = operand_pa[1];
-  assign iss_bus[`CEU_ISS_SRC2_PA] = operand_pa[2];
+  assign iss_bus[`CEU_ISS_SRC1_PA] = quad_src ? quad_pa : operand_pa[1];
+  assign iss_bus[`CEU_ISS_SRC2_PA] = quad_dst ? quad_pa : operand_pa[2];
   assign iss_bus[`CEU_ISS_DST_PA] = operand_pa[OPERAND_DST];
   assign iss_bus[`CEU_ISS_SRC0_PB] = operand_pb[0];
-  assign iss_bus[`CEU_ISS_SRC1_PB] = operand_pb[1];
-  assign iss_bus[`CEU_ISS_SRC2_PB] = operand_pb[2];
+  assign iss_bus[`CEU_ISS_SRC1_PB] = quad_src ? quad_pb : operand_pb[1];
+  assign iss_bus[`CEU_ISS_SRC2_PB] = quad_dst ? quad_pb : operand_pb[2];
   assign iss_bus[`CEU_ISS_DST_PB] = operand_pb[OPERAND_DST];
   assign iss_bus[`CEU_ISS_RSVD] = 1'b0;
 

@@ -3,58 +3,69 @@
 `include "ceu_defs.vh"
 
 module ceu_opcoll (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             fpu_iss_valid,
-    output wire                             fpu_iss_ready,
-    input  wire [           `CEU_ISS_W-1:0] fpu_iss_bus,
-    input  wire                             int_iss_valid,
-    output wire                             int_iss_ready,
-    input  wire [           `CEU_ISS_W-1:0] int_iss_bus,
-    output wire [           `CEU_BANKS-1:0] rd_req,
-    output wire [`CEU_BANKS*`CEU_ROW_W-1:0] rd_row,
-    input  wire [           `CEU_BANKS-1:0] rd_gnt,
-    input  wire [`CEU_BANKS*`CEU_VEC_W-1:0] rd_data,
-    output wire                             fpu_feed_valid,
-    input  wire                             fpu_feed_ready,
-    output wire [           `CEU_POP_W-1:0] fpu_feed_op,
-    output wire [                      3:0] fpu_feed_lane_en,
-    output wire [          `CEU_QUAD_W-1:0] fpu_feed_a,
-    output wire [          `CEU_QUAD_W-1:0] fpu_feed_b,
-    output wire [          `CEU_QUAD_W-1:0] fpu_feed_c,
-    output wire [          `CEU_PTAG_W-1:0] fpu_feed_tag,
-    output wire                             int_feed_valid,
-    input  wire                             int_feed_ready,
-    output wire [           `CEU_POP_W-1:0] int_feed_op,
-    output wire [                      3:0] int_feed_lane_en,
-    output wire [          `CEU_QUAD_W-1:0] int_feed_a,
-    output wire [          `CEU_QUAD_W-1:0] int_feed_b,
-    output wire [          `CEU_QUAD_W-1:0] int_feed_c,
-    output wire [                      3:0] int_feed_pred,
-    output wire [          `CEU_PTAG_W-1:0] int_feed_tag,
-    output wire                             fpu_alloc_valid,
-    output wire [                      1:0] fpu_alloc_buf,
-    output wire [           `CEU_ISS_W-1:0] fpu_alloc_bus,
-    input  wire [        `CEU_WQ_DEPTH-1:0] fpu_buf_free,
-    output wire                             int_alloc_valid,
-    output wire [                      1:0] int_alloc_buf,
-    output wire [           `CEU_ISS_W-1:0] int_alloc_bus,
-    input  wire [        `CEU_WQ_DEPTH-1:0] int_buf_free,
-    output wire                             fpu_src_done_valid,
-    output wire [          `CEU_SLOT_W-1:0] fpu_src_done_slot,
-    output wire                             int_src_done_valid,
-    output wire [          `CEU_SLOT_W-1:0] int_src_done_slot
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              fpu_iss_valid,
+    output wire                              fpu_iss_ready,
+    input  wire [            `CEU_ISS_W-1:0] fpu_iss_bus,
+    input  wire                              int_iss_valid,
+    output wire                              int_iss_ready,
+    input  wire [            `CEU_ISS_W-1:0] int_iss_bus,
+    output wire [            `CEU_BANKS-1:0] rd_req,
+    output wire [ `CEU_BANKS*`CEU_ROW_W-1:0] rd_row,
+    input  wire [            `CEU_BANKS-1:0] rd_gnt,
+    input  wire [ `CEU_BANKS*`CEU_VEC_W-1:0] rd_data,
+    output wire                              fpu_feed_valid,
+    input  wire                              fpu_feed_ready,
+    output wire [            `CEU_POP_W-1:0] fpu_feed_op,
+    output wire [                       3:0] fpu_feed_lane_en,
+    output wire [           `CEU_QUAD_W-1:0] fpu_feed_a,
+    output wire [           `CEU_QUAD_W-1:0] fpu_feed_b,
+    output wire [           `CEU_QUAD_W-1:0] fpu_feed_c,
+    output wire [           `CEU_PTAG_W-1:0] fpu_feed_tag,
+    output wire                              int_feed_valid,
+    input  wire                              int_feed_ready,
+    output wire [            `CEU_POP_W-1:0] int_feed_op,
+    output wire [                       3:0] int_feed_lane_en,
+    output wire [           `CEU_QUAD_W-1:0] int_feed_a,
+    output wire [           `CEU_QUAD_W-1:0] int_feed_b,
+    output wire [           `CEU_QUAD_W-1:0] int_feed_c,
+    output wire [                       3:0] int_feed_pred,
+    output wire [           `CEU_PTAG_W-1:0] int_feed_tag,
+    output wire                              fpu_alloc_valid,
+    output wire [                       1:0] fpu_alloc_buf,
+    output wire [            `CEU_ISS_W-1:0] fpu_alloc_bus,
+    input  wire [         `CEU_WQ_DEPTH-1:0] fpu_buf_free,
+    output wire                              int_alloc_valid,
+    output wire [                       1:0] int_alloc_buf,
+    output wire [            `CEU_ISS_W-1:0] int_alloc_bus,
+    input  wire [         `CEU_WQ_DEPTH-1:0] int_buf_free,
+    output wire                              fpu_src_done_valid,
+    output wire [           `CEU_SLOT_W-1:0] fpu_src_done_slot,
+    output wire                              int_src_done_valid,
+    output wire [           `CEU_SLOT_W-1:0] int_src_done_slot,
+    input  wire                              lsu_iss_valid,
+    output wire                              lsu_iss_ready,
+    input  wire [            `CEU_ISS_W-1:0] lsu_iss_bus,
+    output wire                              lsu_coll_valid,
+    input  wire                              lsu_coll_ready,
+    output wire [            `CEU_ISS_W-1:0] lsu_coll_bus,
+    output wire [`CEU_LSRC_N*`CEU_VEC_W-1:0] lsu_coll_src
 );
 
   localparam PORTS = 2;
   localparam PORT_UNITS = `CEU_ALU_COLLECTORS;
-  localparam UNITS = PORTS * PORT_UNITS;
+  localparam ALU_UNITS = PORTS * PORT_UNITS;
+  localparam LSU_UNITS = `CEU_LSU_COLLECTORS;
+  localparam UNITS = ALU_UNITS + LSU_UNITS;
   localparam PORT_UNIT_W = $clog2(PORT_UNITS);
   localparam BANKS = `CEU_BANKS;
   localparam ROW_W = `CEU_ROW_W;
   localparam VEC_W = `CEU_VEC_W;
   localparam CHANNELS = `CEU_CHANNELS;
   localparam ISS_W = `CEU_ISS_W;
+  localparam LSRC = `CEU_LSRC_N;
+  localparam [CHANNELS*2-1:0] IDENTITY_SEL = {`CEU_QUADS{8'hE4}};
 
   // Issue ports, index 0 is the FPU port and wins age ties
   wire [      PORTS-1:0] iss_valid = {int_iss_valid, fpu_iss_valid};
@@ -64,31 +75,31 @@ module ceu_opcoll (
   assign int_iss_ready = iss_ready[1];
 
   // Unit outputs
-  wire [            UNITS-1:0] unit_valid;
-  wire [      UNITS*ISS_W-1:0] unit_word;
-  wire [ UNITS*CHANNELS*2-1:0] unit_quad_sel;
-  wire [   UNITS*CHANNELS-1:0] unit_lane_en;
-  wire [ UNITS*CHANNELS*4-1:0] unit_chan;
-  wire [          UNITS*5-1:0] unit_feed_cycles;
-  wire [      UNITS*BANKS-1:0] unit_req;
-  wire [UNITS*BANKS*ROW_W-1:0] unit_row;
-  wire [      UNITS*BANKS-1:0] unit_grant;
-  wire [            UNITS-1:0] unit_collected;
-  wire [            UNITS-1:0] unit_sd_pending;
-  wire [            UNITS-1:0] unit_sd_ack;
-  wire [    UNITS*3*VEC_W-1:0] unit_src_lo;
-  wire [    UNITS*3*VEC_W-1:0] unit_src_hi;
-  wire [            UNITS-1:0] unit_release;
-  wire [            UNITS-1:0] unit_alloc;
-  wire [      UNITS*UNITS-1:0] unit_older;
+  wire [               UNITS-1:0] unit_valid;
+  wire [     ALU_UNITS*ISS_W-1:0] unit_word;
+  wire [ALU_UNITS*CHANNELS*2-1:0] unit_quad_sel;
+  wire [  ALU_UNITS*CHANNELS-1:0] unit_lane_en;
+  wire [ALU_UNITS*CHANNELS*4-1:0] unit_chan;
+  wire [         ALU_UNITS*5-1:0] unit_feed_cycles;
+  wire [         UNITS*BANKS-1:0] unit_req;
+  wire [   UNITS*BANKS*ROW_W-1:0] unit_row;
+  wire [         UNITS*BANKS-1:0] unit_grant;
+  wire [           ALU_UNITS-1:0] unit_collected;
+  wire [           ALU_UNITS-1:0] unit_sd_pending;
+  wire [           ALU_UNITS-1:0] unit_sd_ack;
+  wire [   ALU_UNITS*3*VEC_W-1:0] unit_src_lo;
+  wire [   ALU_UNITS*3*VEC_W-1:0] unit_src_hi;
+  wire [               UNITS-1:0] unit_release;
+  wire [               UNITS-1:0] unit_alloc;
+  wire [         UNITS*UNITS-1:0] unit_older;
 
   // Schedule of each port's incoming instruction
-  wire [ PORTS*CHANNELS*2-1:0] iss_swz_sel;
-  wire [   PORTS*CHANNELS-1:0] iss_swz_en;
-  wire [ PORTS*CHANNELS*2-1:0] iss_quad_sel;
-  wire [   PORTS*CHANNELS-1:0] iss_lane_en;
-  wire [ PORTS*CHANNELS*4-1:0] iss_chan;
-  wire [          PORTS*5-1:0] iss_feed_cycles;
+  wire [    PORTS*CHANNELS*2-1:0] iss_swz_sel;
+  wire [      PORTS*CHANNELS-1:0] iss_swz_en;
+  wire [    PORTS*CHANNELS*2-1:0] iss_quad_sel;
+  wire [      PORTS*CHANNELS-1:0] iss_lane_en;
+  wire [    PORTS*CHANNELS*4-1:0] iss_chan;
+  wire [             PORTS*5-1:0] iss_feed_cycles;
 
   genvar g_port;
   genvar g_unit;
@@ -139,6 +150,23 @@ module ceu_opcoll (
     end
   endgenerate
 
+  // Take the lowest free load-store unit
+  wire [LSU_UNITS-1:0] lsu_free = ~unit_valid[ALU_UNITS+:LSU_UNITS];
+  reg [LSU_UNITS-1:0] lsu_pick_free;
+  integer free_unit;
+  always @* begin
+    lsu_pick_free = {LSU_UNITS{1'b0}};
+    for (free_unit = LSU_UNITS - 1; free_unit >= 0; free_unit = free_unit - 1) begin
+      if (lsu_free[free_unit]) begin
+        lsu_pick_free = {LSU_UNITS{1'b0}};
+        lsu_pick_free[free_unit] = 1'b1;
+      end
+    end
+  end
+
+  assign lsu_iss_ready = |lsu_free;
+  assign unit_alloc[ALU_UNITS+:LSU_UNITS] = {LSU_UNITS{lsu_iss_valid}} & lsu_pick_free;
+
   // Age order of all units, for bank and feed arbitration
   reg [UNITS*UNITS-1:0] older_reg;
   integer row;
@@ -181,11 +209,11 @@ module ceu_opcoll (
   );
 
   // Swizzle each bank's read data for the unit it returns to
-  reg [CHANNELS*2-1:0] swz_sel_reg[0:UNITS-1];
-  reg [CHANNELS-1:0] swz_en_reg[0:UNITS-1];
+  reg [CHANNELS*2-1:0] swz_sel_reg[0:ALU_UNITS-1];
+  reg [CHANNELS-1:0] swz_en_reg[0:ALU_UNITS-1];
   integer unit_index;
   always @(posedge clk) begin
-    for (unit_index = 0; unit_index < UNITS; unit_index = unit_index + 1) begin
+    for (unit_index = 0; unit_index < ALU_UNITS; unit_index = unit_index + 1) begin
       if (unit_alloc[unit_index]) begin
         swz_sel_reg[unit_index] <= iss_swz_sel[2*CHANNELS*(unit_index/PORT_UNITS)+:2*CHANNELS];
         swz_en_reg[unit_index]  <= iss_swz_en[CHANNELS*(unit_index/PORT_UNITS)+:CHANNELS];
@@ -202,10 +230,18 @@ module ceu_opcoll (
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       land_swz_sel[bank] = {(2 * CHANNELS) {1'b0}};
       land_swz_en[bank]  = {CHANNELS{1'b0}};
-      for (land_index = 0; land_index < UNITS; land_index = land_index + 1) begin
+      for (land_index = 0; land_index < ALU_UNITS; land_index = land_index + 1) begin
         if (land_unit[UNITS*bank+land_index]) begin
           land_swz_sel[bank] = land_swz_sel[bank] | swz_sel_reg[land_index];
           land_swz_en[bank]  = land_swz_en[bank] | swz_en_reg[land_index];
+        end
+      end
+
+      // Load-store operands stay in channel order
+      for (land_index = ALU_UNITS; land_index < UNITS; land_index = land_index + 1) begin
+        if (land_unit[UNITS*bank+land_index]) begin
+          land_swz_sel[bank] = land_swz_sel[bank] | IDENTITY_SEL;
+          land_swz_en[bank]  = land_swz_en[bank] | {CHANNELS{1'b1}};
         end
       end
     end
@@ -223,13 +259,19 @@ module ceu_opcoll (
     end
   endgenerate
 
-  // Collector units
+  // Collector units of the ALU ports
   generate
-    for (g_unit = 0; g_unit < UNITS; g_unit = g_unit + 1) begin : g_units
+    for (g_unit = 0; g_unit < ALU_UNITS; g_unit = g_unit + 1) begin : g_units
       localparam UNIT_PORT = g_unit / PORT_UNITS;
 
+      // The feed reads the latches a cycle after the last landing
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire latched;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       ceu_opcoll_unit #(
-          .PAIRS(UNIT_PORT == 0 ? 1 : 0)
+          .PAIRS(UNIT_PORT == 0 ? 1 : 0),
+          .QUADS(0)
       ) u_unit (
           .clk              (clk),
           .rst_n            (rst_n),
@@ -252,6 +294,7 @@ module ceu_opcoll (
           .rd_grant         (unit_grant[BANKS*g_unit+:BANKS]),
           .land_data        (land_data),
           .collected        (unit_collected[g_unit]),
+          .latched          (latched),
           .sd_pending       (unit_sd_pending[g_unit]),
           .sd_ack           (unit_sd_ack[g_unit]),
           .src_lo           (unit_src_lo[3*VEC_W*g_unit+:3*VEC_W]),
@@ -260,11 +303,96 @@ module ceu_opcoll (
     end
   endgenerate
 
-  // Source-done, one unit per port and cycle
-  wire [UNITS*`CEU_SLOT_W-1:0] unit_slot;
+  // Collector units of the load-store port, which neither swizzle nor feed a pipe
+  wire [           LSU_UNITS-1:0] lsu_latched;
+  wire [     LSU_UNITS*ISS_W-1:0] lsu_word;
+  wire [LSU_UNITS*LSRC*VEC_W-1:0] lsu_src;
 
   generate
-    for (g_unit = 0; g_unit < UNITS; g_unit = g_unit + 1) begin : g_slot
+    for (g_unit = 0; g_unit < LSU_UNITS; g_unit = g_unit + 1) begin : g_lsu_units
+      localparam UNIT = ALU_UNITS + g_unit;
+
+      // Schedule outputs and source-done state are not used on this port
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CHANNELS*2-1:0] quad_sel;
+      wire [  CHANNELS-1:0] lane_en;
+      wire [CHANNELS*4-1:0] chan;
+      wire [           4:0] feed_cycles;
+      wire                  collected;
+      wire                  sd_pending;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [   3*VEC_W-1:0] src_lo;
+      wire [   3*VEC_W-1:0] src_hi;
+
+      ceu_opcoll_unit #(
+          .PAIRS(1),
+          .QUADS(1)
+      ) u_unit (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .alloc            (unit_alloc[UNIT]),
+          .alloc_word       (lsu_iss_bus),
+          .alloc_swz_sel    (IDENTITY_SEL),
+          .alloc_quad_sel   ({(2 * CHANNELS) {1'b0}}),
+          .alloc_lane_en    ({CHANNELS{1'b0}}),
+          .alloc_chan       ({(4 * CHANNELS) {1'b0}}),
+          .alloc_feed_cycles(5'd0),
+          .release_unit     (unit_release[UNIT]),
+          .valid            (unit_valid[UNIT]),
+          .word             (lsu_word[ISS_W*g_unit+:ISS_W]),
+          .quad_sel         (quad_sel),
+          .lane_en          (lane_en),
+          .chan             (chan),
+          .feed_cycles      (feed_cycles),
+          .rd_req           (unit_req[BANKS*UNIT+:BANKS]),
+          .rd_row           (unit_row[BANKS*ROW_W*UNIT+:BANKS*ROW_W]),
+          .rd_grant         (unit_grant[BANKS*UNIT+:BANKS]),
+          .land_data        (land_data),
+          .collected        (collected),
+          .latched          (lsu_latched[g_unit]),
+          .sd_pending       (sd_pending),
+          .sd_ack           (1'b0),
+          .src_lo           (src_lo),
+          .src_hi           (src_hi)
+      );
+
+      // Interleave low and high registers in CEU_LSRC order
+      genvar g_source;
+      for (g_source = 0; g_source < 3; g_source = g_source + 1) begin : g_lsrc
+        assign lsu_src[VEC_W*(LSRC*g_unit+2*g_source)+:VEC_W]   = src_lo[VEC_W*g_source+:VEC_W];
+        assign lsu_src[VEC_W*(LSRC*g_unit+2*g_source+1)+:VEC_W] = src_hi[VEC_W*g_source+:VEC_W];
+      end
+    end
+  endgenerate
+
+  // Offer the oldest latched unit, and keep offering it until it is taken
+  reg  lsu_hold_reg;
+  reg  lsu_hold_unit_reg;
+  wire lsu_second_older = unit_older[UNITS*ALU_UNITS+ALU_UNITS+1];
+  wire lsu_pick = lsu_latched[1] & (~lsu_latched[0] | lsu_second_older);
+  wire lsu_unit = lsu_hold_reg ? lsu_hold_unit_reg : lsu_pick;
+  wire lsu_take = lsu_coll_valid & lsu_coll_ready;
+
+  assign lsu_coll_valid = lsu_hold_reg | (|lsu_latched);
+  assign lsu_coll_bus = lsu_word[ISS_W*lsu_unit+:ISS_W];
+  assign lsu_coll_src = lsu_src[LSRC*VEC_W*lsu_unit+:LSRC*VEC_W];
+  assign unit_release[ALU_UNITS+:LSU_UNITS] = {lsu_take & lsu_unit, lsu_take & ~lsu_unit};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lsu_hold_reg      <= 1'b0;
+      lsu_hold_unit_reg <= 1'b0;
+    end else begin
+      lsu_hold_reg      <= lsu_coll_valid & ~lsu_coll_ready;
+      lsu_hold_unit_reg <= lsu_unit;
+    end
+  end
+
+  // Source-done, one unit per port and cycle
+  wire [ALU_UNITS*`CEU_SLOT_W-1:0] unit_slot;
+
+  generate
+    for (g_unit = 0; g_unit < ALU_UNITS; g_unit = g_unit + 1) begin : g_slot
       /* verilator lint_off UNUSEDSIGNAL */
       wire [ISS_W-1:0] word = unit_word[ISS_W*g_unit+:ISS_W];
       /* verilator lint_on UNUSEDSIGNAL */
@@ -307,7 +435,7 @@ module ceu_opcoll (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3:0] fpu_feed_pred;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [UNITS-1:0] feed_ready_unit = unit_collected & (~unit_sd_pending | unit_sd_ack);
+  wire [ALU_UNITS-1:0] feed_ready_unit = unit_collected & (~unit_sd_pending | unit_sd_ack);
 
   generate
     for (g_port = 0; g_port < PORTS; g_port = g_port + 1) begin : g_feed

@@ -3,7 +3,8 @@
 `include "ceu_defs.vh"
 
 module ceu_opcoll_unit #(
-    parameter PAIRS = 1
+    parameter PAIRS = 1,
+    parameter QUADS = 0
 ) (
     input  wire                             clk,
     input  wire                             rst_n,
@@ -26,6 +27,7 @@ module ceu_opcoll_unit #(
     input  wire [           `CEU_BANKS-1:0] rd_grant,
     input  wire [`CEU_BANKS*`CEU_VEC_W-1:0] land_data,
     output wire                             collected,
+    output wire                             latched,
     output wire                             sd_pending,
     input  wire                             sd_ack,
     output wire [         3*`CEU_VEC_W-1:0] src_lo,
@@ -73,6 +75,11 @@ module ceu_opcoll_unit #(
     end
     if (alloc_imm) begin
       alloc_need[3:2] = 2'b00;
+    end
+
+    // A quad source reads its upper pair through the src1 latches
+    if ((QUADS != 0) && alloc_info[`CEU_INFO_QUAD] && alloc_src_pair[0]) begin
+      alloc_need[3:2] = 2'b11;
     end
   end
 
@@ -140,6 +147,7 @@ module ceu_opcoll_unit #(
   // Count the unit collected while its last read lands, because the feed reads
   // the latch a cycle later
   assign collected  = valid_reg & ~|need_reg;
+  assign latched    = collected & ~|land_reg;
   assign sd_pending = collected & ~sd_sent_reg;
 
   always @(posedge clk) begin

@@ -1,0 +1,332 @@
+// Load-store address unit
+
+`include "ceu_defs.vh"
+
+module ceu_lsu_agu (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              in_valid,
+    output wire                              in_ready,
+    input  wire [            `CEU_ISS_W-1:0] in_bus,
+    // The src2 high latch is never needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`CEU_LSRC_N*`CEU_VEC_W-1:0] in_src,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [      `CEU_CONTEXTS*17-1:0] cfg_slm_base,
+    input  wire [      `CEU_CONTEXTS*17-1:0] cfg_slm_limit,
+    input  wire                              itab_free,
+    input  wire [           `CEU_ITAB_W-1:0] itab_free_id,
+    output wire                              itab_alloc_valid,
+    output wire [           `CEU_ITAB_W-1:0] itab_alloc_id,
+    output wire [            `CEU_ISS_W-1:0] itab_alloc_bus,
+    output wire                              mem_inc_valid,
+    output wire [           `CEU_SLOT_W-1:0] mem_inc_slot,
+    output wire                              glb_valid,
+    input  wire                              glb_ready,
+    output wire [             `CEU_LI_W-1:0] glb_bus,
+    output wire                              slm_valid,
+    input  wire                              slm_ready,
+    output wire [             `CEU_LI_W-1:0] slm_bus,
+    output wire                              src_done_valid,
+    output wire [           `CEU_SLOT_W-1:0] src_done_slot,
+    output wire                              fault_valid,
+    output wire [           `CEU_FREP_W-1:0] fault_report,
+    output wire                              ret_valid,
+    output wire [            `CEU_RET_W-1:0] ret_bus,
+    output wire                              rel_valid,
+    output wire [           `CEU_SLOT_W-1:0] rel_slot,
+    output wire [          `CEU_SB_ID_W-1:0] rel_id
+);
+
+  localparam CHANNELS = `CEU_CHANNELS;
+  localparam WORD = `CEU_DATA_W;
+  localparam VEC_W = `CEU_VEC_W;
+  localparam ISS_W = `CEU_ISS_W;
+  localparam LI_W = `CEU_LI_W;
+  localparam WINDOW_W = 17;
+  localparam ROOM_W = WINDOW_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: channel addresses
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_INSTR_W-1:0] in_instr = in_bus[`CEU_ISS_INSTR];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`CEU_CTX_W-1:0] in_ctx = in_bus[`CEU_ISS_CTX];
+  wire [2:0] in_size = in_instr[`CEU_I_SIZE];
+  wire in_atom = (in_instr[`CEU_I_OP] == `CEU_OP_ATOM);
+
+  reg s1_valid_reg;
+  reg [ISS_W-1:0] s1_iss_reg;
+  reg [CHANNELS*WORD-1:0] s1_addr_reg;
+  reg [CHANNELS-1:0] s1_carry_reg;
+  reg [VEC_W-1:0] s1_data0_reg;
+  reg [VEC_W-1:0] s1_data1_reg;
+  reg [WINDOW_W-1:0] s1_base_reg;
+  reg [ROOM_W-1:0] s1_room_reg;
+
+  wire s1_move;
+  wire s1_load = in_valid & in_ready;
+  assign in_ready = rst_n & (~s1_valid_reg | s1_move);
+
+  // Look up the window and take the access size from it once per instruction
+  wire [WINDOW_W-1:0] in_base = cfg_slm_base[WINDOW_W*in_ctx+:WINDOW_W];
+  wire [WINDOW_W-1:0] in_limit = cfg_slm_limit[WINDOW_W*in_ctx+:WINDOW_W];
+  reg [3:0] in_bytes;
+  always @* begin
+    case (in_size)
+      `CEU_SIZE_U8, `CEU_SIZE_S8: in_bytes = 4'd1;
+      `CEU_SIZE_U16, `CEU_SIZE_S16: in_bytes = 4'd2;
+      `CEU_SIZE_B32: in_bytes = 4'd4;
+      default: in_bytes = 4'd8;
+    endcase
+  end
+  wire [ROOM_W-1:0] in_room = {1'b0, in_limit} - {1'b0, in_base} - {{(ROOM_W - 4) {1'b0}}, in_bytes};
+
+  // Add the offset to the low bits of every channel here and the high bits in the next
+  // stage, because a whole 32-bit add behind the collector's mux does not fit one cycle
+  // The high bits of the offset are added in the next stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD-1:0] in_imm = in_instr[`CEU_I_IMM];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CHANNELS*WORD-1:0] in_addr;
+  reg [CHANNELS-1:0] in_carry;
+  reg [WORD-1:0] src0;
+  integer channel;
+  always @* begin
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+      src0 = in_src[VEC_W*`CEU_LSRC_SRC0_LO+WORD*channel+:WORD];
+      {in_carry[channel], in_addr[WORD*channel+:WINDOW_W]} =
+          {1'b0, src0[WINDOW_W-1:0]} + {1'b0, in_imm[WINDOW_W-1:0]};
+      in_addr[WORD*channel+WINDOW_W+:WORD-WINDOW_W] = src0[WORD-1:WINDOW_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+    end else if (s1_load) begin
+      s1_valid_reg <= 1'b1;
+    end else if (s1_move) begin
+      s1_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_load) begin
+      s1_iss_reg <= in_bus;
+      s1_addr_reg <= in_addr;
+      s1_carry_reg <= in_carry;
+      s1_data0_reg <= in_src[VEC_W*`CEU_LSRC_SRC1_LO+:VEC_W];
+      s1_data1_reg <= in_atom ? in_src[VEC_W*`CEU_LSRC_SRC2_LO+:VEC_W] :
+          in_src[VEC_W*`CEU_LSRC_SRC1_HI+:VEC_W];
+      s1_base_reg <= in_base;
+      s1_room_reg <= in_room;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: alignment and window check, then fault or hand-off
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_INSTR_W-1:0] s1_instr = s1_iss_reg[`CEU_ISS_INSTR];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CHANNELS-1:0] s1_exec = s1_iss_reg[`CEU_ISS_EXEC];
+  wire [2:0] s1_size = s1_instr[`CEU_I_SIZE];
+  wire s1_slm = s1_instr[`CEU_I_SPACE];
+  wire s1_half = (s1_size == `CEU_SIZE_U16) || (s1_size == `CEU_SIZE_S16);
+  wire s1_word = (s1_size == `CEU_SIZE_B32);
+  wire s1_double = (s1_size == `CEU_SIZE_B64);
+  wire s1_room_empty = s1_room_reg[ROOM_W-1];
+
+  // Finish the high bits of every address
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD-1:0] s1_imm = s1_instr[`CEU_I_IMM];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD-WINDOW_W-1:0] s1_imm_high = s1_imm[WORD-1:WINDOW_W];
+  reg [CHANNELS*WORD-1:0] s1_addr;
+  integer high;
+  always @* begin
+    s1_addr = s1_addr_reg;
+    for (high = 0; high < CHANNELS; high = high + 1) begin
+      s1_addr[WORD*high+WINDOW_W+:WORD-WINDOW_W] =
+          s1_addr_reg[WORD*high+WINDOW_W+:WORD-WINDOW_W] + s1_imm_high +
+          {{(WORD - WINDOW_W - 1) {1'b0}}, s1_carry_reg[high]};
+    end
+  end
+
+  reg [CHANNELS-1:0] misaligned;
+  reg [CHANNELS-1:0] outside;
+  reg [CHANNELS*WORD-1:0] li_addr;
+  reg [WORD-1:0] addr;
+  reg [WINDOW_W-1:0] slm_addr;
+  integer check;
+  always @* begin
+    for (check = 0; check < CHANNELS; check = check + 1) begin
+      addr = s1_addr[WORD*check+:WORD];
+      misaligned[check] = s1_exec[check] &
+          (((s1_half | s1_word | s1_double) & addr[0]) | ((s1_word | s1_double) & addr[1]) |
+           (s1_double & addr[2]));
+      outside[check] = s1_exec[check] & s1_slm &
+          ((|addr[WORD-1:WINDOW_W]) | s1_room_empty |
+           (addr[WINDOW_W-1:0] > s1_room_reg[WINDOW_W-1:0]));
+      slm_addr = s1_base_reg + addr[WINDOW_W-1:0];
+      li_addr[WORD*check+:WORD] = s1_slm ? {{(WORD - WINDOW_W) {1'b0}}, slm_addr} : addr;
+    end
+  end
+
+  // Report the lowest failing channel of the winning kind, misaligned first
+  wire any_misaligned = |misaligned;
+  wire [CHANNELS-1:0] failing = any_misaligned ? misaligned : outside;
+  reg [WORD-1:0] fail_addr;
+  integer pick;
+  always @* begin
+    fail_addr = {WORD{1'b0}};
+    for (pick = CHANNELS - 1; pick >= 0; pick = pick - 1) begin
+      if (failing[pick]) begin
+        fail_addr = s1_addr[WORD*pick+:WORD];
+      end
+    end
+  end
+
+  // Memory operation kind
+  reg [1:0] s1_mop;
+  always @* begin
+    case (s1_instr[`CEU_I_OP])
+      `CEU_OP_ST: s1_mop = `CEU_MOP_ST;
+      `CEU_OP_ATOM: s1_mop = `CEU_MOP_ATOM;
+      default: s1_mop = `CEU_MOP_LD;
+    endcase
+  end
+
+  // Instruction word for the coalescer or SLM, table entry filled in at hand-off
+  reg [LI_W-1:0] s1_li;
+  always @* begin
+    s1_li = {LI_W{1'b0}};
+    s1_li[`CEU_LI_CTX] = s1_iss_reg[`CEU_ISS_CTX];
+    s1_li[`CEU_LI_SLOT] = s1_iss_reg[`CEU_ISS_SLOT];
+    s1_li[`CEU_LI_OP] = s1_mop;
+    s1_li[`CEU_LI_SIZE] = s1_size;
+    s1_li[`CEU_LI_FUNC] = s1_instr[`CEU_I_FUNC];
+    s1_li[`CEU_LI_SPACE] = s1_slm;
+    s1_li[`CEU_LI_EXEC] = s1_exec;
+    s1_li[`CEU_LI_ADDR] = li_addr;
+    s1_li[`CEU_LI_DATA0] = s1_data0_reg;
+    s1_li[`CEU_LI_DATA1] = s1_data1_reg;
+  end
+
+  reg s2_valid_reg;
+  reg s2_fault_reg;
+  reg [`CEU_FAULT_W-1:0] s2_code_reg;
+  reg [WORD-1:0] s2_fault_addr_reg;
+  reg [ISS_W-1:0] s2_iss_reg;
+  reg [LI_W-1:0] s2_li_reg;
+  reg s2_alloc_reg;
+  reg [`CEU_ITAB_W-1:0] s2_itab_reg;
+
+  wire s2_leave;
+  assign s1_move = s1_valid_reg & (~s2_valid_reg | s2_leave);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+    end else if (s1_move) begin
+      s2_valid_reg <= 1'b1;
+    end else if (s2_leave) begin
+      s2_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_move) begin
+      s2_fault_reg      <= any_misaligned | (|outside);
+      s2_code_reg       <= any_misaligned ? `CEU_FAULT_MISALIGNED : `CEU_FAULT_SLM_BOUNDS;
+      s2_fault_addr_reg <= fail_addr;
+      s2_iss_reg        <= s1_iss_reg;
+      s2_li_reg         <= s1_li;
+    end
+  end
+
+  // Take a table entry once, then offer the word until the next unit takes it
+  wire s2_pass = s2_valid_reg & ~s2_fault_reg;
+  wire s2_slm = s2_li_reg[`CEU_LI_SPACE];
+  wire s2_alloc = s2_pass & ~s2_alloc_reg & itab_free;
+  wire s2_offer = s2_pass & (s2_alloc_reg | itab_free);
+  wire s2_taken = (glb_valid & glb_ready) | (slm_valid & slm_ready);
+  wire s2_drop = s2_valid_reg & s2_fault_reg;
+  assign s2_leave = s2_drop | s2_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_alloc_reg <= 1'b0;
+    end else if (s2_leave) begin
+      s2_alloc_reg <= 1'b0;
+    end else if (s2_alloc) begin
+      s2_alloc_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_alloc) begin
+      s2_itab_reg <= itab_free_id;
+    end
+  end
+
+  wire [`CEU_ITAB_W-1:0] s2_itab = s2_alloc_reg ? s2_itab_reg : itab_free_id;
+  reg [LI_W-1:0] out_word;
+  always @* begin
+    out_word = s2_li_reg;
+    out_word[`CEU_LI_ITAB] = s2_itab;
+  end
+
+  assign glb_valid = s2_offer & ~s2_slm;
+  assign slm_valid = s2_offer & s2_slm;
+  assign glb_bus = out_word;
+  assign slm_bus = out_word;
+
+  assign itab_alloc_valid = s2_alloc;
+  assign itab_alloc_id = itab_free_id;
+  assign itab_alloc_bus = s2_iss_reg;
+
+  // Memory count, source-done, and the precise fault of a failing instruction
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_INSTR_W-1:0] s2_instr = s2_iss_reg[`CEU_ISS_INSTR];
+  wire [ `CEU_INFO_W-1:0] s2_info = s2_iss_reg[`CEU_ISS_INFO];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ `CEU_SLOT_W-1:0] s2_slot = s2_iss_reg[`CEU_ISS_SLOT];
+
+  assign mem_inc_valid = s2_alloc;
+  assign mem_inc_slot = s2_slot;
+  assign src_done_valid = s2_alloc | s2_drop;
+  assign src_done_slot = s2_slot;
+
+  assign rel_valid = s2_drop & s2_info[`CEU_INFO_DST_WR];
+  assign rel_slot = s2_slot;
+  assign rel_id = s2_iss_reg[`CEU_ISS_SB_ID];
+
+  assign fault_valid = s2_drop;
+  assign fault_report[`CEU_FREP_CODE] = s2_code_reg;
+  assign fault_report[`CEU_FREP_CTX] = s2_iss_reg[`CEU_ISS_CTX];
+  assign fault_report[`CEU_FREP_SLOT] = s2_slot;
+  assign fault_report[`CEU_FREP_PC] = s2_iss_reg[`CEU_ISS_PC];
+  assign fault_report[`CEU_FREP_ADDR] = s2_fault_addr_reg;
+
+  reg [`CEU_RET_W-1:0] retire_word;
+  always @* begin
+    retire_word = {`CEU_RET_W{1'b0}};
+    retire_word[`CEU_RET_SLOT] = s2_slot;
+    retire_word[`CEU_RET_CTX] = s2_iss_reg[`CEU_ISS_CTX];
+    retire_word[`CEU_RET_SEQ] = s2_iss_reg[`CEU_ISS_SEQ];
+    retire_word[`CEU_RET_PC] = s2_iss_reg[`CEU_ISS_PC];
+    retire_word[`CEU_RET_OP] = s2_instr[`CEU_I_OP];
+    retire_word[`CEU_RET_EXEC] = s2_iss_reg[`CEU_ISS_EXEC];
+    retire_word[`CEU_RET_DST] = s2_instr[`CEU_I_DST];
+    retire_word[`CEU_RET_DST_PAIR] = s2_info[`CEU_INFO_DST_PAIR];
+    retire_word[`CEU_RET_FAULT] = 1'b1;
+    retire_word[`CEU_RET_CODE] = s2_code_reg;
+  end
+
+  assign ret_valid = s2_drop;
+  assign ret_bus   = retire_word;
+
+endmodule
