@@ -1,5 +1,7 @@
 +incdir+rtl/include
 -f rtl/common.f
+rtl/lsu/ceu_lsu_agu.v
+rtl/lsu/ceu_lsu_coal.v
 rtl/top/ceu_g_top.v
 rtl/msg/ceu_msg_send.v
 rtl/msg/ceu_msg_tags.v
