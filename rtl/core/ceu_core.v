@@ -217,10 +217,35 @@ module ceu_core #(
   wire                                int_iss_valid;
   wire                                int_iss_ready;
   wire [`CEU_ISS_W-1:0]               int_iss_bus;
+  wire                                lsu_iss_valid;
+  wire                                lsu_iss_ready;
+  wire [`CEU_ISS_W-1:0]               lsu_iss_bus;
+
+  // Collected memory and message instructions
+  wire                                lsu_coll_valid;
+  wire                                lsu_coll_ready;
+  wire [`CEU_ISS_W-1:0]               lsu_coll_bus;
+  wire [`CEU_LSRC_N*`CEU_VEC_W-1:0]   lsu_coll_src;
+  wire                                coll_to_msg;
+  wire                                lsu_in_valid;
+  wire                                lsu_in_ready;
+  wire                                msg_in_ready;
+
+  // Load-store and message unit state
+  wire [CTXS-1:0]                     lsu_inval_busy;
+  wire [CTXS-1:0]                     slm_zero_busy;
+  wire [CTXS-1:0]                     lsu_ctx_busy;
+  wire [CTXS-1:0]                     msg_ctx_busy;
+  wire                                msg_error;
+  wire                                mem_inc_valid;
+  wire [`CEU_SLOT_W-1:0]              mem_inc_slot;
+  wire                                mem_dec_valid;
+  wire [`CEU_SLOT_W-1:0]              mem_dec_slot;
 
   // Register file
   wire [`CEU_RF_WRITERS-1:0]          rf_wr_valid;
-  // Writers not yet in use leave their ready unread
+  // Writers not yet in use, and the message writer of the compute variant,
+  // leave their ready unread
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`CEU_RF_WRITERS-1:0]          rf_wr_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -304,11 +329,12 @@ module ceu_core #(
       .fault_report       (fault_report),
       .inval_req          (inval_req),
       .ifetch_inval_busy  (ifetch_inval_busy),
-      .lsu_inval_busy     ({CTXS{1'b0}}),
+      .lsu_inval_busy     (lsu_inval_busy),
       .slm_zero_req       (slm_zero_req),
-      .slm_zero_busy      ({CTXS{1'b0}}),
+      .slm_zero_busy      (slm_zero_busy),
       .ifetch_ctx_busy    (ifetch_ctx_busy),
-      .lsu_ctx_busy       ({CTXS{1'b0}}),
+      .lsu_ctx_busy       (lsu_ctx_busy | msg_ctx_busy),
+      .msg_error          (msg_error),
       .ctx_headroom_warps (ctx_headroom_warps),
       .ctx_headroom_blocks(ctx_headroom_blocks),
       .drop_pulse         (drop_pulse),
@@ -480,10 +506,10 @@ module ceu_core #(
       .src_done_slot   (src_done_slot),
       .ctrl_done_valid (ctrl_done_valid),
       .ctrl_done_slot  (ctrl_done_slot),
-      .mem_inc_valid   (1'b0),
-      .mem_inc_slot    ({`CEU_SLOT_W{1'b0}}),
-      .mem_dec_valid   (1'b0),
-      .mem_dec_slot    ({`CEU_SLOT_W{1'b0}}),
+      .mem_inc_valid   (mem_inc_valid),
+      .mem_inc_slot    (mem_inc_slot),
+      .mem_dec_valid   (mem_dec_valid),
+      .mem_dec_slot    (mem_dec_slot),
       .ready           (sb_ready),
       .idle            (sb_idle)
   );
@@ -528,6 +554,20 @@ module ceu_core #(
       .charge_cycles (charge_cycles[`CEU_PORT_INT*5+:5])
   );
 
+  ceu_arbiter u_arb_lsu (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req           (port_req[`CEU_PORT_LSU*WARPS+:WARPS]),
+      .warp_ctx      (warp_ctx),
+      .cfg_weight    (cfg_weight),
+      .ctx_live      (ctx_live),
+      .port_ready    (port_ready[`CEU_PORT_LSU]),
+      .grant_valid   (grant_valid[`CEU_PORT_LSU]),
+      .grant_slot    (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .charge_valid  (charge_valid[`CEU_PORT_LSU]),
+      .charge_cycles (charge_cycles[`CEU_PORT_LSU*5+:5])
+  );
+
   ceu_arbiter u_arb_ctrl (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -554,13 +594,6 @@ module ceu_core #(
   assign charge_valid[`CEU_PORT_CTRL] = ctrl_charge_reg;
   assign charge_cycles[`CEU_PORT_CTRL*5+:5] = 5'd1;
   assign port_ready[`CEU_PORT_CTRL] = 1'b1;
-
-  // The load-store port has no unit behind it yet, so it never grants
-  assign grant_valid[`CEU_PORT_LSU] = 1'b0;
-  assign grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
-  assign port_ready[`CEU_PORT_LSU] = 1'b0;
-  assign charge_valid[`CEU_PORT_LSU] = 1'b0;
-  assign charge_cycles[`CEU_PORT_LSU*5+:5] = 5'd0;
 
   // Issue stages
   ceu_issue #(
@@ -633,6 +666,41 @@ module ceu_core #(
       .ret_bus        (ret_bus[`CEU_RET_INT_ISS*`CEU_RET_W+:`CEU_RET_W])
   );
 
+  ceu_issue #(
+      .PORT(`CEU_PORT_LSU)
+  ) u_issue_lsu (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .grant_valid    (grant_valid[`CEU_PORT_LSU]),
+      .grant_slot     (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .port_ready     (port_ready[`CEU_PORT_LSU]),
+      .head_instr     (head_instr),
+      .head_pc        (head_pc),
+      .head_info      (head_info),
+      .head_seq       (head_seq),
+      .free_id        (sb_free_id),
+      .active_mask    (active_mask),
+      .pred_file      (pred_file),
+      .warp_ctx       (warp_ctx),
+      .warp_blocks    (warp_blocks),
+      .warp_map       (warp_map),
+      .cfg_mode       (cfg_mode),
+      .charge_valid   (charge_valid[`CEU_PORT_LSU]),
+      .charge_cycles  (charge_cycles[`CEU_PORT_LSU*5+:5]),
+      .iss_valid      (lsu_iss_valid),
+      .iss_ready      (lsu_iss_ready),
+      .iss_bus        (lsu_iss_bus),
+      .rel_valid      (rel_valid[`CEU_REL_LSU_ISS]),
+      .rel_slot       (rel_slot[`CEU_REL_LSU_ISS*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .rel_id         (rel_id[`CEU_REL_LSU_ISS*`CEU_SB_ID_W+:`CEU_SB_ID_W]),
+      .src_done_valid (src_done_valid[`CEU_SD_LSU_ISS]),
+      .src_done_slot  (src_done_slot[`CEU_SD_LSU_ISS*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .fault_valid    (fault_valid[`CEU_FSRC_LSU_ISS]),
+      .fault_report   (fault_report[`CEU_FSRC_LSU_ISS*`CEU_FREP_W+:`CEU_FREP_W]),
+      .ret_valid      (ret_valid[`CEU_RET_LSU_ISS]),
+      .ret_bus        (ret_bus[`CEU_RET_LSU_ISS*`CEU_RET_W+:`CEU_RET_W])
+  );
+
   // SIMT control
   ceu_simt u_simt (
       .clk              (clk),
@@ -680,6 +748,13 @@ module ceu_core #(
       .int_iss_valid    (int_iss_valid),
       .int_iss_ready    (int_iss_ready),
       .int_iss_bus      (int_iss_bus),
+      .lsu_iss_valid    (lsu_iss_valid),
+      .lsu_iss_ready    (lsu_iss_ready),
+      .lsu_iss_bus      (lsu_iss_bus),
+      .lsu_coll_valid   (lsu_coll_valid),
+      .lsu_coll_ready   (lsu_coll_ready),
+      .lsu_coll_bus     (lsu_coll_bus),
+      .lsu_coll_src     (lsu_coll_src),
       .rd_req           (rf_rd_req),
       .rd_row           (rf_rd_row),
       .rd_gnt           (rf_rd_gnt),
@@ -715,46 +790,10 @@ module ceu_core #(
       .int_src_done_slot  (src_done_slot[`CEU_SD_INT_COLL*`CEU_SLOT_W+:`CEU_SLOT_W])
   );
 
-  // No load-store collectors or unit yet
-  assign src_done_valid[`CEU_SD_LSU_COLL] = 1'b0;
-  assign src_done_slot[`CEU_SD_LSU_COLL*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
-  assign src_done_valid[`CEU_SD_LSU_ISS] = 1'b0;
-  assign src_done_slot[`CEU_SD_LSU_ISS*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
-  assign rel_valid[`CEU_REL_LSU_WB] = 1'b0;
-  assign rel_slot[`CEU_REL_LSU_WB*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
-  assign rel_id[`CEU_REL_LSU_WB*`CEU_SB_ID_W+:`CEU_SB_ID_W] = {`CEU_SB_ID_W{1'b0}};
-  assign rel_valid[`CEU_REL_LSU_ISS] = 1'b0;
-  assign rel_slot[`CEU_REL_LSU_ISS*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
-  assign rel_id[`CEU_REL_LSU_ISS*`CEU_SB_ID_W+:`CEU_SB_ID_W] = {`CEU_SB_ID_W{1'b0}};
-  assign ret_valid[`CEU_RET_LSU_WB] = 1'b0;
-  assign ret_bus[`CEU_RET_LSU_WB*`CEU_RET_W+:`CEU_RET_W] = {`CEU_RET_W{1'b0}};
-  assign ret_valid[`CEU_RET_LSU_ISS] = 1'b0;
-  assign ret_bus[`CEU_RET_LSU_ISS*`CEU_RET_W+:`CEU_RET_W] = {`CEU_RET_W{1'b0}};
-  assign fault_valid[`CEU_FSRC_LSU_ISS] = 1'b0;
-  assign fault_report[`CEU_FSRC_LSU_ISS*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
-  assign fault_valid[`CEU_FSRC_LSU] = 1'b0;
-  assign fault_report[`CEU_FSRC_LSU*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
-  assign fault_valid[`CEU_FSRC_MSG] = 1'b0;
-  assign fault_report[`CEU_FSRC_MSG*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
-  assign fault_valid[`CEU_FSRC_LSU_AGU] = 1'b0;
-  assign fault_report[`CEU_FSRC_LSU_AGU*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
-  assign src_done_valid[`CEU_SD_MSG] = 1'b0;
-  assign src_done_slot[`CEU_SD_MSG*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
-  assign rel_valid[`CEU_REL_LSU_AGU] = 1'b0;
-  assign rel_slot[`CEU_REL_LSU_AGU*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
-  assign rel_id[`CEU_REL_LSU_AGU*`CEU_SB_ID_W+:`CEU_SB_ID_W] = {`CEU_SB_ID_W{1'b0}};
-  assign rel_valid[`CEU_REL_MSG] = 1'b0;
-  assign rel_slot[`CEU_REL_MSG*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
-  assign rel_id[`CEU_REL_MSG*`CEU_SB_ID_W+:`CEU_SB_ID_W] = {`CEU_SB_ID_W{1'b0}};
-  assign ret_valid[`CEU_RET_LSU_AGU] = 1'b0;
-  assign ret_bus[`CEU_RET_LSU_AGU*`CEU_RET_W+:`CEU_RET_W] = {`CEU_RET_W{1'b0}};
-  assign ret_valid[`CEU_RET_MSG] = 1'b0;
-  assign ret_bus[`CEU_RET_MSG*`CEU_RET_W+:`CEU_RET_W] = {`CEU_RET_W{1'b0}};
-
   // Register file writers not yet in use
   genvar idle_writer;
   generate
-    for (idle_writer = `CEU_RFW_LSU; idle_writer < `CEU_RFW_DISPATCH + `CEU_RFW_DISP_PORTS;
+    for (idle_writer = `CEU_RFW_DISPATCH; idle_writer < `CEU_RFW_DISPATCH + `CEU_RFW_DISP_PORTS;
          idle_writer = idle_writer + 1) begin : g_idle_writer
       if (idle_writer != `CEU_RFW_DISPATCH) begin : g_tie
         assign rf_wr_valid[idle_writer] = 1'b0;
@@ -884,43 +923,169 @@ module ceu_core #(
       .ret_bus     (ret_bus[`CEU_RET_INT_WB*`CEU_RET_W+:`CEU_RET_W])
   );
 
-  // Data master idle until the load-store unit is in
-  assign m_axi_mem_awvalid = 1'b0;
-  assign m_axi_mem_awid = {`CEU_MEM_ID_W{1'b0}};
-  assign m_axi_mem_awaddr = {`CEU_AXI_ADDR_W{1'b0}};
-  assign m_axi_mem_awlen = 8'd0;
-  assign m_axi_mem_awsize = 3'd0;
-  assign m_axi_mem_awburst = 2'd0;
-  assign m_axi_mem_awlock = 1'b0;
-  assign m_axi_mem_awcache = 4'd0;
-  assign m_axi_mem_awprot = 3'd0;
-  assign m_axi_mem_awqos = 4'd0;
-  assign m_axi_mem_awuser = {`CEU_AXI_USER_W{1'b0}};
-  assign m_axi_mem_wvalid = 1'b0;
-  assign m_axi_mem_wdata = {`CEU_MEM_DATA_W{1'b0}};
-  assign m_axi_mem_wstrb = {`CEU_MEM_DATA_W/8{1'b0}};
-  assign m_axi_mem_wlast = 1'b0;
-  assign m_axi_mem_bready = 1'b0;
-  assign m_axi_mem_arvalid = 1'b0;
-  assign m_axi_mem_arid = {`CEU_MEM_ID_W{1'b0}};
-  assign m_axi_mem_araddr = {`CEU_AXI_ADDR_W{1'b0}};
-  assign m_axi_mem_arlen = 8'd0;
-  assign m_axi_mem_arsize = 3'd0;
-  assign m_axi_mem_arburst = 2'd0;
-  assign m_axi_mem_arlock = 1'b0;
-  assign m_axi_mem_arcache = 4'd0;
-  assign m_axi_mem_arprot = 3'd0;
-  assign m_axi_mem_arqos = 4'd0;
-  assign m_axi_mem_aruser = {`CEU_AXI_USER_W{1'b0}};
-  assign m_axi_mem_rready = 1'b0;
+  // Send message instructions to the message unit, the rest to the load-store unit
+  // Only the message flag of the summary routes the instruction
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_INFO_W-1:0] coll_info = lsu_coll_bus[`CEU_ISS_INFO];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign coll_to_msg = (VARIANT == `CEU_VARIANT_G) & coll_info[`CEU_INFO_MSG];
+  assign lsu_in_valid = lsu_coll_valid & ~coll_to_msg;
+  assign lsu_coll_ready = coll_to_msg ? msg_in_ready : lsu_in_ready;
 
-  // Message ports idle until the message unit is in
-  assign m_sampler_req_tvalid = 1'b0;
-  assign m_sampler_req_tdata = {`CEU_MSG_DATA_W{1'b0}};
-  assign m_sampler_req_tlast = 1'b0;
-  assign s_sampler_rsp_tready = 1'b0;
-  assign m_rt_tvalid = 1'b0;
-  assign m_rt_tdata = {`CEU_MSG_DATA_W{1'b0}};
-  assign m_rt_tlast = 1'b0;
+  // Load-store unit
+  ceu_lsu u_lsu (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (lsu_in_valid),
+      .in_ready          (lsu_in_ready),
+      .in_bus            (lsu_coll_bus),
+      .in_src            (lsu_coll_src),
+      .cfg_slm_base      (cfg_slm_base),
+      .cfg_slm_limit     (cfg_slm_limit),
+      .cfg_retry_limit   (cfg_retry_limit),
+      .ctx_state         (ctx_state),
+      .inval_req         (inval_req),
+      .lsu_inval_busy    (lsu_inval_busy),
+      .slm_zero_req      (slm_zero_req),
+      .slm_zero_busy     (slm_zero_busy),
+      .lsu_ctx_busy      (lsu_ctx_busy),
+      .mem_inc_valid     (mem_inc_valid),
+      .mem_inc_slot      (mem_inc_slot),
+      .mem_dec_valid     (mem_dec_valid),
+      .mem_dec_slot      (mem_dec_slot),
+      .src_done_valid    (src_done_valid[`CEU_SD_LSU_COLL]),
+      .src_done_slot     (src_done_slot[`CEU_SD_LSU_COLL*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .agu_rel_valid     (rel_valid[`CEU_REL_LSU_AGU]),
+      .agu_rel_slot      (rel_slot[`CEU_REL_LSU_AGU*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .agu_rel_id        (rel_id[`CEU_REL_LSU_AGU*`CEU_SB_ID_W+:`CEU_SB_ID_W]),
+      .wb_rel_valid      (rel_valid[`CEU_REL_LSU_WB]),
+      .wb_rel_slot       (rel_slot[`CEU_REL_LSU_WB*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .wb_rel_id         (rel_id[`CEU_REL_LSU_WB*`CEU_SB_ID_W+:`CEU_SB_ID_W]),
+      .rf_wr_valid       (rf_wr_valid[`CEU_RFW_LSU]),
+      .rf_wr_ready       (rf_wr_ready[`CEU_RFW_LSU]),
+      .rf_wr_bank        (rf_wr_bank[`CEU_RFW_LSU*2+:2]),
+      .rf_wr_row         (rf_wr_row[`CEU_RFW_LSU*`CEU_ROW_W+:`CEU_ROW_W]),
+      .rf_wr_data        (rf_wr_data[`CEU_RFW_LSU*`CEU_VEC_W+:`CEU_VEC_W]),
+      .rf_wr_mask        (rf_wr_mask[`CEU_RFW_LSU*`CEU_CHANNELS+:`CEU_CHANNELS]),
+      .agu_fault_valid   (fault_valid[`CEU_FSRC_LSU_AGU]),
+      .agu_fault_report  (fault_report[`CEU_FSRC_LSU_AGU*`CEU_FREP_W+:`CEU_FREP_W]),
+      .fault_valid       (fault_valid[`CEU_FSRC_LSU]),
+      .fault_report      (fault_report[`CEU_FSRC_LSU*`CEU_FREP_W+:`CEU_FREP_W]),
+      .agu_ret_valid     (ret_valid[`CEU_RET_LSU_AGU]),
+      .agu_ret_bus       (ret_bus[`CEU_RET_LSU_AGU*`CEU_RET_W+:`CEU_RET_W]),
+      .wb_ret_valid      (ret_valid[`CEU_RET_LSU_WB]),
+      .wb_ret_bus        (ret_bus[`CEU_RET_LSU_WB*`CEU_RET_W+:`CEU_RET_W]),
+      .m_axi_mem_awvalid (m_axi_mem_awvalid),
+      .m_axi_mem_awready (m_axi_mem_awready),
+      .m_axi_mem_awid    (m_axi_mem_awid),
+      .m_axi_mem_awaddr  (m_axi_mem_awaddr),
+      .m_axi_mem_awlen   (m_axi_mem_awlen),
+      .m_axi_mem_awsize  (m_axi_mem_awsize),
+      .m_axi_mem_awburst (m_axi_mem_awburst),
+      .m_axi_mem_awlock  (m_axi_mem_awlock),
+      .m_axi_mem_awcache (m_axi_mem_awcache),
+      .m_axi_mem_awprot  (m_axi_mem_awprot),
+      .m_axi_mem_awqos   (m_axi_mem_awqos),
+      .m_axi_mem_awuser  (m_axi_mem_awuser),
+      .m_axi_mem_wvalid  (m_axi_mem_wvalid),
+      .m_axi_mem_wready  (m_axi_mem_wready),
+      .m_axi_mem_wdata   (m_axi_mem_wdata),
+      .m_axi_mem_wstrb   (m_axi_mem_wstrb),
+      .m_axi_mem_wlast   (m_axi_mem_wlast),
+      .m_axi_mem_bvalid  (m_axi_mem_bvalid),
+      .m_axi_mem_bready  (m_axi_mem_bready),
+      .m_axi_mem_bid     (m_axi_mem_bid),
+      .m_axi_mem_bresp   (m_axi_mem_bresp),
+      .m_axi_mem_arvalid (m_axi_mem_arvalid),
+      .m_axi_mem_arready (m_axi_mem_arready),
+      .m_axi_mem_arid    (m_axi_mem_arid),
+      .m_axi_mem_araddr  (m_axi_mem_araddr),
+      .m_axi_mem_arlen   (m_axi_mem_arlen),
+      .m_axi_mem_arsize  (m_axi_mem_arsize),
+      .m_axi_mem_arburst (m_axi_mem_arburst),
+      .m_axi_mem_arlock  (m_axi_mem_arlock),
+      .m_axi_mem_arcache (m_axi_mem_arcache),
+      .m_axi_mem_arprot  (m_axi_mem_arprot),
+      .m_axi_mem_arqos   (m_axi_mem_arqos),
+      .m_axi_mem_aruser  (m_axi_mem_aruser),
+      .m_axi_mem_rvalid  (m_axi_mem_rvalid),
+      .m_axi_mem_rready  (m_axi_mem_rready),
+      .m_axi_mem_rid     (m_axi_mem_rid),
+      .m_axi_mem_rdata   (m_axi_mem_rdata),
+      .m_axi_mem_rresp   (m_axi_mem_rresp),
+      .m_axi_mem_rlast   (m_axi_mem_rlast)
+  );
+
+  // Message unit on the graphics variant only
+  generate
+    if (VARIANT == `CEU_VARIANT_G) begin : g_msg
+      ceu_msg u_msg (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .in_valid            (lsu_coll_valid & coll_to_msg),
+          .in_ready            (msg_in_ready),
+          .in_bus              (lsu_coll_bus),
+          .in_src              (lsu_coll_src),
+          .ctx_state           (ctx_state),
+          .free_valid          (free_valid),
+          .free_slot           (free_slot),
+          .src_done_valid      (src_done_valid[`CEU_SD_MSG]),
+          .src_done_slot       (src_done_slot[`CEU_SD_MSG*`CEU_SLOT_W+:`CEU_SLOT_W]),
+          .rf_wr_valid         (rf_wr_valid[`CEU_RFW_MSG]),
+          .rf_wr_ready         (rf_wr_ready[`CEU_RFW_MSG]),
+          .rf_wr_bank          (rf_wr_bank[`CEU_RFW_MSG*2+:2]),
+          .rf_wr_row           (rf_wr_row[`CEU_RFW_MSG*`CEU_ROW_W+:`CEU_ROW_W]),
+          .rf_wr_data          (rf_wr_data[`CEU_RFW_MSG*`CEU_VEC_W+:`CEU_VEC_W]),
+          .rf_wr_mask          (rf_wr_mask[`CEU_RFW_MSG*`CEU_CHANNELS+:`CEU_CHANNELS]),
+          .rel_valid           (rel_valid[`CEU_REL_MSG]),
+          .rel_slot            (rel_slot[`CEU_REL_MSG*`CEU_SLOT_W+:`CEU_SLOT_W]),
+          .rel_id              (rel_id[`CEU_REL_MSG*`CEU_SB_ID_W+:`CEU_SB_ID_W]),
+          .ret_valid           (ret_valid[`CEU_RET_MSG]),
+          .ret_bus             (ret_bus[`CEU_RET_MSG*`CEU_RET_W+:`CEU_RET_W]),
+          .fault_valid         (fault_valid[`CEU_FSRC_MSG]),
+          .fault_report        (fault_report[`CEU_FSRC_MSG*`CEU_FREP_W+:`CEU_FREP_W]),
+          .error_pulse         (msg_error),
+          .ctx_busy            (msg_ctx_busy),
+          .m_sampler_req_tvalid(m_sampler_req_tvalid),
+          .m_sampler_req_tready(m_sampler_req_tready),
+          .m_sampler_req_tdata (m_sampler_req_tdata),
+          .m_sampler_req_tlast (m_sampler_req_tlast),
+          .s_sampler_rsp_tvalid(s_sampler_rsp_tvalid),
+          .s_sampler_rsp_tready(s_sampler_rsp_tready),
+          .s_sampler_rsp_tdata (s_sampler_rsp_tdata),
+          .s_sampler_rsp_tlast (s_sampler_rsp_tlast),
+          .m_rt_tvalid         (m_rt_tvalid),
+          .m_rt_tready         (m_rt_tready),
+          .m_rt_tdata          (m_rt_tdata),
+          .m_rt_tlast          (m_rt_tlast)
+      );
+    end else begin : g_no_msg
+      // Message instructions are illegal here, so the unit and its ports stay idle
+      assign msg_in_ready = 1'b0;
+      assign msg_ctx_busy = {CTXS{1'b0}};
+      assign msg_error = 1'b0;
+      assign src_done_valid[`CEU_SD_MSG] = 1'b0;
+      assign src_done_slot[`CEU_SD_MSG*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
+      assign rf_wr_valid[`CEU_RFW_MSG] = 1'b0;
+      assign rf_wr_bank[`CEU_RFW_MSG*2+:2] = 2'd0;
+      assign rf_wr_row[`CEU_RFW_MSG*`CEU_ROW_W+:`CEU_ROW_W] = {`CEU_ROW_W{1'b0}};
+      assign rf_wr_data[`CEU_RFW_MSG*`CEU_VEC_W+:`CEU_VEC_W] = {`CEU_VEC_W{1'b0}};
+      assign rf_wr_mask[`CEU_RFW_MSG*`CEU_CHANNELS+:`CEU_CHANNELS] = {`CEU_CHANNELS{1'b0}};
+      assign rel_valid[`CEU_REL_MSG] = 1'b0;
+      assign rel_slot[`CEU_REL_MSG*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};
+      assign rel_id[`CEU_REL_MSG*`CEU_SB_ID_W+:`CEU_SB_ID_W] = {`CEU_SB_ID_W{1'b0}};
+      assign ret_valid[`CEU_RET_MSG] = 1'b0;
+      assign ret_bus[`CEU_RET_MSG*`CEU_RET_W+:`CEU_RET_W] = {`CEU_RET_W{1'b0}};
+      assign fault_valid[`CEU_FSRC_MSG] = 1'b0;
+      assign fault_report[`CEU_FSRC_MSG*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
+      assign m_sampler_req_tvalid = 1'b0;
+      assign m_sampler_req_tdata = {`CEU_MSG_DATA_W{1'b0}};
+      assign m_sampler_req_tlast = 1'b0;
+      assign s_sampler_rsp_tready = 1'b0;
+      assign m_rt_tvalid = 1'b0;
+      assign m_rt_tdata = {`CEU_MSG_DATA_W{1'b0}};
+      assign m_rt_tlast = 1'b0;
+    end
+  endgenerate
 
 endmodule
