@@ -1,14 +1,7 @@
 +incdir+rtl/include
 -f rtl/common.f
-rtl/lsu/ceu_lsu_agu.v
-rtl/lsu/ceu_lsu_coal.v
-rtl/top/ceu_g_top.v
 rtl/msg/ceu_msg_send.v
 rtl/msg/ceu_msg_tags.v
 rtl/msg/ceu_msg_rsp.v
 rtl/msg/ceu_msg.v
-rtl/lsu/ceu_lsu_atom_alu.v
-rtl/lsu/ceu_lsu_axi_idq.v
-rtl/lsu/ceu_lsu_axi.v
-rtl/lsu/ceu_lsu_slm_atom.v
-rtl/lsu/ceu_lsu_slm.v
+rtl/top/ceu_g_top.v
