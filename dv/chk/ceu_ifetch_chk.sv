@@ -63,9 +63,11 @@ module ceu_ifetch_chk (
   assign second_class = fetch_instr[`CEU_INSTR_W+7:`CEU_INSTR_W+5];
 
   // A class that decode sends to the control port whatever the variant
+  // Memory and message classes go to the control port only when illegal,
+  // which the class alone cannot tell, so only the classes that always stop
+  // fetch are counted here
   function automatic logic ctrl_class(input logic [2:0] op_class);
-    return (op_class == `CEU_CLASS_CTRL) || (op_class == `CEU_CLASS_LSU) ||
-        (op_class > `CEU_CLASS_CTRL);
+    return (op_class == `CEU_CLASS_CTRL) || (op_class > `CEU_CLASS_MSG);
   endfunction
 
   assign pair_stops = fetch_error || ctrl_class(

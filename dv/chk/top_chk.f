@@ -10,3 +10,10 @@ dv/chk/ceu_regfile_chk.sv
 dv/chk/ceu_scoreboard_chk.sv
 dv/chk/ceu_simt_chk.sv
 dv/chk/ceu_wb_chk.sv
+dv/chk/ceu_lsu_agu_chk.sv
+dv/chk/ceu_lsu_coal_chk.sv
+dv/chk/ceu_lsu_l1_chk.sv
+dv/chk/ceu_lsu_axi_chk.sv
+dv/chk/ceu_lsu_slm_chk.sv
+dv/chk/ceu_lsu_ret_chk.sv
+dv/chk/ceu_msg_chk.sv
