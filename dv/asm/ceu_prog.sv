@@ -73,6 +73,34 @@ class ceu_prog;
     return word;
   endfunction
 
+  // Memory: address src0 + offset, size and space fields, atomic operation in func
+  static function logic [127:0] ld(int dst, int src0, logic [31:0] offset, logic [2:0] size,
+                                   bit slm = 0);
+    logic [127:0] word = alu(`CEU_OP_LD, dst, src0);
+    word[`CEU_I_IMM]   = offset;
+    word[`CEU_I_SIZE]  = size;
+    word[`CEU_I_SPACE] = slm;
+    return word;
+  endfunction
+
+  static function logic [127:0] st(int src0, logic [31:0] offset, int data, logic [2:0] size,
+                                   bit slm = 0);
+    logic [127:0] word = alu(`CEU_OP_ST, 0, src0, data);
+    word[`CEU_I_IMM]   = offset;
+    word[`CEU_I_SIZE]  = size;
+    word[`CEU_I_SPACE] = slm;
+    return word;
+  endfunction
+
+  static function logic [127:0] atom(logic [3:0] func, int dst, int src0, logic [31:0] offset,
+                                     int src1, int src2 = 0, bit slm = 0);
+    logic [127:0] word = alu(`CEU_OP_ATOM, dst, src0, src1, src2, func);
+    word[`CEU_I_IMM]   = offset;
+    word[`CEU_I_SIZE]  = `CEU_SIZE_B32;
+    word[`CEU_I_SPACE] = slm;
+    return word;
+  endfunction
+
   static function logic [127:0] guarded(logic [127:0] word, int pred, bit negate);
     word[`CEU_I_GEN]   = 1;
     word[`CEU_I_GPRED] = pred;

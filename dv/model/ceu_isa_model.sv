@@ -25,6 +25,16 @@ typedef struct {
   bit sfu;
   logic [31:0] sfu_src[16];
   logic [1:0] port_class;
+  // Memory instructions: each channel's address (SLM: base plus offset) and sources
+  bit mem;
+  bit mem_space;
+  logic [2:0] mem_size;
+  logic [3:0] mem_func;
+  logic [31:0] mem_addr[16];
+  logic [31:0] mem_src1[16];
+  logic [31:0] mem_src1_hi[16];
+  logic [31:0] mem_src2[16];
+  logic [31:0] fault_addr;
 } ceu_expect_t;
 
 typedef struct {
@@ -52,6 +62,11 @@ class ceu_warp_model;
   bit ended;
   bit faulted;
 
+  // Shared memory reference, the warp's name in it and its program position
+  ceu_mem_ref mem;
+  int warp_id;
+  longint position;
+
   function new(int unsigned slot, int unsigned ctx, int unsigned blocks, logic [31:0] pc,
                logic [15:0] mask, bit variant_c);
     this.slot = slot;
@@ -67,6 +82,8 @@ class ceu_warp_model;
     seq = 0;
     ended = 0;
     faulted = 0;
+    warp_id = 0;
+    position = 0;
   endfunction
 
   function void load_payload(int unsigned reg_index, int unsigned channel, logic [31:0] value);
@@ -173,6 +190,7 @@ class ceu_warp_model;
         reads  = '{src0, src0 + 1};
         writes = '{dst};
       end
+      `CEU_OP_LD, `CEU_OP_ST, `CEU_OP_ATOM: memory_operands(instr, reads, writes);
       default: begin
         if (op[7:5] inside {`CEU_CLASS_FPU, `CEU_CLASS_INT}) begin
           reads.push_back(src0);
@@ -414,6 +432,8 @@ class ceu_warp_model;
     e.code = `CEU_FAULT_NONE;
     e.ends = 0;
     e.sfu = 0;
+    e.mem = 0;
+    e.fault_addr = 0;
     e.port_class = port_of(op);
     foreach (e.data[c]) begin
       e.data[c] = 0;
@@ -421,6 +441,7 @@ class ceu_warp_model;
       e.sfu_src[c] = 0;
     end
     seq = (seq + 1) % (1 << `CEU_SEQ_W);
+    position++;
 
     guard = instr[`CEU_I_GEN] ? (preds[instr[`CEU_I_GPRED]] ^ {16{instr[`CEU_I_GNEG]}}) : 16'hFFFF;
     exec = active & guard;
@@ -461,6 +482,11 @@ class ceu_warp_model;
 
     pc = pc + 16;
     if (exec == 0) return;
+
+    if (op[7:5] == `CEU_CLASS_LSU) begin
+      memory_issue(instr, exec, e);
+      return;
+    end
 
     e.sfu = is_sfu(op);
     if (op inside {`CEU_OP_FCMP, `CEU_OP_ICMP}) begin
@@ -621,6 +647,137 @@ class ceu_warp_model;
     e.active = active;
     e.next_pc = next_pc;
     e.depth = stack.size();
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Memory instructions
+  // ------------------------------------------------------------------
+  function void memory_operands(logic [127:0] instr, output int reads[$], output int writes[$]);
+    logic [7:0] op = instr[`CEU_I_OP];
+    bit wide = (instr[`CEU_I_SIZE] == `CEU_SIZE_B64);
+    int src0 = instr[`CEU_I_SRC0];
+    int src1 = instr[`CEU_I_SRC1];
+    int dst = instr[`CEU_I_DST];
+    reads  = '{src0};
+    writes = {};
+    case (op)
+      `CEU_OP_LD: begin
+        writes.push_back(dst);
+        if (wide) writes.push_back(dst + 1);
+      end
+      `CEU_OP_ST: begin
+        reads.push_back(src1);
+        if (wide) reads.push_back(src1 + 1);
+      end
+      default: begin
+        reads.push_back(src1);
+        reads.push_back(instr[`CEU_I_SRC2]);
+        writes.push_back(dst);
+      end
+    endcase
+  endfunction
+
+  // Address check at issue, then the expected shape of the retire
+  function void memory_issue(logic [127:0] instr, logic [15:0] exec, inout ceu_expect_t e);
+    logic [7:0] op = instr[`CEU_I_OP];
+    bit space = instr[`CEU_I_SPACE];
+    logic [2:0] size = instr[`CEU_I_SIZE];
+    int bytes = ceu_mem_ref::size_bytes(size);
+    logic [32:0] window = {1'b0, mem.window_bytes(ctx)};
+    logic [31:0] addr[16];
+    int misaligned = -1;
+    int outside = -1;
+
+    // Alignment first, then the window; the first failing channel gives the address
+    for (int c = 0; c < `CEU_CHANNELS; c++) begin
+      addr[c] = regs[instr[`CEU_I_SRC0]][c] + instr[`CEU_I_IMM];
+      if (!exec[c]) continue;
+      if (misaligned < 0 && (addr[c] & (bytes - 1)) != 0) misaligned = c;
+      if (outside < 0 && space && {1'b0, addr[c]} + bytes > window) outside = c;
+    end
+    if (misaligned >= 0) begin
+      raise(e, `CEU_FAULT_MISALIGNED);
+      e.fault_addr = addr[misaligned];
+      return;
+    end
+    if (outside >= 0) begin
+      raise(e, `CEU_FAULT_SLM_BOUNDS);
+      e.fault_addr = addr[outside];
+      return;
+    end
+
+    e.mem = 1;
+    e.mem_space = space;
+    e.mem_size = size;
+    e.mem_func = instr[`CEU_I_FUNC];
+    for (int c = 0; c < `CEU_CHANNELS; c++) begin
+      e.mem_addr[c] = space ? mem.slm_base[ctx] + addr[c] : addr[c];
+      e.mem_src1[c] = regs[instr[`CEU_I_SRC1]][c];
+      e.mem_src1_hi[c] = regs[(instr[`CEU_I_SRC1]+1)%256][c];
+      e.mem_src2[c] = regs[instr[`CEU_I_SRC2]][c];
+      if (exec[c] && !space) mem.touch(ctx, addr[c]);
+    end
+    if (op != `CEU_OP_ST) begin
+      e.dst_wr = 1;
+      e.wmask  = exec;
+      e.dst_pair = (op == `CEU_OP_LD && size == `CEU_SIZE_B64);
+    end
+  endfunction
+
+  // Take the values the design returned, check their extension, and log every effect
+  function void memory_retire(ceu_expect_t e, logic [15:0] written, logic [31:0] data[16],
+                              logic [31:0] data_hi[16], bit dropped, string where);
+    int bytes = ceu_mem_ref::size_bytes(e.mem_size);
+    logic [31:0] low_mask = (bytes >= 4) ? 32'hFFFF_FFFF : (32'd1 << (8 * bytes)) - 1;
+    logic [3:0] lanes = (bytes >= 4) ? 4'hF : ((4'd1 << bytes) - 1);
+    if ((written & ~e.exec) != 0)
+      mem.errors.push_back($sformatf("%s: channels %h written outside exec %h", where, written,
+                                     e.exec));
+    for (int c = 0; c < `CEU_CHANNELS; c++) begin
+      longint order = position * 32 + c;
+      logic [31:0] addr = e.mem_addr[c];
+      longint k = ceu_mem_ref::key(e.mem_space, addr);
+      int shift = 8 * addr[1:0];
+      string at = $sformatf("%s channel %0d", where, c);
+      if (!e.exec[c]) continue;
+      case (e.op)
+        `CEU_OP_ST: begin
+          mem.log_store(warp_id, order, k, lanes << addr[1:0], (e.mem_src1[c] & low_mask) << shift,
+                        dropped);
+          if (bytes == 8) mem.log_store(warp_id, order, k + 4, 4'hF, e.mem_src1_hi[c], dropped);
+        end
+        `CEU_OP_ATOM: begin
+          mem.log_atomic(warp_id, order, k, e.mem_func, e.mem_src1[c], e.mem_src2[c], written[c],
+                         data[c], dropped);
+          if (written[c]) regs[e.dst][c] = data[c];
+          else if (!dropped) mem.errors.push_back($sformatf("%s: atomic returned nothing", at));
+        end
+        default: begin
+          logic [31:0] value = data[c];
+          bit extended = 1;
+          if (!written[c]) begin
+            if (!dropped) mem.errors.push_back($sformatf("%s: load wrote nothing", at));
+            continue;
+          end
+          case (e.mem_size)
+            `CEU_SIZE_U8: extended = (value[31:8] == 0);
+            `CEU_SIZE_S8: extended = (value[31:8] == {24{value[7]}});
+            `CEU_SIZE_U16: extended = (value[31:16] == 0);
+            `CEU_SIZE_S16: extended = (value[31:16] == {16{value[15]}});
+            default: ;
+          endcase
+          if (!extended)
+            mem.errors.push_back($sformatf("%s: %h is not the %s extension of a %0d-byte value",
+                                           at, value, e.mem_size[0] ? "sign" : "zero", bytes));
+          mem.log_read(warp_id, order, k, lanes << addr[1:0], (value & low_mask) << shift, at);
+          regs[e.dst][c] = value;
+          if (bytes == 8) begin
+            mem.log_read(warp_id, order, k + 4, 4'hF, data_hi[c], at);
+            regs[(e.dst+1)%256][c] = data_hi[c];
+          end
+        end
+      endcase
+    end
   endfunction
 
 endclass

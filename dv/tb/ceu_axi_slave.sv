@@ -322,3 +322,5 @@ class ceu_axi_slave;
     end
   endtask
 endclass
+
+`include "ceu_mem_slave.sv"

@@ -12,7 +12,7 @@ class ceu_env;
   ceu_done_monitor done;
   ceu_apb_driver apb;
   ceu_axi_slave ifetch;
-  ceu_axi_slave mem;
+  ceu_mem_slave mem;
   ceu_scoreboard scoreboard;
   bit variant_c;
   int watchdog_cycles;
@@ -34,8 +34,8 @@ class ceu_env;
     done = new(done_vif);
     apb = new(apb_vif);
     ifetch = new(ifetch_vif, "ifetch", 16);
-    mem = new(mem_vif, "mem", 32);
-    scoreboard = new(ifetch, variant_c);
+    mem = new(mem_vif, "mem");
+    scoreboard = new(ifetch, variant_c, mem);
 
     // Fetch slave timing and back-pressure
     void'($value$plusargs("IF_LATENCY_MIN=%d", ifetch.min_latency));
@@ -44,6 +44,8 @@ class ceu_env;
       ifetch.r_gap_percent = ifetch.ar_stall_percent;
     ifetch.in_order = $test$plusargs("IF_IN_ORDER");
     ifetch.trace = $test$plusargs("AXI_TRACE");
+    mem.trace = $test$plusargs("AXI_TRACE");
+    void'($value$plusargs("MEM_LATENCY_MAX=%d", mem.read_latency_max));
     void'($value$plusargs("DISPATCH_GAP=%d", dispatch.gap_percent));
     void'($value$plusargs("DONE_STALL=%d", done.stall_percent));
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 20000;
@@ -155,6 +157,50 @@ class ceu_env;
     repeat (4) @(posedge ctl_vif.clk);
   endtask
 
+  // ------------------------------------------------------------------
+  // Memory helpers
+  // ------------------------------------------------------------------
+
+  // Initial global contents, in the backing store and in the reference
+  function void preload(logic [31:0] addr, logic [31:0] word);
+    mem.write_word(addr, word);
+    scoreboard.memref.preload(addr, word);
+  endfunction
+
+  // Another agent writes memory while the block runs
+  function void rewrite(logic [31:0] addr, logic [31:0] word);
+    mem.write_word(addr, word);
+    scoreboard.memref.rewrite(addr, word);
+  endfunction
+
+  // Close the memory epoch once nothing is in flight
+  function void settle();
+    scoreboard.settle_memory();
+  endfunction
+
+  // Move an SLM window; the order of the two writes keeps the window from meeting another
+  task set_slm_window(int ctx, logic [31:0] base, logic [31:0] limit);
+    logic [31:0] old_limit;
+    apb.read(ceu_apb_driver::ctx_reg(ctx, `CEU_REG_C_SLM_LIMIT), old_limit);
+    if (base >= old_limit) begin
+      apb.write(ceu_apb_driver::ctx_reg(ctx, `CEU_REG_C_SLM_BASE), base);
+      apb.write(ceu_apb_driver::ctx_reg(ctx, `CEU_REG_C_SLM_LIMIT), limit);
+    end else begin
+      apb.write(ceu_apb_driver::ctx_reg(ctx, `CEU_REG_C_SLM_LIMIT), limit);
+      apb.write(ceu_apb_driver::ctx_reg(ctx, `CEU_REG_C_SLM_BASE), base);
+    end
+    scoreboard.memref.set_window(ctx, base, limit);
+  endtask
+
+  // Enable a context after the memory settles; its window reads zero from then on
+  task enable(int ctx, int warps = 16, int blocks = 256, int weight = 1);
+    settle();
+    apb.enable_context(ctx, warps, blocks, weight);
+    scoreboard.memref.zero_window(ctx);
+    scoreboard.draining[ctx] = 0;
+    scoreboard.killed[ctx] = 0;
+  endtask
+
   function void report(string test);
     scoreboard.final_check();
     $display("%s: %0d warps launched, %0d instructions retired, %0d empty, %0d faults", test,
@@ -163,6 +209,13 @@ class ceu_env;
     $display("%s: deepest mask stack %0d, %0d/%0d FPU/INT pipe occupancies checked", test,
              scoreboard.max_depth, scoreboard.occupancy_records[0],
              scoreboard.occupancy_records[1]);
+    if (scoreboard.mem_retires > 0 || mem.log.size() > 0) begin
+      $display("%s: %0d memory instructions, %0d dropped, %0d imprecise faults, %0d reads and %0d words checked, %0d words left open by dropped atomics",
+               test, scoreboard.mem_retires, scoreboard.mem_drops, scoreboard.mem_faults,
+               scoreboard.memref.reads_checked, scoreboard.memref.words_settled,
+               scoreboard.memref.words_open);
+      $display("%s", mem.summary());
+    end
     $display("%s: %0d passed, %0d failed", test, ceu_obs::checks - ceu_obs::errors,
              ceu_obs::errors);
   endfunction

@@ -23,6 +23,59 @@ module ceu_ret_mon (
 
   import ceu_tb_pkg::*;
 
+  // Partial writes of load-store instructions, per slot and sequence number
+  ceu_retire_t parts[int unsigned][$];
+
+  // Merge the partial writes into the retire event, so the union is compared at retirement.
+  // A piece writes the destination (and with DST_PAIR its pair), or the second register of the
+  // pair alone when its DST is one above the retiring one.
+  function automatic ceu_retire_t merge(ceu_retire_t ev);
+    int unsigned key = (ev.slot << 8) | ev.seq;
+    logic [15:0] low_mask = ev.dst_wr ? ev.wmask : 16'h0;
+    logic [15:0] high_mask = (ev.dst_wr && ev.dst_pair) ? ev.wmask : 16'h0;
+    ceu_retire_t pieces[$];
+    if (!parts.exists(key)) return ev;
+
+    // A retirement that writes nothing (a dropped load) takes its register from the pieces
+    if (!ev.dst_wr && parts[key].size() > 0) begin
+      ev.dst = parts[key][0].dst;
+      ev.dst_pair = parts[key][0].dst_pair;
+    end
+    pieces = parts[key];
+    foreach (pieces[i]) begin
+      ceu_retire_t piece = pieces[i];
+      bit high_only = (piece.dst == ev.dst + 1) && !piece.dst_pair;
+      if (!piece.dst_wr) continue;
+      if (!high_only && piece.dst != ev.dst)
+        ceu_obs::error($sformatf("slot %0d seq %0d: piece writes r%0d, the instruction r%0d",
+                                 ev.slot, ev.seq, piece.dst, ev.dst));
+      for (int c = 0; c < `CEU_CHANNELS; c++) begin
+        if (!piece.wmask[c]) continue;
+        if (high_only) begin
+          ev.data_hi[c] = piece.data[c];
+          high_mask[c]  = 1;
+          continue;
+        end
+        if (low_mask[c] || (piece.dst_pair && high_mask[c]))
+          ceu_obs::error($sformatf("slot %0d seq %0d: channel %0d written by two pieces", ev.slot,
+                                   ev.seq, c));
+        ev.data[c] = piece.data[c];
+        low_mask[c] = 1;
+        if (piece.dst_pair) begin
+          ev.data_hi[c] = piece.data_hi[c];
+          high_mask[c]  = 1;
+        end
+      end
+      ev.dst_wr = 1;
+    end
+    if (ev.dst_pair && high_mask != low_mask)
+      ceu_obs::error($sformatf("slot %0d seq %0d: pair halves written for channels %h and %h",
+                               ev.slot, ev.seq, low_mask, high_mask));
+    ev.wmask = low_mask;
+    parts.delete(key);
+    return ev;
+  endfunction
+
   // Open instruction of each result buffer, per pipe
   logic [`CEU_ISS_W-1:0] open_iss[2][4];
   int open_cycles[2][4];
@@ -69,11 +122,21 @@ module ceu_ret_mon (
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (open_valid[p, b]) open_valid[p][b] = 0;
+      parts.delete();
     end else begin
       ceu_obs::cycle++;
       for (int port = 0; port < `CEU_RET_PORTS; port++) begin
-        if (ret_valid[port])
-          ceu_obs::retires.push_back(ceu_obs::decode(port, ret_bus[port*`CEU_RET_W+:`CEU_RET_W]));
+        logic [`CEU_RET_W-1:0] bus;
+        ceu_retire_t ev;
+        if (!ret_valid[port]) continue;
+        bus = ret_bus[port*`CEU_RET_W+:`CEU_RET_W];
+        ev  = ceu_obs::decode(port, bus);
+        if (port == `CEU_RET_LSU_WB && bus[`CEU_RET_PART]) begin
+          parts[(ev.slot<<8)|ev.seq].push_back(ev);
+          continue;
+        end
+        if (port == `CEU_RET_LSU_WB) ev = merge(ev);
+        ceu_obs::retires.push_back(ev);
       end
       track(0, fpu_feed_valid, fpu_feed_ready, fpu_feed_tag, fpu_alloc_valid, fpu_alloc_buf,
             fpu_alloc_bus);

@@ -13,7 +13,18 @@ endclass
 
 class ceu_scoreboard;
   ceu_axi_slave imem;
+  ceu_mem_slave dmem;
+  ceu_mem_ref memref;
   bit variant_c;
+  // The load-store unit is modelled; until it is built, memory instructions are illegal
+  bit lsu_built;
+  // Contexts whose memory instructions may end with a data, exclusive or retry fault
+  bit mem_faults_allowed[4];
+  longint unsigned mem_retires;
+  longint unsigned mem_drops;
+  longint unsigned mem_faults;
+  logic [7:0] mem_fault_code[4];
+  logic [31:0] fault_addr[4];
   logic [1:0] mode;
   ceu_warp_packet pending[$];
   ceu_warp_record slots[16];
@@ -37,9 +48,12 @@ class ceu_scoreboard;
   int unsigned max_depth;
   ceu_retire_t history[$];
 
-  function new(ceu_axi_slave imem, bit variant_c);
+  function new(ceu_axi_slave imem, bit variant_c, ceu_mem_slave dmem = null);
     this.imem = imem;
+    this.dmem = dmem;
     this.variant_c = variant_c;
+    memref = new();
+    lsu_built = $test$plusargs("LSU_BUILT");
     mode = `CEU_MODE_SCC;
     max_report = 20;
     verbose = $test$plusargs("VERBOSE");
@@ -88,7 +102,10 @@ class ceu_scoreboard;
       record.model.load_payload(b / 4, 4 * (b % 4) + l, packet.payload[b/4][4*(b%4)+l]);
     end
     record.model.tag = packet.tag;
-    slots[ev.slot]   = record;
+    record.model.mem = memref;
+    record.model.warp_id = packet.tag;
+    record.model.lsu_built = lsu_built;
+    slots[ev.slot] = record;
   endfunction
 
   function bit finished(ceu_warp_record record);
@@ -176,6 +193,10 @@ class ceu_scoreboard;
     ceu_obs::check(ev.pc == e.pc && ev.op == e.op && ev.ctx == record.model.ctx, $sformatf(
                    "%s: pc/op/ctx, expected pc %h op %h ctx %0d", at, e.pc, e.op, record.model.ctx
                    ));
+    if (e.port_class == `CEU_PORT_LSU && !(e.fault && e.code == `CEU_FAULT_ILLEGAL)) begin
+      compare_memory(record, ev, e);
+      return;
+    end
 
     // Port of the retire
     case (e.port_class)
@@ -278,6 +299,110 @@ class ceu_scoreboard;
     if (ev.port inside {`CEU_RET_FPU_WB, `CEU_RET_INT_WB}) begin
       wb_retires[ev.port==`CEU_RET_INT_WB]++;
       match_occupancy(ev, e);
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Memory instructions
+  // ------------------------------------------------------------------
+
+  // Retire of a load, store or atomic: its port, ending and register write. The loaded values
+  // are checked when the epoch settles (see the memory reference for the accepted outcomes).
+  function void compare_memory(ceu_warp_record record, ceu_retire_t ev, ceu_expect_t e);
+    string at = where(ev);
+    int ctx = record.model.ctx;
+    int want_port;
+    bit dropped;
+    if (e.fault) want_port = (e.code == `CEU_FAULT_REG_BOUNDS) ? `CEU_RET_LSU_ISS : `CEU_RET_LSU_AGU;
+    else if (e.exec == 0) want_port = `CEU_RET_LSU_ISS;
+    else want_port = `CEU_RET_LSU_WB;
+    ceu_obs::check(ev.port == want_port, $sformatf("%s: retired on port %0d, expected %0d", at,
+                                                   ev.port, want_port));
+
+    // Precise faults and empty instructions
+    if (e.fault) begin
+      ceu_obs::check(ev.fault && ev.code == e.code, $sformatf(
+                     "%s: fault %0d code %0d, expected code %0d", at, ev.fault, ev.code, e.code));
+      faults++;
+      draining[ctx] = 1;
+      fault_addr[ctx] = e.fault_addr;
+      return;
+    end
+    if (e.exec == 0) begin
+      ceu_obs::check(!ev.fault && ev.exec == 0 && !ev.dst_wr, $sformatf(
+                     "%s: empty instruction retired with fault %0d exec %h dst_wr %0d", at,
+                     ev.fault, ev.exec, ev.dst_wr));
+      return;
+    end
+
+    // A drain or an error response ends the instruction without its write
+    dropped = ev.fault;
+    mem_retires++;
+    if (dropped) begin
+      bit allowed;
+      mem_drops++;
+      if (ev.code == `CEU_FAULT_KILL)
+        allowed = draining[ctx] || killed[ctx] || mem_faults_allowed[ctx];
+      else
+        allowed = mem_faults_allowed[ctx] && ev.code inside {`CEU_FAULT_DATA, `CEU_FAULT_NO_EXCL,
+                                                            `CEU_FAULT_RETRY};
+      ceu_obs::check(allowed, $sformatf("%s: dropped with code %0d in context %0d", at, ev.code,
+                                        ctx));
+      if (ev.code != `CEU_FAULT_KILL) begin
+        mem_faults++;
+        mem_fault_code[ctx] = ev.code;
+      end
+    end else begin
+      ceu_obs::check(ev.exec == e.exec, $sformatf("%s: exec %h, expected %h", at, ev.exec, e.exec));
+    end
+
+    // Register write of loads and atomics, none for stores
+    if (!e.dst_wr)
+      ceu_obs::check(!ev.dst_wr, $sformatf("%s: a store wrote r%0d", at, ev.dst));
+    else if (ev.dst_wr)
+      ceu_obs::check(ev.dst == e.dst && ev.dst_pair == e.dst_pair && (dropped || ev.wmask == e.exec),
+                     $sformatf("%s: dst r%0d pair %0d wmask %h, expected r%0d pair %0d wmask %h",
+                               at, ev.dst, ev.dst_pair, ev.wmask, e.dst, e.dst_pair, e.exec));
+    else
+      ceu_obs::check(dropped, $sformatf("%s: load or atomic retired without its write", at));
+
+    record.model.memory_retire(e, (e.dst_wr && ev.dst_wr) ? ev.wmask : 16'h0, ev.data,
+                               ev.data_hi, dropped, at);
+    report_memory_errors();
+  endfunction
+
+  function void report_memory_errors();
+    while (memref.errors.size() > 0) ceu_obs::error(memref.errors.pop_front());
+  endfunction
+
+  // Close the memory epoch: every load against the writes that may have landed, every written
+  // word against the backing store (global) or the values an order allows (SLM)
+  function void settle_memory();
+    longint keys[$];
+    longint actual[longint];
+    longint unsigned reads_before = memref.reads_checked;
+    longint unsigned words_before = memref.words_settled;
+    memref.global_keys(keys);
+    if (keys.size() > 0 && dmem == null) begin
+      ceu_obs::error("global memory was used, but the scoreboard has no memory model to read");
+      return;
+    end
+    foreach (keys[i]) actual[keys[i]] = dmem.read_word(keys[i][31:0]);
+    memref.settle(actual);
+    ceu_obs::checks += (memref.reads_checked - reads_before) + (memref.words_settled - words_before)
+        + keys.size();
+    report_memory_errors();
+  endfunction
+
+  // Every data transaction carries the context of an instruction that touched its region
+  function void check_users();
+    if (dmem == null) return;
+    foreach (dmem.log[i]) begin
+      ceu_mem_txn t = dmem.log[i];
+      logic [31:0] region = t.addr & ~32'h7F;
+      ceu_obs::check(memref.regions[t.user].exists(region), $sformatf(
+                     "%s to %h carries user %0d, but no instruction of that context touched the region",
+                     t.write ? "AW" : "AR", t.addr, t.user));
     end
   endfunction
 
@@ -389,6 +514,8 @@ class ceu_scoreboard;
 
   function void final_check();
     int missing = 0;
+    settle_memory();
+    check_users();
     foreach (by_tag[tag]) begin
       if (!by_tag[tag].done_seen) begin
         missing++;

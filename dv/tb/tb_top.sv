@@ -164,11 +164,40 @@ module tb;
   assert property (@(posedge clk) !ctl.rst_n |-> !dispatch.tready && !ifetch.rready && !apb.pready)
   else $error("a ready output is high during reset");
 
-  // The data master is not built yet, so it presents no request
-  data_master_idle :
-  assert property (@(posedge clk) disable iff (!ctl.rst_n) !mem.arvalid && !mem.awvalid &&
-      !mem.wvalid)
-  else $error("request on the data master");
+  // Data master: requests held until taken, nothing presented or taken in reset
+  mem_read_held :
+  assert property (held_until_ready(
+      mem.arvalid,
+      mem.arready,
+      {mem.arid, mem.araddr, mem.arlen, mem.arsize, mem.arburst, mem.arlock, mem.aruser}
+  ))
+  else $error("data read address changed or dropped before arready");
+
+  mem_write_held :
+  assert property (held_until_ready(
+      mem.awvalid,
+      mem.awready,
+      {mem.awid, mem.awaddr, mem.awlen, mem.awsize, mem.awburst, mem.awlock, mem.awuser}
+  ))
+  else $error("data write address changed or dropped before awready");
+
+  mem_data_held :
+  assert property (held_until_ready(mem.wvalid, mem.wready, {mem.wstrb, mem.wlast}))
+  else $error("write data changed or dropped before wready");
+
+  mem_data_full_held :
+  assert property (@(posedge clk) disable iff (!ctl.rst_n) mem.wvalid && !mem.wready |=>
+      $stable(mem.wdata))
+  else $error("write data changed before wready");
+
+  mem_reset_quiet :
+  assert property (@(posedge clk) !ctl.rst_n |-> !mem.rready && !mem.bready)
+  else $error("a data response ready is high during reset");
+
+  mem_reset_idle :
+  assert property (@(posedge clk) !ctl.rst_n && $past(!ctl.rst_n) |->
+      !mem.arvalid && !mem.awvalid && !mem.wvalid)
+  else $error("a data request is presented during reset");
 
   initial begin
     ceu_env env;

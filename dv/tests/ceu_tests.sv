@@ -1,5 +1,7 @@
 // Top-level test selection
 
+`include "ceu_tests_mem.sv"
+
 class ceu_tests;
 
   static task run(ceu_env env, string name);
@@ -17,6 +19,20 @@ class ceu_tests;
       "dispatch": ceu_tests_system::dispatch_test(env);
       "kill": ceu_tests_system::kill_test(env);
       "apb": ceu_tests_system::apb_test(env);
+      "mem-bandwidth": ceu_tests_mem::bandwidth(env);
+      "mem-review-1": ceu_tests_mem::review_1(env);
+      "mem-review-2": ceu_tests_mem::review_2(env);
+      "mem-review-4": ceu_tests_mem::review_4(env);
+      "mem-r3": ceu_tests_mem::r3_reenable(env);
+      "mem-r4": ceu_tests_mem::r4_atomics(env);
+      "mem-r5": ceu_tests_mem::r5_region(env);
+      "mem-r10": ceu_tests_mem::r10_precise(env);
+      "mem-kill-slm": ceu_tests_mem::kill_slm(env);
+      "mem-isolation": ceu_tests_mem::isolation(env);
+      "mem-random-a", "mem-random-b", "mem-random-c": ceu_tests_mem::random_mixes(env);
+      "mem-backpressure": ceu_tests_mem::backpressure(env);
+      "mem-reset": ceu_tests_mem::reset_traffic(env);
+      "mem-errors": ceu_tests_mem::errors(env);
       default: ceu_obs::error($sformatf("unknown test %s", name));
     endcase
     env.report(name);

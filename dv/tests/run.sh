@@ -3,9 +3,9 @@
 #
 # Usage: dv/tests/run.sh [--sim ext|verilator] [--variant g|c] [--seed-name NAME] TEST [+ARG...]
 #
-# TEST is one of fp-selftest, asm-selftest, axi-selftest, smoke, rand-arith, occupancy,
-# benchmark, corner, rand-ctrl, drr, faults, reset, dispatch, kill, apb, case:FILE.s for a program
-# in dv/tests/cases, or all.
+# TEST is one of fp-selftest, asm-selftest, axi-selftest, mem-ref-selftest, smoke, rand-arith,
+# occupancy, benchmark, corner, rand-ctrl, drr, faults, reset, dispatch, kill, apb, the memory
+# tests mem-* (see dv/tests/ceu_tests.sv), case:FILE.s for a program in dv/tests/cases, or all.
 # The external simulator command comes from $SIM and $SIM_FLAGS, or from tools/tools.mk.
 
 set -euo pipefail
@@ -67,8 +67,10 @@ status=0
 if [ "$test" = "all" ]; then
   passed=0
   failed=()
-  tests=(fp-selftest asm-selftest axi-selftest smoke rand-arith occupancy benchmark corner
-    rand-ctrl drr faults reset dispatch kill apb)
+  tests=(fp-selftest asm-selftest axi-selftest mem-ref-selftest smoke rand-arith occupancy
+    benchmark corner rand-ctrl drr faults reset dispatch kill apb mem-bandwidth mem-review-1
+    mem-review-2 mem-review-4 mem-r3 mem-r4 mem-r5 mem-r10 mem-kill-slm mem-isolation
+    mem-random-a mem-random-b mem-random-c mem-backpressure mem-reset mem-errors)
   for case_file in dv/tests/cases/*.s; do tests+=("case:$case_file"); done
   for name in "${tests[@]}"; do
     echo "run.sh: === $name"
@@ -94,6 +96,9 @@ case "$test" in
     ;;
   axi-selftest)
     simulate "-f dv/tests/axi_selftest.f" ceu_axi_selftest axi || status=$?
+    ;;
+  mem-ref-selftest)
+    simulate "-f dv/tb/ceu_mem_selftest.f" ceu_mem_selftest mem_ref || status=$?
     ;;
   case:*)
     source_file="${test#case:}"
