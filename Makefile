@@ -17,11 +17,15 @@ TOP_g := ceu_g_top
 TOP_c := ceu_c_top
 VARIANTS := g c
 
+# Load-store unit tests: one per directed case, and two random runs
+LSU_CASES := $(basename $(notdir $(wildcard dv/tests/cases/lsu/*.case)))
+LSU_UNIT_TESTS := $(addprefix unit-lsu-,$(LSU_CASES)) unit-lsu-random-a unit-lsu-random-b
+
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-simt-random-a unit-simt-random-b unit-simt-nested-c \
   unit-arbiter-weights-a unit-arbiter-weights-b \
-  unit-scoreboard-random-a unit-scoreboard-random-b
+  unit-scoreboard-random-a unit-scoreboard-random-b $(LSU_UNIT_TESTS)
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -137,6 +141,18 @@ test-unit-scoreboard-%:
 	@$(RUN) unit-scoreboard-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/scoreboard/tb_ceu_scoreboard.f --top tb \
 	  --seed $(call seed,sb_$(subst -,_,$*)) +seed=sb_$(subst -,_,$*)
+
+# The load-store unit's file list can be replaced, for example by a stand-in
+LSU_RTL_F ?= rtl/lsu/lsu.f
+LSU_TB := $(SIM) $(SIM_FLAGS) -f $(LSU_RTL_F) -f dv/unit/lsu/tb_ceu_lsu.f --top tb
+
+$(addprefix test-unit-lsu-,$(LSU_CASES)): test-unit-lsu-%:
+	@$(RUN) unit-lsu-$* $(LOGS) \
+	  $(LSU_TB) --seed $(call seed,lsu-$*) +SEED=$(call seed,lsu-$*) +CASE=dv/tests/cases/lsu/$*.case
+
+test-unit-lsu-random-%:
+	@$(RUN) unit-lsu-random-$* $(LOGS) \
+	  $(LSU_TB) --seed $(call seed,lsu-random-$*) +SEED=$(call seed,lsu-random-$*) +RANDOM=$*
 
 # Top-level tests, each on its own named seed
 $(addprefix test-,$(filter-out %-c reset-mid,$(TOP_TESTS))): test-%:

@@ -1,0 +1,9 @@
++incdir+rtl/include
++incdir+dv/model
++incdir+dv/unit/lsu
+rtl/lib/ceu_ram_sp.v
+rtl/lib/ceu_ram_1r1w.v
+dv/model/ceu_model_pkg.sv
+dv/unit/lsu/ceu_lsu_tb_pkg.sv
+dv/chk/ceu_lsu_chk.sv
+dv/unit/lsu/tb_ceu_lsu.sv
