@@ -17,6 +17,10 @@ TOP_g := ceu_g_top
 TOP_c := ceu_c_top
 VARIANTS := g c
 
+# Load-store unit tests: one per directed case, and two random runs
+LSU_CASES := $(basename $(notdir $(wildcard dv/tests/cases/lsu/*.case)))
+LSU_UNIT_TESTS := $(addprefix unit-lsu-,$(LSU_CASES)) unit-lsu-random-a unit-lsu-random-b
+
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-simt-random-a unit-simt-random-b unit-simt-nested-c \
@@ -24,7 +28,9 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-scoreboard-random-a unit-scoreboard-random-b \
   unit-msg-random-a unit-msg-random-b \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
-  unit-lsu-slm-random-a unit-lsu-slm-random-b
+  unit-lsu-slm-random-a unit-lsu-slm-random-b \
+  unit-lsu-front unit-opcoll-lsu unit-issue-lsu \
+  $(LSU_UNIT_TESTS)
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -163,6 +169,33 @@ test-unit-msg-%:
 	@$(RUN) unit-msg-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/msg/tb_ceu_msg.f --top tb \
 	  --seed $(call seed,msg_$(subst -,_,$*)) +seed=msg_$(subst -,_,$*)
+
+test-unit-lsu-front:
+	@$(RUN) unit-lsu-front $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_front/tb_lsu_front.f --top tb \
+	  --seed $(call seed,lsu-front-mixed) +seed=lsu_front_mixed
+
+test-unit-opcoll-lsu:
+	@$(RUN) unit-opcoll-lsu $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_front/tb_opcoll.f --top tb_ceu_opcoll_lsu \
+	  --seed $(call seed,opcoll-lsu-mixed) +seed=opcoll_lsu_mixed
+
+test-unit-issue-lsu:
+	@$(RUN) unit-issue-lsu $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_front/tb_issue.f --top tb_ceu_issue_lsu \
+	  --seed $(call seed,issue-lsu-mixed) +seed=issue_lsu_mixed
+
+# The load-store unit's file list can be replaced, for example by a stand-in
+LSU_RTL_F ?= rtl/lsu/lsu.f
+LSU_TB := $(SIM) $(SIM_FLAGS) -f $(LSU_RTL_F) -f dv/unit/lsu/tb_ceu_lsu.f --top tb
+
+$(addprefix test-unit-lsu-,$(LSU_CASES)): test-unit-lsu-%:
+	@$(RUN) unit-lsu-$* $(LOGS) \
+	  $(LSU_TB) --seed $(call seed,lsu-$*) +SEED=$(call seed,lsu-$*) +CASE=dv/tests/cases/lsu/$*.case
+
+test-unit-lsu-random-%:
+	@$(RUN) unit-lsu-random-$* $(LOGS) \
+	  $(LSU_TB) --seed $(call seed,lsu-random-$*) +SEED=$(call seed,lsu-random-$*) +RANDOM=$*
 
 # Top-level tests, each on its own named seed
 $(addprefix test-,$(filter-out %-c reset-mid,$(TOP_TESTS))): test-%:

@@ -137,6 +137,11 @@ class ceu_warp_model;
     if (op[7:5] == `CEU_CLASS_CTRL && instr[`CEU_I_GEN] &&
         !(op inside {`CEU_OP_IF, `CEU_OP_BREAK, `CEU_OP_CONT, `CEU_OP_EXIT}))
       return 1;
+    // imm is the offset or index of a memory or message instruction, so imm_en is illegal there
+    if (op[7:5] inside {`CEU_CLASS_LSU, `CEU_CLASS_MSG} && instr[`CEU_I_IMMEN]) return 1;
+    // Four-register operands of the message instructions start at a multiple of 4
+    if (op == `CEU_OP_SAMPLE && instr[9:8] != 2'b00) return 1;
+    if (op == `CEU_OP_RTWRITE && instr[17:16] != 2'b00) return 1;
     // The load-store and message units are not built yet, so their operations fault as illegal
     if (op[7:5] == `CEU_CLASS_LSU && !lsu_built) return 1;
     if (op[7:5] == `CEU_CLASS_MSG && !msg_built) return 1;

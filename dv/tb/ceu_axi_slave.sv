@@ -330,4 +330,3 @@ class ceu_axi_slave;
   endtask
 endclass
 
-`include "ceu_mem_slave.sv"

@@ -53,7 +53,7 @@ class ceu_scoreboard;
     this.dmem = dmem;
     this.variant_c = variant_c;
     memref = new();
-    lsu_built = $test$plusargs("LSU_BUILT");
+    lsu_built = 1;
     mode = `CEU_MODE_SCC;
     max_report = 20;
     verbose = $test$plusargs("VERBOSE");

@@ -11,12 +11,14 @@ package ceu_tb_pkg;
   `include "ceu_prog.sv"
   `include "ceu_drivers.sv"
   `include "ceu_axi_slave.sv"
+  `include "ceu_mem_slave.sv"
   `include "ceu_scoreboard.sv"
   `include "ceu_env.sv"
   `include "ceu_test_lib.sv"
   `include "ceu_tests_alu.sv"
   `include "ceu_tests_ctrl.sv"
   `include "ceu_tests_system.sv"
+  `include "ceu_tests_mem.sv"
   `include "ceu_tests.sv"
 
 endpackage

@@ -1,6 +1,5 @@
 // Top-level test selection
 
-`include "ceu_tests_mem.sv"
 
 class ceu_tests;
 

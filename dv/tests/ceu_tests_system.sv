@@ -31,13 +31,19 @@ class ceu_tests_system extends ceu_test_lib;
     codes.push_back(`CEU_FAULT_ILLEGAL);
     names.push_back("S2R selector 3");
     word = ceu_prog::alu(`CEU_OP_LD, 1, 2);
-    word[`CEU_I_SIZE] = `CEU_SIZE_B32;
+    word[`CEU_I_SIZE] = 3'd6;
     bad.push_back(word);
     codes.push_back(`CEU_FAULT_ILLEGAL);
-    names.push_back("load before the load-store unit exists");
-    bad.push_back(ceu_prog::alu(`CEU_OP_SAMPLE, 4, 1, 2));
-    codes.push_back(`CEU_FAULT_ILLEGAL);
-    names.push_back("sampler message before the message unit exists");
+    names.push_back("load of size 6");
+    if (!env.variant_c) begin
+      bad.push_back(ceu_prog::alu(`CEU_OP_SAMPLE, 5, 1, 2));
+      codes.push_back(`CEU_FAULT_ILLEGAL);
+      names.push_back("sampler message to a destination not a multiple of 4");
+    end else begin
+      bad.push_back(ceu_prog::alu(`CEU_OP_SAMPLE, 4, 1, 2));
+      codes.push_back(`CEU_FAULT_ILLEGAL);
+      names.push_back("sampler message on the C variant");
+    end
     if (!env.variant_c) begin
       bad.push_back(ceu_prog::alu(`CEU_OP_DADD, 2, 4, 6));
       codes.push_back(`CEU_FAULT_ILLEGAL);
