@@ -836,5 +836,54 @@ Where requests meet
        and the context drains and then halts.
    * - Warp completion and a dropped warp in one cycle
      - The freed warp's beat leaves first.
-   * - SLM bank and word, L1 line, miss entry
+   * - SLM bank and word
      - Specified with the load-store unit.
+   * - Load and an open store or atomic on one L1 line (same context)
+     - The load waits until the write has its final response (the write
+       response of a store, or the end of the atomic), then reads the line
+       with the write in it. A write is open from the cycle the L1 accepts
+       it, so a load of the same warp issued after the write always sees
+       it, and one issued before it never does.
+   * - Two stores or atomics on one line, any warps
+     - They reach memory one at a time, in the order the L1 accepted them.
+       Each starts only after the final response of the one before.
+   * - Store or atomic to a line whose fill has waiting loads
+     - The write is held until that fill has returned. The waiting loads
+       get the line as it was before the write.
+   * - Store or atomic to a line whose fill has no waiting loads (the
+       unrequested line of a region read)
+     - The write is sent at once. The fill is not installed, and the line
+       is read again by the next load that misses on it.
+   * - Two loads of one line while its fill is outstanding
+     - Both are served by the same fill, and only one read is made. A load
+       of the other line of the region adds a read of that line to the
+       same miss entry.
+   * - Load of a line whose outstanding fill was overtaken by a write or an
+       invalidation
+     - The load waits until that fill has returned, then misses and reads
+       the line again.
+   * - Invalidation of a context and a fill of that context in one cycle
+     - The invalidation wins and the line ends invalid. Every fill of the
+       context outstanding at the invalidation serves its waiting loads and
+       is not installed.
+   * - Invalidation and a request in the tag or lookup stage
+     - The request is looked up again after the invalidation and misses on
+       every line of the invalidated context.
+   * - Atomic on a line held in the L1
+     - The L1 copy is updated with the atomic's result when the exclusive
+       write answers EXOKAY, unless the line was replaced or invalidated in
+       the meantime.
+   * - Loads, stores or atomics of different contexts on one address
+     - They do not meet. Lines, miss entries and open writes are kept per
+       context.
+   * - Kill or fault of a context with L1 work outstanding
+     - Requests not yet accepted complete with ``ERR`` and
+       ``CEU_FAULT_KILL``. Accepted stores are still sent and complete
+       normally. An atomic that has not started, or is between its read and
+       write, completes with ``ERR`` and ``CEU_FAULT_KILL`` and writes
+       nothing. Loads that return complete with ``ERR`` and
+       ``CEU_FAULT_KILL``. ``ctx_busy`` stays high until every one of them
+       has sent its piece.
+   * - Pieces of one instruction
+     - The pieces of the lines of one instruction reach the return unit in
+       any order, each exactly once.

@@ -339,6 +339,77 @@ rules above state:
 - No rule relies on AXI ID order, because the models give every
   transaction its own ID.
 
+Points settled by the L1 design
+-------------------------------
+
+The L1 follows the rules and the model decisions above. Where they leave a
+choice, it makes the following one.
+
+- A load that waits is put in a replay queue of four requests and passes the
+  tag stage again. It goes to the front of the queue when its warp already
+  has requests there, so that a warp's requests keep their order, and to the
+  back otherwise, so that one long wait does not hold up other warps. A
+  request of the same warp in the tag stage is replayed behind it. New
+  requests of a warp are not accepted while the queue holds one of its
+  requests.
+- A store or atomic takes a write table entry when the L1 accepts it from
+  the coalescer, and its data is written to the table then. When the
+  request reaches the lookup stage it becomes an open write. A store is sent
+  on that first pass when it may start at once (no older open write on the
+  line, no waiting loads, room in the command queue and its way of the data
+  RAM free), and is held otherwise. This is the same check as a held write's
+  start, made one pass earlier.
+- Rule 10 is widened because the models have no replacement. A fill,
+  atomic L1 update or invalidation of either set of the request's region in
+  its tag cycle replays the request, since the tags it read may be stale. In
+  the current cycle, a fill of the request's own region or an update of its
+  sets replays it. A fill of another region into the same set in the current
+  cycle does not, because the lookup stage uses the tags and data read
+  before that fill, but a hit store or an atomic's write pass is not sent in
+  a cycle in which a fill line is applied, and waits for another pass. A hit on a way whose
+  data RAM was written in the tag cycle is replayed as well, because the
+  read of that way did not take place.
+- A load of a line whose fill is marked waits for that fill and then misses
+  again, rather than taking a second miss entry for the region. A region
+  therefore has at most one miss entry per context.
+- The exclusive write of an atomic carries every byte of each word that an
+  enabled channel names, changed or not, and the L1 update on EXOKAY writes
+  the same words. The L1 update is skipped when the line was replaced or
+  invalidated between the write's pass through the pipeline and EXOKAY.
+- The channels of an atomic are applied one every two cycles by one
+  ``ceu_lsu_atom_alu``, so a channel that names the word of an earlier
+  channel sees that channel's result.
+- During a drain, an OKAY to an exclusive write ends the atomic with
+  ``CEU_FAULT_KILL`` instead of a retry. An EXOKAY still updates the L1 copy,
+  and the piece is ``ERR`` with ``CEU_FAULT_KILL`` because its data is
+  discarded.
+- Each read response line is registered when it is taken and is applied in
+  the next cycle. That cycle counts as the fill's completion for rule 10,
+  and the fill serves the loads that were waiting at its start.
+- The L1 registers ``ctx_state``, so a drain takes effect there one cycle
+  after the state changes. A request decided in that cycle completes as it
+  would have before the drain.
+- An invalidation request is carried out in the cycle after ``inval_req``,
+  so ``inval_busy`` is high for exactly that cycle.
+- Read tags are ``{0, line, entry}`` for a single-line fill,
+  ``{0, 0, entry}`` for a region pair, and ``{1, 00000, sequence}`` for an
+  exclusive read. Write tags are ``{000, table entry}`` for a store and
+  ``{1, 00000, sequence}`` for an exclusive write.
+
+Throughput of unit-stride loads
+-------------------------------
+
+A unit-stride b32 load of 16 channels reads one 64-byte line, and two such
+instructions share a region pair read. To sustain 24 bytes per cycle
+against a 170-cycle memory latency, 24 x 170 = 4,080 bytes must be in
+flight, which is 32 regions of 128 bytes, or 33 with the few cycles of the
+tag stage, lookup stage and response path. The 64 miss entries hold twice
+that. The instruction table of 128 entries allows 128 x 64 = 8,192 bytes of
+loads in flight, and the 128 waiting-load slots allow one per instruction.
+At 24 bytes per cycle the tag stage carries 0.375 requests per cycle against
+its one per cycle, and the response path 0.375 fill lines per cycle against
+its one. The memory data bus, at 32 bytes per cycle, is the tightest limit.
+
 Directed cases
 --------------
 

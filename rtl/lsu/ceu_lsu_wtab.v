@@ -1,0 +1,553 @@
+// Outstanding write table
+
+`include "ceu_defs.vh"
+
+module ceu_lsu_wtab #(
+    parameter PAY_W = 1188
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire [    `CEU_CONTEXTS*2-1:0] ctx_state,
+    input  wire [                    7:0] cfg_retry_limit,
+    // Reservation at acceptance
+    output wire                           free_valid,
+    output wire [                    4:0] free_index,
+    input  wire                           accept_valid,
+    input  wire                           accept_atom,
+    input  wire [         `CEU_CTX_W-1:0] accept_ctx,
+    input  wire [   `CEU_LINE_ADDR_W-1:0] accept_line,
+    input  wire [        `CEU_ITAB_W-1:0] accept_itab,
+    input  wire [      `CEU_CHANNELS-1:0] accept_mask,
+    input  wire [              PAY_W-1:0] accept_payload,
+    // Payload read, tag stage first
+    input  wire                           tag_read_valid,
+    input  wire [                    4:0] tag_read_index,
+    output wire [              PAY_W-1:0] read_payload,
+    // Lookup stage key
+    input  wire [         `CEU_CTX_W-1:0] look_ctx,
+    input  wire [   `CEU_LINE_ADDR_W-1:0] look_line,
+    output wire                           open_this,
+    output wire                           open_other,
+    // Lookup stage decision
+    input  wire                           cmd_valid,
+    input  wire [                    4:0] cmd_index,
+    input  wire [                    2:0] cmd_op,
+    input  wire                           cmd_first,
+    input  wire                           cmd_blocked,
+    input  wire                           cmd_hit,
+    input  wire [                    1:0] cmd_way,
+    output wire [                    1:0] cmd_seq,
+    // Pipeline pass of a held write
+    input  wire                           wr_space,
+    output wire                           start_valid,
+    output wire [                    4:0] start_index,
+    output wire                           start_atom,
+    output wire [         `CEU_CTX_W-1:0] start_ctx,
+    output wire [   `CEU_LINE_ADDR_W-1:0] start_line,
+    output wire [        `CEU_ITAB_W-1:0] start_itab,
+    output wire [      `CEU_CHANNELS-1:0] start_mask,
+    // Exclusive read start and response
+    input  wire                           excl_rd_busy,
+    output wire                           excl_rd_valid,
+    output wire [         `CEU_CTX_W-1:0] excl_rd_ctx,
+    output wire [   `CEU_LINE_ADDR_W-1:0] excl_rd_line,
+    output wire [                    1:0] excl_rd_seq,
+    input  wire                           excl_rsp_valid,
+    input  wire [                    1:0] excl_rsp_seq,
+    input  wire [                    1:0] excl_rsp_resp,
+    // Atomic operation of a sequence
+    input  wire                           calc_idle,
+    output wire                           calc_load_valid,
+    output wire [                    1:0] calc_load_seq,
+    output wire [      `CEU_CHANNELS-1:0] calc_load_mask,
+    input  wire                           calc_done_valid,
+    input  wire [                    1:0] calc_done_seq,
+    // Write responses
+    input  wire                           wrsp_valid,
+    // Bits 6:5 of a write tag are always zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `CEU_AXI_TAG_W-1:0] wrsp_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                    1:0] wrsp_resp,
+    // L1 update after a successful exclusive write
+    output wire                           update_valid,
+    output wire [                    6:0] update_set,
+    output wire [                    1:0] update_way,
+    output wire [                    1:0] update_seq,
+    output wire [         `CEU_CTX_W-1:0] update_ctx,
+    input  wire                           update_take,
+    input  wire                           install_valid,
+    input  wire [                    6:0] install_set,
+    input  wire [                    1:0] install_way,
+    // Fill completion releases held writes
+    input  wire                           fill_valid,
+    input  wire [         `CEU_CTX_W-1:0] fill_ctx,
+    input  wire [   `CEU_LINE_ADDR_W-1:0] fill_line,
+    // Completion pieces
+    output wire                           done_valid,
+    output wire [        `CEU_ITAB_W-1:0] done_itab,
+    output wire [      `CEU_CHANNELS-1:0] done_mask,
+    output wire                           done_err,
+    output wire [       `CEU_FAULT_W-1:0] done_code,
+    output wire [   `CEU_LINE_ADDR_W-1:0] done_line,
+    output wire                           done_atom,
+    output wire [                    1:0] done_seq,
+    output wire [         `CEU_CTX_W-1:0] done_ctx,
+    input  wire                           done_take,
+    // Status
+    output wire [                   31:0] entry_used,
+    output wire [                   31:0] entry_started,
+    output wire [32*`CEU_LINE_ADDR_W-1:0] entry_line_flat,
+    output wire [                   63:0] entry_ctx_flat,
+    output wire [      `CEU_CONTEXTS-1:0] ctx_busy
+);
+
+  localparam WRITES = 32;
+  localparam INDEX_W = 5;
+  localparam SEQS = `CEU_XSEQS;
+  localparam CTXS = `CEU_CONTEXTS;
+  localparam CTX_W = `CEU_CTX_W;
+  localparam ADDR_W = `CEU_LINE_ADDR_W;
+  localparam CHANS = `CEU_CHANNELS;
+
+  // Entry states
+  localparam S_FREE = 4'd0;
+  localparam S_RES = 4'd1;
+  localparam S_HELD = 4'd2;
+  localparam S_START = 4'd3;
+  localparam S_SENT = 4'd4;
+  localparam S_XRD = 4'd5;
+  localparam S_XCALC = 4'd6;
+  localparam S_XWAIT = 4'd7;
+  localparam S_XPASS = 4'd8;
+  localparam S_XWR = 4'd9;
+  localparam S_XUPD = 4'd10;
+  localparam S_DONE = 4'd11;
+
+  // Lookup stage decisions
+  localparam OP_HOLD = 3'd0;
+  localparam OP_SEND = 3'd1;
+  localparam OP_DROP = 3'd2;
+  localparam OP_XBACK = 3'd3;
+  localparam OP_XSEND = 3'd4;
+
+  reg  [             3:0] state_reg         [0:WRITES-1];
+  reg  [      WRITES-1:0] atom_reg;
+  reg  [       CTX_W-1:0] ctx_reg           [0:WRITES-1];
+  reg  [      ADDR_W-1:0] line_reg          [0:WRITES-1];
+  reg  [ `CEU_ITAB_W-1:0] itab_reg          [0:WRITES-1];
+  reg  [       CHANS-1:0] mask_reg          [0:WRITES-1];
+  reg  [      WRITES-1:0] after_reg         [0:WRITES-1];
+  reg  [      WRITES-1:0] blocked_reg;
+  reg  [      WRITES-1:0] has_seq_reg;
+  reg  [             1:0] seq_reg           [0:WRITES-1];
+  reg  [      WRITES-1:0] hit_reg;
+  reg  [             1:0] way_reg           [0:WRITES-1];
+  reg  [             8:0] tries_reg         [0:WRITES-1];
+  reg  [      WRITES-1:0] err_reg;
+  reg  [`CEU_FAULT_W-1:0] code_reg          [0:WRITES-1];
+  reg  [      WRITES-1:0] calc_reg;
+
+  // Sequence ownership
+  reg  [        SEQS-1:0] seq_busy_reg;
+  reg  [     INDEX_W-1:0] seq_entry_reg     [  0:SEQS-1];
+
+  // Atomic payload load in flight
+  reg                     calc_go_reg;
+  reg  [             1:0] calc_go_seq_reg;
+  reg  [     INDEX_W-1:0] calc_go_index_reg;
+
+  wire [      WRITES-1:0] used_vec;
+  wire [      WRITES-1:0] open_vec;
+  wire [      WRITES-1:0] started_vec;
+  wire [      WRITES-1:0] drain_vec;
+  wire [      WRITES-1:0] this_vec;
+  wire [      WRITES-1:0] other_vec;
+  wire [      WRITES-1:0] start_vec;
+  wire [      WRITES-1:0] excl_rd_vec;
+  wire [      WRITES-1:0] calc_vec;
+  wire [      WRITES-1:0] update_vec;
+  wire [      WRITES-1:0] done_vec;
+  wire [      WRITES-1:0] fill_vec;
+  wire [      WRITES-1:0] evict_vec;
+
+  // Classify every entry
+  genvar entry;
+  generate
+    for (entry = 0; entry < WRITES; entry = entry + 1) begin : g_entry
+      wire [3:0] state = state_reg[entry];
+      assign used_vec[entry] = (state != S_FREE);
+      assign open_vec[entry] = (state >= S_HELD) && (state <= S_XUPD);
+      assign started_vec[entry] = (state >= S_START) && (state <= S_XUPD);
+      assign drain_vec[entry] = (ctx_state[2*ctx_reg[entry]+:2] == `CEU_CTX_DRAINING);
+      assign this_vec[entry] = open_vec[entry] && (ctx_reg[entry] == look_ctx) &&
+                               (line_reg[entry] == look_line);
+      assign other_vec[entry] = open_vec[entry] && (ctx_reg[entry] == look_ctx) &&
+                                (line_reg[entry] == {look_line[ADDR_W-1:1], ~look_line[0]});
+      assign start_vec[entry] = wr_space && !blocked_reg[entry] &&
+                                (((state == S_HELD) && !atom_reg[entry] && (after_reg[entry] == 0)) ||
+                                 ((state == S_XWAIT) && !drain_vec[entry]));
+      assign excl_rd_vec[entry] = (state == S_HELD) && atom_reg[entry] && (after_reg[entry] == 0) &&
+                              !drain_vec[entry] && (has_seq_reg[entry] || !(&seq_busy_reg));
+      assign calc_vec[entry] = (state == S_XCALC) && !calc_reg[entry];
+      assign update_vec[entry] = (state == S_XUPD);
+      assign done_vec[entry] = (state == S_DONE);
+      assign fill_vec[entry] = fill_valid && (ctx_reg[entry] == fill_ctx) &&
+                               (line_reg[entry] == fill_line);
+      assign evict_vec[entry] = install_valid && (line_reg[entry][6:0] == install_set) &&
+                                (way_reg[entry] == install_way);
+    end
+  endgenerate
+
+  // Priority picks, lowest index first
+  function [INDEX_W:0] first;
+    input [WRITES-1:0] vec;
+    integer bit_index;
+    begin
+      first = {1'b0, {INDEX_W{1'b0}}};
+      for (bit_index = WRITES - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (vec[bit_index]) begin
+          first = {1'b1, bit_index[INDEX_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  wire    [ INDEX_W:0] free_pick = first(~used_vec);
+  wire    [ INDEX_W:0] start_pick = first(start_vec);
+  wire    [ INDEX_W:0] excl_rd_pick = first(excl_rd_vec);
+  wire    [ INDEX_W:0] calc_pick = first(calc_vec);
+  wire    [WRITES-1:0] update_taken;
+  wire    [ INDEX_W:0] update_pick = first(update_vec & hit_reg & ~update_taken);
+  wire    [ INDEX_W:0] done_pick = first(done_vec);
+
+  reg     [       1:0] free_seq;
+  integer              seq_index;
+  always @(*) begin
+    free_seq = 2'd0;
+    for (seq_index = SEQS - 1; seq_index >= 0; seq_index = seq_index - 1) begin
+      if (!seq_busy_reg[seq_index]) begin
+        free_seq = seq_index[1:0];
+      end
+    end
+  end
+
+  wire [INDEX_W-1:0] start_at = start_pick[INDEX_W-1:0];
+  wire [INDEX_W-1:0] excl_rd_at = excl_rd_pick[INDEX_W-1:0];
+  wire [INDEX_W-1:0] calc_at = calc_pick[INDEX_W-1:0];
+  wire [INDEX_W-1:0] update_at = update_pick[INDEX_W-1:0];
+
+  // Pick the L1 update a cycle ahead, so that the arrays see a register; the
+  // pick is checked again when it is used
+  reg update_pick_reg;
+  reg [INDEX_W-1:0] update_index_reg;
+  reg [6:0] update_set_reg;
+  reg [1:0] update_way_reg;
+  reg [1:0] update_seq_reg;
+  reg [CTX_W-1:0] update_ctx_reg;
+  wire               update_live = update_pick_reg && (state_reg[update_index_reg] == S_XUPD) &&
+                                   hit_reg[update_index_reg];
+  assign update_taken = (update_take && update_live) ?
+                                    ({{(WRITES - 1) {1'b0}}, 1'b1} << update_index_reg) : {WRITES{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      update_pick_reg  <= 1'b0;
+      update_index_reg <= {INDEX_W{1'b0}};
+      update_set_reg   <= 7'd0;
+      update_way_reg   <= 2'd0;
+      update_seq_reg   <= 2'd0;
+      update_ctx_reg   <= {CTX_W{1'b0}};
+    end else begin
+      update_pick_reg  <= update_pick[INDEX_W];
+      update_index_reg <= update_at;
+      update_set_reg   <= line_reg[update_at][6:0];
+      update_way_reg   <= way_reg[update_at];
+      update_seq_reg   <= seq_reg[update_at];
+      update_ctx_reg   <= ctx_reg[update_at];
+    end
+  end
+  wire [INDEX_W-1:0] done_at = done_pick[INDEX_W-1:0];
+
+  wire do_start = start_pick[INDEX_W];
+  wire do_excl_rd = excl_rd_pick[INDEX_W] && !excl_rd_busy;
+  wire do_calc = calc_pick[INDEX_W] && calc_idle && !tag_read_valid && !calc_go_reg;
+  wire [1:0] excl_rd_seq_pick = has_seq_reg[excl_rd_at] ? seq_reg[excl_rd_at] : free_seq;
+
+  // Responses name their entry by tag or by sequence
+  wire [INDEX_W-1:0] excl_rsp_at = seq_entry_reg[excl_rsp_seq];
+  wire wrsp_excl = wrsp_tag[`CEU_AXI_TAG_W-1];
+  wire [INDEX_W-1:0] wrsp_at = wrsp_excl ? seq_entry_reg[wrsp_tag[1:0]] : wrsp_tag[INDEX_W-1:0];
+  wire [INDEX_W-1:0] calc_done_at = seq_entry_reg[calc_done_seq];
+  wire retry_ok = (tries_reg[wrsp_at] <= {1'b0, cfg_retry_limit});
+
+  // Entry updates
+  integer e;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (e = 0; e < WRITES; e = e + 1) begin
+        state_reg[e] <= S_FREE;
+        ctx_reg[e]   <= {CTX_W{1'b0}};
+        line_reg[e]  <= {ADDR_W{1'b0}};
+        itab_reg[e]  <= {`CEU_ITAB_W{1'b0}};
+        mask_reg[e]  <= {CHANS{1'b0}};
+        after_reg[e] <= {WRITES{1'b0}};
+        seq_reg[e]   <= 2'd0;
+        way_reg[e]   <= 2'd0;
+        tries_reg[e] <= 9'd0;
+        code_reg[e]  <= `CEU_FAULT_NONE;
+      end
+      atom_reg    <= {WRITES{1'b0}};
+      blocked_reg <= {WRITES{1'b0}};
+      has_seq_reg <= {WRITES{1'b0}};
+      hit_reg     <= {WRITES{1'b0}};
+      err_reg     <= {WRITES{1'b0}};
+      calc_reg    <= {WRITES{1'b0}};
+    end else begin
+      for (e = 0; e < WRITES; e = e + 1) begin
+        // Older writes on the line drop out as they close
+        after_reg[e] <= after_reg[e] & open_vec;
+
+        if (fill_vec[e]) begin
+          blocked_reg[e] <= 1'b0;
+        end
+        if (evict_vec[e]) begin
+          hit_reg[e] <= 1'b0;
+        end
+
+        // Reserve at acceptance
+        if (accept_valid && (free_pick[INDEX_W-1:0] == e[INDEX_W-1:0])) begin
+          state_reg[e]   <= S_RES;
+          atom_reg[e]    <= accept_atom;
+          ctx_reg[e]     <= accept_ctx;
+          line_reg[e]    <= accept_line;
+          itab_reg[e]    <= accept_itab;
+          mask_reg[e]    <= accept_mask;
+          blocked_reg[e] <= 1'b0;
+          has_seq_reg[e] <= 1'b0;
+          hit_reg[e]     <= 1'b0;
+          err_reg[e]     <= 1'b0;
+          calc_reg[e]    <= 1'b0;
+          tries_reg[e]   <= 9'd0;
+          code_reg[e]    <= `CEU_FAULT_NONE;
+        end
+
+        // Lookup stage outcome
+        if (cmd_valid && (cmd_index == e[INDEX_W-1:0])) begin
+          case (cmd_op)
+            OP_HOLD: begin
+              state_reg[e]   <= S_HELD;
+              blocked_reg[e] <= cmd_blocked;
+              if (cmd_first) begin
+                after_reg[e] <= this_vec;
+              end
+            end
+            OP_SEND: begin
+              state_reg[e] <= S_SENT;
+              after_reg[e] <= {WRITES{1'b0}};
+            end
+            OP_DROP: begin
+              state_reg[e] <= S_DONE;
+              err_reg[e]   <= 1'b1;
+              code_reg[e]  <= `CEU_FAULT_KILL;
+            end
+            OP_XBACK: begin
+              state_reg[e]   <= S_XWAIT;
+              blocked_reg[e] <= cmd_blocked;
+            end
+            OP_XSEND: begin
+              state_reg[e] <= S_XWR;
+              hit_reg[e]   <= cmd_hit;
+              way_reg[e]   <= cmd_way;
+            end
+            default: begin
+            end
+          endcase
+        end
+
+        // Pipeline pass and exclusive read start
+        if (do_start && (start_at == e[INDEX_W-1:0])) begin
+          state_reg[e] <= atom_reg[e] ? S_XPASS : S_START;
+        end
+        if (do_excl_rd && (excl_rd_at == e[INDEX_W-1:0])) begin
+          state_reg[e]   <= S_XRD;
+          has_seq_reg[e] <= 1'b1;
+          seq_reg[e]     <= excl_rd_seq_pick;
+          tries_reg[e]   <= tries_reg[e] + 9'd1;
+        end
+
+        // Abandon atomics of a draining context between phases
+        if (drain_vec[e] && atom_reg[e] && ((state_reg[e] == S_HELD) || (state_reg[e] == S_XWAIT)) &&
+            !(do_start && (start_at == e[INDEX_W-1:0]))) begin
+          state_reg[e] <= S_DONE;
+          err_reg[e]   <= 1'b1;
+          code_reg[e]  <= `CEU_FAULT_KILL;
+        end
+
+        // Exclusive read response
+        if (excl_rsp_valid && (excl_rsp_at == e[INDEX_W-1:0])) begin
+          if (drain_vec[e]) begin
+            state_reg[e] <= S_DONE;
+            err_reg[e]   <= 1'b1;
+            code_reg[e]  <= `CEU_FAULT_KILL;
+          end else if (excl_rsp_resp == `CEU_RESP_EXOKAY) begin
+            state_reg[e] <= S_XCALC;
+            calc_reg[e]  <= 1'b0;
+          end else begin
+            state_reg[e] <= S_DONE;
+            err_reg[e] <= 1'b1;
+            code_reg[e] <= (excl_rsp_resp == `CEU_RESP_OKAY) ? `CEU_FAULT_NO_EXCL : `CEU_FAULT_DATA;
+          end
+        end
+
+        // Atomic operation
+        if (do_calc && (calc_at == e[INDEX_W-1:0])) begin
+          calc_reg[e] <= 1'b1;
+        end
+        if (calc_done_valid && (calc_done_at == e[INDEX_W-1:0])) begin
+          state_reg[e]   <= S_XWAIT;
+          blocked_reg[e] <= 1'b0;
+        end
+
+        // Write response
+        if (wrsp_valid && (wrsp_at == e[INDEX_W-1:0])) begin
+          if (!atom_reg[e]) begin
+            state_reg[e] <= S_DONE;
+            err_reg[e]   <= wrsp_resp[1];
+            code_reg[e]  <= wrsp_resp[1] ? `CEU_FAULT_DATA : `CEU_FAULT_NONE;
+          end else if (wrsp_resp == `CEU_RESP_EXOKAY) begin
+            state_reg[e] <= (hit_reg[e] && !evict_vec[e]) ? S_XUPD : S_DONE;
+            err_reg[e]   <= drain_vec[e];
+            code_reg[e]  <= drain_vec[e] ? `CEU_FAULT_KILL : `CEU_FAULT_NONE;
+          end else if (wrsp_resp[1]) begin
+            state_reg[e] <= S_DONE;
+            err_reg[e]   <= 1'b1;
+            code_reg[e]  <= `CEU_FAULT_DATA;
+          end else if (drain_vec[e]) begin
+            state_reg[e] <= S_DONE;
+            err_reg[e]   <= 1'b1;
+            code_reg[e]  <= `CEU_FAULT_KILL;
+          end else if (retry_ok) begin
+            state_reg[e] <= S_HELD;
+          end else begin
+            state_reg[e] <= S_DONE;
+            err_reg[e]   <= 1'b1;
+            code_reg[e]  <= `CEU_FAULT_RETRY;
+          end
+        end
+
+        // L1 update done, or skipped after an eviction
+        if (update_taken[e] || (update_vec[e] && !hit_reg[e])) begin
+          state_reg[e] <= S_DONE;
+        end
+
+        // Piece sent
+        if (done_take && (done_at == e[INDEX_W-1:0])) begin
+          state_reg[e]   <= S_FREE;
+          has_seq_reg[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Sequence ownership and the payload load for the atomic operation
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_busy_reg      <= {SEQS{1'b0}};
+      calc_go_reg       <= 1'b0;
+      calc_go_seq_reg   <= 2'd0;
+      calc_go_index_reg <= {INDEX_W{1'b0}};
+      for (seq_index = 0; seq_index < SEQS; seq_index = seq_index + 1) begin
+        seq_entry_reg[seq_index] <= {INDEX_W{1'b0}};
+      end
+    end else begin
+      if (do_excl_rd && !has_seq_reg[excl_rd_at]) begin
+        seq_busy_reg[free_seq]  <= 1'b1;
+        seq_entry_reg[free_seq] <= excl_rd_at;
+      end
+      if (done_take && has_seq_reg[done_at]) begin
+        seq_busy_reg[seq_reg[done_at]] <= 1'b0;
+      end
+      calc_go_reg       <= do_calc;
+      calc_go_seq_reg   <= seq_reg[calc_at];
+      calc_go_index_reg <= calc_at;
+    end
+  end
+
+  // Payload RAM, one row per entry
+  ceu_ram_1r1w #(
+      .DEPTH (WRITES),
+      .WIDTH (PAY_W),
+      .ADDR_W(INDEX_W)
+  ) u_payload (
+      .clk    (clk),
+      .wr_en  (accept_valid),
+      .wr_addr(free_pick[INDEX_W-1:0]),
+      .wr_data(accept_payload),
+      .rd_en  (tag_read_valid || do_calc),
+      .rd_addr(tag_read_valid ? tag_read_index : calc_at),
+      .rd_data(read_payload)
+  );
+
+  assign cmd_seq = seq_reg[cmd_index];
+  assign free_valid = free_pick[INDEX_W];
+  assign free_index = free_pick[INDEX_W-1:0];
+  assign open_this = |this_vec;
+  assign open_other = |other_vec;
+
+  assign start_valid = do_start;
+  assign start_index = start_at;
+  assign start_atom = atom_reg[start_at];
+  assign start_ctx = ctx_reg[start_at];
+  assign start_line = line_reg[start_at];
+  assign start_itab = itab_reg[start_at];
+  assign start_mask = mask_reg[start_at];
+
+  assign excl_rd_valid = do_excl_rd;
+  assign excl_rd_ctx = ctx_reg[excl_rd_at];
+  assign excl_rd_line = line_reg[excl_rd_at];
+  assign excl_rd_seq = excl_rd_seq_pick;
+
+  assign calc_load_valid = calc_go_reg;
+  assign calc_load_seq = calc_go_seq_reg;
+  assign calc_load_mask = mask_reg[calc_go_index_reg];
+
+  assign update_valid = update_live;
+  assign update_set = update_set_reg;
+  assign update_way = update_way_reg;
+  assign update_seq = update_seq_reg;
+  assign update_ctx = update_ctx_reg;
+
+  assign done_valid = done_pick[INDEX_W];
+  assign done_itab = itab_reg[done_at];
+  assign done_mask = mask_reg[done_at];
+  assign done_err = err_reg[done_at];
+  assign done_code = code_reg[done_at];
+  assign done_line = line_reg[done_at];
+  assign done_atom = atom_reg[done_at];
+  assign done_seq = seq_reg[done_at];
+  assign done_ctx = ctx_reg[done_at];
+
+  // Status for the context and the checker
+  reg [CTXS-1:0] busy;
+  always @(*) begin
+    busy = {CTXS{1'b0}};
+    for (e = 0; e < WRITES; e = e + 1) begin
+      if (used_vec[e]) begin
+        busy[ctx_reg[e]] = 1'b1;
+      end
+    end
+  end
+
+  assign ctx_busy = busy;
+  assign entry_used = used_vec;
+  assign entry_started = started_vec;
+
+  generate
+    for (entry = 0; entry < WRITES; entry = entry + 1) begin : g_flat
+      assign entry_line_flat[entry*ADDR_W+:ADDR_W] = line_reg[entry];
+      assign entry_ctx_flat[entry*CTX_W+:CTX_W] = ctx_reg[entry];
+    end
+  endgenerate
+
+endmodule
