@@ -236,6 +236,16 @@ module ceu_lsu_l1 (
   wire [7:0] atom_update_slices;
   wire [LINE_W-1:0] atom_piece_old;
 
+  // Register the context states; a drain takes effect a cycle after it starts
+  reg [2*CTXS-1:0] ctx_state_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_state_reg <= {CTXS{`CEU_CTX_DISABLED}};
+    end else begin
+      ctx_state_reg <= ctx_state;
+    end
+  end
+
   // Register each response line before it is used, so that no port reaches
   // the arrays in the cycle it is sampled
   reg rsp_valid_reg;
@@ -284,7 +294,7 @@ module ceu_lsu_l1 (
   end
 
   // Decide the lookup stage
-  wire look_draining = (ctx_state[2*look_ctx+:2] == `CEU_CTX_DRAINING);
+  wire look_draining = (ctx_state_reg[2*look_ctx+:2] == `CEU_CTX_DRAINING);
   wire look_is_load = look_valid_reg && !look_table_reg && (look_kind == `CEU_MOP_LD);
   wire look_is_store = look_valid_reg && (look_kind == `CEU_MOP_ST);
   wire look_is_atom = look_valid_reg && (look_kind == `CEU_MOP_ATOM);
@@ -307,9 +317,9 @@ module ceu_lsu_l1 (
   wire rd_ok = (rd_count < READS);
   wire wr_ok = (wr_count < WRITES);
 
-  // A hit store writes its way only in a cycle without an install or an
-  // update of that way
-  wire way_busy = install_now || (update_now && (wtab_update_way == array_way));
+  // A hit store writes its way only in a cycle without a fill or an update
+  // of that way
+  wire way_busy = fill_now || (update_now && (wtab_update_way == array_way));
   wire line_waits = miss_wait[look_half];
   wire store_path = !race && !line_waits && wr_ok && (!array_hit || (array_data_ok && !way_busy));
 
@@ -332,7 +342,7 @@ module ceu_lsu_l1 (
   wire store_first = look_is_store && !look_table_reg;
   wire               store_send = look_is_store && store_path && (look_table_reg || (!look_draining && !wtab_open_this));
   wire atom_pass = look_is_atom && look_table_reg;
-  wire atom_send = atom_pass && !look_draining && !race && !line_waits && wr_ok && !install_now;
+  wire atom_send = atom_pass && !look_draining && !race && !line_waits && wr_ok && !fill_now;
 
   reg cmd_valid;
   reg [2:0] cmd_op;
@@ -640,7 +650,7 @@ module ceu_lsu_l1 (
   ) u_wtab (
       .clk(clk),
       .rst_n(rst_n),
-      .ctx_state(ctx_state),
+      .ctx_state(ctx_state_reg),
       .cfg_retry_limit(cfg_retry_limit),
       .free_valid(wtab_free_valid),
       .free_index(wtab_free_index),
@@ -873,7 +883,7 @@ module ceu_lsu_l1 (
   wire [ITAB_W-1:0] serve_itab = miss_serve_payload[ITAB_W-1:0];
   wire [ CHANS-1:0] serve_mask = miss_serve_payload[ITAB_W+:CHANS];
   wire [      95:0] serve_offs = miss_serve_payload[ITAB_W+CHANS+:96];
-  wire              serve_drain = (ctx_state[2*fill_piece_ctx+:2] == `CEU_CTX_DRAINING);
+  wire              serve_drain = (ctx_state_reg[2*fill_piece_ctx+:2] == `CEU_CTX_DRAINING);
   wire              look_piece = load_drop || load_hit;
   assign done_take = wtab_done_valid && !fill_piece_valid && !look_piece && (piece_count < PIECES);
 
