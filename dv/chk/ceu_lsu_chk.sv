@@ -282,7 +282,8 @@ module ceu_lsu_chk (
       m_axi_mem_rvalid && !m_axi_mem_rready |=> m_axi_mem_rvalid &&
       $stable({m_axi_mem_rid, m_axi_mem_rdata, m_axi_mem_rresp, m_axi_mem_rlast}));
 
-  // One 64-byte line of two beats, or a 128-byte region of four
+  // One 64-byte line of two beats, or a 128-byte region of four; a write may
+  // also be the one 32-byte half that its strobes touch
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_mem_arvalid |-> m_axi_mem_arburst == BurstIncr && m_axi_mem_arsize == BeatSize &&
@@ -292,7 +293,8 @@ module ceu_lsu_chk (
   a_aw_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_mem_awvalid |-> m_axi_mem_awburst == BurstIncr && m_axi_mem_awsize == BeatSize &&
-      m_axi_mem_awlen == 8'd1 && m_axi_mem_awaddr[5:0] == 6'd0);
+      (m_axi_mem_awlen == 8'd1 && m_axi_mem_awaddr[5:0] == 6'd0 ||
+       m_axi_mem_awlen == 8'd0 && m_axi_mem_awaddr[4:0] == 5'd0));
 
   // Exclusive sequences on the top IDs, everything else below them
   a_ar_excl_id :

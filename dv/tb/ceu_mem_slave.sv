@@ -281,9 +281,10 @@ class ceu_mem_slave;
     if (t.size != 5 || t.burst != 2'b01)
       ceu_obs::error($sformatf("%s: %s id %0d addr %h size %0d burst %0d, expected 32-byte INCR",
                                name, what, t.id, t.addr, t.size, t.burst));
-    if (!((t.len == 2 && t.addr[5:0] == 0) || (!t.write && !t.lock && t.len == 4 &&
-          t.addr[6:0] == 0)))
-      ceu_obs::error($sformatf("%s: %s id %0d addr %h len %0d is not a line or a region read",
+    // A line is two beats; a write whose strobes touch one half is that half alone
+    if (!((t.len == 2 && t.addr[5:0] == 0) || (t.write && t.len == 1 && t.addr[4:0] == 0) ||
+          (!t.write && !t.lock && t.len == 4 && t.addr[6:0] == 0)))
+      ceu_obs::error($sformatf("%s: %s id %0d addr %h len %0d is not a line, a half-line write or a region read",
                                name, what, t.id, t.addr, t.len));
     if (t.lock != (t.id >= 12))
       ceu_obs::error($sformatf("%s: %s id %0d lock %0d, exclusive sequences use IDs 12 to 15",
