@@ -29,6 +29,7 @@ module ceu_lsu_ret_chk (
     input logic [     `CEU_ROW_W-1:0] rf_wr_row,
     input logic [  `CEU_CHANNELS-1:0] rf_wr_mask,
     input logic                       ret_valid,
+    input logic                       last_write,
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [     `CEU_RET_W-1:0] ret_bus,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -173,7 +174,13 @@ module ceu_lsu_ret_chk (
 
   // Writes: each one reported, inside the execution mask, to the entry's registers
   a_write_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) (rf_wr_valid && rf_wr_ready) == ret_write);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rf_wr_valid && rf_wr_ready && last_write) == ret_write);
+
+  // The low write of a pair is reported with the high one
+  a_pair_low_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rf_wr_valid && rf_wr_ready && !last_write |-> !ret_valid);
 
   a_write_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -236,6 +243,7 @@ bind ceu_lsu_ret ceu_lsu_ret_chk u_lsu_ret_chk (
     .drop_piece_ready(drop_piece_ready),
     .drop_piece_bus  (drop_piece_bus),
     .rf_wr_valid     (rf_wr_valid),
+    .last_write      (last_write),
     .rf_wr_ready     (rf_wr_ready),
     .rf_wr_bank      (rf_wr_bank),
     .rf_wr_row       (rf_wr_row),

@@ -108,8 +108,9 @@ class ceu_scoreboard;
     slots[ev.slot] = record;
   endfunction
 
+  // A warp of a draining context is finished once its completion beat is in
   function bit finished(ceu_warp_record record);
-    return record.model.ended || record.model.faulted;
+    return record.model.ended || record.model.faulted || record.drained;
   endfunction
 
   function void retire(ceu_retire_t ev);

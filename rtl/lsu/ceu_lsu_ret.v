@@ -401,9 +401,10 @@ module ceu_lsu_ret (
 
   assign s2_done = s2_valid_reg & (~s2_write_reg | (write_fire & last_write));
 
-  // Every write is reported, and the one that completes the entry retires it
-  wire part = ~s2_final_reg | (s2_write_reg & ~last_write);
-  assign ret_valid = s2_valid_reg & (~s2_write_reg | write_fire);
+  // Report each piece once its writes are made, a pair's two writes as one
+  // event; the piece that completes the entry retires it
+  wire part = ~s2_final_reg;
+  assign ret_valid = s2_valid_reg & (~s2_write_reg | (write_fire & last_write));
   assign retire = ret_valid & ~part;
 
   always @* begin
@@ -416,7 +417,7 @@ module ceu_lsu_ret (
     ret_bus[`CEU_RET_EXEC] = s2_entry_reg[T_EXEC+:CHANNELS];
     ret_bus[`CEU_RET_DST] = s2_entry_reg[T_DST+:`CEU_REG_W];
     ret_bus[`CEU_RET_DST_WR] = s2_write_reg;
-    ret_bus[`CEU_RET_DST_PAIR] = s2_pair & (s2_second_reg | ~s2_write_reg);
+    ret_bus[`CEU_RET_DST_PAIR] = s2_pair;
     ret_bus[`CEU_RET_WMASK] = s2_write_reg ? s2_mask_reg : {CHANNELS{1'b0}};
     ret_bus[`CEU_RET_FAULT] = s2_fault_reg & ~part;
     ret_bus[`CEU_RET_CODE] = (s2_fault_reg & ~part) ? s2_code_reg : `CEU_FAULT_NONE;
