@@ -37,7 +37,7 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   faults dispatch kill apb smoke-c rand-arith-c corner-c rand-ctrl-c \
   fp-selftest asm-selftest axi-selftest reset-mid \
   mem-ref-selftest mem-bandwidth mem-review-1 mem-review-2 mem-review-4 mem-r3 mem-r4 \
-  mem-r5 mem-r10 mem-kill-slm mem-isolation mem-random-a mem-random-b mem-random-c \
+  mem-r5 mem-r10 mem-kill-slm mem-isolation mem-random-1 mem-random-2 mem-random-3 \
   mem-backpressure mem-reset mem-errors
 
 # Directed top-level tests

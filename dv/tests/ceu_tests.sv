@@ -28,7 +28,7 @@ class ceu_tests;
       "mem-r10": ceu_tests_mem::r10_precise(env);
       "mem-kill-slm": ceu_tests_mem::kill_slm(env);
       "mem-isolation": ceu_tests_mem::isolation(env);
-      "mem-random-a", "mem-random-b", "mem-random-c": ceu_tests_mem::random_mixes(env);
+      "mem-random-1", "mem-random-2", "mem-random-3": ceu_tests_mem::random_mixes(env);
       "mem-backpressure": ceu_tests_mem::backpressure(env);
       "mem-reset": ceu_tests_mem::reset_traffic(env);
       "mem-errors": ceu_tests_mem::errors(env);
