@@ -186,8 +186,6 @@ Ports
      - Render-target writes (G only): ``tvalid``, ``tready`` (in), ``tdata``,
        ``tlast``.
 
-The data master and the message ports are not yet built. Until they are, the
-data master and the message masters present no request.
 
 Dispatch stream
 ---------------
@@ -820,6 +818,13 @@ SLM it is the offset, not ``C_SLM_BASE`` plus the offset.
 
 A global access that passes goes to the byte address it names. An SLM access
 that passes goes to SLM byte ``C_SLM_BASE + offset``.
+
+An error response on the data master (``SLVERR`` or ``DECERR``) to a load,
+a store or either phase of an atomic faults the context with
+``CEU_FAULT_DATA``. This fault is not precise. The recorded PC is that of
+the memory instruction, and the recorded address is the 64-byte aligned
+address of the line whose access failed. The instruction writes no register
+for the failed channels and retires with ``FAULT`` set.
 
 Drain
 ~~~~~

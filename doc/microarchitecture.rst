@@ -205,8 +205,7 @@ whatever follows a control instruction in the pair. Each buffered instruction
 carries its PC, its decoded summary (``CEU_INFO_*``) and a per-warp sequence
 number that starts at 0 at launch and counts every buffered instruction.
 Illegal instructions and fetch errors are routed to the control port.
-Memory and message instructions are routed to the control port as illegal
-until the load-store unit and message unit exist. ``pop`` removes the head.
+``pop`` removes the head.
 The head is presented from a register, so ``head_*`` are stable while
 ``head_valid`` is high. An illegal or fetch-error instruction carries only the
 control port and its fault bit in ``CEU_INFO_*``, and reads and writes no
@@ -434,7 +433,15 @@ and for a store the line-aligned data and byte strobes. Where two channels
 of one store write the same byte, the higher channel's byte is written. For
 an atomic, ``DATA0`` and ``DATA1`` hold ``src1`` and ``src2`` per channel,
 not line-aligned. ``FULL`` is set on a load that reads every byte of the
-line, and ``LAST`` on the instruction's last line.
+line, and ``LAST`` on the instruction's last line. ``STRB`` is used by
+stores only. When the context starts draining while an instruction is being
+split, the lines not yet sent are completed by one drop piece and no request
+of that instruction carries ``LAST``.
+
+In ``CEU_LI_DATA0`` and ``CEU_LI_DATA1`` each channel has its 32-bit word:
+``DATA0`` holds ``src1`` (the store data, or its low word for b64, or the
+atomic's first operand) and ``DATA1`` holds the high word of b64 store data
+or the atomic's ``src2``.
 
 ``ceu_lsu_l1`` runs the tag and lookup stages, the L1 arrays, the miss
 entries, the outstanding write table and the global atomic sequences under
@@ -511,10 +518,15 @@ The return unit takes pieces from ``ceu_lsu_l1``, ``ceu_lsu_slm`` and
 
 ``ceu_lsu_ret`` writes each piece of a load or atomic into the destination
 through the LSU register-file writer (``CEU_RFW_LSU``), with the piece's
-channels as write enable, two writes for a pair. Each write is reported on
-``CEU_RET_LSU_WB`` with ``CEU_RET_PART`` set, except the write that
-completes the instruction, which is its retirement. A store retires when its
-last piece arrives, with no write. A dropped instruction retires with
+channels as write enable, two writes for a pair (the low register first).
+Each piece is reported on ``CEU_RET_LSU_WB`` once its writes are made, a
+pair's two writes as one event with ``CEU_RET_DST_PAIR`` set and both words
+in ``DATA`` and ``DATA_HI``. Every event but the last of an instruction has
+``CEU_RET_PART`` set, and the last one is its retirement. A store retires when its
+last piece arrives, with no write. Once a piece of a context has come back
+with ``ERR``, or while the context is not ENABLED, later pieces of that
+context write nothing, so a draining context's loads leave its registers
+alone. A dropped instruction retires with
 ``CEU_RET_FAULT`` and code ``CEU_FAULT_KILL`` or its fault code, and makes
 no further write. At retirement the unit releases the scoreboard entry
 (``CEU_REL_LSU_WB``), decrements the warp's memory counter (``mem_dec``)
