@@ -236,7 +236,10 @@ A grant allocates the entry ``free_id[slot]`` for the head's destination and
 marks the warp as collecting and, for the control port, as waiting for
 ``ctrl_done``. ``rel_valid`` with a slot and an entry ID frees the entry.
 ``idle`` is high for a slot with no pending entry, no collecting instruction,
-no outstanding control instruction and no memory operation.
+no outstanding control instruction, no memory operation and no grant in this
+cycle. A grant answers the request of the cycle before, so it can arrive just
+after the warp's context began to drain, and the warp must not be freed
+under it.
 
 Arbiter
 -------

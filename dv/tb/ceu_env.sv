@@ -35,6 +35,7 @@ class ceu_env;
     apb = new(apb_vif);
     ifetch = new(ifetch_vif, "ifetch", 16);
     mem = new(mem_vif, "mem");
+    mem.ctl_vif = ctl_vif;
     scoreboard = new(ifetch, variant_c, mem);
 
     // Fetch slave timing and back-pressure

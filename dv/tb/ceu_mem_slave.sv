@@ -46,6 +46,8 @@ endclass
 
 class ceu_mem_slave;
   virtual ceu_axi_if vif;
+  // Block reset, which the fabric follows
+  virtual ceu_ctl_if ctl_vif;
   string name;
 
   // Timing: latency from acceptance to the access at the slave, then to the response
@@ -129,6 +131,11 @@ class ceu_mem_slave;
     vif.bresp <= 0;
   endfunction
 
+  // Whether rst_n is low at this edge (never without a reset signal)
+  function bit in_reset();
+    return ctl_vif != null && ctl_vif.rst_n !== 1'b1;
+  endfunction
+
   // Reset drops every transaction in flight, and a burst on R or B is abandoned
   function void reset();
     foreach (reads[i]) reads[i] = {};
@@ -181,6 +188,21 @@ class ceu_mem_slave;
     int count = aw_open.size();
     foreach (reads[i]) count += reads[i].size();
     foreach (writes[i]) count += writes[i].size();
+    return count;
+  endfunction
+
+  // Reads of one context accepted and not yet answered
+  function int reads_outstanding(int user);
+    int count = 0;
+    foreach (reads[i, j]) if (reads[i][j].user == user) count++;
+    return count;
+  endfunction
+
+  // Transactions of one context accepted and not yet answered, writes included
+  function int outstanding_of(int user);
+    int count = reads_outstanding(user);
+    foreach (aw_open[i]) if (aw_open[i].user == user) count++;
+    foreach (writes[i, j]) if (writes[i][j].user == user) count++;
     return count;
   endfunction
 
@@ -294,11 +316,14 @@ class ceu_mem_slave;
   // ------------------------------------------------------------------
   // Channels
   // ------------------------------------------------------------------
+  // Drop everything at every edge at which rst_n is low, so no beat is presented or changed
+  // across the reset
   task run_clock();
     forever begin
       @(posedge vif.clk);
       now++;
-      perform_due();
+      if (in_reset()) reset();
+      else perform_due();
     end
   endtask
 
@@ -306,9 +331,10 @@ class ceu_mem_slave;
     ceu_mem_txn t;
     longint unsigned earliest;
     forever begin
-      vif.arready <= (fixed_latency > 0) || !ceu_rand::timing_percent(ar_stall_percent);
+      vif.arready <= !in_reset() &&
+          ((fixed_latency > 0) || !ceu_rand::timing_percent(ar_stall_percent));
       @(posedge vif.clk);
-      if (vif.arvalid && vif.arready) begin
+      if (vif.arvalid && vif.arready && !in_reset()) begin
         t = new();
         t.write = 0;
         t.serial = serial++;
@@ -339,9 +365,9 @@ class ceu_mem_slave;
   task run_aw();
     ceu_mem_txn t;
     forever begin
-      vif.awready <= !ceu_rand::timing_percent(aw_stall_percent);
+      vif.awready <= !in_reset() && !ceu_rand::timing_percent(aw_stall_percent);
       @(posedge vif.clk);
-      if (vif.awvalid && vif.awready) begin
+      if (vif.awvalid && vif.awready && !in_reset()) begin
         t = new();
         t.write = 1;
         t.serial = serial++;
@@ -367,9 +393,9 @@ class ceu_mem_slave;
   // Write data may arrive before its address, so beats wait in their own queue
   task run_w();
     forever begin
-      vif.wready <= !ceu_rand::timing_percent(w_stall_percent);
+      vif.wready <= !in_reset() && !ceu_rand::timing_percent(w_stall_percent);
       @(posedge vif.clk);
-      if (vif.wvalid && vif.wready) begin
+      if (vif.wvalid && vif.wready && !in_reset()) begin
         w_data.push_back(vif.wdata);
         w_strb.push_back(vif.wstrb);
         w_last.push_back(vif.wlast);
@@ -409,7 +435,7 @@ class ceu_mem_slave;
       foreach (reads[i])
       if (reads[i].size() > 0 && reads[i][0].performed && reads[i][0].respond_at <= now)
         ready_ids.push_back(i);
-      if (hold_reads || ready_ids.size() == 0 ||
+      if (in_reset() || hold_reads || ready_ids.size() == 0 ||
           (fixed_latency == 0 && ceu_rand::timing_percent(r_gap_percent)))
       begin
         vif.rvalid <= 0;
@@ -431,20 +457,20 @@ class ceu_mem_slave;
           vif.rvalid <= 0;
           @(posedge vif.clk);
         end
-        if (gen != generation) break;
+        if (gen != generation || in_reset()) break;
         vif.rvalid <= 1;
         vif.rid <= t.id;
         vif.rdata <= t.data[beat];
         vif.rresp <= t.resp;
         vif.rlast <= (beat == t.len - 1);
-        do @(posedge vif.clk); while (!vif.rready && gen == generation);
-        if (gen != generation) break;
+        do @(posedge vif.clk); while (!vif.rready && gen == generation && !in_reset());
+        if (gen != generation || in_reset()) break;
         r_beats++;
         r_beat_cycles.push_back(now);
       end
       vif.rvalid <= 0;
       vif.rlast  <= 0;
-      if (gen != generation) continue;
+      if (gen != generation || in_reset()) continue;
       void'(reads[pick].pop_front());
       vif.rlast  <= 0;
       reads_done++;
@@ -464,7 +490,7 @@ class ceu_mem_slave;
       foreach (writes[i])
       if (writes[i].size() > 0 && writes[i][0].performed && writes[i][0].respond_at <= now)
         ready_ids.push_back(i);
-      if (ready_ids.size() == 0 || ceu_rand::timing_percent(b_gap_percent)) begin
+      if (in_reset() || ready_ids.size() == 0 || ceu_rand::timing_percent(b_gap_percent)) begin
         vif.bvalid <= 0;
         @(posedge vif.clk);
         continue;
@@ -474,9 +500,9 @@ class ceu_mem_slave;
       vif.bvalid <= 1;
       vif.bid <= t.id;
       vif.bresp <= t.resp;
-      do @(posedge vif.clk); while (!vif.bready && gen == generation);
+      do @(posedge vif.clk); while (!vif.bready && gen == generation && !in_reset());
       vif.bvalid <= 0;
-      if (gen != generation) continue;
+      if (gen != generation || in_reset()) continue;
       void'(writes[pick].pop_front());
       writes_done++;
       if (trace)

@@ -21,6 +21,10 @@ class ceu_scoreboard;
   // Contexts whose memory instructions may end with a data, exclusive or retry fault
   bit mem_faults_allowed[4];
   longint unsigned mem_retires;
+  longint unsigned mem_retires_ctx[4];
+  // Loads per context that wrote their destination, and that were dropped
+  longint unsigned loads_written[4];
+  longint unsigned loads_dropped[4];
   longint unsigned mem_drops;
   longint unsigned mem_faults;
   logic [7:0] mem_fault_code[4];
@@ -152,7 +156,9 @@ class ceu_scoreboard;
       ev = record.events[record.model.seq];
       record.events.delete(record.model.seq);
       if (finished(record)) begin
-        ceu_obs::error($sformatf("slot %0d seq %0d retired after the warp ended", ev.slot, ev.seq));
+        ceu_obs::error($sformatf("slot %0d seq %0d pc %h retired on port %0d in cycle %0d, %s",
+                                 ev.slot, ev.seq, ev.pc, ev.port, ev.cycle,
+                                 "after the warp ended"));
         continue;
       end
       record.model.step(imem.read_word128(record.model.pc), e, fetch_error(record.model.pc));
@@ -339,6 +345,11 @@ class ceu_scoreboard;
     // A drain or an error response ends the instruction without its write
     dropped = ev.fault;
     mem_retires++;
+    mem_retires_ctx[ctx]++;
+    if (e.op == `CEU_OP_LD) begin
+      if (dropped) loads_dropped[ctx]++;
+      else loads_written[ctx]++;
+    end
     if (dropped) begin
       bit allowed;
       mem_drops++;
@@ -432,6 +443,9 @@ class ceu_scoreboard;
   function void occupancy(ceu_occupancy_t record);
     int unsigned key = (record.slot << 8) | record.seq;
     occupancy_records[record.pipe]++;
+    if (verbose)
+      $display("[%0d] pipe %0d last cycle of slot %0d seq %0d", ceu_obs::cycle, record.pipe,
+               record.slot, record.seq);
     if (open_occupancy.exists(key))
       ceu_obs::error($sformatf("slot %0d seq %0d entered the pipe twice", record.slot, record.seq));
     open_occupancy[key] = record;
@@ -466,6 +480,7 @@ class ceu_scoreboard;
     ceu_warp_record record;
     logic [1:0] want;
     done_beats++;
+    if (verbose) $display("[%0d] completion beat %h", ceu_obs::cycle, beat);
     if (!by_tag.exists(tag)) begin
       ceu_obs::error($sformatf("completion beat %h with unknown tag", beat));
       return;

@@ -493,6 +493,7 @@ class ceu_tests_mem extends ceu_test_lib;
       @(posedge env.ctl_vif.clk);
     ceu_obs::check(env.scoreboard.launches == 2, "mem-r3: the spinning warp was not launched");
     repeat (200) @(posedge env.ctl_vif.clk);
+    $display("[%0d] mem-r3: kill context 1", ceu_obs::cycle);
     env.scoreboard.killed[1]   = 1;
     env.scoreboard.draining[1] = 1;
     env.apb.write(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_KILL);
@@ -530,6 +531,8 @@ class ceu_tests_mem extends ceu_test_lib;
     ceu_mem_region_t region;
     logic [31:0] value;
     int reads;
+    int reads_before;
+    int writes_before;
     $display("[%0d] mem-r4: %s", ceu_obs::cycle, what);
     env.apb.write(`CEU_REG_RETRY, retry);
     env.preload(addr, old);
@@ -539,6 +542,10 @@ class ceu_tests_mem extends ceu_test_lib;
     region.phases = phases;
     region.fails = fails;
     env.mem.regions = {region};
+
+    // Count this case's exclusive accesses alone, because another case may have used the line
+    reads_before = env.mem.count(addr, 0, 1);
+    writes_before = env.mem.count(addr, 1, 1);
     void'(prog.add(ceu_prog::atom(`CEU_ATOM_ADD, 16, 0, 0, 8)));
     void'(prog.add(ceu_prog::ctrl(`CEU_OP_FENCE)));
     void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
@@ -557,7 +564,7 @@ class ceu_tests_mem extends ceu_test_lib;
     env.wait_done();
 
     // Exactly one update, or none with the fault
-    reads = env.mem.count(addr, 0, 1);
+    reads = env.mem.count(addr, 0, 1) - reads_before;
     value = env.mem.read_word(addr);
     if (code == `CEU_FAULT_NONE) begin
       ceu_obs::check(value == old + add, $sformatf("%s: memory %h, expected one update to %h", what,
@@ -579,7 +586,7 @@ class ceu_tests_mem extends ceu_test_lib;
     else
       ceu_obs::check(reads == 1, $sformatf("%s: %0d exclusive reads, expected one", what, reads));
     if (kind == CEU_MEM_NO_EXCL || (phases & `CEU_MEM_PH_EXREAD) != 0)
-      ceu_obs::check(env.mem.count(addr, 1, 1) == 0, $sformatf(
+      ceu_obs::check(env.mem.count(addr, 1, 1) == writes_before, $sformatf(
                      "%s: an exclusive write followed a failed exclusive read", what));
     env.mem.regions = {};
     env.scoreboard.mem_faults_allowed[0] = 0;
@@ -694,12 +701,15 @@ class ceu_tests_mem extends ceu_test_lib;
     ceu_prog atomics = env.new_program();
     int loop_at;
     logic [31:0] body;
+    logic [31:0] value;
     int waited = 0;
-    env.mem.read_latency_min = 300;
-    env.mem.read_latency_max = 500;
+    int stable = 0;
+    int held = 0;
+    longint unsigned atomics_at_kill;
     mem_setup(env, 2);
 
-    // Context 0: global loads that wait long, and SLM atomics on the bank of context 1's words
+    // Context 0: global loads, and SLM atomics at offset 128, which is bank 0 as is offset 128
+    // of context 1 (its window starts at 4096)
     for (int i = 0; i < 6; i++) begin
       void'(loader.add(ceu_prog::ld(16 + i, 0, 64 * i, `CEU_SIZE_B32)));
       void'(loader.add(ceu_prog::atom(`CEU_ATOM_ADD, 24 + i % 4, 1, 0, 8 + i % 2, 0, 1)));
@@ -708,14 +718,14 @@ class ceu_tests_mem extends ceu_test_lib;
     void'(loader.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
     void'(env.load(loader));
 
-    // Context 1: a loop of SLM atomics, every channel on one word of the same bank
+    // Context 1: a loop of SLM atomics, every channel on one word of banks 0 and 1
     void'(atomics.add(ceu_prog::mov_imm(30, 0)));
     loop_at = atomics.add(ceu_prog::ctrl(`CEU_OP_LOOP));
     body = atomics.here();
     void'(atomics.add(ceu_prog::atom(`CEU_ATOM_ADD, 16, 1, 0, 8, 0, 1)));
     void'(atomics.add(ceu_prog::atom(`CEU_ATOM_ADD, 17, 1, 4, 9, 0, 1)));
     void'(atomics.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(atomics.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, 8, `CEU_CMP_GE)));
+    void'(atomics.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, 32, `CEU_CMP_GE)));
     void'(atomics.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK, 0), 3, 0)));
     atomics.set_target(atomics.words.size() - 1, atomics.here());
     void'(atomics.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
@@ -723,6 +733,8 @@ class ceu_tests_mem extends ceu_test_lib;
     void'(atomics.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
     void'(env.load(atomics));
 
+    // Hold every read response, so that the loads are still outstanding at the kill
+    env.mem.hold_reads = 1;
     for (int w = 0; w < 4; w++) begin
       logic [31:0] rows[$][16];
       logic [31:0] row[16];
@@ -740,26 +752,56 @@ class ceu_tests_mem extends ceu_test_lib;
       env.send(rows_packet(env, 1, atomics, 16'hFFFF, 4, rows));
     end
 
-    // Kill context 0 once its loads are out
-    while (env.mem.outstanding() < 8 && waited++ < 5000) @(posedge env.ctl_vif.clk);
-    ceu_obs::check(env.mem.outstanding() >= 8, $sformatf(
-                   "mem-kill-slm: only %0d transactions outstanding before the kill",
-                   env.mem.outstanding()));
-    $display("[%0d] mem-kill-slm: kill context 0 with %0d transactions outstanding", ceu_obs::cycle,
-             env.mem.outstanding());
+    // Kill context 0 once its reads have stopped growing, with every warp's loads out
+    while (stable < 200 && waited++ < 10000) begin
+      @(posedge env.ctl_vif.clk);
+      if (env.mem.reads_outstanding(0) == held && held > 0) stable++;
+      else stable = 0;
+      held = env.mem.reads_outstanding(0);
+    end
+    atomics_at_kill = env.scoreboard.mem_retires_ctx[1];
+    $display("[%0d] mem-kill-slm: kill context 0 with %0d reads held, after %0d SLM atomics %s",
+             ceu_obs::cycle, held, atomics_at_kill, "of context 1");
+    ceu_obs::check(held >= 4, $sformatf(
+                   "mem-kill-slm: %0d reads of context 0 outstanding, fewer than one per warp", held));
+    ceu_obs::check(atomics_at_kill > 0 && atomics_at_kill < 4 * 64, $sformatf(
+                   "mem-kill-slm: %0d of context 1's 256 SLM atomics retired at the kill",
+                   atomics_at_kill));
     env.scoreboard.killed[0]   = 1;
     env.scoreboard.draining[0] = 1;
     env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_KILL);
+
+    // The context may not halt, nor signal kill-done, while its fills are held
+    repeat (300) @(posedge env.ctl_vif.clk);
+    env.apb.read(`CEU_REG_CTX_STATE, value);
+    ceu_obs::check(value[1:0] == `CEU_CTX_DRAINING, $sformatf(
+                   "mem-kill-slm: context 0 in state %0d with %0d reads outstanding", value[1:0],
+                   env.mem.reads_outstanding(0)));
+    env.apb.read(`CEU_REG_IRQ_STATUS, value);
+    ceu_obs::check(!value[4], $sformatf(
+                   "mem-kill-slm: kill-done with %0d reads outstanding (IRQ_STATUS %h)",
+                   env.mem.reads_outstanding(0), value));
+    env.mem.hold_reads = 0;
     env.wait_done();
     wait_state(env, 0, `CEU_CTX_HALTED);
-    begin
-      logic [31:0] value;
-      read_reg(env, 0, `CEU_REG_C_FCAUSE, value);
-      ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_KILL, $sformatf(
-                     "mem-kill-slm: kill record %h", value));
-      env.apb.read(`CEU_REG_CTX_STATE, value);
-      ceu_obs::check(value[3:2] == `CEU_CTX_ENABLED, "mem-kill-slm: context 1 stopped");
-    end
+    ceu_obs::check(env.mem.outstanding_of(0) == 0, $sformatf(
+                   "mem-kill-slm: context 0 halted with %0d transactions outstanding",
+                   env.mem.outstanding_of(0)));
+    $display("[%0d] mem-kill-slm: context 0 halted, %0d of its loads dropped", ceu_obs::cycle,
+             env.scoreboard.loads_dropped[0]);
+
+    // Every load of context 0 waited for a held fill, so each must end without its write
+    ceu_obs::check(env.scoreboard.loads_written[0] == 0 && env.scoreboard.loads_dropped[0] > 0,
+                   $sformatf("mem-kill-slm: %0d loads of context 0 written and %0d dropped",
+                             env.scoreboard.loads_written[0], env.scoreboard.loads_dropped[0]));
+    ceu_obs::check(env.scoreboard.mem_retires_ctx[1] == 4 * 64, $sformatf(
+                   "mem-kill-slm: %0d SLM atomics of context 1 retired, expected 256",
+                   env.scoreboard.mem_retires_ctx[1]));
+    read_reg(env, 0, `CEU_REG_C_FCAUSE, value);
+    ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_KILL, $sformatf(
+                   "mem-kill-slm: kill record %h", value));
+    env.apb.read(`CEU_REG_CTX_STATE, value);
+    ceu_obs::check(value[3:2] == `CEU_CTX_ENABLED, "mem-kill-slm: context 1 stopped");
     slm_dump(env, 1, 128, 16);
   endtask
 
@@ -837,9 +879,12 @@ class ceu_tests_mem extends ceu_test_lib;
   static task random_mixes(ceu_env env);
     logic [1:0] modes[3] = '{`CEU_MODE_OFF, `CEU_MODE_BCC, (`CEU_MODE_SCC)};
     mem_setup(env, 4, 4096);
+
+    // Preload once. A later round starts from what memory and the L1 hold, because a preload
+    // behind the L1 leaves its lines stale without an invalidation.
+    preload_random_areas(env, 16);
     foreach (modes[m]) begin
       set_mode(env, modes[m]);
-      preload_random_areas(env, 16);
       random_traffic(env, 4, 4, 40);
       env.wait_done();
       for (int c = 0; c < 4; c++) slm_dump(env, c, 0, 1024);

@@ -156,8 +156,10 @@ module ceu_scoreboard_warp (
       ~ctrl_wait_reg & (~fence | (mem_count_reg == {MEM_CNT_W{1'b0}})) & ~granted_issue &
       ~granted_ctrl;
 
-  assign idle = ~|valid_reg & ~collecting_reg & ~ctrl_wait_reg &
-      (mem_count_reg == {MEM_CNT_W{1'b0}});
+  // A grant lands a cycle after the request it answers, possibly after the
+  // context began to drain, so a warp granted now is not idle either
+  assign idle = ~|valid_reg & ~collecting_reg & ~ctrl_wait_reg & ~granted_issue &
+      ~granted_ctrl & (mem_count_reg == {MEM_CNT_W{1'b0}});
 
   // Allocate at a grant and free on release
   wire allocate = granted_issue & writes;

@@ -392,7 +392,8 @@ module tb;
         fail($sformatf("warp %0d ready %b, expected %b", w, ready[w], want_ready));
 
       checks++;
-      if (idle[w] !== (!any_entry && !collecting[w] && ctrl_timer[w] == 0 && mem_count[w] == 0))
+      if (idle[w] !== (!any_entry && !collecting[w] && ctrl_timer[w] == 0 && mem_count[w] == 0 &&
+                       !granted_now(w)))
         fail($sformatf("warp %0d idle %b, expected %b", w, idle[w], !idle[w]));
 
       if (entry_free(w)) begin
