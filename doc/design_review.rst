@@ -5,8 +5,7 @@ The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan, and a second set of cases was found later
 by reading the plan. Each row gives the failing case, its severity, the fix
 now in the design or the reason for none, and the test or run that covers it.
-Tests are named as ``make test`` runs them. A row marked "not yet covered"
-has no test yet.
+Tests are named as ``make test`` runs them.
 
 Plan review
 -----------
@@ -27,7 +26,7 @@ Plan review
      - data corruption
      - A warp issues its next instruction only after the previous one has
        latched all its sources.
-     - ``corner`` (single-bank FFMA under SCC, then a write to a source, under write traffic from other warps). The store-data case waits for the load-store unit.
+     - ``corner`` (single-bank FFMA under SCC, then a write to a source, under write traffic from other warps), ``case-store_data_hazard`` (a store whose address and data share a bank, then a write of its data register)
    * - R2
      - Contiguous register allocation fragments the pool, a workgroup is
        half placed, and its warps wait at a barrier for a warp that can never
@@ -44,7 +43,7 @@ Plan review
      - Enabling a context invalidates its L1 and I-cache lines and zeroes
        its SLM window. An APB command invalidates on demand, and kill-done
        waits for outstanding fills.
-     - ``r3-reenable`` for the I-cache. The L1 and SLM parts wait for the load-store unit.
+     - ``r3-reenable`` (I-cache), ``mem-r3`` (L1 lines and a moved SLM window after a halt and re-enable over changed memory), ``unit-lsu-case_c_invalidate_during_fill``
    * - R4
      - An exclusive atomic retries forever on a slave without an exclusive
        monitor, or on an error response.
@@ -52,8 +51,9 @@ Plan review
      - OKAY to the exclusive read abandons the atomic with a fault and no
        write, an error is a data fault, only OKAY to the write after an
        EXOKAY read is retried, up to a limit set by software.
-     - The load-store protocol models (``make model``) and the cases in
-       ``dv/tests/cases/lsu/``. No RTL test until the load-store unit exists.
+     - ``mem-r4`` (no exclusive support, an error in each phase, a monitor
+       that fails up to and past the retry limit), ``unit-lsu-r4_*``, and the
+       protocol models (``make model``)
    * - R5
      - A region fill overtakes a store to one of its lines and installs the
        line without the store's data.
@@ -61,8 +61,8 @@ Plan review
      - A region burst never reads a line with an unacknowledged write, and a
        fill installs a line only if no write to it was outstanding during
        its read.
-     - The load-store protocol models (``make model``) and the cases in
-       ``dv/tests/cases/lsu/``. No RTL test until the load-store unit exists.
+     - ``mem-r5``, ``unit-lsu-r5_region_burst``,
+       ``unit-lsu-r5_atomic_marks_fill``, and the protocol models
    * - R6
      - The instruction fetched behind an IF issues under the old mask before
        SIMT control writes the new one.
@@ -83,7 +83,7 @@ Plan review
      - target miss
      - ALU pipes reserve a result buffer when an instruction starts in the
        pipe and have four. Loads claim a write when their data is ready.
-     - ``benchmark`` for the ALU pipes. The load part waits for the load-store unit.
+     - ``benchmark`` for the ALU pipes, ``mem-bandwidth`` for loads
    * - R9
      - The 85% benchmark had no three-source integer operation, and "busy"
        was undefined.
@@ -96,7 +96,7 @@ Plan review
      - minor
      - A warp issues nothing after a memory instruction until its address
        check has passed.
-     - not yet covered (load-store unit not built)
+     - ``mem-r10`` (a faulting SLM access followed by a global store that must not reach memory)
    * - R11
      - The occupancy target did not say what an all-disabled instruction,
        FP64 or the SFU take.
@@ -128,29 +128,29 @@ Second review
      - data corruption
      - A write does not start while a fill of its line has waiting loads
        (rule 6 of the Load-store ordering document).
-     - The load-store protocol models (``make model``) and the cases in
-       ``dv/tests/cases/lsu/``. No RTL test until the load-store unit exists.
+     - ``mem-review-1``, ``unit-lsu-case_a_load_before_store``, and the
+       protocol models
    * - S2
      - A store overtakes an older atomic to the same word, the atomic's
        exclusive write fails, and the retry adds to the stored value.
      - data corruption
      - One outstanding write per line, started in order (rule 5), and an
        atomic is an open write from acceptance (rule 7).
-     - The load-store protocol models (``make model``) and the cases in
-       ``dv/tests/cases/lsu/``. No RTL test until the load-store unit exists.
+     - ``mem-review-2``, ``unit-lsu-case_b_*``, ``unit-lsu-case_d_load_after_atomic``,
+       and the protocol models
    * - S3
      - A context with no live warps extends its SLM window over another
        context's old data and reads it.
      - isolation break
      - An SLM window can be changed only while the context is disabled or
        halted, so the next enable zeroes the new window.
-     - ``slm-window`` (the control block refuses the change). SLM itself waits for the load-store unit.
+     - ``slm-window`` (the control block refuses the change), ``mem-r3`` and ``mem-isolation`` (windows side by side and at their edges)
    * - S4
      - A fill in flight during an invalidation installs stale data after it.
      - isolation break
      - Invalidation marks the context's outstanding fills so that they are
        not installed.
-     - ``r3-reenable`` for the I-cache (lines in flight at the invalidation are fetched again). The L1 part waits for the load-store unit.
+     - ``r3-reenable`` for the I-cache (lines in flight at the invalidation are fetched again), ``mem-review-4``, ``unit-lsu-case_c_invalidate_during_fill`` and ``unit-lsu-case_c_region_half`` for the L1
    * - S5
      - Contexts alternating between the FPU and integer ports lose their
        deficit whenever they have no ready warp, and 4:2:1:1 weights give
