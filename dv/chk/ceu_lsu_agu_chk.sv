@@ -57,22 +57,24 @@ module ceu_lsu_agu_chk (
     end
   end
 
-  // Handshakes hold until taken
+  // Handshakes hold until taken. A hold starts only in a cycle out of reset,
+  // because after a reset of one cycle the attempt begun in the reset cycle
+  // is not disabled and would see the reset values.
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_ready |=> in_valid && $stable(
+      rst_n && in_valid && !in_ready |=> in_valid && $stable(
       in_bus
   ));
 
   a_glb_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      glb_valid && !glb_ready |=> glb_valid && $stable(
+      rst_n && glb_valid && !glb_ready |=> glb_valid && $stable(
       glb_bus
   ));
 
   a_slm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slm_valid && !slm_ready |=> slm_valid && $stable(
+      rst_n && slm_valid && !slm_ready |=> slm_valid && $stable(
       slm_bus
   ));
 

@@ -183,10 +183,16 @@ module ceu_lsu_axi_chk (
   assert property (@(posedge clk) !rst_n |->
       !rd_cmd_ready && !wr_cmd_ready && !m_axi_mem_rready && !m_axi_mem_bready);
 
-  // Master channels hold while waiting
+  // The fabric is reset with the block, so no response follows a reset edge
+  a_fabric_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_axi_mem_rvalid && !m_axi_mem_bvalid);
+
+  // Master channels hold while waiting. A hold starts only in a cycle out of
+  // reset, because after a reset of one cycle the attempt begun in the reset
+  // cycle is not disabled and would see the reset values.
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_mem_arvalid && !m_axi_mem_arready |=> m_axi_mem_arvalid && $stable(
+      rst_n && m_axi_mem_arvalid && !m_axi_mem_arready |=> m_axi_mem_arvalid && $stable(
       m_axi_mem_arid
   ) && $stable(
       m_axi_mem_araddr
@@ -199,7 +205,7 @@ module ceu_lsu_axi_chk (
   ));
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_mem_awvalid && !m_axi_mem_awready |=> m_axi_mem_awvalid && $stable(
+      rst_n && m_axi_mem_awvalid && !m_axi_mem_awready |=> m_axi_mem_awvalid && $stable(
       m_axi_mem_awid
   ) && $stable(
       m_axi_mem_awaddr
@@ -212,7 +218,7 @@ module ceu_lsu_axi_chk (
   ));
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_mem_wvalid && !m_axi_mem_wready |=> m_axi_mem_wvalid && $stable(
+      rst_n && m_axi_mem_wvalid && !m_axi_mem_wready |=> m_axi_mem_wvalid && $stable(
       m_axi_mem_wdata
   ) && $stable(
       m_axi_mem_wstrb
@@ -221,7 +227,7 @@ module ceu_lsu_axi_chk (
   ));
   a_rd_rsp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_rsp_valid && !rd_rsp_ready |=> rd_rsp_valid && $stable(
+      rst_n && rd_rsp_valid && !rd_rsp_ready |=> rd_rsp_valid && $stable(
       rd_rsp_tag
   ) && $stable(
       rd_rsp_half
@@ -232,7 +238,7 @@ module ceu_lsu_axi_chk (
   // Slave and command channels hold while waiting, as the other side must
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_mem_rvalid && !m_axi_mem_rready |=> m_axi_mem_rvalid && $stable(
+      rst_n && m_axi_mem_rvalid && !m_axi_mem_rready |=> m_axi_mem_rvalid && $stable(
       m_axi_mem_rid
   ) && $stable(
       m_axi_mem_rdata
@@ -243,14 +249,14 @@ module ceu_lsu_axi_chk (
   ));
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_mem_bvalid && !m_axi_mem_bready |=> m_axi_mem_bvalid && $stable(
+      rst_n && m_axi_mem_bvalid && !m_axi_mem_bready |=> m_axi_mem_bvalid && $stable(
       m_axi_mem_bid
   ) && $stable(
       m_axi_mem_bresp
   ));
   a_rd_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(
+      rst_n && rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(
       rd_cmd_tag
   ) && $stable(
       rd_cmd_addr
@@ -263,7 +269,7 @@ module ceu_lsu_axi_chk (
   ));
   a_wr_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
+      rst_n && wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
       wr_cmd_tag
   ) && $stable(
       wr_cmd_addr

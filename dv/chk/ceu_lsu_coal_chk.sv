@@ -156,22 +156,24 @@ module ceu_lsu_coal_chk (
         ctx_state[2*words[drop_itab][`CEU_LI_CTX]+:2] == `CEU_CTX_DRAINING;
   end
 
-  // Handshakes hold until taken
+  // Handshakes hold until taken. A hold starts only in a cycle out of reset,
+  // because after a reset of one cycle the attempt begun in the reset cycle
+  // is not disabled and would see the reset values.
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_ready |=> in_valid && $stable(
+      rst_n && in_valid && !in_ready |=> in_valid && $stable(
       in_bus
   ));
 
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready |=> req_valid && $stable(
+      rst_n && req_valid && !req_ready |=> req_valid && $stable(
       req_bus
   ));
 
   a_drop_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drop_valid && !drop_ready |=> drop_valid && $stable(
+      rst_n && drop_valid && !drop_ready |=> drop_valid && $stable(
       drop_bus
   ));
 

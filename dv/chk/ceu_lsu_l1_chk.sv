@@ -53,10 +53,12 @@ module ceu_lsu_l1_chk (
   localparam int Tags = 1 << `CEU_AXI_TAG_W;
   localparam int Itabs = `CEU_ITAB_ENTRIES;
 
-  // Valid commands and pieces hold until taken
+  // Valid commands and pieces hold until taken. A hold starts only in a
+  // cycle out of reset, because after a reset of one cycle the attempt begun
+  // in the reset cycle is not disabled and would see the reset values.
   a_rd_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_cmd_valid && !rd_cmd_ready) |=> (rd_cmd_valid && $stable(
+      (rst_n && rd_cmd_valid && !rd_cmd_ready) |=> (rd_cmd_valid && $stable(
       rd_cmd_tag
   ) && $stable(
       rd_cmd_addr
@@ -70,7 +72,7 @@ module ceu_lsu_l1_chk (
 
   a_wr_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_cmd_valid && !wr_cmd_ready) |=> (wr_cmd_valid && $stable(
+      (rst_n && wr_cmd_valid && !wr_cmd_ready) |=> (wr_cmd_valid && $stable(
       wr_cmd_tag
   ) && $stable(
       wr_cmd_addr
@@ -86,7 +88,7 @@ module ceu_lsu_l1_chk (
 
   a_piece_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (piece_valid && !piece_ready) |=> (piece_valid && $stable(
+      (rst_n && piece_valid && !piece_ready) |=> (piece_valid && $stable(
       piece_bus
   )));
 

@@ -192,9 +192,12 @@ module ceu_lsu_ret_chk (
       ret_write |-> {rf_wr_bank, rf_wr_row} == pa_of[ret_entry] ||
                     (pair_of[ret_entry] && {rf_wr_bank, rf_wr_row} == pb_of[ret_entry]));
 
+  // A hold starts only in a cycle out of reset. After a reset of one cycle
+  // the attempt begun in the reset cycle is not disabled, and it would see
+  // the reset values.
   a_write_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rf_wr_valid && !rf_wr_ready |=> rf_wr_valid && $stable(
+      rst_n && rf_wr_valid && !rf_wr_ready |=> rf_wr_valid && $stable(
       rf_wr_bank
   ) && $stable(
       rf_wr_row

@@ -57,14 +57,17 @@ module ceu_lsu_slm_chk (
   // Handshakes
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !in_ready);
+  // A hold starts only in a cycle out of reset. After a reset of one cycle
+  // the attempt begun in the reset cycle is not disabled, and it would see
+  // the reset values.
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_ready |=> in_valid && $stable(
+      rst_n && in_valid && !in_ready |=> in_valid && $stable(
       in_bus
   ));
   a_piece_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      piece_valid && !piece_ready |=> piece_valid && $stable(
+      rst_n && piece_valid && !piece_ready |=> piece_valid && $stable(
       piece_bus
   ));
 
