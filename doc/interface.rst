@@ -1262,12 +1262,17 @@ Where requests meet
      - The L1 copy is updated with the atomic's result when the exclusive
        write answers EXOKAY, unless the line was replaced or invalidated in
        the meantime.
+   * - Another agent writes a line that the L1 holds
+     - The L1 is not kept coherent with other agents. Loads of the context
+       may return the old data until the context's lines are invalidated by
+       the ``INVAL`` command or by the next ENABLE.
    * - Loads, stores or atomics of different contexts on one address
      - They do not meet. Lines, miss entries and open writes are kept per
        context.
    * - Kill or fault of a context with L1 work outstanding
      - Requests not yet accepted complete with ``ERR`` and
-       ``CEU_FAULT_KILL``. Accepted stores are still sent and complete
+       ``CEU_FAULT_KILL``. A request counts as accepted once it has passed
+       the L1's lookup stage. Accepted stores are still sent and complete
        normally. An atomic that has not started, or is between its read and
        write, completes with ``ERR`` and ``CEU_FAULT_KILL`` and writes
        nothing. Loads that return complete with ``ERR`` and

@@ -71,7 +71,7 @@ or for an atomic the EXOKAY write response, its fault or its abandonment.
 
 A kill or fault drains the context as follows. Requests not yet accepted are
 dropped, an atomic that has not started or is between its phases is
-abandoned, accepted stores are still sent, and load data that returns is
+abandoned, accepted stores (those past the lookup stage) are still sent, and load data that returns is
 discarded. Kill-done is signalled when every AXI transaction of the context
 has completed (fills, writes and exclusive phases), which is stricter than
 waiting for fills alone.

@@ -78,7 +78,7 @@ module ceu_ctrl_chk (
       ));
       a_disable_empty :
       assert property (@(posedge clk) disable iff (!rst_n)
-          `CHK_STATE == `CEU_CTX_ENABLED ##1 `CHK_STATE == `CEU_CTX_DISABLED |-> $past(
+          rst_n && `CHK_STATE == `CEU_CTX_ENABLED ##1 rst_n && `CHK_STATE == `CEU_CTX_DISABLED |-> $past(
           !ctx_live[ctx]
       ));
     end

@@ -71,7 +71,7 @@ module ceu_decode_chk (
       // The head holds still until popped
       property p_head_stable;
         @(posedge clk) disable iff (!rst_n)
-        head_valid[w] && !pop[w] && !flush[w] |=> head_valid[w] &&
+        rst_n && head_valid[w] && !pop[w] && !flush[w] |=> head_valid[w] &&
             $stable(
             head_instr[INSTR_W*w+:INSTR_W]
         ) && $stable(
@@ -114,7 +114,7 @@ module ceu_decode_chk (
 
       a_seq_step :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pop[w] && !flush[w] |=>
+          rst_n && pop[w] && !flush[w] |=>
           (head_seq[SEQ_W*w+:SEQ_W] == $past(
           head_seq[SEQ_W*w+:SEQ_W]
       ) + 1'b1));

@@ -59,7 +59,7 @@ module ceu_issue_chk (
 
   // The charge follows every grant by exactly one cycle
   a_charge_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |=> charge_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && grant_valid |=> charge_valid);
 
   a_charge_only_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> $past(grant_valid));

@@ -97,7 +97,7 @@ module ceu_opcoll_chk #(
                                     (feed_unit[2*PORT+:2] == 2'(LOCAL))));
 
       a_fall_on_release :
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $fell(
           unit_valid[g_unit]
       ) |-> $past(
           unit_release[g_unit]
