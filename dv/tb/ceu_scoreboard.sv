@@ -9,6 +9,8 @@ class ceu_warp_record;
   bit drained;
   ceu_retire_t events[int unsigned];
   int retired;
+  // Latest retirement cycle of the warp's memory instructions, for FENCE
+  longint last_mem_cycle;
 endclass
 
 class ceu_scoreboard;
@@ -201,9 +203,16 @@ class ceu_scoreboard;
                    "%s: pc/op/ctx, expected pc %h op %h ctx %0d", at, e.pc, e.op, record.model.ctx
                    ));
     if (e.port_class == `CEU_PORT_LSU && !(e.fault && e.code == `CEU_FAULT_ILLEGAL)) begin
+      if (longint'(ev.cycle) > record.last_mem_cycle) record.last_mem_cycle = longint'(ev.cycle);
       compare_memory(record, ev, e);
       return;
     end
+
+    // FENCE retires only after every older memory instruction of its warp
+    if (e.op == `CEU_OP_FENCE && !e.fault)
+      ceu_obs::check(longint'(ev.cycle) > record.last_mem_cycle, $sformatf(
+                     "%s: FENCE retired in cycle %0d, an older memory instruction in cycle %0d",
+                     at, ev.cycle, record.last_mem_cycle));
 
     // Port of the retire
     case (e.port_class)
