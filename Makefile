@@ -234,11 +234,16 @@ formal-arbiter:
 	@CHECK_KIND=tool $(RUN) formal-arbiter $(LOGS) formal/arbiter/run.sh
 
 # Synthesis of every unit and of both tops
-SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfile wb ipu sfu ctrl
-SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) ceu_fpu_g ceu_fpu_c ceu_g_top ceu_c_top
+SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfile wb ipu sfu ctrl \
+  lsu msg
+LSU_PARTS := agu coal l1 axi slm ret
+SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
+  ceu_fpu_g ceu_fpu_c ceu_g_top ceu_c_top
 
-# The whole design is past 40,000 cells, so it is laid out unit by unit
-PNR_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) ceu_fpu_g ceu_fpu_c
+# The whole design is past 40,000 cells, so it is laid out unit by unit. The
+# load-store unit alone is past 300,000, so its parts are laid out one by one.
+PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
+  ceu_fpu_g ceu_fpu_c
 
 synth:
 	@mkdir -p $(BUILD)/syn
