@@ -119,18 +119,22 @@ module ceu_msg (
   // Build the request headers
   function automatic [BEAT_W-1:0] header;
     input [7:0] tag;
+    input [CTX_W-1:0] head_ctx;
+    input [SLOT_W-1:0] head_slot;
+    input [CHANNELS-1:0] head_mask;
+    input [WORD-1:0] head_index;
     begin
       header = {BEAT_W{1'b0}};
       header[HDR_TAG_LSB+:8] = tag;
-      header[HDR_CTX_LSB+:CTX_W] = ctx;
-      header[HDR_SLOT_LSB+:SLOT_W] = slot;
-      header[HDR_MASK_LSB+:CHANNELS] = exec;
-      header[HDR_INDEX_LSB+:WORD] = imm;
+      header[HDR_CTX_LSB+:CTX_W] = head_ctx;
+      header[HDR_SLOT_LSB+:SLOT_W] = head_slot;
+      header[HDR_MASK_LSB+:CHANNELS] = head_mask;
+      header[HDR_INDEX_LSB+:WORD] = head_index;
     end
   endfunction
 
-  wire [BEAT_W-1:0] sample_header = header({{8 - TAG_W{1'b0}}, alloc_tag});
-  wire [BEAT_W-1:0] rt_header = header(8'd0);
+  wire [BEAT_W-1:0] sample_header = header({{8 - TAG_W{1'b0}}, alloc_tag}, ctx, slot, exec, imm);
+  wire [BEAT_W-1:0] rt_header = header(8'd0, ctx, slot, exec, imm);
   wire [SAMPLE_BEATS*BEAT_W-1:0] sample_data = {masked(coord_v, exec), masked(coord_u, exec)};
   wire [RT_BEATS*BEAT_W-1:0] rt_data = {
     masked(in_src[`CEU_LSRC_SRC1_HI*VEC_W+:VEC_W], exec),
