@@ -58,12 +58,12 @@ all: lint test elab
 
 # CI: every check appends to one results file, then one closing count
 CI_CHECKS := $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS)) \
-  $(addprefix elab-,$(VARIANTS)) $(TESTS) formal-mutants
+  $(addprefix elab-,$(VARIANTS)) $(TESTS) formal-compact formal-mutants
 
 # CI: every check appends to one results file, then one closing count; a
 # check that left no result, or a make that failed, counts as a failure
 ci: results-clear
-	@$(MAKE) --no-print-directory -k lint elab test-run mutants-run formal-mutants || \
+	@$(MAKE) --no-print-directory -k lint elab test-run mutants-run formal-compact formal-mutants || \
 	  echo "FAIL make exit status $$?" >>$(RESULTS)
 	@dv/bin/summary.sh $(RESULTS) $(CI_CHECKS)
 
