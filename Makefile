@@ -26,7 +26,8 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   faults dispatch kill apb smoke-c rand-arith-c corner-c rand-ctrl-c \
-  fp-selftest asm-selftest axi-selftest reset-mid
+  fp-selftest asm-selftest axi-selftest reset-mid launch-time \
+  msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
@@ -40,7 +41,7 @@ RANDINIT_TESTS := rand-arith-randinit rand-ctrl-randinit reset-randinit
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_TESTS)
 
-.PHONY: all ci lint elab test test-one build-check synth pnr model formal formal-run mutants clean results-clear summary
+.PHONY: all ci lint elab test test-one build-check synth pnr model formal formal-run mutants clean results-clear summary rf-fault
 
 all: lint test elab
 
@@ -161,6 +162,10 @@ test-rand-arith-randinit test-rand-ctrl-randinit: test-%-randinit:
 test-reset-randinit:
 	@SIMULATORS=sim SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS) $(call SIM_RANDINIT,$(call seed,reset-randinit),ceu_core)" \
 	  $(RUN) reset-randinit $(LOGS) dv/tests/directed/run.sh reset
+
+# The register-file write check must catch a writeback that enables every channel
+rf-fault:
+	dv/bin/rf_fault.sh smoke
 
 # Formal proofs
 formal: results-clear formal-run

@@ -445,6 +445,10 @@ class ceu_warp_model;
       control(instr, exec, e);
       return;
     end
+    if (op[7:5] == `CEU_CLASS_MSG) begin
+      ceu_msg_model::step(this, instr, exec, e);
+      return;
+    end
 
     // Register bounds, checked also for an empty execution mask
     operands(instr, reads, writes);
@@ -499,7 +503,6 @@ class ceu_warp_model;
   function void raise(inout ceu_expect_t e, input logic [7:0] code);
     e.fault = 1;
     e.code  = code;
-    e.exec  = 0;
     faulted = 1;
   endfunction
 

@@ -72,7 +72,8 @@ module ceu_ret_mon (
     end else begin
       ceu_obs::cycle++;
       for (int port = 0; port < `CEU_RET_PORTS; port++) begin
-        if (ret_valid[port])
+        // The first three writes of a SAMPLE are checked at the register file, not retired
+        if (ret_valid[port] && !(port == `CEU_RET_MSG && ret_bus[port*`CEU_RET_W+`CEU_RET_PART]))
           ceu_obs::retires.push_back(ceu_obs::decode(port, ret_bus[port*`CEU_RET_W+:`CEU_RET_W]));
       end
       track(0, fpu_feed_valid, fpu_feed_ready, fpu_feed_tag, fpu_alloc_valid, fpu_alloc_buf,

@@ -77,6 +77,7 @@ class ceu_scoreboard;
       ceu_obs::error(
           $sformatf(
           "slot %0d launched while its warp (tag %h) runs", ev.slot, slots[ev.slot].packet.tag));
+    ceu_rfw_check::unclaimed(ev.slot, "slot launched again");
     record = by_tag[packet.tag];
     record.slot = ev.slot;
     record.launched = 1;
@@ -88,6 +89,7 @@ class ceu_scoreboard;
       record.model.load_payload(b / 4, 4 * (b % 4) + l, packet.payload[b/4][4*(b%4)+l]);
     end
     record.model.tag = packet.tag;
+    record.model.msg_built = ceu_msg_model::built;
     slots[ev.slot]   = record;
   endfunction
 
@@ -173,6 +175,10 @@ class ceu_scoreboard;
     bit port_ok;
     // The opcode of an instruction whose fetch failed is unknown
     if (e.fault && e.code == `CEU_FAULT_FETCH) e.op = ev.op;
+    if (e.port_class == `CEU_PORT_LSU && e.op[7:5] == `CEU_CLASS_MSG) begin
+      ceu_sampler_model::compare(this, record, ev, e);
+      return;
+    end
     ceu_obs::check(ev.pc == e.pc && ev.op == e.op && ev.ctx == record.model.ctx, $sformatf(
                    "%s: pc/op/ctx, expected pc %h op %h ctx %0d", at, e.pc, e.op, record.model.ctx
                    ));
@@ -197,12 +203,21 @@ class ceu_scoreboard;
                    e.code
                    ));
     if (e.fault) begin
+      // A fetch error hides the guard, so its execution mask is not predicted
+      if (e.code != `CEU_FAULT_FETCH)
+        ceu_obs::check(ev.exec == e.exec, $sformatf(
+                       "%s: faulting instruction exec %h, expected %h", at, ev.exec, e.exec));
+      if (ev.port == `CEU_RET_CTRL)
+        ceu_obs::check(ev.next_pc == ev.pc, $sformatf(
+                       "%s: faulting instruction next pc %h, expected its own pc", at, ev.next_pc));
       faults++;
       draining[record.model.ctx] = 1;
       return;
     end
     ceu_obs::check(ev.exec == e.exec, $sformatf("%s: exec %h, expected %h", at, ev.exec, e.exec));
     if (e.exec == 0) empty_retires++;
+    ceu_rfw_check::instruction(ev.slot, at, e.op, e.exec, e.dst, e.dst_wr ? (e.dst_pair ? 2 : 1) : 0,
+                               ev.cycle);
 
     if (e.is_ctrl) begin
       if (e.depth > max_depth) max_depth = e.depth;
@@ -214,9 +229,8 @@ class ceu_scoreboard;
                      e.active,
                      e.depth
                      ));
-      if (!e.ends)
-        ceu_obs::check(ev.next_pc == e.next_pc, $sformatf(
-                       "%s: next pc %h, expected %h", at, ev.next_pc, e.next_pc));
+      ceu_obs::check(ev.next_pc == e.next_pc, $sformatf(
+                     "%s: next pc %h, expected %h", at, ev.next_pc, e.next_pc));
       ceu_obs::check(!ev.dst_wr && !ev.pred_wr, $sformatf("%s: control writes a register", at));
       return;
     end
@@ -389,6 +403,7 @@ class ceu_scoreboard;
 
   function void final_check();
     int missing = 0;
+    ceu_rfw_check::final_check();
     foreach (by_tag[tag]) begin
       if (!by_tag[tag].done_seen) begin
         missing++;

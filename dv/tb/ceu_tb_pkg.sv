@@ -8,15 +8,19 @@ package ceu_tb_pkg;
 
   `include "ceu_rand.sv"
   `include "ceu_obs.sv"
+  `include "ceu_rfw_check.sv"
   `include "ceu_prog.sv"
   `include "ceu_drivers.sv"
   `include "ceu_axi_slave.sv"
+  `include "ceu_sampler_model.sv"
+  `include "ceu_rt_mon.sv"
   `include "ceu_scoreboard.sv"
   `include "ceu_env.sv"
   `include "ceu_test_lib.sv"
   `include "ceu_tests_alu.sv"
   `include "ceu_tests_ctrl.sv"
   `include "ceu_tests_system.sv"
+  `include "ceu_tests_msg.sv"
   `include "ceu_tests.sv"
 
 endpackage

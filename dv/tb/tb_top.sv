@@ -114,15 +114,15 @@ module tb;
       .ctx_headroom_blocks (headroom_blocks)
 `ifndef CEU_TB_C,
       .m_sampler_req_tvalid(sampler_req.tvalid),
-      .m_sampler_req_tready(1'b1),
+      .m_sampler_req_tready(sampler_req.tready),
       .m_sampler_req_tdata (sampler_req.tdata),
       .m_sampler_req_tlast (sampler_req.tlast),
-      .s_sampler_rsp_tvalid(1'b0),
+      .s_sampler_rsp_tvalid(sampler_rsp.tvalid),
       .s_sampler_rsp_tready(sampler_rsp.tready),
-      .s_sampler_rsp_tdata ({`CEU_MSG_DATA_W{1'b0}}),
-      .s_sampler_rsp_tlast (1'b0),
+      .s_sampler_rsp_tdata (sampler_rsp.tdata),
+      .s_sampler_rsp_tlast (sampler_rsp.tlast),
       .m_rt_tvalid         (rt.tvalid),
-      .m_rt_tready         (1'b1),
+      .m_rt_tready         (rt.tready),
       .m_rt_tdata          (rt.tdata),
       .m_rt_tlast          (rt.tlast)
 `endif
@@ -183,6 +183,7 @@ module tb;
 `else
     env = new(dispatch, done, apb, ifetch, mem, ctl, 1'b0);
 `endif
+    ceu_msg_agents::attach(sampler_req, sampler_rsp, rt, ctl);
     ceu_tests::run(env, test);
     if (ceu_obs::errors != 0) $fatal(1, "%s failed with %0d errors", test, ceu_obs::errors);
     $finish;

@@ -111,6 +111,106 @@ class ceu_tests_alu extends ceu_test_lib;
     end
     ceu_obs::check(env.scoreboard.occupancy_records[0] >= 16 * (masks / 16) - 1,
                    "fewer guarded FFMAs reached the pipe than the sweep holds");
+    env.apb.enable_context(1);
+    foreach (modes[m]) begin
+      if ($value$plusargs("MODE=%s", only) && only != mode_name(modes[m])) continue;
+      empty_slot(env, modes[m]);
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // The issue slot of an all-disabled instruction, seen through the DRR charge
+  // ------------------------------------------------------------------
+  static function ceu_prog slot_program(ceu_env env, bit empty, int iterations);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    // p0 is clear from launch, so a guard on it empties the execution mask
+    for (int i = 0; i < 16; i++) begin
+      logic [127:0] word = ceu_prog::alu(`CEU_OP_FFMA, 8 + i % 8, 4, 5, 6);
+      void'(prog.add(empty ? ceu_prog::guarded(word, 0, 0) : word));
+    end
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  // Context 0 issues only all-disabled FFMAs and context 1 only full-mask FFMAs of four pipe
+  // cycles, both with weight 1 and saturating the FPU port. DRR equalises the cycles charged to
+  // the two contexts, so the charge of an empty instruction is 4 * full grants / empty grants.
+  // That charge is the issue slot it holds: one cycle under SCC and none under BCC.
+  static task empty_slot(ceu_env env, logic [1:0] mode);
+    ceu_prog empty_prog;
+    ceu_prog full_prog;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned grants[2] = '{0, 0};
+    longint unsigned busy_start;
+    longint unsigned busy;
+    int launched;
+    real charge;
+    real want = (mode == `CEU_MODE_BCC) ? 0.0 : 1.0;
+    int iterations;
+    if (!$value$plusargs("SLOT_ITERATIONS=%d", iterations)) iterations = 40;
+    empty_prog = slot_program(env, 1, iterations);
+    full_prog = slot_program(env, 0, iterations);
+    set_mode(env, mode);
+    launched = env.scoreboard.launches;
+    for (int w = 0; w < 16; w++)
+      env.send(arith_packet(env, w % 2, (w % 2) ? full_prog.base : empty_prog.base, 16'hFFFF, 4, 8));
+
+    // Steady state: from the last launch until the first warp leaves
+    wait (env.scoreboard.launches == launched + 16);
+    env.scoreboard.history = {};
+    env.scoreboard.keep_history = 1;
+    first = ceu_obs::cycle;
+    busy_start = ceu_obs::busy[0];
+    begin
+      longint unsigned beats = env.scoreboard.done_beats;
+      int errors = ceu_obs::errors;
+      wait (env.scoreboard.done_beats > beats || ceu_obs::errors > errors);
+    end
+    last = ceu_obs::cycle;
+    busy = ceu_obs::busy[0] - busy_start;
+    env.scoreboard.keep_history = 0;
+    foreach (env.scoreboard.history[i]) begin
+      ceu_retire_t ev = env.scoreboard.history[i];
+      if (ev.op != `CEU_OP_FFMA) continue;
+      if (ev.port == `CEU_RET_FPU_ISS && ev.ctx == 0) grants[0]++;
+      if (ev.port == `CEU_RET_FPU_WB && ev.ctx == 1) grants[1]++;
+    end
+    env.wait_done();
+
+    charge = (grants[0] == 0) ? -1.0 : 4.0 * real'(grants[1]) / real'(grants[0]);
+    $display(
+        "occupancy %s empty slot: %0d cycles, %0d empty and %0d full FFMAs issued, %0d FPU busy cycles, charge per empty FFMA %.3f (expected %.1f)",
+        mode_name(mode), last - first, grants[0], grants[1], busy, charge, want);
+    ceu_obs::check(last - first >= 2000 && grants[0] >= 1000, $sformatf(
+                   "empty slot %s: steady state of %0d cycles and %0d empty FFMAs is too short",
+                   mode_name(mode), last - first, grants[0]));
+    // The empty FFMAs take no pipe cycle, so every busy cycle belongs to a full one
+    ceu_obs::check(busy <= 4 * (grants[1] + 2 * `CEU_ALU_COLLECTORS) &&
+                       busy + 4 * 2 * `CEU_ALU_COLLECTORS >= 4 * grants[1], $sformatf(
+                   "empty slot %s: %0d FPU busy cycles for %0d full FFMAs", mode_name(mode), busy,
+                   grants[1]));
+    if (mode == `CEU_MODE_BCC)
+      ceu_obs::check(charge >= 0.0 && charge <= 0.5, $sformatf(
+                     "empty slot BCC: an all-disabled FFMA is charged %.3f cycles, expected none",
+                     charge));
+    else
+      ceu_obs::check(charge >= 0.95 && charge <= 1.05, $sformatf(
+                     "empty slot %s: an all-disabled FFMA is charged %.3f cycles, expected 1",
+                     mode_name(mode), charge));
   endtask
 
   static task benchmark(ceu_env env);
@@ -161,6 +261,59 @@ class ceu_tests_alu extends ceu_test_lib;
     ceu_obs::check(end_cycle - start_cycle >= 1000, "steady state shorter than 1000 cycles");
     ceu_obs::check(fraction[0] >= 0.85, $sformatf("FPU busy %.3f below 0.85", fraction[0]));
     ceu_obs::check(fraction[1] >= 0.85, $sformatf("INT busy %.3f below 0.85", fraction[1]));
+  endtask
+
+  // ------------------------------------------------------------------
+  // launch-time: dispatch header accepted to the first issue of the warp
+  // ------------------------------------------------------------------
+  static task launch_time(ceu_env env);
+    ceu_prog prog = env.new_program();
+    int registers[2] = '{32, 256};
+    // p0 is clear from launch, so the first instruction is all-disabled and retires at issue
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 1, 0, 0, 0), 0, 0)));
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    setup(env, 1);
+    env.dispatch.gap_percent = 0;
+
+    // Warm the instruction cache with one run of the kernel
+    env.send(env.packet(0, prog.base, 16'hFFFF, 1, 1));
+    env.wait_done();
+
+    foreach (registers[i]) begin
+      ceu_warp_packet p = env.packet(0, prog.base, 16'hFFFF, registers[i] / 8, 1);
+      longint unsigned header_cycle;
+      longint unsigned issue_cycle = 0;
+      int payload = 1;
+      int bound = 4 * payload + (registers[i] + 3) / 4 + 16;
+      env.scoreboard.history = {};
+      env.scoreboard.keep_history = 1;
+      fork
+        env.send(p);
+      join_none
+
+      // The first handshake on the idle stream is the header
+      do @(negedge env.ctl_vif.clk); while (!(env.dispatch_vif.tvalid && env.dispatch_vif.tready));
+      header_cycle = ceu_obs::cycle + 1;
+      env.wait_done();
+      env.scoreboard.keep_history = 0;
+      foreach (env.scoreboard.history[j]) begin
+        ceu_retire_t ev = env.scoreboard.history[j];
+        if (ev.pc == prog.base && ev.port == `CEU_RET_FPU_ISS && ev.cycle > header_cycle) begin
+          issue_cycle = ev.cycle;
+          break;
+        end
+      end
+      ceu_obs::check(issue_cycle != 0, $sformatf(
+                     "launch-time: no issue of the first instruction seen for %0d registers",
+                     registers[i]));
+      if (issue_cycle == 0) continue;
+      $display("launch-time: %0d registers, %0d payload register: %0d cycles (bound %0d)",
+               registers[i], payload, issue_cycle - header_cycle, bound);
+      ceu_obs::check(issue_cycle - header_cycle <= bound, $sformatf(
+                     "launch-time: %0d registers take %0d cycles from header to first issue, bound %0d",
+                     registers[i], issue_cycle - header_cycle, bound));
+    end
   endtask
 
   // ------------------------------------------------------------------

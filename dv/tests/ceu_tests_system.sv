@@ -404,6 +404,113 @@ class ceu_tests_system extends ceu_test_lib;
   endtask
 
   // ------------------------------------------------------------------
+  // drr: four saturating contexts weighted 4:2:1:1
+  // ------------------------------------------------------------------
+  static function int issue_port(int retire_port);
+    case (retire_port)
+      `CEU_RET_FPU_WB, `CEU_RET_FPU_ISS: return 0;
+      `CEU_RET_INT_WB, `CEU_RET_INT_ISS: return 1;
+      `CEU_RET_LSU_WB, `CEU_RET_LSU_ISS, `CEU_RET_LSU_AGU, `CEU_RET_MSG: return 2;
+      default: return -1;
+    endcase
+  endfunction
+
+  // Check every window of `window` cycles, one starting at each cycle, on each port that issues.
+  // A context's share must lie within 5% of its weight share, relative to that share.
+  static function void check_fairness(ceu_retire_t history[$], longint unsigned first,
+                                      longint unsigned last, int weights[4], int window);
+    string names[3] = '{"FPU", "INT", "LSU"};
+    int span = int'(last - first);
+    int weight_sum = 0;
+    foreach (weights[c]) weight_sum += weights[c];
+    ceu_obs::check(span >= window, $sformatf(
+                   "saturation lasted %0d cycles, shorter than one window of %0d", span, window));
+    if (span < window) return;
+    for (int port = 0; port < 3; port++) begin
+      int counts[4][];
+      int sums[4] = '{0, 0, 0, 0};
+      longint unsigned grants = 0;
+      real worst = 0.0;
+      int worst_start = 0;
+      int worst_ctx = 0;
+      real worst_share = 0.0;
+      int failing = 0;
+      foreach (counts[c]) counts[c] = new[span];
+      foreach (counts[c, i]) counts[c][i] = 0;
+      foreach (history[i]) begin
+        ceu_retire_t ev = history[i];
+        if (issue_port(ev.port) != port || ev.cycle < first || ev.cycle >= last) continue;
+        counts[ev.ctx][ev.cycle-first]++;
+        grants++;
+      end
+      if (grants == 0) begin
+        $display("drr: %s port issued nothing, not checked", names[port]);
+        continue;
+      end
+
+      // Slide the window one cycle at a time over running sums
+      for (int i = 0; i < window; i++) foreach (sums[c]) sums[c] += counts[c][i];
+      for (int start = 0; start + window <= span; start++) begin
+        int total = sums[0] + sums[1] + sums[2] + sums[3];
+        bit bad = 0;
+        foreach (sums[c]) begin
+          real want = real'(weights[c]) / real'(weight_sum);
+          real share = (total == 0) ? 0.0 : real'(sums[c]) / real'(total);
+          real deviation = (share > want ? share - want : want - share) / want;
+          if (deviation > 0.05) bad = 1;
+          if (deviation > worst) begin
+            worst = deviation;
+            worst_start = start;
+            worst_ctx = c;
+            worst_share = share;
+          end
+        end
+        if (bad) failing++;
+        if (start + window < span)
+          foreach (sums[c]) sums[c] += counts[c][start+window] - counts[c][start];
+      end
+      $display(
+          "drr: %s port, %0d windows of %0d cycles, worst at cycle %0d: context %0d share %.4f against %.4f (%.2f%% off), %0d windows outside 5%%",
+          names[port], span - window + 1, window, first + worst_start, worst_ctx, worst_share,
+          real'(weights[worst_ctx]) / real'(weight_sum), 100.0 * worst, failing);
+      ceu_obs::check(failing == 0, $sformatf(
+                     "drr: %s port, %0d of %0d windows outside 5%% of the weight share, worst %.2f%% off",
+                     names[port], failing, span - window + 1, 100.0 * worst));
+    end
+  endfunction
+
+  static task drr(ceu_env env);
+    int weights[4] = '{4, 2, 1, 1};
+    ceu_prog prog;
+    longint unsigned first;
+    longint unsigned last;
+    int iterations;
+    if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = 60;
+    prog = busy_program(env, 32, iterations);
+    setup(env, 4, weights);
+    set_mode(env, `CEU_MODE_SCC);
+    for (int w = 0; w < 16; w++) begin
+      ceu_warp_packet p = arith_packet(env, w % 4, prog.base, 16'hFFFF, 4, 8);
+      // Full guards, so every instruction of a port costs the same cycles
+      for (int r = 0; r < 4; r++)
+      for (int c = 0; c < `CEU_CHANNELS; c++) p.payload[r][c] = 32'h8000_0000;
+      env.send(p);
+    end
+
+    // Saturation lasts from the last launch until the first warp leaves
+    wait (env.scoreboard.launches == 16);
+    env.scoreboard.history = {};
+    env.scoreboard.keep_history = 1;
+    first = ceu_obs::cycle;
+    wait (env.scoreboard.done_beats > 0 || ceu_obs::errors > 0);
+    last = ceu_obs::cycle;
+    env.scoreboard.keep_history = 0;
+    $display("drr: saturation from cycle %0d to %0d", first, last);
+    check_fairness(env.scoreboard.history, first, last, weights, 10000);
+    env.wait_done();
+  endtask
+
+  // ------------------------------------------------------------------
   // case: one assembled program on one warp per mode
   // ------------------------------------------------------------------
   static task program_case(ceu_env env);

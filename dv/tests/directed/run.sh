@@ -81,6 +81,7 @@ dv/tb/ceu_tb_if.sv
 dv/tb/ceu_tb_pkg.sv
 dv/tests/directed/ceu_directed_pkg.sv
 dv/tb/ceu_ret_mon.sv
+dv/tb/ceu_rfw_mon.sv
 dv/tests/directed/ceu_dir_side.sv
 $build/tb_directed.sv
 FILES
