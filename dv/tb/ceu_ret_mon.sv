@@ -130,6 +130,8 @@ module ceu_ret_mon (
         ceu_retire_t ev;
         if (!ret_valid[port]) continue;
         bus = ret_bus[port*`CEU_RET_W+:`CEU_RET_W];
+        // The first writes of a SAMPLE are checked at the register file, not retired
+        if (port == `CEU_RET_MSG && bus[`CEU_RET_PART]) continue;
         ev  = ceu_obs::decode(port, bus);
         if (port == `CEU_RET_LSU_WB && bus[`CEU_RET_PART]) begin
           parts[(ev.slot<<8)|ev.seq].push_back(ev);
