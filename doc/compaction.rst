@@ -75,8 +75,12 @@ Here ``n`` is ``popcount(M)``. An instruction whose execution mask is empty is
 the exception. It enables no lane, reads no register, writes nothing and never
 enters the pipe, so its occupancy is 0 in every mode. It retires at issue once
 its own hazards are clear. Under SCC and OFF it holds its port's issue slot
-for one cycle and is charged one cycle to its context's deficit, which is the
-``max(1, ...)`` of the SCC count. Under BCC it is charged nothing.
+for one cycle, which is the ``max(1, ...)`` of the SCC count, and under BCC
+it holds none. The issue stage reports this count in ``CEU_RET_CHARGE`` of
+the instruction's retire event and passes it to the arbiter as its charge.
+The arbiter charges every grant at least one cycle of deficit, also under
+BCC, so that a context issuing only empty instructions cannot take a port
+from the others.
 
 Pipe busy
 ---------

@@ -20,6 +20,7 @@ typedef struct {
   bit fault;
   logic [7:0] code;
   int unsigned depth;
+  int unsigned charge;
   logic [31:0] data[16];
   logic [31:0] data_hi[16];
   longint unsigned cycle;
@@ -75,6 +76,7 @@ class ceu_obs;
     event_fields.fault = bus[`CEU_RET_FAULT];
     event_fields.code = bus[`CEU_RET_CODE];
     event_fields.depth = bus[`CEU_RET_DEPTH];
+    event_fields.charge = bus[`CEU_RET_CHARGE];
     for (int c = 0; c < `CEU_CHANNELS; c++) begin
       event_fields.data[c] = bus[256+32*c+:32];
       event_fields.data_hi[c] = bus[768+32*c+:32];

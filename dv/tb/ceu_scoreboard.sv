@@ -253,6 +253,11 @@ class ceu_scoreboard;
     end
     ceu_obs::check(ev.exec == e.exec, $sformatf("%s: exec %h, expected %h", at, ev.exec, e.exec));
     if (e.exec == 0) empty_retires++;
+    // An all-disabled ALU instruction holds its issue slot one cycle under SCC and none under BCC
+    if (e.exec == 0 && e.port_class inside {`CEU_PORT_FPU, `CEU_PORT_INT} && mode != `CEU_MODE_OFF)
+      ceu_obs::check(ev.charge == ((mode == `CEU_MODE_BCC) ? 0 : 1), $sformatf(
+                     "%s: empty instruction reports %0d issue-slot cycles under %s", at, ev.charge,
+                     (mode == `CEU_MODE_BCC) ? "BCC" : "SCC"));
     ceu_rfw_check::instruction(ev.slot, at, e.op, e.exec, e.dst, e.dst_wr ? (e.dst_pair ? 2 : 1) : 0,
                                ev.cycle);
 

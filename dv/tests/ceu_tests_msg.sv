@@ -69,7 +69,7 @@ class ceu_tests_msg extends ceu_test_lib;
       void'(prog.add(rtwrite(0, ceu_rand::range(0, 7))));
       void'(prog.add(ceu_prog::guarded(rtwrite(4, ceu_rand::range(0, 7)), 0, 0)));
       if_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_IF), 1, 0));
-      void'(prog.add(rtwrite(2, ceu_rand::range(0, 7))));
+      void'(prog.add(rtwrite(4, ceu_rand::range(0, 7))));
       prog.set_target(if_at, prog.here());
       void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDIF)));
       void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 1, 1, 1)));

@@ -308,7 +308,9 @@
 `define CEU_RET_DEPTH       176:172
 // A register write made for the instruction before it retires
 `define CEU_RET_PART        177
-`define CEU_RET_RSVD        255:178
+// Issue-slot cycles of an instruction that retires at issue, as its schedule counts them
+`define CEU_RET_CHARGE      182:178
+`define CEU_RET_RSVD        255:183
 `define CEU_RET_DATA        767:256
 `define CEU_RET_DATA_HI     1279:768
 

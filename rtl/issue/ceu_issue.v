@@ -191,6 +191,33 @@ module ceu_issue #(
       .chan       (sched_chan)
   );
 
+  // Schedule of the head, for the charge its retire event reports
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] head_cycles;
+  wire [4:0] head_feed_cycles;
+  wire [4:0] head_charge;
+  wire [`CEU_CHANNELS*2-1:0] head_swz_sel;
+  wire [`CEU_CHANNELS-1:0] head_swz_en;
+  wire [`CEU_CHANNELS*2-1:0] head_quad_sel;
+  wire [`CEU_CHANNELS-1:0] head_lane_en;
+  wire [`CEU_CHANNELS*4-1:0] head_chan;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ceu_compact_sched u_head_sched (
+      .exec_mask  (exec_reg),
+      .mode       (mode_reg),
+      .one_lane   (info_reg[`CEU_INFO_ONE_LANE]),
+      .quarter    (info_reg[`CEU_INFO_QUARTER]),
+      .cycles     (head_cycles),
+      .feed_cycles(head_feed_cycles),
+      .charge     (head_charge),
+      .swz_sel    (head_swz_sel),
+      .swz_en     (head_swz_en),
+      .quad_sel   (head_quad_sel),
+      .lane_en    (head_lane_en),
+      .chan       (head_chan)
+  );
+
   // Route the instruction
   wire bounds_fail = |operand_fail;
   wire exec_empty = ~|exec_reg;
@@ -331,6 +358,7 @@ module ceu_issue #(
     retire_word[`CEU_RET_PREG] = instr_reg[`CEU_I_PREG];
     retire_word[`CEU_RET_FAULT] = bounds_fail;
     retire_word[`CEU_RET_CODE] = bounds_fail ? `CEU_FAULT_REG_BOUNDS : `CEU_FAULT_NONE;
+    retire_word[`CEU_RET_CHARGE] = (bounds_fail || LSU) ? 5'd0 : head_charge;
   end
 
   assign ret_valid = retire_now;
