@@ -38,7 +38,7 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   fp-selftest asm-selftest axi-selftest reset-mid \
   mem-ref-selftest mem-bandwidth mem-review-1 mem-review-2 mem-review-4 mem-r3 mem-r4 \
   mem-r5 mem-r10 mem-kill-slm mem-isolation mem-random-1 mem-random-2 mem-random-3 \
-  mem-backpressure mem-reset mem-errors \
+  mem-backpressure mem-reset mem-errors drr-lsu \
   launch-time msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset
 
 # Directed top-level tests

@@ -33,6 +33,7 @@ class ceu_tests;
       "mem-backpressure": ceu_tests_mem::backpressure(env);
       "mem-reset": ceu_tests_mem::reset_traffic(env);
       "mem-errors": ceu_tests_mem::errors(env);
+      "drr-lsu": ceu_tests_mem::drr_lsu(env);
       "msg-sample": ceu_tests_msg::msg_sample(env);
       "msg-rtwrite": ceu_tests_msg::msg_rtwrite(env);
       "msg-backpressure": ceu_tests_msg::msg_backpressure(env);

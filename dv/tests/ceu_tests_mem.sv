@@ -322,6 +322,67 @@ class ceu_tests_mem extends ceu_test_lib;
   endtask
 
   // ------------------------------------------------------------------
+  // drr-lsu: four contexts weighted 4:2:1:1 saturating the load-store port
+  // ------------------------------------------------------------------
+  static task drr_lsu(ceu_env env);
+    int weights[4] = '{4, 2, 1, 1};
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    int iterations;
+    int unroll = 22;
+    longint unsigned first;
+    longint unsigned last;
+    if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = 60;
+    env.reset();
+    env.start();
+    env.scoreboard.lsu_built = 1;
+    for (int c = 0; c < 4; c++) begin
+      env.set_slm_window(c, 4096 * c, 4096 * (c + 1));
+      env.enable(c, 16, 256, weights[c]);
+    end
+    set_mode(env, `CEU_MODE_SCC);
+
+    // Each warp reloads the same 22 lines, which hit in the L1 after the first pass. The loop
+    // control is a small part of the work, so the load-store port alone is saturated.
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < unroll; i++)
+    void'(prog.add(ceu_prog::ld(8 + i, 0, 64 * i, `CEU_SIZE_B32)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+
+    for (int w = 0; w < 16; w++) preload_lines(env, stream_base + 32'h1_0000 * w, unroll, 0);
+    for (int w = 0; w < 16; w++) begin
+      logic [31:0] rows[$][16];
+      logic [31:0] row[16];
+      lanes(row, stream_base + 32'h1_0000 * w, 4);
+      rows.push_back(row);
+      env.send(rows_packet(env, w % 4, prog, 16'hFFFF, 4, rows));
+    end
+
+    // Saturation lasts from the last launch until the first warp leaves
+    wait (env.scoreboard.launches == 16);
+    env.scoreboard.history = {};
+    env.scoreboard.keep_history = 1;
+    first = ceu_obs::cycle;
+    wait (env.scoreboard.done_beats > 0 || ceu_obs::errors > 0);
+    last = ceu_obs::cycle;
+    env.scoreboard.keep_history = 0;
+    $display("drr-lsu: saturation from cycle %0d to %0d", first, last);
+    ceu_tests_system::check_fairness(env.scoreboard.history, first, last, weights, 10000, 3'b100);
+    env.wait_done();
+  endtask
+
+  // ------------------------------------------------------------------
   // mem-review-1: a load never returns a younger store's value
   // ------------------------------------------------------------------
   static task review_1(ceu_env env);

@@ -421,10 +421,12 @@ class ceu_tests_system extends ceu_test_lib;
     endcase
   endfunction
 
-  // Check every window of `window` cycles, one starting at each cycle, on each port that issues.
-  // A context's share must lie within 5% of its weight share, relative to that share.
+  // Check every window of `window` cycles, one starting at each cycle, on each port that issues
+  // and that the test saturates. A context's share must lie within 5% of its weight share,
+  // relative to that share.
   static function void check_fairness(ceu_retire_t history[$], longint unsigned first,
-                                      longint unsigned last, int weights[4], int window);
+                                      longint unsigned last, int weights[4], int window,
+                                      bit [2:0] saturated = 3'b111);
     string names[3] = '{"FPU", "INT", "LSU"};
     int span = int'(last - first);
     int weight_sum = 0;
@@ -434,6 +436,7 @@ class ceu_tests_system extends ceu_test_lib;
     if (span < window) return;
     for (int port = 0; port < 3; port++) begin
       int counts[4][];
+      if (!saturated[port]) continue;
       int sums[4] = '{0, 0, 0, 0};
       longint unsigned grants = 0;
       real worst = 0.0;
@@ -452,6 +455,12 @@ class ceu_tests_system extends ceu_test_lib;
       if (grants == 0) begin
         $display("drr: %s port issued nothing, not checked", names[port]);
         continue;
+      end
+      begin
+        int totals[4] = '{0, 0, 0, 0};
+        foreach (counts[c, i]) totals[c] += counts[c][i];
+        $display("drr: %s port, %0d issued in %0d cycles, per context %0d %0d %0d %0d",
+                 names[port], grants, span, totals[0], totals[1], totals[2], totals[3]);
       end
 
       // Slide the window one cycle at a time over running sums
