@@ -5,31 +5,27 @@ This list holds every feature not yet built, every target not yet met or
 measured, every check not yet run, and every weakness found by a probe or by
 reasoning, each with its reason. A test that fails is run by ``make test`` and
 reported as an expected failure when it is named in
-``dv/known_failures.txt``; none is named there now.
+``dv/known_failures.txt``. The tests named there are listed under "Tests that
+fail" below.
 
-Features not yet built
-----------------------
+Tests that fail
+---------------
 
 .. list-table::
    :header-rows: 1
    :widths: 28 72
 
-   * - Item
-     - Reason and effect
-   * - Load-store unit
-     - Not built. LD, ST and ATOM decode as illegal instructions and fault
-       the context (one localparam in ``ceu_decode_info.v`` routes them so).
-       The data master ``m_axi_mem_*`` is idle with its ready outputs low.
-       The control block keeps SLM windows and refuses illegal ones, but no
-       SLM exists, so enabling a context zeroes nothing, and FENCE never
-       waits. The ordering rules are settled and model-checked (Load-store
-       ordering document), and their cases wait in ``dv/tests/cases/lsu/``
-       with no runner.
-   * - Message unit (G variant)
-     - Not built. SAMPLE and RTWRITE decode as illegal instructions, and the
-       sampler and render-target ports are idle.
-   * - L1 invalidation
-     - With no L1, ENABLE and INVAL invalidate only the I-cache.
+   * - Test
+     - Reason
+   * - ``drr-lsu``
+     - With four contexts weighted 4:2:1:1 saturating the load-store port,
+       every context gets about a quarter of the port (worst 10,000-cycle
+       window 111.9% off its weight share, measured by ``make test-one
+       TEST=drr-lsu``). The port's arbiter is not the bottleneck: each warp
+       can have eight loads in flight, and the back end of the load-store
+       unit serves them in arrival order at about 0.44 lines per cycle, so
+       every context keeps the same number of loads waiting. The weights of
+       the FPU and integer ports hold (``drr``, ``drr-alternate``).
 
 Targets not yet met or measured
 -------------------------------
@@ -40,19 +36,20 @@ Targets not yet met or measured
 
    * - Target
      - State
-   * - 24 bytes per cycle of unit-stride loads at 170-cycle latency
-     - Not measured, because the load-store unit is not built.
+   * - Context shares within 5% of the weights on the load-store port
+     - Missed, see ``drr-lsu`` above.
    * - 333 MHz after place and route
      - Synthesis estimates of every unit and both tops meet 3.0 ns at the
-       slow corner. Layout was tried for four units only: ``ceu_ctrl``,
-       ``ceu_decode`` and ``ceu_simt`` routed with no DRC and met setup and
-       hold at both corners; ``ceu_regfile`` routed but missed hold by
-       170 ps at the slow corner and 126 ps at the fast corner, because its
-       input ports drive macro pins that sit behind about 330 to 500 ps of
-       clock tree. Timing its ports against a virtual clock with that latency
-       cut the miss to 10.9 ps, but that is not in the constraints. These
-       layout runs were made with a trial script before the layout flow was
-       committed, and ``make pnr`` as a whole has not been run. The other units were not laid out.
+       slow corner (``make synth``). Layout was tried for five units only:
+       ``ceu_ctrl``, ``ceu_decode`` and ``ceu_simt`` routed with no DRC and
+       met setup and hold at both corners; ``ceu_regfile`` routed but missed
+       hold by 170 ps at the slow corner and 126 ps at the fast corner,
+       because its input ports drive macro pins that sit behind about 330 to
+       500 ps of clock tree; ``ceu_lsu_l1`` (161,170 cells) was placed and
+       found no setup violation after the clock tree, but detailed routing
+       left 2,194 violations, mostly metal-4 spacing and shorts at pins
+       crowded near its macros, and extraction stopped. ``make pnr`` as a
+       whole has not been run.
 
 Checks not yet run
 ------------------
@@ -64,11 +61,12 @@ Checks not yet run
    * - Check
      - Reason
    * - Line and branch coverage
-     - Not run. It joins CI once every unit runs at the top level.
-   * - Formal proofs in CI
-     - ``make formal`` runs the compaction proof (complete), the arbiter
-       wait-bound proof and the mutant equivalence proofs, outside CI, until
-       every unit runs at the top level.
+     - Not run. Every unit now runs at the top level, so coverage is due in
+       CI, but the coverage build of the testbench has not been written.
+   * - Arbiter proof in CI
+     - ``make formal`` runs the arbiter wait-bound proof outside CI, because
+       it takes far longer than the CI budget. CI runs the compaction proof
+       and the mutant equivalence proofs.
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
      - Not written. The PDK's RAM macros have no simulation model in the
        project yet.
@@ -82,6 +80,37 @@ Weaknesses
 
    * - Item
      - Description
+   * - Load-store throughput
+     - The load-store unit completes about 0.44 to 0.47 lines per cycle,
+       for L1 hits as for misses (``drr-lsu``, ``mem-bandwidth``). That meets
+       the 24-byte target with 30.2 bytes per cycle, but it is below the one
+       line per cycle that the L1 pipeline and the register-file writer
+       could take.
+   * - Slow SLM instructions hold global ones
+     - The address unit passes instructions on in order. When the SLM's
+       queue is full, for example behind atomics of 16 channels on one word
+       (one channel per cycle), global instructions of every context wait
+       behind it. ``mem-kill-slm`` saw at most 7 reads outstanding for that
+       reason.
+   * - SLM zeroing holds every context
+     - While an ENABLE zeroes a context's window, SLM instructions of every
+       context wait, not only those of the context being enabled.
+   * - Partial SLM stores
+     - A store that writes part of a 4-byte bank word reads, merges and
+       rewrites the word, so it takes an extra bank cycle, because the RAM
+       macros have no byte mask.
+   * - Message unit throughput
+     - The message unit takes at most one sampler response every 14 cycles
+       and holds one packet per stream. A third SAMPLE of a warp waits in a
+       load-store collector and holds that collector until a tag frees.
+   * - Sampler that never answers
+     - A SAMPLE whose response never comes holds its warp, and a drain of its
+       context waits for it without limit. The specification makes an answer
+       the sampler's duty, and there is no time-out.
+   * - L1 replays
+     - A load that waits for an open write or a miss entry is replayed
+       through the tag stage until it can proceed, which takes pipeline
+       slots from other requests.
    * - Arbiter wait bound
      - Proved by PDR only at reduced size (four warps, two contexts, weights
        2:1, charges 1 to 3) and by bounded model checking to depth 64 at two
@@ -92,14 +121,19 @@ Weaknesses
        The top-level ISA model, which also checks every control instruction,
        was written from the specification by a verifier who did not read
        the RTL.
-   * - Dispatch rate
-     - Dispatch places one warp at a time and zero-fills one register per
-       cycle, so a 256-register warp takes at least 256 cycles to launch. No
-       dispatch rate is specified.
+   * - Dispatch places one warp at a time
+     - Dispatch builds one warp at a time. Its zero fill now writes one
+       register per bank and cycle, and a warp launches within the bound of
+       the interface document (``launch-time``), but workgroups of many
+       large warps still launch one warp after another.
    * - Thin timing margins
-     - By the synthesis estimate, ``ceu_opcoll`` has 10 ps, ``ceu_simt`` 13
-       ps, ``ceu_arbiter`` 21 ps, ``ceu_ipu`` 31 ps and ``ceu_ifetch`` 45 ps.
-       The APB read path of the control block is combinational.
+     - By the synthesis estimate, ``ceu_c_top`` has 2 ps, ``ceu_lsu_slm`` 8
+       ps, ``ceu_msg`` 8 ps, ``ceu_opcoll`` 10 ps, ``ceu_simt`` 13 ps,
+       ``ceu_lsu_axi`` 16 ps, ``ceu_lsu_l1`` 20 ps and ``ceu_arbiter`` 21 ps.
+       With ideal clocks and unbuffered nets ``ceu_lsu_l1`` is 905 ps short on
+       the path from its response register through the miss table to the
+       data RAM address, and ``ceu_g_top`` 811 ps on a path from the message
+       unit to a register bank, which no unit-by-unit layout times.
    * - RCP accuracy margin
      - The worst RCP error sampled is 0.74 to 0.86 ulp against the 1 ulp
        bound. It was sampled, not checked over every input.
@@ -109,20 +143,22 @@ Weaknesses
        frame RAM ignores when no push occurs, and M26 changes the reset value
        of ``removed_reg``, which every launch overwrites before it is read.
        eqy runs on M02 decided every partition they reached and failed none,
-       but did not finish within 15 minutes, so neither is proved. Of the
-       other 28 mutants, 27 are killed by their tests and M13 is proved
-       equivalent by eqy (``make formal-mutants``, also run by CI).
-   * - Checks the testbench does not make
-     - The issue slot that an all-disabled instruction holds for one cycle
-       under SCC is not observed, nor ``NEXT_PC`` of an EXIT that ends the
-       warp, nor ``EXEC`` of a faulting instruction. Disabled channels are
-       checked only when later instructions read them, because the retire
-       bus carries don't-care values there. A subnormal SFU result within
-       the error bound is accepted rather than required to flush to zero.
-   * - Memory in the reference model
-     - LD, ST, ATOM and the message instructions are predicted as illegal,
-       as the design decodes them now. Their semantics, SLM bounds and
-       alignment are not modelled yet.
+       but did not finish within 15 minutes, so neither is proved.
+   * - Memory checks of the testbench
+     - A load is checked byte by byte against the values each byte may hold,
+       so a load that mixes bytes of two other warps' writes to one word is
+       accepted. The word of an atomic that is dropped without returning its
+       old value is left unchecked.
+   * - Kill-done and the load-store unit
+     - A planted fault that drops the load-store unit's busy term from
+       kill-done survives ``mem-kill-slm``, because live warps of the
+       context hide it except in the short gap while the unrequested half of
+       a region read is still arriving.
+   * - Cases run at the load-store unit's ports
+     - The ``same-cycle tag`` and ``same-cycle lookup`` steps of the ordering
+       cases cannot be placed from the ports, so each such case is run 16
+       times with the read response moved over 16 consecutive cycles. A step
+       waits up to 64 cycles for its transaction before it is deferred.
    * - Unit file lists
      - The file lists of single units (for example ``rtl/fpu/fpu.f``) are
        parts of ``rtl/common.f`` and do not build alone.

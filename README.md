@@ -1,7 +1,8 @@
 # Canterbury-EU
 
 Canterbury-EU is a SIMD16 shader execution unit. It holds 16 warps of 16
-channels, issues their instructions to two 4-lane ALU pipes, and compresses
+channels, issues their instructions to two 4-lane ALU pipes and a load-store
+unit, and compresses
 each divergent instruction into the fewest pipe cycles its channel mask
 allows, by basic cycle compression (BCC) or swizzled cycle compression (SCC).
 Up to four contexts share it under hardware isolation. The RTL is
@@ -12,22 +13,21 @@ Verilog-2005, and the checkers and testbench are SystemVerilog.
                     |                       |  m_axi_ifetch
                     v                       v
                 scoreboard ------------> arbiters (FPU, INT, LSU, CTRL ports)
-                                            |                 |
-                      issue: exec mask, bounds check,     SIMT control
-                      bank and row, compaction schedule   (masks, stack, predicates)
+                                            |                       |
+                      issue: exec mask, bounds check,           SIMT control
+                      bank and row, compaction schedule         (masks, stack, predicates)
                                             |
-                 operand collectors (4 per ALU port) <--> register file (4 banks x 512 x 512 bit)
-                                            |
-                      per-quad swizzle, per-lane quad select
-                             |                         |
-                         FPU pipe                  INT pipe + SFU
-                             |                         |
-                      inverse swizzle into result buffers, masked register write
-                                            |
-                                  scoreboard release, retire
+        operand collectors (4 per ALU port, 2 for LSU) <--> register file (4 banks x 512 x 512 bit)
+               |                  |                  |
+        swizzle, quad select      |          address check --> coalescer --> L1 (32 KiB, 64 miss
+               |                  |               |                         entries, write table,
+           FPU pipe        INT pipe + SFU         +--> SLM (64 KiB, 32 banks)  atomics) --> m_axi_mem
+               |                  |               |               |              |
+        inverse swizzle into result buffers       +-- return unit: masked register writes
+                                            |                                        (G) message unit
+                          scoreboard release, retire                         m_sampler_req, s_sampler_rsp, m_rt
  s_apb --> control block (quotas, weights, SLM windows, faults, kill, counters, irq)
 ```
-
 ## Features
 
 - 16 warp slots, 16 channels each, four contexts with per-context warp and
@@ -37,9 +37,16 @@ Verilog-2005, and the checkers and testbench are SystemVerilog.
 - Two 4-lane pipes: FP32 FMA, packed FP16x2 and conversions (FP64 FMA at
   quarter rate on the C variant), and integer with a one-lane SFU.
 - Compaction modes OFF, BCC and SCC, selectable at run time.
+- A load-store unit with a coalescer, a 32 KiB 4-way L1 (write-through, 64
+  miss entries over 128-byte regions), a 256-bit AXI4 data master with 16
+  IDs, 64 KiB of SLM in 32 banks, and integer and FP32 atomics (global ones
+  as exclusive read and write pairs), under the ordering rules of
+  `doc/lsu_protocol.rst`.
+- Sampler and render-target message ports on the G variant.
 - Context-weighted deficit round-robin issue and a 16-deep mask stack per warp
   for structured control flow.
-- Two variants: `ceu_g_top` (graphics) and `ceu_c_top` (compute).
+- Two variants: `ceu_g_top` (graphics, with the message ports) and
+  `ceu_c_top` (compute, with FP64).
 
 The specification is in `doc/`: the instruction set (`doc/isa.rst`), the
 interface and registers (`doc/interface.rst`), compaction (`doc/compaction.rst`),
@@ -58,11 +65,11 @@ make ci
 
 It runs `make lint` (Verilator and slang on both builds), `make elab` (the
 synthesis front end on both builds), `make test` (unit, top-level and
-directed tests in the simulator), the mutants of `dv/mutants/` and the
-equivalence proof of a mutant, and closes with one `N passed, N failed`
-line. `.ci/run` installs what these need and calls it.
+directed tests in the simulator), the mutants of `dv/mutants/`, the
+compaction proof and the equivalence proofs of mutants, and closes with one
+`N passed, N failed` line. `.ci/run` installs what these need and calls it.
 
-Outside CI, `make formal` runs the compaction and arbiter proofs, `make
+Outside CI, `make formal` also runs the arbiter proof, `make
 model` the load-store protocol models, `make synth` synthesis of every unit
 and both tops, and `make pnr` the unit-by-unit layout. The commands of the
 simulator, synthesis, the router and the equivalence checker are in
@@ -79,11 +86,20 @@ targets are in the second column.
 | Pipe occupancy under BCC, every mask | one cycle per non-empty quad | exact | `occupancy` |
 | FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.5% | `benchmark` |
 | Integer pipe busy, same run | at least 85% | 97.4% | `benchmark` |
-| Context shares at weights 4:2:1:1, every 10,000-cycle window | within 5% of weight | within 5% on both ports | `drr`, `drr-alternate` |
-| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | not measured (no load-store unit) | none |
+| Context shares at weights 4:2:1:1, every 10,000-cycle window, FPU and INT ports | within 5% of weight share | worst 2.00% (FPU), 1.12% (INT) | `drr` |
+| Context shares on the load-store port, same rule | within 5% of weight share | missed: worst 111.9% off (see known issues) | `drr-lsu` |
+| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.20 bytes per cycle | `mem-bandwidth` |
+| Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 23 cycles for 32 registers, 79 for 256 | `launch-time` |
 
-Synthesis of each top (`make synth-ceu_g_top`, `make synth-ceu_c_top`; ASAP7
-slow corner, RVT, 3.0 ns) gives 314,615 cells for the G design and 380,287
-for the C design, and meets the clock by the synthesis tool's layout
-estimate with 17 ps and 49 ps to spare. The design has not been placed and
-routed as a whole; see `doc/known_issues.rst`.
+Synthesis (`make synth-BLOCK`; ASAP7 slow corner, RVT, 3.0 ns) meets the
+clock by the synthesis tool's layout estimate for every unit and both tops.
+
+| Block | Cells | Registers | RAM macros | Slack |
+| --- | --- | --- | --- | --- |
+| `ceu_g_top` | 809,532 | 147,739 | 281 | 107 ps |
+| `ceu_c_top` | 793,167 | 140,832 | 281 | 2 ps |
+| `ceu_lsu` | 374,190 | 67,963 | 119 | 81 ps |
+| `ceu_msg` | 34,621 | 8,996 | 0 | 8 ps |
+
+The design has not been placed and routed as a whole; see
+`doc/known_issues.rst`.
