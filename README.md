@@ -2,9 +2,9 @@
 
 Canterbury-EU is a SIMD16 shader execution unit. It holds 16 warps of 16
 channels, issues their instructions to two 4-lane ALU pipes and a load-store
-unit, and compresses
-each divergent instruction into the fewest pipe cycles its channel mask
-allows, by basic cycle compression (BCC) or swizzled cycle compression (SCC).
+unit, and compresses each divergent instruction into the fewest pipe cycles
+its channel mask allows, by basic cycle compression (BCC) or swizzled cycle
+compression (SCC).
 Up to four contexts share it under hardware isolation. The RTL is
 Verilog-2005, and the checkers and testbench are SystemVerilog.
 
