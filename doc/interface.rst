@@ -1053,6 +1053,10 @@ Sampler responses
      - reserved
      - Ignored.
 
+``s_sampler_rsp_tready`` is high in the first cycle in which ``rst_n`` is
+high, so a response beat presented in that cycle is taken at the rising edge
+that ends it.
+
 A response without ``ERR`` has nine beats. Beats ``2k+1`` and ``2k+2``
 carry component ``k`` of every channel, which is written to ``dst+k``, and
 ``tlast`` is set on beat 8. The fields of channels outside the request's
@@ -1060,10 +1064,14 @@ carry component ``k`` of every channel, which is written to ``dst+k``, and
 beats are taken up to ``tlast`` and discarded.
 
 A tag is outstanding from the cycle in which its request header is first
-presented until the outcome of its response is decided. Each slot has two tag entries, so a
-warp has at most two SAMPLE requests outstanding, and a third SAMPLE waits in
-its operand collector until a tag of its slot is free. Responses may return
-in any order, and each is matched to its request by its tag alone.
+presented until the outcome of its response is decided. Each slot has two
+tag entries, so a warp has at most two SAMPLE requests outstanding, and a
+third SAMPLE waits in its operand collector until a tag of its slot is free.
+While it waits it holds the output of the load-store collectors, and no
+load, store or message instruction of any warp is taken behind it. The
+sampler must therefore answer each request without waiting for a later one.
+Responses may return in any order, and each is matched to its request by its
+tag alone.
 
 The unit takes no response beat from the last beat of a response until its
 fourth write, so a response is taken at most every 14 cycles (nine beats,
@@ -1078,7 +1086,8 @@ is written completely or not at all.
 
 An RTWRITE retires, with no register write, in the cycle in which the unit
 takes it and latches its sources. Its packet is sent afterwards, whole,
-even if its context drains meanwhile.
+even if its context drains meanwhile. The warp can therefore end, and its
+completion beat leave, before the packet has been sent.
 
 Errors, kill and drain
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1149,6 +1158,13 @@ A fault or ``KILL`` affects the message unit as follows:
   its sampler requests awaits a response or any of its render-target
   packets is not completely sent. The sampler must therefore answer every
   request.
+
+A dropped SAMPLE does not stop the warp's program order at that point.
+Younger instructions that do not read its destination can have retired on
+other ports before it, because the order across ports is free. The SAMPLE
+releases its scoreboard entry in the cycle in which it retires, so the warp
+stays busy until then, and its completion beat comes after that
+retirement.
 
 When dispatch frees a slot, the slot's tags in use are invalidated, so a
 warp launched later into that slot never receives an earlier warp's data. A

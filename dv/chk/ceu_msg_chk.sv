@@ -48,53 +48,66 @@ module ceu_msg_chk (
   localparam int TagsPerSlot = 2;
 
   // Held streams keep their beat
+  // Take rst_n as sampled at the clock, not through disable iff, because a
+  // reset released by the edge that applies it would otherwise start an
+  // attempt that the reset outputs then fail.
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_sampler_req_tvalid && !m_sampler_req_tready |=>
-      m_sampler_req_tvalid && $stable(m_sampler_req_tdata) && $stable(m_sampler_req_tlast));
+  assert property (@(posedge clk) rst_n && m_sampler_req_tvalid && !m_sampler_req_tready |=>
+      !rst_n || m_sampler_req_tvalid && $stable(m_sampler_req_tdata) &&
+      $stable(m_sampler_req_tlast));
   a_rt_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_rt_tvalid && !m_rt_tready |=> m_rt_tvalid && $stable(m_rt_tdata) && $stable(m_rt_tlast));
+  assert property (@(posedge clk) rst_n && m_rt_tvalid && !m_rt_tready |=>
+      !rst_n || m_rt_tvalid && $stable(m_rt_tdata) && $stable(m_rt_tlast));
   a_rsp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_sampler_rsp_tvalid && !s_sampler_rsp_tready |=>
-      s_sampler_rsp_tvalid && $stable(s_sampler_rsp_tdata) && $stable(s_sampler_rsp_tlast));
+  assert property (@(posedge clk) rst_n && s_sampler_rsp_tvalid && !s_sampler_rsp_tready |=>
+      !rst_n || s_sampler_rsp_tvalid && $stable(s_sampler_rsp_tdata) &&
+      $stable(s_sampler_rsp_tlast));
   a_wr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rf_wr_valid && !rf_wr_ready |=> look_orphan || rf_wr_valid && $stable(rf_wr_bank) &&
-      $stable(rf_wr_row) && $stable(rf_wr_data) && $stable(rf_wr_mask));
+  assert property (@(posedge clk) rst_n && rf_wr_valid && !rf_wr_ready |=>
+      !rst_n || look_orphan || rf_wr_valid && $stable(rf_wr_bank) && $stable(rf_wr_row) &&
+      $stable(rf_wr_data) && $stable(rf_wr_mask));
 
   // Nothing is taken during reset
   a_reset_in :
   assert property (@(posedge clk) !rst_n |-> !in_ready && !s_sampler_rsp_tready);
 
+  // Outputs idle from the first edge of reset
+  a_reset_out :
+  assert property (@(posedge clk) !rst_n |=> !m_sampler_req_tvalid && !m_rt_tvalid && !rf_wr_valid);
+
+  // Responses are taken from the first cycle after reset
+  a_ready_after_reset :
+  assert property (@(posedge clk) !rst_n ##1 rst_n |-> s_sampler_rsp_tready);
+
   // Tag table occupancy
   a_alloc_free_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) sample_accept |-> !tag_valid[alloc_tag]);
+  assert property (@(posedge clk) rst_n && sample_accept |-> !tag_valid[alloc_tag]);
   a_drop_held_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) smp_drop |-> tag_valid[smp_tag_reg]);
+  assert property (@(posedge clk) rst_n && smp_drop |-> tag_valid[smp_tag_reg]);
   a_done_held_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_done |-> tag_valid[look_tag]);
+  assert property (@(posedge clk) rst_n && rsp_done |-> tag_valid[look_tag]);
   a_tag_of_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sample_accept |-> alloc_tag[4:1] == in_bus[`CEU_ISS_SLOT]);
+  assert property (@(posedge clk) rst_n && sample_accept |->
+      alloc_tag[4:1] == in_bus[`CEU_ISS_SLOT]);
 
   // Register writes only for a live tag
   a_write_live_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) rf_wr_valid |-> look_valid && !look_orphan);
+  assert property (@(posedge clk) rst_n && rf_wr_valid |-> look_valid && !look_orphan);
 
   // Sources are latched exactly when an instruction is taken
   a_src_done :
-  assert property (@(posedge clk) disable iff (!rst_n) src_done_valid == (in_valid && in_ready));
+  assert property (@(posedge clk) rst_n |-> src_done_valid == (in_valid && in_ready));
 
-  // Release and fault go with a final retirement of a SAMPLE
+  // Release, fault and the final retirement of a SAMPLE are one event
   a_rel_retires :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid |-> ret_valid && !ret_bus[`CEU_RET_PART] && ret_bus[`CEU_RET_OP] == `CEU_OP_SAMPLE);
+  assert property (@(posedge clk) rst_n && rel_valid |->
+      ret_valid && !ret_bus[`CEU_RET_PART] && ret_bus[`CEU_RET_OP] == `CEU_OP_SAMPLE);
+  a_retire_releases :
+  assert property (@(posedge clk) rst_n && ret_valid && !ret_bus[`CEU_RET_PART] &&
+      ret_bus[`CEU_RET_OP] == `CEU_OP_SAMPLE |-> rel_valid);
   a_fault_retires :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fault_valid |-> ret_valid && ret_bus[`CEU_RET_FAULT] &&
-      ret_bus[`CEU_RET_CODE] == `CEU_FAULT_MSG);
+  assert property (@(posedge clk) rst_n && fault_valid |->
+      ret_valid && ret_bus[`CEU_RET_FAULT] && ret_bus[`CEU_RET_CODE] == `CEU_FAULT_MSG);
 
   // One retirement per accepted instruction, counted per slot
   // A freed slot starts again from zero, because the requests that its tags
@@ -125,17 +138,16 @@ module ceu_msg_chk (
   generate
     for (genvar s = 0; s < Warps; s++) begin : g_slot
       a_no_extra_retire :
-      assert property (@(posedge clk) disable iff (!rst_n) outstanding[s] >= 0);
+      assert property (@(posedge clk) rst_n |-> outstanding[s] >= 0);
       a_bounded :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          outstanding[s] <= TagsPerSlot);
+      assert property (@(posedge clk) rst_n |-> outstanding[s] <= TagsPerSlot);
     end
   endgenerate
 
   // A retirement with a part pending is the SAMPLE's fourth write
   a_part_is_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ret_valid && ret_bus[`CEU_RET_PART] |-> rf_wr_valid && rf_wr_ready && ret_bus[`CEU_RET_DST_WR]);
+  assert property (@(posedge clk) rst_n && ret_valid && ret_bus[`CEU_RET_PART] |->
+      rf_wr_valid && rf_wr_ready && ret_bus[`CEU_RET_DST_WR]);
 
 endmodule
 
