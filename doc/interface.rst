@@ -1066,10 +1066,9 @@ beats are taken up to ``tlast`` and discarded.
 A tag is outstanding from the cycle in which its request header is first
 presented until the outcome of its response is decided. Each slot has two
 tag entries, so a warp has at most two SAMPLE requests outstanding, and a
-third SAMPLE waits in its operand collector until a tag of its slot is free.
-While it waits it holds the output of the load-store collectors, and no
-load, store or message instruction of any warp is taken behind it. The
-sampler must therefore answer each request without waiting for a later one.
+third SAMPLE is not issued until a tag of its slot is free. It waits at the
+head of its warp's instruction buffer and holds no collector. The sampler
+must answer each request without waiting for a later one.
 Responses may return in any order, and each is matched to its request by its
 tag alone.
 

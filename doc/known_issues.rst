@@ -101,8 +101,10 @@ Weaknesses
        macros have no byte mask.
    * - Message unit throughput
      - The message unit takes at most one sampler response every 14 cycles
-       and holds one packet per stream. A third SAMPLE of a warp waits in a
-       load-store collector and holds that collector until a tag frees.
+       and holds one packet per stream, so a SAMPLE or RTWRITE that finds the
+       packet of its stream still waiting on backpressure holds a load-store
+       collector until the packet leaves. No top-level test runs more than
+       two SAMPLEs of one warp in flight.
    * - Sampler that never answers
      - A SAMPLE whose response never comes holds its warp, and a drain of its
        context waits for it without limit. The specification makes an answer

@@ -300,7 +300,6 @@ class ceu_sampler_model;
       ceu_obs::check(!ev.dst_wr, $sformatf("%s: faulting message instruction writes", at));
       if (ev.code == `CEU_FAULT_KILL && board.draining[ctx]) begin
         dropped++;
-        record.model.faulted = 1;
         return;
       end
       ceu_obs::check(sample && ev.code == `CEU_FAULT_MSG && faults_due[ev.slot] > 0, $sformatf(

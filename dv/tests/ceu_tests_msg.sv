@@ -383,11 +383,10 @@ class ceu_tests_msg extends ceu_test_lib;
       ceu_msg_agents::sampler.rsp_vif.tdata <= 256'd31;
       ceu_msg_agents::sampler.rsp_vif.tlast <= 1;
       env.ctl_vif.rst_n <= 1;
-      @(negedge env.ctl_vif.clk);
+      @(posedge env.ctl_vif.clk);
       ceu_obs::check(ceu_msg_agents::sampler.rsp_vif.tready, $sformatf(
                      "msg-reset: response beat not taken in the first cycle after reset on the %s stream",
                      streams[stream]));
-      @(posedge env.ctl_vif.clk);
       ceu_msg_agents::sampler.rsp_vif.tvalid <= 0;
       ceu_msg_agents::sampler.rsp_vif.tlast <= 0;
       repeat (20) @(posedge env.ctl_vif.clk);

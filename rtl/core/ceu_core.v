@@ -236,6 +236,7 @@ module ceu_core #(
   wire [CTXS-1:0]                     slm_zero_busy;
   wire [CTXS-1:0]                     lsu_ctx_busy;
   wire [CTXS-1:0]                     msg_ctx_busy;
+  wire [WARPS-1:0]                    msg_slot_full;
   wire                                msg_error;
   wire                                mem_inc_valid;
   wire [`CEU_SLOT_W-1:0]              mem_inc_slot;
@@ -514,12 +515,26 @@ module ceu_core #(
       .idle            (sb_idle)
   );
 
+  // Hold a SAMPLE at issue while both sampler tags of its slot are in use
+  // A SAMPLE that waited for a tag in its collector would block the
+  // collector output for every warp until the sampler answers.
+  wire [WARPS-1:0] sample_held;
+
+  generate
+    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_sample_held
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`CEU_INSTR_W-1:0] word = head_instr[slot*`CEU_INSTR_W+:`CEU_INSTR_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign sample_held[slot] = msg_slot_full[slot] & (word[`CEU_I_OP] == `CEU_OP_SAMPLE);
+    end
+  endgenerate
+
   // Requests per port
   generate
     for (port = 0; port < `CEU_PORTS; port = port + 1) begin : g_req
       for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_slot
         assign port_req[port*WARPS+slot] =
-            sb_ready[slot] &
+            sb_ready[slot] & ~sample_held[slot] &
             (head_info[slot*`CEU_INFO_W+:`CEU_PORT_W] == port);
       end
     end
@@ -1032,6 +1047,7 @@ module ceu_core #(
           .fault_report        (fault_report[`CEU_FSRC_MSG*`CEU_FREP_W+:`CEU_FREP_W]),
           .error_pulse         (msg_error),
           .ctx_busy            (msg_ctx_busy),
+          .slot_full           (msg_slot_full),
           .m_sampler_req_tvalid(m_sampler_req_tvalid),
           .m_sampler_req_tready(m_sampler_req_tready),
           .m_sampler_req_tdata (m_sampler_req_tdata),
@@ -1049,6 +1065,7 @@ module ceu_core #(
       // Message instructions are illegal here, so the unit and its ports stay idle
       assign msg_in_ready = 1'b0;
       assign msg_ctx_busy = {CTXS{1'b0}};
+      assign msg_slot_full = {WARPS{1'b0}};
       assign msg_error = 1'b0;
       assign src_done_valid[`CEU_SD_MSG] = 1'b0;
       assign src_done_slot[`CEU_SD_MSG*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};

@@ -33,6 +33,7 @@ module ceu_msg (
     output wire [           `CEU_FREP_W-1:0] fault_report,
     output wire                              error_pulse,
     output wire [         `CEU_CONTEXTS-1:0] ctx_busy,
+    output wire [            `CEU_WARPS-1:0] slot_full,
     output wire                              m_sampler_req_tvalid,
     input  wire                              m_sampler_req_tready,
     output wire [       `CEU_MSG_DATA_W-1:0] m_sampler_req_tdata,
@@ -366,6 +367,15 @@ module ceu_msg (
   assign rel_valid = rsp_rel_valid || drop_report;
   assign rel_slot = rsp_rel_valid ? rsp_rel_slot : smp_tag_reg[TAG_W-1:1];
   assign rel_id = rsp_rel_valid ? rsp_rel_id : drop_sb_id;
+
+  // Report slots whose two tags are in use, so issue can hold their SAMPLEs
+  genvar full_slot;
+
+  generate
+    for (full_slot = 0; full_slot < `CEU_WARPS; full_slot = full_slot + 1) begin : g_full
+      assign slot_full[full_slot] = &tag_valid[2*full_slot+:2];
+    end
+  endgenerate
 
   assign ctx_busy = tags_busy | ({`CEU_CONTEXTS{!rt_empty}} & ({{`CEU_CONTEXTS - 1{1'b0}}, 1'b1} << rt_ctx_reg));
 
