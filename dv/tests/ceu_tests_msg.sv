@@ -90,7 +90,11 @@ class ceu_tests_msg extends ceu_test_lib;
   endtask
 
   // Every request answered, every render-target write seen
-  static function void msg_final(string test);
+  static task msg_final(string test);
+    // Let the packets of RTWRITEs that retired before the last warp ended leave the stream
+    for (int wait_cycles = 0; wait_cycles < 4000 && ceu_msg_model::rt_expected.size() != 0;
+         wait_cycles++)
+      @(posedge ceu_msg_agents::rt.ctl_vif.clk);
     ceu_msg_agents::rt.final_check();
     ceu_obs::check(ceu_msg_agents::sampler.waiting.size() == 0, $sformatf(
                    "%s: %0d sampler requests never answered", test,
@@ -101,7 +105,7 @@ class ceu_tests_msg extends ceu_test_lib;
              ceu_msg_agents::rt.matched);
     ceu_obs::check(ceu_msg_model::samples + ceu_msg_model::rt_writes > 0, $sformatf(
                    "%s: no message instruction executed", test));
-  endfunction
+  endtask
 
   // ------------------------------------------------------------------
   // msg-sample: divergent SAMPLE under OFF, BCC and SCC
