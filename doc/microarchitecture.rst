@@ -264,6 +264,29 @@ one: one cycle at the grant and the rest when the charge arrives. Within the
 context the ready warp that was granted least recently on this port wins. The
 grant pulses in the cycle after the decision on ``req`` and ``port_ready``.
 
+On the LSU port the deficits alone cannot hold the weights. A load-store
+instruction holds its warp's scoreboard entry until its data return, so when
+the memory path is the bottleneck, a context issues only as fast as its own
+instructions complete, and every context can have a ready warp in the same
+proportion. ``ceu_arbiter_share`` therefore removes from ``req`` the warps of
+a context that is too far ahead of another active context. It counts the
+grants of each context on the port, and a context is held while its count
+per unit of weight is at least four above that of any other active context.
+A context is active while it has a ready warp on the port, or at least eight
+LSU instructions between grant and retirement, and for 31 cycles after
+either. A load-store instruction retires on ``CEU_RET_LSU_ISS``,
+``CEU_RET_LSU_AGU``, ``CEU_RET_MSG`` without ``CEU_RET_PART``, or
+``CEU_RET_LSU_WB`` without ``CEU_RET_PART``. When every active context has
+been granted 16 per unit of weight, that many are taken off every context's
+count, and an inactive context's count stops at 0, so a context cannot save
+credit while it is idle. A context that is the only active one is never held.
+A grant can change the hold from the third cycle after its ``grant_valid`` pulse.
+
+Note that a context which keeps fewer than eight loads in flight and leaves
+gaps of more than 31 cycles between its requests does not take part in the
+comparison, so its own share can fall below its weight when the memory path
+is saturated by the others.
+
 Issue
 -----
 

@@ -1,4 +1,5 @@
 dv/chk/ceu_arbiter_chk.sv
+dv/chk/ceu_arbiter_share_chk.sv
 dv/chk/ceu_ctrl_chk.sv
 dv/chk/ceu_decode_chk.sv
 dv/chk/ceu_dispatch_chk.sv

@@ -554,10 +554,46 @@ module ceu_core #(
       .charge_cycles (charge_cycles[`CEU_PORT_INT*5+:5])
   );
 
+  // Hold the load-store requests of contexts over their share
+  wire [WARPS-1:0] lsu_hold;
+  wire [3:0] lsu_done_valid;
+  wire [4*`CEU_CTX_W-1:0] lsu_done_ctx;
+
+  wire [`CEU_RET_W-1:0] lsu_iss_word = ret_bus[`CEU_RET_LSU_ISS*`CEU_RET_W+:`CEU_RET_W];
+  wire [`CEU_RET_W-1:0] lsu_agu_word = ret_bus[`CEU_RET_LSU_AGU*`CEU_RET_W+:`CEU_RET_W];
+  wire [`CEU_RET_W-1:0] lsu_wb_word = ret_bus[`CEU_RET_LSU_WB*`CEU_RET_W+:`CEU_RET_W];
+  wire [`CEU_RET_W-1:0] msg_word = ret_bus[`CEU_RET_MSG*`CEU_RET_W+:`CEU_RET_W];
+
+  assign lsu_done_valid = {
+    ret_valid[`CEU_RET_MSG] & ~msg_word[`CEU_RET_PART],
+    ret_valid[`CEU_RET_LSU_WB] & ~lsu_wb_word[`CEU_RET_PART],
+    ret_valid[`CEU_RET_LSU_AGU],
+    ret_valid[`CEU_RET_LSU_ISS]
+  };
+  assign lsu_done_ctx = {
+    msg_word[`CEU_RET_CTX],
+    lsu_wb_word[`CEU_RET_CTX],
+    lsu_agu_word[`CEU_RET_CTX],
+    lsu_iss_word[`CEU_RET_CTX]
+  };
+
+  ceu_arbiter_share u_share_lsu (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (port_req[`CEU_PORT_LSU*WARPS+:WARPS]),
+      .warp_ctx   (warp_ctx),
+      .cfg_weight (cfg_weight),
+      .grant_valid(grant_valid[`CEU_PORT_LSU]),
+      .grant_slot (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .done_valid (lsu_done_valid),
+      .done_ctx   (lsu_done_ctx),
+      .warp_hold  (lsu_hold)
+  );
+
   ceu_arbiter u_arb_lsu (
       .clk           (clk),
       .rst_n         (rst_n),
-      .req           (port_req[`CEU_PORT_LSU*WARPS+:WARPS]),
+      .req           (port_req[`CEU_PORT_LSU*WARPS+:WARPS] & ~lsu_hold),
       .warp_ctx      (warp_ctx),
       .cfg_weight    (cfg_weight),
       .ctx_live      (ctx_live),

@@ -366,22 +366,48 @@ module ceu_opcoll (
   endgenerate
 
   // Offer the oldest latched unit, and keep offering it until it is taken
-  reg  lsu_hold_reg;
-  reg  lsu_hold_unit_reg;
-  wire lsu_second_older = unit_older[UNITS*ALU_UNITS+ALU_UNITS+1];
-  wire lsu_pick = lsu_latched[1] & (~lsu_latched[0] | lsu_second_older);
-  wire lsu_unit = lsu_hold_reg ? lsu_hold_unit_reg : lsu_pick;
+  localparam LSU_UNIT_W = (LSU_UNITS > 1) ? $clog2(LSU_UNITS) : 1;
+
+  reg                      lsu_hold_reg;
+  reg     [LSU_UNIT_W-1:0] lsu_hold_unit_reg;
+  reg     [LSU_UNIT_W-1:0] lsu_pick;
+  integer                  lsu_row;
+  integer                  lsu_column;
+  reg                      lsu_oldest;
+
+  always @* begin
+    lsu_pick = {LSU_UNIT_W{1'b0}};
+    for (lsu_row = 0; lsu_row < LSU_UNITS; lsu_row = lsu_row + 1) begin
+      lsu_oldest = lsu_latched[lsu_row];
+      for (lsu_column = 0; lsu_column < LSU_UNITS; lsu_column = lsu_column + 1) begin
+        if (lsu_column != lsu_row && lsu_latched[lsu_column] &&
+            unit_older[UNITS*(ALU_UNITS+lsu_row)+ALU_UNITS+lsu_column]) begin
+          lsu_oldest = 1'b0;
+        end
+      end
+      if (lsu_oldest) begin
+        lsu_pick = lsu_row[LSU_UNIT_W-1:0];
+      end
+    end
+  end
+
+  wire [LSU_UNIT_W-1:0] lsu_unit = lsu_hold_reg ? lsu_hold_unit_reg : lsu_pick;
   wire lsu_take = lsu_coll_valid & lsu_coll_ready;
 
   assign lsu_coll_valid = lsu_hold_reg | (|lsu_latched);
-  assign lsu_coll_bus = lsu_word[ISS_W*lsu_unit+:ISS_W];
-  assign lsu_coll_src = lsu_src[LSRC*VEC_W*lsu_unit+:LSRC*VEC_W];
-  assign unit_release[ALU_UNITS+:LSU_UNITS] = {lsu_take & lsu_unit, lsu_take & ~lsu_unit};
+  assign lsu_coll_bus   = lsu_word[ISS_W*lsu_unit+:ISS_W];
+  assign lsu_coll_src   = lsu_src[LSRC*VEC_W*lsu_unit+:LSRC*VEC_W];
+
+  generate
+    for (g_unit = 0; g_unit < LSU_UNITS; g_unit = g_unit + 1) begin : g_lsu_release
+      assign unit_release[ALU_UNITS+g_unit] = lsu_take & (lsu_unit == g_unit);
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
       lsu_hold_reg      <= 1'b0;
-      lsu_hold_unit_reg <= 1'b0;
+      lsu_hold_unit_reg <= {LSU_UNIT_W{1'b0}};
     end else begin
       lsu_hold_reg      <= lsu_coll_valid & ~lsu_coll_ready;
       lsu_hold_unit_reg <= lsu_unit;
