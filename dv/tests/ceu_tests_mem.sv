@@ -344,8 +344,9 @@ class ceu_tests_mem extends ceu_test_lib;
     end
     set_mode(env, `CEU_MODE_SCC);
 
-    // Each warp reloads the same 22 lines, which hit in the L1 after the first pass. The loop
-    // control is a small part of the work, so the load-store port alone is saturated.
+    // Each warp reloads the same 22 lines. The warps' lines lie 64 KiB apart, so line i of
+    // every warp falls in one 4-way set and the loads keep missing: the memory side is the
+    // bottleneck, and the loop control is a small part of the work.
     void'(prog.add(ceu_prog::mov_imm(30, 0)));
     loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
     body = prog.here();
