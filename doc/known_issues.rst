@@ -5,27 +5,7 @@ This list holds every feature not yet built, every target not yet met or
 measured, every check not yet run, and every weakness found by a probe or by
 reasoning, each with its reason. A test that fails is run by ``make test`` and
 reported as an expected failure when it is named in
-``dv/known_failures.txt``. The tests named there are listed under "Tests that
-fail" below.
-
-Tests that fail
----------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Test
-     - Reason
-   * - ``drr-lsu``
-     - With four contexts weighted 4:2:1:1 saturating the load-store port,
-       every context gets about a quarter of the port (worst 10,000-cycle
-       window 111.9% off its weight share, measured by ``make test-one
-       TEST=drr-lsu``). The port's arbiter is not the bottleneck: each warp
-       can have eight loads in flight, and the back end of the load-store
-       unit serves them in arrival order at about 0.44 lines per cycle, so
-       every context keeps the same number of loads waiting. The weights of
-       the FPU and integer ports hold (``drr``, ``drr-alternate``).
+``dv/known_failures.txt``; none is named there now.
 
 Targets not yet met or measured
 -------------------------------
@@ -36,8 +16,6 @@ Targets not yet met or measured
 
    * - Target
      - State
-   * - Context shares within 5% of the weights on the load-store port
-     - Missed, see ``drr-lsu`` above.
    * - 333 MHz after place and route
      - Synthesis estimates of every unit and both tops meet 3.0 ns at the
        slow corner (``make synth``). Layout was tried for five units only:
@@ -81,11 +59,22 @@ Weaknesses
    * - Item
      - Description
    * - Load-store throughput
-     - The load-store unit completes about 0.44 to 0.47 lines per cycle,
-       for L1 hits as for misses (``drr-lsu``, ``mem-bandwidth``). That meets
-       the 24-byte target with 30.2 bytes per cycle, but it is below the one
-       line per cycle that the L1 pipeline and the register-file writer
-       could take.
+     - The two load-store collector units hold each instruction for about
+       4.3 cycles, which caps the load-store port at about 0.47 instructions
+       per cycle, for L1 hits as for misses. Unit-stride loads reach 30.2
+       bytes per cycle (``mem-bandwidth``), above the 24-byte target. A trial
+       with four collector units gave 0.82 per cycle for L1 hits, but the
+       architecture provides two.
+   * - Share hold on the load-store port
+     - To keep the context weights when the memory side is the bottleneck,
+       a context that is four or more grants per unit of weight ahead of
+       another active context is held off the load-store port
+       (``drr-lsu``). The hold can leave the port idle for a cycle while the
+       held context has ready warps, and a context with fewer than eight
+       load-store instructions in flight and gaps of more than 31 cycles is
+       left out of the comparison. A held warp's wait then depends on the
+       lagging context's loads retiring, which the arbiter's wait-bound
+       proof does not cover.
    * - Slow SLM instructions hold global ones
      - The address unit passes instructions on in order. When the SLM's
        queue is full, for example behind atomics of 16 channels on one word
