@@ -19,7 +19,8 @@ VARIANTS := g c
 
 # Load-store unit tests: one per directed case, and two random runs
 LSU_CASES := $(basename $(notdir $(wildcard dv/tests/cases/lsu/*.case)))
-LSU_UNIT_TESTS := $(addprefix unit-lsu-,$(LSU_CASES)) unit-lsu-random-a unit-lsu-random-b
+LSU_UNIT_TESTS := $(addprefix unit-lsu-,$(LSU_CASES)) unit-lsu-random-a unit-lsu-random-b \
+  unit-lsu-replace unit-lsu-drain-slm
 
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
@@ -197,6 +198,10 @@ $(addprefix test-unit-lsu-,$(LSU_CASES)): test-unit-lsu-%:
 test-unit-lsu-random-%:
 	@$(RUN) unit-lsu-random-$* $(LOGS) \
 	  $(LSU_TB) --seed $(call seed,lsu-random-$*) +SEED=$(call seed,lsu-random-$*) +RANDOM=$*
+
+test-unit-lsu-replace test-unit-lsu-drain-slm: test-unit-lsu-%:
+	@$(RUN) unit-lsu-$* $(LOGS) \
+	  $(LSU_TB) --seed $(call seed,lsu-$*) +SEED=$(call seed,lsu-$*) +DIRECTED=$*
 
 # Top-level tests, each on its own named seed
 $(addprefix test-,$(filter-out %-c reset-mid,$(TOP_TESTS))): test-%:

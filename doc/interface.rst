@@ -1247,6 +1247,12 @@ Where requests meet
      - Both are served by the same fill, and only one read is made. A load
        of the other line of the region adds a read of that line to the
        same miss entry.
+   * - Fill into a set whose four ways hold valid lines
+     - The L1 holds 32 KiB in 128 sets of four 64-byte lines, and address
+       bits 12:6 select the set. A fill takes an invalid way of the set if
+       there is one, and otherwise the way that pseudo-LRU replacement
+       picks. That way is never the one hit or filled last in the set,
+       unless a fill into the set was made in the cycle of that hit.
    * - Load of a line whose outstanding fill was overtaken by a write or an
        invalidation
      - The load waits until that fill has returned, then misses and reads

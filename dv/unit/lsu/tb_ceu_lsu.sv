@@ -808,6 +808,7 @@ module tb;
 
   `include "tb_ceu_lsu_case.svh"
   `include "tb_ceu_lsu_random.svh"
+  `include "tb_ceu_lsu_directed.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -834,8 +835,10 @@ module tb;
       run_case(case_path);
     end else if ($value$plusargs("RANDOM=%s", variant)) begin
       run_random(variant);
+    end else if ($value$plusargs("DIRECTED=%s", variant)) begin
+      run_directed(variant);
     end else begin
-      fail("give +CASE=FILE or +RANDOM=a|b");
+      fail("give +CASE=FILE, +RANDOM=a|b or +DIRECTED=replace|drain-slm");
     end
     $display("tb_ceu_lsu: %0d passed, %0d failed", checks, errors);
     $finish;
