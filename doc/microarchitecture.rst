@@ -540,7 +540,10 @@ than ``CEU_FAULT_KILL`` it also faults the context with that code and
 ``ADDR`` (``CEU_FSRC_LSU``). Requests of a draining context that are dropped
 before they reach memory are completed with ``ERR`` and ``CEU_FAULT_KILL``.
 The return unit takes pieces from ``ceu_lsu_l1``, ``ceu_lsu_slm`` and
-``ceu_lsu_coal`` on valid/ready pairs.
+``ceu_lsu_coal`` on valid/ready pairs. Inside ``ceu_lsu_l1`` a fill's piece
+is pushed first, then the lookup stage's, then a write completion, but a write
+completion that waited in one cycle is pushed in the next cycle unless a fill
+piece is pushed then or the piece queue is full.
 
 ``ceu_lsu_ret`` writes each piece of a load or atomic into the destination
 through the LSU register-file writer (``CEU_RFW_LSU``), with the piece's
