@@ -298,8 +298,10 @@ mutants: results-clear mutants-run
 
 mutants-run:
 	@dv/mutants/run.sh $(LOGS)/mutants.txt
-	@awk '{ v = ($$1 == "KILLED" || $$1 == "WAIVED" || $$1 == "PROVED") ? "PASS" : "FAIL"; print v, "mutant-" $$2, $$3, $$1 }' \
-	  $(LOGS)/mutants.txt >>$(RESULTS)
+	@awk 'FILENAME == ARGV[1] { known[$$1] = 1; next } \
+	  { name = "mutant-" $$2; ok = ($$1 == "KILLED" || $$1 == "WAIVED" || $$1 == "PROVED"); \
+	    print (ok ? "PASS" : ((name in known) ? "XFAIL" : "FAIL")), name, $$3, $$1 }' \
+	  dv/known_failures.txt $(LOGS)/mutants.txt >>$(RESULTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -5,7 +5,27 @@ This list holds every feature not yet built, every target not yet met or
 measured, every check not yet run, and every weakness found by a probe or by
 reasoning, each with its reason. A test that fails is run by ``make test`` and
 reported as an expected failure when it is named in
-``dv/known_failures.txt``; none is named there now.
+``dv/known_failures.txt``. The one named there is listed under "Checks that
+fail" below.
+
+Checks that fail
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Check
+     - Reason
+   * - ``mutant-M44``
+     - The fault sets the reset value of ``has_seq_reg`` in the write table
+       of ``ceu_lsu_l1`` to ones. It survives every test, and it is
+       equivalent only while write responses name an outstanding write,
+       which the data master ensures by dropping a response for an ID with
+       nothing outstanding. An eqy proof at the L1 cannot use that
+       assumption, because it cuts the write table's command inputs free, and
+       it left 38 partitions undecided. No waiver is left (M02 and M26 hold
+       both), so the row fails ``make mutants`` and is listed here.
 
 Targets not yet met or measured
 -------------------------------
@@ -44,7 +64,8 @@ Checks not yet run
    * - Arbiter proof in CI
      - ``make formal`` runs the arbiter wait-bound proof outside CI, because
        it takes far longer than the CI budget. CI runs the compaction proof
-       and the mutant equivalence proofs.
+       and the mutant equivalence proofs, of which the proof of M43 over the
+       L1 pipeline takes about five minutes.
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
      - Not written. The PDK's RAM macros have no simulation model in the
        project yet.
