@@ -139,9 +139,10 @@ Weaknesses
        the interface document (``launch-time``), but workgroups of many
        large warps still launch one warp after another.
    * - Thin timing margins
-     - By the synthesis estimate, ``ceu_c_top`` has 2 ps, ``ceu_lsu_slm`` 8
-       ps, ``ceu_msg`` 8 ps, ``ceu_opcoll`` 10 ps, ``ceu_simt`` 13 ps,
-       ``ceu_lsu_axi`` 16 ps, ``ceu_lsu_l1`` 20 ps and ``ceu_arbiter`` 21 ps.
+     - By the synthesis estimate, ``ceu_lsu_slm`` has 8 ps, ``ceu_opcoll``
+       10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps,
+       ``ceu_lsu_l1`` 20 ps, ``ceu_arbiter`` 21 ps, ``ceu_lsu`` 38 ps and
+       ``ceu_c_top`` 50 ps.
        With ideal clocks and unbuffered nets ``ceu_lsu_l1`` is 905 ps short on
        the path from its response register through the miss table to the
        data RAM address, and ``ceu_g_top`` 811 ps on a path from the message

@@ -96,10 +96,10 @@ clock by the synthesis tool's layout estimate for every unit and both tops.
 
 | Block | Cells | Registers | RAM macros | Slack |
 | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 809,532 | 147,739 | 281 | 107 ps |
-| `ceu_c_top` | 793,167 | 140,832 | 281 | 2 ps |
-| `ceu_lsu` | 374,190 | 67,963 | 119 | 81 ps |
-| `ceu_msg` | 34,621 | 8,996 | 0 | 8 ps |
+| `ceu_g_top` | 815,643 | 148,259 | 281 | 77 ps |
+| `ceu_c_top` | 800,060 | 141,349 | 281 | 50 ps |
+| `ceu_lsu` | 375,380 | 67,963 | 119 | 38 ps |
+| `ceu_msg` | 34,713 | 8,996 | 0 | 17 ps |
 
 The design has not been placed and routed as a whole; see
 `doc/known_issues.rst`.
