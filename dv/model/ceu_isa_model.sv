@@ -142,7 +142,8 @@ class ceu_warp_model;
     // Four-register operands of the message instructions start at a multiple of 4
     if (op == `CEU_OP_SAMPLE && instr[9:8] != 2'b00) return 1;
     if (op == `CEU_OP_RTWRITE && instr[17:16] != 2'b00) return 1;
-    // The load-store and message units are not built yet, so their operations fault as illegal
+    // A model run without the memory or sampler side predicts these operations as illegal;
+    // the scoreboard sets lsu_built for every test, and the message tests set msg_built
     if (op[7:5] == `CEU_CLASS_LSU && !lsu_built) return 1;
     if (op[7:5] == `CEU_CLASS_MSG && !msg_built) return 1;
     return 0;
