@@ -266,14 +266,35 @@ class ceu_tests_mem extends ceu_test_lib;
     for (int w = 0; w < warps; w++) preload_lines(env, global_base + 32'h1_0000 * w, 18, 1);
   endtask
 
-  // ------------------------------------------------------------------
-  // mem-bandwidth: unit-stride loads from 16 warps at 170 cycles
-  // ------------------------------------------------------------------
-  static task bandwidth(ceu_env env);
+  // A loop of unit-stride b32 loads of `unroll` lines from r0 into r8 upwards, run
+  // `iterations` times, with r0 stepped by `advance` bytes after each pass
+  static function ceu_prog load_loop(ceu_env env, int unroll, int iterations, int advance);
     ceu_prog prog = env.new_program();
     int loop_at;
     int break_at;
     logic [31:0] body;
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < unroll; i++)
+    void'(prog.add(ceu_prog::ld(8 + i, 0, 64 * i, `CEU_SIZE_B32)));
+    if (advance != 0) void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, advance)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // mem-bandwidth: unit-stride loads from 16 warps at 170 cycles
+  // ------------------------------------------------------------------
+  static task bandwidth(ceu_env env);
+    ceu_prog prog;
     int iterations = 24;
     int unroll = 6;
     real figure;
@@ -285,20 +306,7 @@ class ceu_tests_mem extends ceu_test_lib;
     mem_setup(env, 1);
 
     // Each iteration loads six lines of the warp's own stream
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
-    for (int i = 0; i < unroll; i++)
-    void'(prog.add(ceu_prog::ld(8 + i, 0, 64 * i, `CEU_SIZE_B32)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, 64 * unroll)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    prog = load_loop(env, unroll, iterations, 64 * unroll);
 
     for (int w = 0; w < 16; w++)
       preload_lines(env, stream_base + 32'h1_0000 * w, unroll * iterations, 0);
@@ -326,10 +334,7 @@ class ceu_tests_mem extends ceu_test_lib;
   // ------------------------------------------------------------------
   static task drr_lsu(ceu_env env);
     int weights[4] = '{4, 2, 1, 1};
-    ceu_prog prog = env.new_program();
-    int loop_at;
-    int break_at;
-    logic [31:0] body;
+    ceu_prog prog;
     int iterations;
     int unroll = 22;
     longint unsigned first;
@@ -347,19 +352,7 @@ class ceu_tests_mem extends ceu_test_lib;
     // Each warp reloads the same 22 lines. The warps' lines lie 64 KiB apart, so line i of
     // every warp falls in one 4-way set and the loads keep missing: the memory side is the
     // bottleneck, and the loop control is a small part of the work.
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
-    for (int i = 0; i < unroll; i++)
-    void'(prog.add(ceu_prog::ld(8 + i, 0, 64 * i, `CEU_SIZE_B32)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    prog = load_loop(env, unroll, iterations, 0);
 
     for (int w = 0; w < 16; w++) preload_lines(env, stream_base + 32'h1_0000 * w, unroll, 0);
     for (int w = 0; w < 16; w++) begin
