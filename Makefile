@@ -40,7 +40,8 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   mem-ref-selftest mem-bandwidth mem-review-1 mem-review-2 mem-review-4 mem-r3 mem-r4 \
   mem-r5 mem-r10 mem-kill-slm mem-isolation mem-random-1 mem-random-2 mem-random-3 \
   mem-backpressure mem-reset mem-errors drr-lsu \
-  launch-time msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset
+  launch-time msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset \
+  mem-share-light mem-slm-block msg-sampler-block
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \

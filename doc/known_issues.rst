@@ -5,7 +5,7 @@ This list holds every feature not yet built, every target not yet met or
 measured, every check not yet run, and every weakness found by a probe or by
 reasoning, each with its reason. A test that fails is run by ``make test`` and
 reported as an expected failure when it is named in
-``dv/known_failures.txt``. The one named there is listed under "Checks that
+``dv/known_failures.txt``. Those named there are listed under "Checks that
 fail" below.
 
 Checks that fail
@@ -26,6 +26,26 @@ Checks that fail
        assumption, because it cuts the write table's command inputs free, and
        it left 38 partitions undecided. No waiver is left (M02 and M26 hold
        both), so the row fails ``make mutants`` and is listed here.
+   * - ``mem-share-light``
+     - Context 0 streams loads from 15 warps while one warp of context 1,
+       at equal weight, issues eight loads and waits for them with a FENCE.
+       Context 0 keeps 33% of the load-store rate it has alone (0.152
+       against 0.456 instructions per cycle), against at least 75%. This
+       fits the share hold on the load-store port (see Weaknesses), which
+       can hold a context that is ahead of another active one while the
+       other has nothing to issue.
+   * - ``mem-slm-block``
+     - Global loads of context 1 run at 14% of their rate alone (0.052
+       against 0.369 loads per cycle) while four warps of context 0 keep the
+       SLM queue full with atomics of 16 channels on one word, against at
+       least 75%. This fits the weakness "Slow SLM instructions hold global
+       ones" below.
+   * - ``msg-sampler-block``
+     - Global loads and stores of context 1 stop entirely (0 against 0.350
+       loads per cycle) while the sampler holds ``m_sampler_req_tready`` low
+       under four SAMPLEs of context 0, against at least 75%. This fits the
+       weakness "Message unit throughput" below, by which a SAMPLE that
+       finds its stream's packet waiting holds a load-store collector.
 
 Targets not yet met or measured
 -------------------------------

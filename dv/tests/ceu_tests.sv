@@ -34,12 +34,15 @@ class ceu_tests;
       "mem-reset": ceu_tests_mem::reset_traffic(env);
       "mem-errors": ceu_tests_mem::errors(env);
       "drr-lsu": ceu_tests_mem::drr_lsu(env);
+      "mem-share-light": ceu_tests_mem::share_light(env);
+      "mem-slm-block": ceu_tests_mem::slm_block(env);
       "msg-sample": ceu_tests_msg::msg_sample(env);
       "msg-rtwrite": ceu_tests_msg::msg_rtwrite(env);
       "msg-backpressure": ceu_tests_msg::msg_backpressure(env);
       "msg-kill": ceu_tests_msg::msg_kill(env);
       "msg-errors": ceu_tests_msg::msg_errors(env);
       "msg-reset": ceu_tests_msg::msg_reset(env);
+      "msg-sampler-block": ceu_tests_msg::msg_sampler_block(env);
       default: ceu_obs::error($sformatf("unknown test %s", name));
     endcase
     env.report(name);

@@ -267,8 +267,10 @@ class ceu_tests_mem extends ceu_test_lib;
   endtask
 
   // A loop of unit-stride b32 loads of `unroll` lines from r0 into r8 upwards, run
-  // `iterations` times, with r0 stepped by `advance` bytes after each pass
-  static function ceu_prog load_loop(ceu_env env, int unroll, int iterations, int advance);
+  // `iterations` times, with r0 stepped by `advance` bytes after each pass, and with a FENCE
+  // after the loads when `fence` is set
+  static function ceu_prog load_loop(ceu_env env, int unroll, int iterations, int advance,
+                                     bit fence = 0);
     ceu_prog prog = env.new_program();
     int loop_at;
     int break_at;
@@ -278,6 +280,7 @@ class ceu_tests_mem extends ceu_test_lib;
     body = prog.here();
     for (int i = 0; i < unroll; i++)
     void'(prog.add(ceu_prog::ld(8 + i, 0, 64 * i, `CEU_SIZE_B32)));
+    if (fence) void'(prog.add(ceu_prog::ctrl(`CEU_OP_FENCE)));
     if (advance != 0) void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, advance)));
     void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
     void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
@@ -1098,6 +1101,176 @@ class ceu_tests_mem extends ceu_test_lib;
       env.scoreboard.mem_faults_allowed[0] = 0;
       env.enable(0);
     end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Shared load-store port: rates of one context beside another
+  // ------------------------------------------------------------------
+
+  // Memory timing of the rate tests: 170 cycles to the first beat, no stalls
+  static function void rate_timing(ceu_env env);
+    env.mem.fixed_latency = 170;
+    env.mem.ar_stall_percent = 0;
+    env.mem.r_gap_percent = 0;
+    env.done.stall_percent = 0;
+    env.dispatch.gap_percent = 0;
+  endfunction
+
+  static function longint unsigned retired_of(ceu_env env, int ctx, bit loads_only);
+    if (loads_only) return env.scoreboard.loads_written[ctx] + env.scoreboard.loads_dropped[ctx];
+    return env.scoreboard.mem_retires_ctx[ctx];
+  endfunction
+
+  static task wait_launches(ceu_env env, longint unsigned count, string what);
+    int waited = 0;
+    while (env.scoreboard.launches < count && waited++ < 20000) @(posedge env.ctl_vif.clk);
+    ceu_obs::check(env.scoreboard.launches >= count, $sformatf(
+                   "%s: %0d warps launched, expected %0d", what, env.scoreboard.launches, count));
+  endtask
+
+  // Memory instructions (or loads alone) of a context retired per cycle over a window that
+  // starts `warmup` cycles after the call. No warp may end before the window closes, because
+  // the rate must be that of a saturated run.
+  static task retire_rate(ceu_env env, int ctx, bit loads_only, string what, int warmup,
+                          int window, output real rate);
+    longint unsigned ended = env.scoreboard.done_beats;
+    longint unsigned first;
+    repeat (warmup) @(posedge env.ctl_vif.clk);
+    first = retired_of(env, ctx, loads_only);
+    repeat (window) @(posedge env.ctl_vif.clk);
+    rate = real'(retired_of(env, ctx, loads_only) - first) / real'(window);
+    $display("[%0d] %s: context %0d retired %.4f %s per cycle over %0d cycles", ceu_obs::cycle,
+             what, ctx, rate, loads_only ? "loads" : "memory instructions", window);
+    ceu_obs::check(env.scoreboard.done_beats == ended, $sformatf(
+                   "%s: a warp ended inside the window, so the run was not saturated", what));
+  endtask
+
+  static task compare_rates(string test, real alone, real shared);
+    $display("%s: alone %.4f per cycle, shared %.4f per cycle, %.1f%% of alone", test, alone,
+             shared, (alone > 0.0) ? 100.0 * shared / alone : 0.0);
+    ceu_obs::check(alone > 0.0 && shared >= 0.75 * alone, $sformatf(
+                   "%s: shared rate %.4f is below 75%% of the rate alone (%.4f)", test, shared,
+                   alone));
+  endtask
+
+  // Warps of one program, each with its own stream at r0 (and output at r1, data in r2)
+  static task send_streams(ceu_env env, int ctx, ceu_prog prog, int warps, logic [31:0] base,
+                           int lines);
+    for (int w = 0; w < warps; w++) begin
+      logic [31:0] rows[$][16];
+      logic [31:0] row[16];
+      logic [31:0] stream = base + 32'h1_0000 * w;
+      preload_lines(env, stream, lines, 0);
+      lanes(row, stream, 4);
+      rows.push_back(row);
+      lanes(row, stream + 32'h8000, 4);
+      rows.push_back(row);
+      foreach (row[c]) row[c] = ceu_rand::next();
+      rows.push_back(row);
+      env.send(rows_packet(env, ctx, prog, 16'hFFFF, 4, rows));
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // mem-share-light: a busy stream beside one warp with eight loads at a time
+  // ------------------------------------------------------------------
+  static task share_light(ceu_env env);
+    int unroll = 6;
+    int iterations = 48;
+    ceu_prog stream = load_loop(env, unroll, iterations, 64 * unroll);
+    ceu_prog light = load_loop(env, 8, 64, 64 * 8, 1);
+    real alone;
+    real shared;
+    rate_timing(env);
+    mem_setup(env, 2);
+
+    // Context 0 alone
+    $display("[%0d] mem-share-light: context 0 alone", ceu_obs::cycle);
+    send_streams(env, 0, stream, 15, stream_base, unroll * iterations);
+    wait_launches(env, 15, "mem-share-light");
+    retire_rate(env, 0, 0, "mem-share-light alone", 1500, 5000, alone);
+    env.wait_done();
+    env.settle();
+
+    // The light warp first, then the same stream on new lines
+    $display("[%0d] mem-share-light: context 0 beside context 1", ceu_obs::cycle);
+    send_streams(env, 1, light, 1, stream_base + 32'h0800_0000, 8 * 64);
+    send_streams(env, 0, stream, 15, stream_base + 32'h1000_0000, unroll * iterations);
+    wait_launches(env, 31, "mem-share-light");
+    retire_rate(env, 0, 0, "mem-share-light shared", 1500, 5000, shared);
+    compare_rates("mem-share-light", alone, shared);
+    env.wait_done();
+  endtask
+
+  // ------------------------------------------------------------------
+  // mem-slm-block: global loads beside SLM atomics that keep the SLM queue full
+  // ------------------------------------------------------------------
+
+  // Atomic adds of all 16 channels on the warp's own SLM word at r1, `unroll` to a pass
+  static function ceu_prog slm_atomic_loop(ceu_env env, int unroll, int iterations);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < unroll; i++)
+    void'(prog.add(ceu_prog::atom(`CEU_ATOM_ADD, 16 + i, 1, 0, 8, 0, 1)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  static task slm_block(ceu_env env);
+    int unroll = 6;
+    int iterations = 64;
+    ceu_prog stream = load_loop(env, unroll, iterations, 64 * unroll);
+    ceu_prog atomics = slm_atomic_loop(env, 8, 20);
+    real alone;
+    real shared;
+    rate_timing(env);
+    mem_setup(env, 2);
+
+    // Context 1 alone
+    $display("[%0d] mem-slm-block: context 1 alone", ceu_obs::cycle);
+    send_streams(env, 1, stream, 12, stream_base, unroll * iterations);
+    wait_launches(env, 12, "mem-slm-block");
+    retire_rate(env, 1, 1, "mem-slm-block alone", 1500, 5000, alone);
+    env.wait_done();
+    env.settle();
+
+    // Four warps of context 0 fill the SLM queue before the stream starts again
+    $display("[%0d] mem-slm-block: context 1 beside SLM atomics of context 0", ceu_obs::cycle);
+    for (int w = 0; w < 4; w++) begin
+      logic [31:0] rows[$][16];
+      logic [31:0] row[16];
+      foreach (row[c]) row[c] = 0;
+      rows.push_back(row);
+      foreach (row[c]) row[c] = 4 * w;
+      rows.push_back(row);
+      for (int j = 2; j < 9; j++) begin
+        foreach (row[c]) row[c] = ceu_rand::range(1, 1000);
+        rows.push_back(row);
+      end
+      env.send(rows_packet(env, 0, atomics, 16'hFFFF, 4, rows));
+    end
+    wait_launches(env, 16, "mem-slm-block");
+    repeat (300) @(posedge env.ctl_vif.clk);
+    send_streams(env, 1, stream, 12, stream_base + 32'h1000_0000, unroll * iterations);
+    wait_launches(env, 28, "mem-slm-block");
+    retire_rate(env, 1, 1, "mem-slm-block shared", 1500, 5000, shared);
+    ceu_obs::check(env.scoreboard.mem_retires_ctx[0] < 4 * 8 * 20, $sformatf(
+                   "mem-slm-block: the SLM atomics of context 0 ended before the window closed"));
+    compare_rates("mem-slm-block", alone, shared);
+    env.wait_done();
+    slm_dump(env, 0, 0, 16);
   endtask
 
 endclass

@@ -410,4 +410,74 @@ class ceu_tests_msg extends ceu_test_lib;
       msg_final($sformatf("msg-reset after the %s reset", streams[stream]));
     end
   endtask
+  // ------------------------------------------------------------------
+  // msg-sampler-block: global loads and stores beside SAMPLEs the sampler holds off
+  // ------------------------------------------------------------------
+
+  // Unit-stride loads of six lines from r0 and stores of r2 to two lines at r1 in each pass
+  static function ceu_prog load_store_loop(ceu_env env, int iterations);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < 6; i++) void'(prog.add(ceu_prog::ld(8 + i, 0, 64 * i, `CEU_SIZE_B32)));
+    for (int i = 0; i < 2; i++) void'(prog.add(ceu_prog::st(1, 64 * i, 2, `CEU_SIZE_B32)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, 6 * 64)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 1, 1, 2 * 64)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  static task msg_sampler_block(ceu_env env);
+    int iterations = 64;
+    ceu_prog stream = load_store_loop(env, iterations);
+    ceu_prog sampling = one_sample_program(env);
+    logic [31:0] base = ceu_tests_mem::stream_base;
+    real alone;
+    real shared;
+    msg_setup(env, 2);
+    ceu_tests_mem::rate_timing(env);
+
+    // Context 1 alone
+    $display("[%0d] msg-sampler-block: context 1 alone", ceu_obs::cycle);
+    ceu_tests_mem::send_streams(env, 1, stream, 12, base, 6 * iterations);
+    ceu_tests_mem::wait_launches(env, 12, "msg-sampler-block");
+    ceu_tests_mem::retire_rate(env, 1, 1, "msg-sampler-block alone", 1500, 5000, alone);
+    env.wait_done();
+    env.settle();
+
+    // Four SAMPLEs of context 0 wait on a sampler that takes no request beat
+    $display("[%0d] msg-sampler-block: context 1 beside held SAMPLEs of context 0",
+             ceu_obs::cycle);
+    ceu_msg_agents::sampler.req_stall_percent = 100;
+    for (int w = 0; w < 4; w++) env.send(env.packet(0, sampling.base, 16'hFFFF, 3, 2));
+    ceu_tests_mem::wait_launches(env, 16, "msg-sampler-block");
+    repeat (300) @(posedge env.ctl_vif.clk);
+    ceu_tests_mem::send_streams(env, 1, stream, 12, base + 32'h1000_0000, 6 * iterations);
+    ceu_tests_mem::wait_launches(env, 28, "msg-sampler-block");
+    ceu_tests_mem::retire_rate(env, 1, 1, "msg-sampler-block shared", 1500, 5000, shared);
+    ceu_obs::check(ceu_msg_model::samples == 0 && ceu_msg_agents::sampler.requests == 0,
+                   $sformatf("msg-sampler-block: %0d SAMPLEs retired and %0d requests taken while the sampler held tready low",
+                             ceu_msg_model::samples, ceu_msg_agents::sampler.requests));
+    ceu_tests_mem::compare_rates("msg-sampler-block", alone, shared);
+
+    // Release the sampler, and every SAMPLE must complete
+    $display("[%0d] msg-sampler-block: sampler takes requests again", ceu_obs::cycle);
+    ceu_msg_agents::sampler.req_stall_percent = 0;
+    env.wait_done();
+    ceu_obs::check(ceu_msg_model::samples == 4 && ceu_msg_agents::sampler.responses == 4,
+                   $sformatf("msg-sampler-block: %0d SAMPLEs executed and %0d responses, expected 4",
+                             ceu_msg_model::samples, ceu_msg_agents::sampler.responses));
+    msg_final("msg-sampler-block");
+  endtask
 endclass
