@@ -43,7 +43,7 @@ Plan review
      - Enabling a context invalidates its L1 and I-cache lines and zeroes
        its SLM window. An APB command invalidates on demand, and kill-done
        waits for outstanding fills.
-     - ``r3-reenable`` (I-cache), ``mem-r3`` (L1 lines and a moved SLM window after a halt and re-enable over changed memory), ``unit-lsu-case_c_invalidate_during_fill``
+     - ``r3-reenable`` (I-cache), ``mem-r3`` (L1 lines and a moved SLM window after a halt and re-enable over changed memory), ``unit-lsu-case_c_invalidate_during_fill``, ``mem-kill-half`` (kill-done waits for the unrequested half of a region read)
    * - R4
      - An exclusive atomic retries forever on a slave without an exclusive
        monitor, or on an error response.

@@ -182,11 +182,6 @@ Weaknesses
        so a load that mixes bytes of two other warps' writes to one word is
        accepted. The word of an atomic that is dropped without returning its
        old value is left unchecked.
-   * - Kill-done and the load-store unit
-     - A planted fault that drops the load-store unit's busy term from
-       kill-done survives ``mem-kill-slm``, because live warps of the
-       context hide it except in the short gap while the unrequested half of
-       a region read is still arriving.
    * - Cases run at the load-store unit's ports
      - The ``same-cycle tag`` and ``same-cycle lookup`` steps of the ordering
        cases cannot be placed from the ports, so each such case is run 16

@@ -65,6 +65,13 @@ class ceu_mem_slave;
   int fixed_latency;
   // Hold every read response, so that a test can act while fills are in flight
   bit hold_reads;
+  // Hold the read burst at tail_addr after its first tail_beats beats, and note when its
+  // last beat is taken
+  bit tail_hold;
+  logic [31:0] tail_addr;
+  int tail_beats;
+  int tail_taken;
+  longint unsigned tail_last_at;
   bit trace;
 
   ceu_mem_region_t regions[$];
@@ -457,6 +464,11 @@ class ceu_mem_slave;
           vif.rvalid <= 0;
           @(posedge vif.clk);
         end
+        while (tail_hold && t.addr == tail_addr && beat >= tail_beats && gen == generation &&
+               !in_reset()) begin
+          vif.rvalid <= 0;
+          @(posedge vif.clk);
+        end
         if (gen != generation || in_reset()) break;
         vif.rvalid <= 1;
         vif.rid <= t.id;
@@ -467,6 +479,10 @@ class ceu_mem_slave;
         if (gen != generation || in_reset()) break;
         r_beats++;
         r_beat_cycles.push_back(now);
+        if (tail_hold && t.addr == tail_addr) begin
+          tail_taken = beat + 1;
+          if (beat == t.len - 1) tail_last_at = ceu_obs::cycle;
+        end
       end
       vif.rvalid <= 0;
       vif.rlast  <= 0;

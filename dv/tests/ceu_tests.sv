@@ -36,6 +36,7 @@ class ceu_tests;
       "drr-lsu": ceu_tests_mem::drr_lsu(env);
       "mem-share-light": ceu_tests_mem::share_light(env);
       "mem-slm-block": ceu_tests_mem::slm_block(env);
+      "mem-kill-half": ceu_tests_mem::kill_half(env);
       "msg-sample": ceu_tests_msg::msg_sample(env);
       "msg-rtwrite": ceu_tests_msg::msg_rtwrite(env);
       "msg-backpressure": ceu_tests_msg::msg_backpressure(env);

@@ -1273,4 +1273,72 @@ class ceu_tests_mem extends ceu_test_lib;
     slm_dump(env, 0, 0, 16);
   endtask
 
+  // ------------------------------------------------------------------
+  // mem-kill-half: kill-done waits for the unrequested half of a region read
+  // ------------------------------------------------------------------
+
+  // Kill-done and HALTED of context 0 must wait for the last beat of the held burst
+  static task poll_kill_done(ceu_env env, int cycles, output bit seen);
+    logic [31:0] status;
+    logic [31:0] state;
+    longint unsigned stop_at = ceu_obs::cycle + cycles;
+    seen = 0;
+    while (ceu_obs::cycle < stop_at && !seen) begin
+      env.apb.read(`CEU_REG_IRQ_STATUS, status);
+      env.apb.read(`CEU_REG_CTX_STATE, state);
+      seen = status[4] || state[1:0] == `CEU_CTX_HALTED;
+      if (seen)
+        ceu_obs::check(env.mem.tail_last_at != 0, $sformatf(
+                       "mem-kill-half: kill-done (IRQ_STATUS %h, CTX_STATE %h) with %0d of 4 beats of the region read taken",
+                       status, state, env.mem.tail_taken));
+    end
+  endtask
+
+  static task kill_half(ceu_env env);
+    ceu_prog reader = line_reader(env, 1);
+    logic [31:0] region = global_base + 32'h5000;
+    logic [31:0] value;
+    bit seen;
+    int waited = 0;
+    mem_setup(env, 1);
+    preload_lines(env, region, 2, 0);
+
+    // A full load of the lower line bursts the region; only that line's two beats return
+    env.mem.tail_addr = region;
+    env.mem.tail_beats = 2;
+    env.mem.tail_hold = 1;
+    read_lines(env, 0, reader, region);
+    env.wait_done();
+    ceu_obs::check(env.mem.count(region + 64, 0, 0) == 1 && env.mem.tail_taken == 2, $sformatf(
+                   "mem-kill-half: the load made no held region read (%0d reads of the upper line, %0d beats taken)",
+                   env.mem.count(region + 64, 0, 0), env.mem.tail_taken));
+    ceu_obs::check(env.mem.reads_outstanding(0) == 1, $sformatf(
+                   "mem-kill-half: %0d reads outstanding after the warp ended, expected the region read",
+                   env.mem.reads_outstanding(0)));
+
+    // Kill with the upper line still on its way, then let its beats come one at a time
+    $display("[%0d] mem-kill-half: kill context 0 with the upper line held", ceu_obs::cycle);
+    env.scoreboard.killed[0]   = 1;
+    env.scoreboard.draining[0] = 1;
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_KILL);
+    poll_kill_done(env, 400, seen);
+    env.mem.tail_beats = 3;
+    while (env.mem.tail_taken < 3 && waited++ < 1000) @(posedge env.ctl_vif.clk);
+    ceu_obs::check(env.mem.tail_taken == 3, "mem-kill-half: beat 2 of the region read not taken");
+    if (!seen) poll_kill_done(env, 200, seen);
+    $display("[%0d] mem-kill-half: last beat released", ceu_obs::cycle);
+    env.mem.tail_beats = 4;
+    if (!seen) poll_kill_done(env, 2000, seen);
+    ceu_obs::check(seen && env.mem.tail_last_at != 0, $sformatf(
+                   "mem-kill-half: kill-done %0d, last beat taken in cycle %0d", seen,
+                   env.mem.tail_last_at));
+    $display("[%0d] mem-kill-half: last beat taken in cycle %0d, kill-done seen", ceu_obs::cycle,
+             env.mem.tail_last_at);
+    env.mem.tail_hold = 0;
+    wait_state(env, 0, `CEU_CTX_HALTED);
+    read_reg(env, 0, `CEU_REG_C_FCAUSE, value);
+    ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_KILL, $sformatf(
+                   "mem-kill-half: kill record %h", value));
+  endtask
+
 endclass
