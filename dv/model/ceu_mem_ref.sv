@@ -3,24 +3,30 @@
 // The order between warps is free, apart from each warp's own program order
 // and the rules of the load-store ordering document, so every memory word is
 // checked against every outcome that some order allows, not against one
-// order. The checks accept these outcomes:
+// order. The unit of the search is an aligned 8-byte pair of words, because an
+// aligned access of one channel, b64 included, is single-copy atomic. The
+// checks accept these outcomes:
 //
-// * A word written during an epoch (the time between two settle points, at
-//   which the test has no memory instruction in flight) must end at a value
-//   that some interleaving of the warps' writes reaches. Each warp's writes
-//   and atomics keep their program order, and the channels of one
-//   instruction keep channel order. An atomic fits at a point of the
-//   interleaving only where the word equals the value it returned. A write of
-//   an instruction that was dropped or faulted may be left out.
-// * Each loaded byte must be the latest earlier write of the loading warp to
-//   that byte (or the value at the start of the epoch when there is none), or
-//   any write of another warp to it in the same epoch. Bytes are checked one
-//   by one, so a load that mixes bytes of two other warps' writes to one word
-//   is accepted.
+// * The writes of an epoch (the time between two settle points, at which the
+//   test has no memory instruction in flight) to a pair are placed in one
+//   interleaving. Each warp's writes keep their program order, and the
+//   channels of one instruction on the pair form one step in channel order
+//   that no other write enters. An atomic channel fits only where its word
+//   equals the value it returned. A step of an instruction that was dropped
+//   or faulted may be left out, so an abandoned atomic leaves its word at the
+//   old value or at the value after the whole atomic.
+// * A load must see a state of the pair that some interleaving passes
+//   through, after every step of its own warp that comes before it in
+//   program order and before every later one. Its bytes are compared as a
+//   whole, so a load that mixes bytes of two writes that each covered them is
+//   refused.
 // * At a settle point, global words are compared with the memory model's
 //   backing store, and the SLM words take every final value that the epoch
 //   allows. SLM never enabled holds any value. Enabling a context zeroes its
 //   window.
+//
+// The order of an access is its instruction's position in the warp times 32
+// plus its channel.
 
 typedef struct {
   int warp;
@@ -34,6 +40,8 @@ typedef struct {
   logic [31:0] src2;
   bit old_valid;
   logic [31:0] old;
+  // Upper word of its pair, set when a pair is searched
+  bit half;
 } ceu_mem_write_t;
 
 typedef struct {
@@ -42,6 +50,9 @@ typedef struct {
   logic [3:0] mask;
   logic [31:0] value;
   string where;
+  // Bytes and value in the pair of words, when a pair is searched
+  logic [7:0] pair_mask;
+  logic [63:0] pair_value;
 } ceu_mem_read_t;
 
 typedef struct {
@@ -69,12 +80,22 @@ class ceu_mem_ref;
   longint unsigned atomics_logged;
   longint unsigned words_open;
 
-  // Search state of one word
+  // Search state of one pair: every writing warp's steps in program order, each step a run
+  // of events, and the states seen at each warp's step count
   ceu_mem_write_t order_events[$];
-  int order_first[$];
-  int order_count[$];
+  int step_first[$];
+  int step_size[$];
+  bit step_optional[$];
+  longint step_order[$];
+  int warp_ids[$];
+  int warp_first[$];
+  int warp_steps[$];
   bit order_seen[string];
-  ceu_mem_state_t order_finals[$];
+  logic [71:0] order_finals[$];
+  bit seen_at[int][int][logic [71:0]];
+  bit seen_any[logic [71:0]];
+  bit record_seen;
+  longint settle_actual[longint];
   int order_steps;
   bit order_overflow;
 
@@ -204,6 +225,7 @@ class ceu_mem_ref;
     w.src2 = 0;
     w.old_valid = 0;
     w.old = 0;
+    w.half = 0;
     writes[word_key].push_back(w);
   endfunction
 
@@ -222,6 +244,7 @@ class ceu_mem_ref;
     w.src2 = src2;
     w.old_valid = old_valid;
     w.old = old;
+    w.half = 0;
     writes[word_key].push_back(w);
     atomics_logged++;
   endfunction
@@ -234,6 +257,8 @@ class ceu_mem_ref;
     r.mask = mask;
     r.value = value;
     r.where = where;
+    r.pair_mask = 0;
+    r.pair_value = 0;
     reads[word_key].push_back(r);
   endfunction
 
@@ -253,16 +278,20 @@ class ceu_mem_ref;
   endfunction
 
   // Close the epoch: check every read, and every written word against its final value
-  // (actual_known set: the value in memory now), then start a new epoch
+  // (global_actual: the value in memory now), then start a new epoch
   function void settle(longint global_actual[longint]);
-    longint keys[$];
     ceu_mem_state_t states[$];
-    ceu_mem_write_t list[$];
-    foreach (reads[k]) check_reads(k);
+    bit pairs[longint];
 
-    // Global words that nothing wrote keep their value
+    foreach (writes[k]) pairs[k & ~longint'(7)] = 1;
+    foreach (reads[k]) pairs[k & ~longint'(7)] = 1;
+    settle_actual = global_actual;
+    foreach (pairs[pair]) settle_pair(pair);
+
+    // Global words of pairs that nothing wrote keep their value, and loads of the epoch
+    // may still have seen an older one
     foreach (global_actual[k]) begin
-      if (writes.exists(k)) continue;
+      if (writes.exists(k) || writes.exists(k ^ 4)) continue;
       begin
         bit kept = 0;
         starts(k, states);
@@ -277,60 +306,80 @@ class ceu_mem_ref;
         end
       end
     end
-
-    foreach (writes[k]) keys.push_back(k);
-    foreach (keys[i]) begin
-      longint k = keys[i];
-      bit open_value = 0;
-      words_settled++;
-
-      // A dropped atomic that returned nothing may or may not have landed, and its value is not
-      // known, so the word is not checked and holds any value (SLM) or what memory holds (global)
-      list = writes[k];
-      foreach (list[j]) if (list[j].atomic && !list[j].old_valid) open_value = 1;
-      if (open_value) begin
-        words_open++;
-        if (k[32]) start.delete(k);
-        else begin
-          ceu_mem_state_t actual;
-          actual.value = global_actual.exists(k) ? global_actual[k] : 32'd0;
-          actual.known = 4'hF;
-          start[k] = {actual};
-        end
-        continue;
-      end
-      finals(k);
-      if (order_overflow) begin
-        errors.push_back($sformatf("%s: the order of %0d writes was not decided in %0d steps",
-                                   key_name(k), writes[k].size(), budget));
-        start.delete(k);
-        continue;
-      end
-      if (!k[32]) begin
-        ceu_mem_state_t actual;
-        bit found = 0;
-        actual.value = global_actual.exists(k) ? global_actual[k] : 32'd0;
-        actual.known = 4'hF;
-        foreach (order_finals[f])
-        if (((order_finals[f].value ^ actual.value) & byte_mask(order_finals[f].known)) == 0)
-          found = 1;
-        if (!found)
-          errors.push_back($sformatf("%s: memory holds %h, which no order of %0d writes reaches%s",
-                                     key_name(k), actual.value, writes[k].size(),
-                                     finals_text()));
-        start[k] = {actual};
-      end else begin
-        bit partial = 0;
-        foreach (order_finals[f]) if (order_finals[f].known != 4'hF) partial = 1;
-        if (order_finals.size() == 0)
-          errors.push_back($sformatf("%s: no order of %0d writes fits the atomics' returns%s",
-                                     key_name(k), writes[k].size(), write_text(k)));
-        if (partial || order_finals.size() == 0) start.delete(k);
-        else start[k] = order_finals;
-      end
-    end
     writes.delete();
     reads.delete();
+  endfunction
+
+  // Search one pair, check its loads, and settle its written words
+  function void settle_pair(longint pair);
+    ceu_mem_read_t loads[$];
+    build_steps(pair);
+    pair_reads(pair, loads);
+    record_seen = loads.size() > 0;
+    search(pair);
+    if (order_overflow) begin
+      errors.push_back($sformatf("%s: the order of %0d steps was not decided in %0d steps",
+                                 key_name(pair), step_first.size(), budget));
+      start.delete(pair);
+      start.delete(pair + 4);
+      return;
+    end
+    foreach (loads[i]) check_read(pair, loads[i]);
+    for (int half = 0; half < 2; half++) begin
+      longint k = pair + 4 * half;
+      if (writes.exists(k)) settle_word(k, half);
+    end
+
+    // The unwritten word of a written global pair was compared with the pair
+    for (int half = 0; half < 2; half++) begin
+      longint k = pair + 4 * half;
+      ceu_mem_state_t actual;
+      if (k[32] || writes.exists(k) || !writes.exists(k ^ 4)) continue;
+      actual.value = settle_actual.exists(k) ? settle_actual[k] : 32'd0;
+      actual.known = 4'hF;
+      if (actual.value != 0 || start.exists(k)) start[k] = {actual};
+    end
+  endfunction
+
+  function void settle_word(longint k, int half);
+    words_settled++;
+    if (!k[32]) begin
+      ceu_mem_state_t actual;
+      logic [63:0] pair_value;
+      bit found = 0;
+      longint other = k ^ 4;
+      pair_value[32*half+:32] = settle_actual.exists(k) ? settle_actual[k] : 32'd0;
+      pair_value[32*(1-half)+:32] = settle_actual.exists(other) ? settle_actual[other] : 32'd0;
+      foreach (order_finals[f])
+      if (((order_finals[f][63:0] ^ pair_value) & byte_mask8(order_finals[f][71:64])) == 0)
+        found = 1;
+      if (!found)
+        errors.push_back($sformatf("%s: memory holds %h (pair %h), which no order of %0d steps reaches%s",
+                                   key_name(k), pair_value[32*half+:32], pair_value,
+                                   step_first.size(), finals_text()));
+      actual.value = pair_value[32*half+:32];
+      actual.known = 4'hF;
+      start[k] = {actual};
+    end else begin
+      ceu_mem_state_t values[$];
+      bit partial = 0;
+      if (order_finals.size() == 0)
+        errors.push_back($sformatf("%s: no order of %0d steps fits the atomics' returns%s",
+                                   key_name(k), step_first.size(), write_text(k)));
+      foreach (order_finals[f]) begin
+        ceu_mem_state_t state;
+        bit known_before = 0;
+        state.value = order_finals[f][32*half+:32];
+        state.known = order_finals[f][64+4*half+:4];
+        if (state.known != 4'hF) partial = 1;
+        foreach (values[v])
+        if (values[v].value == state.value && values[v].known == state.known) known_before = 1;
+        if (!known_before) values.push_back(state);
+      end
+      if (partial) words_open++;
+      if (partial || values.size() == 0) start.delete(k);
+      else start[k] = values;
+    end
   endfunction
 
   static function logic [31:0] byte_mask(logic [3:0] mask);
@@ -339,14 +388,18 @@ class ceu_mem_ref;
     return bits;
   endfunction
 
+  static function logic [63:0] byte_mask8(logic [7:0] mask);
+    return {byte_mask(mask[7:4]), byte_mask(mask[3:0])};
+  endfunction
+
   function string finals_text();
-    string text = ", reachable:";
+    string text = ", reachable pairs:";
     foreach (order_finals[f]) begin
       if (f == 8) begin
         text = {text, " ..."};
         break;
       end
-      text = {text, $sformatf(" %h", order_finals[f].value)};
+      text = {text, $sformatf(" %h/%h", order_finals[f][63:0], order_finals[f][71:64])};
     end
     return text;
   endfunction
@@ -370,48 +423,128 @@ class ceu_mem_ref;
     return text;
   endfunction
 
-  // Final values that some interleaving of the epoch's writes reaches
-  function void finals(longint k);
-    ceu_mem_state_t states[$];
-    int warps[$];
-    int idx[];
-    ceu_mem_write_t list[$] = writes[k];
+  // Group the pair's writes by warp, and each warp's by instruction, in program order
+  function void build_steps(longint pair);
+    ceu_mem_write_t list[$];
     order_events = {};
-    order_first = {};
-    order_count = {};
-    order_seen.delete();
-    order_finals = {};
-    order_steps = 0;
-    order_overflow = 0;
-
-    // Group by warp, each in program order
-    foreach (list[i]) begin
-      bit known = 0;
-      foreach (warps[w]) if (warps[w] == list[i].warp) known = 1;
-      if (!known) warps.push_back(list[i].warp);
+    step_first = {};
+    step_size = {};
+    step_optional = {};
+    step_order = {};
+    warp_ids = {};
+    warp_first = {};
+    warp_steps = {};
+    for (int half = 0; half < 2; half++) begin
+      longint k = pair + 4 * half;
+      ceu_mem_write_t word_writes[$];
+      if (!writes.exists(k)) continue;
+      word_writes = writes[k];
+      foreach (word_writes[i]) begin
+        ceu_mem_write_t w = word_writes[i];
+        bit known = 0;
+        w.half = half;
+        list.push_back(w);
+        foreach (warp_ids[j]) if (warp_ids[j] == w.warp) known = 1;
+        if (!known) warp_ids.push_back(w.warp);
+      end
     end
-    foreach (warps[w]) begin
+    foreach (warp_ids[j]) begin
       ceu_mem_write_t own[$];
-      foreach (list[i]) if (list[i].warp == warps[w]) own.push_back(list[i]);
-      own.sort(x) with (x.order);
-      order_first.push_back(order_events.size());
-      order_count.push_back(own.size());
-      foreach (own[i]) order_events.push_back(own[i]);
+      foreach (list[i]) if (list[i].warp == warp_ids[j]) own.push_back(list[i]);
+      own.sort(x) with (2 * x.order + x.half);
+      warp_first.push_back(step_first.size());
+      foreach (own[i]) begin
+        if (i == 0 || (own[i].order >> 5) != (own[i-1].order >> 5)) begin
+          step_first.push_back(order_events.size());
+          step_size.push_back(0);
+          step_optional.push_back(1);
+          step_order.push_back(own[i].order);
+        end
+        order_events.push_back(own[i]);
+        step_size[$]++;
+        if (!own[i].optional || (own[i].atomic && own[i].old_valid)) step_optional[$] = 0;
+      end
+      warp_steps.push_back(step_first.size() - warp_first[$]);
     end
-
-    idx = new[warps.size()];
-    foreach (idx[w]) idx[w] = 0;
-    starts(k, states);
-    if (states.size() == 0) begin
-      ceu_mem_state_t unknown;
-      unknown.value = 0;
-      unknown.known = 0;
-      states.push_back(unknown);
-    end
-    foreach (states[s]) explore(idx, states[s].value, states[s].known);
   endfunction
 
-  function void explore(int idx[], logic [31:0] current, logic [3:0] known);
+  // The pair's loads, the two words of a b64 load joined into one
+  function void pair_reads(longint pair, output ceu_mem_read_t loads[$]);
+    int index[longint];
+    loads = {};
+    for (int half = 0; half < 2; half++) begin
+      longint k = pair + 4 * half;
+      ceu_mem_read_t word_reads[$];
+      if (!reads.exists(k)) continue;
+      word_reads = reads[k];
+      foreach (word_reads[i]) begin
+        ceu_mem_read_t r = word_reads[i];
+        longint name = (longint'(r.warp) << 40) ^ r.order;
+        ceu_mem_read_t joined;
+        if (!index.exists(name)) begin
+          joined = r;
+          joined.mask = 0;
+          joined.value = 0;
+          joined.pair_mask = 0;
+          joined.pair_value = 0;
+          index[name] = loads.size();
+          loads.push_back(joined);
+        end
+        joined = loads[index[name]];
+        joined.pair_mask[4*half+:4] |= r.mask;
+        joined.pair_value[32*half+:32] |= r.value & byte_mask(r.mask);
+        loads[index[name]] = joined;
+      end
+    end
+  endfunction
+
+  // Apply one step to a pair state; an atomic channel whose return does not fit fails it
+  function bit apply_step(int step, inout logic [63:0] value, inout logic [7:0] known);
+    for (int i = step_first[step]; i < step_first[step] + step_size[step]; i++) begin
+      ceu_mem_write_t e = order_events[i];
+      logic [31:0] current = value[32*e.half+:32];
+      logic [3:0] current_known = known[4*e.half+:4];
+      if (e.atomic && e.old_valid) begin
+        if (((current ^ e.old) & byte_mask(current_known)) != 0) return 0;
+        value[32*e.half+:32] = atomic_op(e.func, e.old, e.src1, e.src2);
+        known[4*e.half+:4] = 4'hF;
+      end else if (e.atomic) begin
+        value[32*e.half+:32] = atomic_op(e.func, current, e.src1, e.src2);
+        known[4*e.half+:4] = (current_known == 4'hF) ? 4'hF : 4'h0;
+      end else begin
+        value[32*e.half+:32] = (current & ~byte_mask(e.mask)) | (e.value & byte_mask(e.mask));
+        known[4*e.half+:4] = current_known | e.mask;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Every interleaving from every start state of the pair
+  function void search(longint pair);
+    ceu_mem_state_t low[$];
+    ceu_mem_state_t high[$];
+    ceu_mem_state_t unknown;
+    int idx[];
+    order_seen.delete();
+    order_finals = {};
+    seen_at.delete();
+    seen_any.delete();
+    order_steps = 0;
+    order_overflow = 0;
+    idx = new[warp_ids.size()];
+    foreach (idx[w]) idx[w] = 0;
+    unknown.value = 0;
+    unknown.known = 0;
+    starts(pair, low);
+    starts(pair + 4, high);
+    if (low.size() == 0) low.push_back(unknown);
+    if (high.size() == 0) high.push_back(unknown);
+    foreach (low[l])
+    foreach (high[h])
+    explore(idx, {high[h].value, low[l].value}, {high[h].known, low[l].known});
+  endfunction
+
+  function void explore(int idx[], logic [63:0] current, logic [7:0] known);
     string state_key = $sformatf("%h/%h", current, known);
     bit done = 1;
     if (order_overflow) return;
@@ -423,103 +556,59 @@ class ceu_mem_ref;
     foreach (idx[w]) state_key = {state_key, $sformatf(",%0d", idx[w])};
     if (order_seen.exists(state_key)) return;
     order_seen[state_key] = 1;
+    if (record_seen) begin
+      seen_any[{known, current}] = 1;
+      foreach (idx[w]) seen_at[w][idx[w]][{known, current}] = 1;
+    end
 
     foreach (idx[w]) begin
-      ceu_mem_write_t e;
       int next[];
-      logic [31:0] value;
-      logic [3:0] value_known;
-      if (idx[w] >= order_count[w]) continue;
+      int step;
+      logic [63:0] value = current;
+      logic [7:0] value_known = known;
+      if (idx[w] >= warp_steps[w]) continue;
       done = 0;
-      e = order_events[order_first[w]+idx[w]];
+      step = warp_first[w] + idx[w];
       next = idx;
       next[w]++;
-      if (e.optional) explore(next, current, known);
-      if (e.atomic) begin
-        if (e.old_valid) begin
-          if (((current ^ e.old) & byte_mask(known)) != 0) continue;
-          value = atomic_op(e.func, e.old, e.src1, e.src2);
-          value_known = 4'hF;
-        end else begin
-          value = atomic_op(e.func, current, e.src1, e.src2);
-          value_known = (known == 4'hF) ? 4'hF : 4'h0;
-        end
-      end else begin
-        value = (current & ~byte_mask(e.mask)) | (e.value & byte_mask(e.mask));
-        value_known = known | e.mask;
-      end
-      explore(next, value, value_known);
+      if (step_optional[step]) explore(next, current, known);
+      if (apply_step(step, value, value_known)) explore(next, value, value_known);
     end
 
     if (done) begin
-      ceu_mem_state_t final_state;
-      foreach (order_finals[f])
-      if (order_finals[f].value == current && order_finals[f].known == known) return;
-      final_state.value = current;
-      final_state.known = known;
-      order_finals.push_back(final_state);
+      foreach (order_finals[f]) if (order_finals[f] == {known, current}) return;
+      order_finals.push_back({known, current});
     end
   endfunction
 
-  // Every loaded byte against the writes that may have landed before it
-  function void check_reads(longint k);
-    ceu_mem_state_t states[$];
-    ceu_mem_read_t list[$] = reads[k];
-    ceu_mem_write_t written[$];
-    if (writes.exists(k)) written = writes[k];
-    starts(k, states);
-    foreach (list[i]) begin
-      ceu_mem_read_t r = list[i];
-      reads_checked++;
-      for (int b = 0; b < 4; b++) begin
-        logic [7:0] seen = r.value[8*b+:8];
-        bit any = 0;
-        bit ok = 0;
-        bit closed = 0;
-        ceu_mem_write_t own[$];
-        string allowed = "";
-        if (!r.mask[b]) continue;
-
-        // Own writes, latest first, down to the first that certainly landed
-        foreach (written[i2])
-        if (written[i2].warp == r.warp && written[i2].order < r.order && written[i2].mask[b])
-          own.push_back(written[i2]);
-        own.rsort(x) with (x.order);
-        foreach (own[j]) begin
-          if (own[j].atomic && !own[j].old_valid) any = 1;
-          else begin
-            if (own[j].value[8*b+:8] == seen) ok = 1;
-            allowed = {allowed, $sformatf(" %h", own[j].value[8*b+:8])};
-          end
-          if (!own[j].optional) begin
-            closed = 1;
-            break;
-          end
-        end
-        if (!closed) begin
-          if (states.size() == 0) any = 1;
-          foreach (states[s]) begin
-            if (!states[s].known[b]) any = 1;
-            else if (states[s].value[8*b+:8] == seen) ok = 1;
-            allowed = {allowed, $sformatf(" %h", states[s].value[8*b+:8])};
-          end
-        end
-
-        // Any write of another warp
-        foreach (written[i2]) begin
-          ceu_mem_write_t w = written[i2];
-          if (w.warp == r.warp || !w.mask[b]) continue;
-          if (w.atomic && !w.old_valid) any = 1;
-          else begin
-            if (w.value[8*b+:8] == seen) ok = 1;
-            allowed = {allowed, $sformatf(" %h", w.value[8*b+:8])};
-          end
-        end
-        if (!(ok || any))
-          errors.push_back($sformatf("%s: byte %0d of %s read %h, allowed%s", r.where, b,
-                                     key_name(k), seen, allowed));
+  // A load against the pair states its warp can see at its point in program order
+  function void check_read(longint pair, ceu_mem_read_t r);
+    int writer = -1;
+    int position = 0;
+    bit ok = 0;
+    logic [71:0] candidates[$];
+    string allowed = "";
+    reads_checked++;
+    foreach (warp_ids[w]) if (warp_ids[w] == r.warp) writer = w;
+    if (writer >= 0) begin
+      for (int s = 0; s < warp_steps[writer]; s++)
+        if (step_order[warp_first[writer]+s] < r.order) position = s + 1;
+      if (seen_at.exists(writer) && seen_at[writer].exists(position)) begin
+        bit bucket[logic [71:0]] = seen_at[writer][position];
+        foreach (bucket[state]) candidates.push_back(state);
       end
+    end else begin
+      foreach (seen_any[state]) candidates.push_back(state);
     end
+    foreach (candidates[i]) begin
+      logic [7:0] compared = r.pair_mask & candidates[i][71:64];
+      if (((candidates[i][63:0] ^ r.pair_value) & byte_mask8(compared)) == 0) ok = 1;
+      if (i < 8) allowed = {allowed, $sformatf(" %h/%h", candidates[i][63:0], candidates[i][71:64])};
+      else if (i == 8) allowed = {allowed, " ..."};
+    end
+    if (!ok)
+      errors.push_back($sformatf("%s: %s read %h (bytes %b of the pair), allowed pairs%s", r.where,
+                                 key_name(pair), r.pair_value, r.pair_mask, allowed));
   endfunction
 
 endclass

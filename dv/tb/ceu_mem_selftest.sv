@@ -94,6 +94,72 @@ module ceu_mem_selftest;
     actual[x] = 32'h1235;
     settle_case(r, actual, 1, "word changed without a write");
 
+    // A load may not mix the bytes of two stores that each wrote the whole word
+    r = new();
+    actual.delete();
+    r.log_store(2, 32, x, 4'hF, 32'h1111_1111, 0);
+    r.log_store(3, 32, x, 4'hF, 32'h2222_2222, 0);
+    r.log_read(1, 32, x, 4'hF, 32'h1111_2222, "torn word");
+    actual[x] = 32'h2222_2222;
+    settle_case(r, actual, 1, "a load mixing the bytes of two stores");
+
+    // Byte stores of two warps may be seen together or alone
+    r = new();
+    r.log_store(2, 32, x, 4'h1, 32'h0000_00AA, 0);
+    r.log_store(3, 32, x, 4'h2, 32'h0000_BB00, 0);
+    r.log_read(1, 32, x, 4'hF, 32'h0000_BBAA, "both byte stores");
+    r.log_read(1, 64, x, 4'hF, 32'h0000_BB00, "one byte store");
+    actual[x] = 32'h0000_BBAA;
+    settle_case(r, actual, 0, "byte stores of two warps");
+
+    // A b64 load sees both words of one b64 store
+    r = new();
+    r.log_store(2, 32, x, 4'hF, 32'hA, 0);
+    r.log_store(2, 32, x + 4, 4'hF, 32'hB, 0);
+    r.log_store(3, 32, x, 4'hF, 32'hC, 0);
+    r.log_store(3, 32, x + 4, 4'hF, 32'hD, 0);
+    r.log_read(1, 32, x, 4'hF, 32'hA, "b64 load");
+    r.log_read(1, 32, x + 4, 4'hF, 32'hB, "b64 load");
+    actual[x] = 32'hC;
+    actual[x+4] = 32'hD;
+    settle_case(r, actual, 0, "a b64 load of one b64 store");
+    r = new();
+    r.log_store(2, 32, x, 4'hF, 32'hA, 0);
+    r.log_store(2, 32, x + 4, 4'hF, 32'hB, 0);
+    r.log_store(3, 32, x, 4'hF, 32'hC, 0);
+    r.log_store(3, 32, x + 4, 4'hF, 32'hD, 0);
+    r.log_read(1, 32, x, 4'hF, 32'hA, "torn b64 load");
+    r.log_read(1, 32, x + 4, 4'hF, 32'hD, "torn b64 load");
+    settle_case(r, actual, 1, "a b64 load mixing two b64 stores");
+
+    // A dropped atomic leaves the old value or the result of the whole atomic
+    foreach (actual[k]) actual[k] = 0;
+    for (int outcome = 0; outcome < 4; outcome++) begin
+      logic [31:0] final_values[4] = '{5, 11, 8, 11};
+      logic [31:0] seen_values[4] = '{11, 5, 5, 8};
+      r = new();
+      r.preload(32'h100, 5);
+      r.log_atomic(1, 32, x, `CEU_ATOM_ADD, 3, 0, 0, 0, 1);
+      r.log_atomic(1, 33, x, `CEU_ATOM_ADD, 3, 0, 0, 0, 1);
+      r.log_read(2, 32, x, 4'hF, seen_values[outcome], "beside a dropped atomic");
+      actual[x] = final_values[outcome];
+      settle_case(r, actual, outcome >= 2, $sformatf(
+                  "dropped atomic, memory %0d and a load of %0d", final_values[outcome],
+                  seen_values[outcome]));
+    end
+    r = new();
+    r.set_window(0, 0, 128);
+    r.zero_window(0);
+    r.log_atomic(1, 32, s, `CEU_ATOM_ADD, 3, 0, 0, 0, 1);
+    r.log_atomic(1, 33, s, `CEU_ATOM_ADD, 3, 0, 0, 0, 1);
+    actual.delete();
+    settle_case(r, actual, 0, "dropped SLM atomic");
+    r.log_read(2, 1, s, 4'hF, 32'd6, "SLM after a dropped atomic");
+    r.log_read(2, 2, s, 4'hF, 32'd0, "SLM after a dropped atomic");
+    settle_case(r, actual, 0, "SLM holds the old value or the whole atomic's");
+    r.log_read(2, 1, s, 4'hF, 32'd3, "SLM half of a dropped atomic");
+    settle_case(r, actual, 1, "SLM half of a dropped atomic");
+
     // SLM: channel-ordered atomics of one instruction, then the value in the next epoch
     r = new();
     r.zero_window(0);
@@ -118,7 +184,8 @@ module ceu_mem_selftest;
       for (int n = 0; n < 512; n++) begin
         int w;
         do w = ceu_rand::range(0, 3); while (next[w] == 128);
-        r.log_atomic(w, next[w], x, `CEU_ATOM_ADD, 32'(w * 1000 + next[w] + 1), 0, 1, value, 0);
+        r.log_atomic(w, 32 * next[w], x, `CEU_ATOM_ADD, 32'(w * 1000 + next[w] + 1), 0, 1, value,
+                     0);
         value += w * 1000 + next[w] + 1;
         next[w]++;
       end
