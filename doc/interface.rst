@@ -1242,6 +1242,11 @@ Where requests meet
        ``C_SLM_BASE`` up, and holds every SLM instruction of every context
        until it is done. Instructions of the context being enabled are held
        by dispatch and do not reach the SLM.
+   * - Accesses of one channel on the same bytes, global or SLM
+     - Every aligned access of one channel (1, 2, 4 or 8 bytes, b64
+       included) is single-copy atomic. A load that returns a byte of a
+       store or atomic returns, in every other byte it reads that this write
+       covered, the same write's value or a later one's.
    * - Load and an open store or atomic on one L1 line (same context)
      - The load waits until the write has its final response (the write
        response of a store, or the end of the atomic), then reads the line

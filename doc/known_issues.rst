@@ -177,11 +177,6 @@ Weaknesses
        of ``removed_reg``, which every launch overwrites before it is read.
        eqy runs on M02 decided every partition they reached and failed none,
        but did not finish within 15 minutes, so neither is proved.
-   * - Memory checks of the testbench
-     - A load is checked byte by byte against the values each byte may hold,
-       so a load that mixes bytes of two other warps' writes to one word is
-       accepted. The word of an atomic that is dropped without returning its
-       old value is left unchecked.
    * - Cases run at the load-store unit's ports
      - The ``same-cycle tag`` and ``same-cycle lookup`` steps of the ordering
        cases cannot be placed from the ports, so each such case is run 16
