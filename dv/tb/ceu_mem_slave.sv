@@ -213,6 +213,18 @@ class ceu_mem_slave;
     return count;
   endfunction
 
+  // Exclusive reads or writes of one context accepted and not yet answered
+  function int exclusive_outstanding(int user, bit write);
+    int count = 0;
+    if (write) begin
+      foreach (aw_open[i]) if (aw_open[i].user == user && aw_open[i].lock) count++;
+      foreach (writes[i, j]) if (writes[i][j].user == user && writes[i][j].lock) count++;
+    end else begin
+      foreach (reads[i, j]) if (reads[i][j].user == user && reads[i][j].lock) count++;
+    end
+    return count;
+  endfunction
+
   // ------------------------------------------------------------------
   // Access at the slave
   // ------------------------------------------------------------------

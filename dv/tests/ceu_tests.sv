@@ -37,6 +37,7 @@ class ceu_tests;
       "mem-share-light": ceu_tests_mem::share_light(env);
       "mem-slm-block": ceu_tests_mem::slm_block(env);
       "mem-kill-half": ceu_tests_mem::kill_half(env);
+      "mem-kill-atomic": ceu_tests_mem::kill_atomic(env);
       "msg-sample": ceu_tests_msg::msg_sample(env);
       "msg-rtwrite": ceu_tests_msg::msg_rtwrite(env);
       "msg-backpressure": ceu_tests_msg::msg_backpressure(env);

@@ -1341,4 +1341,71 @@ class ceu_tests_mem extends ceu_test_lib;
                    "mem-kill-half: kill record %h", value));
   endtask
 
+  // ------------------------------------------------------------------
+  // mem-kill-atomic: a kill abandons global atomics in both of their phases
+  // ------------------------------------------------------------------
+  static task kill_atomic(ceu_env env);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    logic [31:0] lines = global_base + 32'h8000;
+    int waited = 0;
+    int landed;
+    env.mem.read_latency_min = 60;
+    env.mem.read_latency_max = 200;
+    env.mem.write_latency_min = 40;
+    env.mem.write_latency_max = 160;
+    mem_setup(env, 1);
+    preload_lines(env, lines, 4, 0);
+
+    // Two warps on each of four lines, every channel on its own word of the line
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < 4; i++)
+    void'(prog.add(ceu_prog::atom(i % 2 ? `CEU_ATOM_XOR : `CEU_ATOM_ADD, 16 + i, 0, 0, 8 + i % 2)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, 16, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    for (int w = 0; w < 8; w++) begin
+      logic [31:0] rows[$][16];
+      logic [31:0] row[16];
+      lanes(row, lines + 64 * (w % 4), 4);
+      rows.push_back(row);
+      for (int j = 1; j < 10; j++) begin
+        foreach (row[c]) row[c] = ceu_rand::next();
+        rows.push_back(row);
+      end
+      env.send(rows_packet(env, 0, prog, 16'hFFFF, 4, rows));
+    end
+
+    // Kill once a quarter of the atomics have retired, with exclusive reads and writes in flight
+    while ((env.scoreboard.mem_retires_ctx[0] < 8 * 64 / 4 || env.mem.exclusive_outstanding(0, 0) == 0 ||
+            env.mem.exclusive_outstanding(0, 1) == 0) && waited++ < 50000)
+      @(posedge env.ctl_vif.clk);
+    $display("[%0d] mem-kill-atomic: kill context 0 after %0d atomics, %0d exclusive reads and %0d writes outstanding",
+             ceu_obs::cycle, env.scoreboard.mem_retires_ctx[0], env.mem.exclusive_outstanding(0, 0),
+             env.mem.exclusive_outstanding(0, 1));
+    ceu_obs::check(env.mem.exclusive_outstanding(0, 0) > 0 && env.mem.exclusive_outstanding(0, 1) > 0,
+                   "mem-kill-atomic: no exclusive read and write outstanding at the kill");
+    env.scoreboard.killed[0]   = 1;
+    env.scoreboard.draining[0] = 1;
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_KILL);
+    env.wait_done();
+    wait_state(env, 0, `CEU_CTX_HALTED);
+    env.settle();
+
+    // An EXOKAY write of a dropped atomic means it landed whole
+    landed = env.mem.exclusive_ok - (env.scoreboard.mem_retires_ctx[0] - env.scoreboard.mem_drops);
+    $display("mem-kill-atomic: %0d atomics retired, %0d dropped by the kill, %0d of those after their write landed",
+             env.scoreboard.mem_retires_ctx[0], env.scoreboard.mem_drops, landed);
+    ceu_obs::check(env.scoreboard.mem_drops > 0, "mem-kill-atomic: no atomic was dropped by the kill");
+  endtask
+
 endclass

@@ -71,7 +71,7 @@ if [ "$test" = "all" ]; then
     benchmark corner rand-ctrl drr faults reset dispatch kill apb mem-bandwidth mem-review-1
     mem-review-2 mem-review-4 mem-r3 mem-r4 mem-r5 mem-r10 mem-kill-slm mem-isolation
     mem-random-1 mem-random-2 mem-random-3 mem-backpressure mem-reset mem-errors drr-lsu
-    mem-share-light mem-slm-block mem-kill-half)
+    mem-share-light mem-slm-block mem-kill-half mem-kill-atomic)
   for case_file in dv/tests/cases/*.s; do tests+=("case:$case_file"); done
   for name in "${tests[@]}"; do
     echo "run.sh: === $name"
