@@ -177,6 +177,14 @@ Weaknesses
        of ``removed_reg``, which every launch overwrites before it is read.
        eqy runs on M02 decided every partition they reached and failed none,
        but did not finish within 15 minutes, so neither is proved.
+   * - Memory checks of the testbench
+     - Each load is checked on its own against the states of its aligned
+       8-byte pair that some interleaving of the epoch's writes passes
+       through at the load's place in its warp's program order. Loads that
+       no single interleaving explains together are accepted, for example
+       two loads of one warp that see a word's newer value and then its
+       older one. Pairs are searched one at a time, so the order of writes
+       to different pairs is not checked.
    * - Cases run at the load-store unit's ports
      - The ``same-cycle tag`` and ``same-cycle lookup`` steps of the ordering
        cases cannot be placed from the ports, so each such case is run 16
