@@ -78,8 +78,6 @@ module ceu_dispatch (
   localparam QWARP_W = 5;
   localparam QBLK_W = 9;
   localparam NEED_W = 11;
-  localparam BEAT_W = 10;
-  localparam BEAT_MAX = 10'd1023;
   localparam BEAT_DATA_W = 128;
   localparam [NBLK_W-1:0] MAX_BLOCKS = `CEU_MAP_ENTRIES;
   localparam [QWARP_W-1:0] WARP_COUNT = `CEU_WARPS;
@@ -99,85 +97,53 @@ module ceu_dispatch (
   endfunction
 
   // Input buffer
-  reg  [    BEAT_DATA_W:0] fifo_data_reg       [            0:1];
-  reg                      fifo_wr_ptr_reg;
-  reg                      fifo_rd_ptr_reg;
-  reg  [              1:0] fifo_count_reg;
-  wire                     fifo_push;
-  wire                     fifo_pop;
-  wire                     head_valid;
-  wire [  BEAT_DATA_W-1:0] head_data;
-  wire                     head_last;
-
-  // Packet receive
-  reg                      in_packet_reg;
-  reg                      drop_packet_reg;
-  reg  [       BEAT_W-1:0] beat_count_reg;
+  reg  [   BEAT_DATA_W:0] fifo_data_reg       [     0:1];
+  reg                     fifo_wr_ptr_reg;
+  reg                     fifo_rd_ptr_reg;
+  reg  [             1:0] fifo_count_reg;
+  wire                    fifo_push;
+  wire                    fifo_pop;
+  wire                    head_valid;
+  wire [ BEAT_DATA_W-1:0] head_data;
+  wire                    head_last;
 
   // Open workgroup
-  reg                      wg_open_reg;
-  reg                      wg_cancel_reg;
-  reg  [        CTX_W-1:0] wg_ctx_reg;
-  reg  [       NBLK_W-1:0] wg_blocks_reg;
-  reg  [      QWARP_W-1:0] wg_left_reg;
-  reg  [       SLOT_W-1:0] wg_bar_reg;
-  reg  [       NEED_W-1:0] pend_blocks_reg;
-
-  // Warp being built
-  reg                      cur_active_reg;
-  reg                      cur_rx_done_reg;
-  reg  [       SLOT_W-1:0] cur_slot_reg;
-  reg  [        CTX_W-1:0] cur_ctx_reg;
-  reg  [    `CEU_PC_W-1:0] cur_pc_reg;
-  reg  [`CEU_CHANNELS-1:0] cur_mask_reg;
-  reg  [              7:0] cur_npayload_reg;
-  reg  [       NBLK_W-1:0] cur_blocks_reg;
-  reg  [       NBLK_W-1:0] cur_popped_reg;
-  reg  [              8:0] cur_written_reg;
-  reg  [              6:0] zero_row_reg        [0:`CEU_BANKS-1];
-  reg  [      BLOCK_W-1:0] cur_map_reg         [0:MAP_ENTRIES-1];
-  reg  [   `CEU_VEC_W-1:0] assembly_reg;
-
-  // Register file write
-  reg  [   `CEU_BANKS-1:0] wr_valid_reg;
-  reg  [   `CEU_BANKS-1:0] wr_payload_reg;
-  reg  [   `CEU_ROW_W-1:0] wr_row_reg          [0:`CEU_BANKS-1];
-  reg  [   `CEU_VEC_W-1:0] payload_data_reg;
+  reg                     wg_open_reg;
+  reg                     wg_cancel_reg;
+  reg  [       CTX_W-1:0] wg_ctx_reg;
+  reg  [      NBLK_W-1:0] wg_blocks_reg;
+  reg  [     QWARP_W-1:0] wg_left_reg;
+  reg  [      SLOT_W-1:0] wg_bar_reg;
+  reg  [      NEED_W-1:0] pend_blocks_reg;
 
   // Warp table
-  reg  [        WARPS-1:0] slot_busy_reg;
-  reg  [        WARPS-1:0] slot_live_reg;
-  reg  [        WARPS-1:0] slot_ended_reg;
-  reg  [  WARPS*CTX_W-1:0] slot_ctx_reg;
-  reg  [ WARPS*NBLK_W-1:0] slot_blocks_reg;
-  reg  [ WARPS*SLOT_W-1:0] slot_bar_reg;
-  reg  [     WARPS*16-1:0] slot_tag_reg;
-  reg  [   `CEU_MAP_W-1:0] warp_map_reg;
+  reg  [       WARPS-1:0] slot_busy_reg;
+  reg  [       WARPS-1:0] slot_live_reg;
+  reg  [       WARPS-1:0] slot_ended_reg;
+  reg  [ WARPS*CTX_W-1:0] slot_ctx_reg;
+  reg  [WARPS*NBLK_W-1:0] slot_blocks_reg;
+  reg  [WARPS*SLOT_W-1:0] slot_bar_reg;
+  reg  [    WARPS*16-1:0] slot_tag_reg;
 
   // Per-context usage
-  reg  [      QWARP_W-1:0] live_warps_reg      [       0:CTXS-1];
-  reg  [       QBLK_W-1:0] held_blocks_reg     [       0:CTXS-1];
+  reg  [     QWARP_W-1:0] live_warps_reg      [0:CTXS-1];
+  reg  [      QBLK_W-1:0] held_blocks_reg     [0:CTXS-1];
 
-  // Launch, retire and outputs
-  reg                      launch_valid_reg;
-  reg  [       SLOT_W-1:0] launch_slot_reg;
-  reg  [        CTX_W-1:0] launch_ctx_reg;
-  reg  [    `CEU_PC_W-1:0] launch_pc_reg;
-  reg  [`CEU_CHANNELS-1:0] launch_mask_reg;
-  reg                      ret_active_reg;
-  reg  [       SLOT_W-1:0] ret_slot_reg;
-  reg  [       NBLK_W-1:0] ret_index_reg;
-  reg                      free_valid_reg;
-  reg  [       SLOT_W-1:0] free_slot_reg;
-  reg                      done_valid_reg;
-  reg  [  `CEU_DONE_W-1:0] done_data_reg;
-  reg  [         CTXS-1:0] drop_pulse_reg;
-  reg  [         CTXS-1:0] retire_pulse_reg;
-  reg                      fault_valid_reg;
-  reg  [  `CEU_FREP_W-1:0] fault_report_reg;
-  reg  [ CTXS*QWARP_W-1:0] headroom_warps_reg;
-  reg  [         CTXS-1:0] ctx_live_reg;
-  reg  [  CTXS*QBLK_W-1:0] headroom_blocks_reg;
+  // Retire and outputs
+  reg                     ret_active_reg;
+  reg  [      SLOT_W-1:0] ret_slot_reg;
+  reg  [      NBLK_W-1:0] ret_index_reg;
+  reg                     free_valid_reg;
+  reg  [      SLOT_W-1:0] free_slot_reg;
+  reg                     done_valid_reg;
+  reg  [ `CEU_DONE_W-1:0] done_data_reg;
+  reg  [        CTXS-1:0] drop_pulse_reg;
+  reg  [        CTXS-1:0] retire_pulse_reg;
+  reg                     fault_valid_reg;
+  reg  [ `CEU_FREP_W-1:0] fault_report_reg;
+  reg  [CTXS*QWARP_W-1:0] headroom_warps_reg;
+  reg  [        CTXS-1:0] ctx_live_reg;
+  reg  [ CTXS*QBLK_W-1:0] headroom_blocks_reg;
 
   // Buffer the stream so that tready comes from a register
   assign s_dispatch_tready = rst_n && (fifo_count_reg != 2'd2);
@@ -256,25 +222,39 @@ module ceu_dispatch (
       ({2'b00, held_blocks_reg[hdr_ctx]} + first_need <= {2'b00, quota_blocks}) &&
       (first_warps <= free_slots) && (first_need <= free_blocks);
 
-  // Decide on the header: drop, place or hold
-  wire header_phase;
-  wire header_here;
-  wire done_free;
-  wire retire_load;
-  wire drop_ok;
-  wire later_drop;
-  wire first_drop;
-  wire first_place;
-  wire hdr_drop;
-  wire hdr_fit;
-  wire hdr_place;
-  wire hdr_take;
-  wire hdr_fault;
-  wire [SLOT_W-1:0] new_slot;
-  wire [WARPS-1:0] bar_in_use;
-  wire [SLOT_W-1:0] new_bar;
+  // Build state and block pool
+  wire                  build_in_packet;
+  wire                  build_active;
+  wire                  body_take;
+  wire                  pop_block;
+  wire [   BLOCK_W-1:0] pool_block;
+  // Pool status is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  pool_any;
+  wire [           8:0] pool_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [     CTX_W-1:0] launch_ctx;
+  wire [`CEU_MAP_W-1:0] warp_map_flat;
 
-  assign header_phase = !in_packet_reg && !cur_active_reg;
+  // Decide on the header: drop, place or hold
+  wire                  header_phase;
+  wire                  header_here;
+  wire                  done_free;
+  wire                  retire_load;
+  wire                  drop_ok;
+  wire                  later_drop;
+  wire                  first_drop;
+  wire                  first_place;
+  wire                  hdr_drop;
+  wire                  hdr_fit;
+  wire                  hdr_place;
+  wire                  hdr_take;
+  wire                  hdr_fault;
+  wire [    SLOT_W-1:0] new_slot;
+  wire [     WARPS-1:0] bar_in_use;
+  wire [    SLOT_W-1:0] new_bar;
+
+  assign header_phase = !build_in_packet && !build_active;
   assign header_here  = head_valid && header_phase;
   assign done_free    = !done_valid_reg || m_done_tready;
   assign drop_ok      = done_free && !retire_load;
@@ -289,89 +269,40 @@ module ceu_dispatch (
   assign new_slot     = lowest_set(~slot_busy_reg);
   assign new_bar      = lowest_set(~bar_in_use);
 
-  // Payload beats of the warp being built
-  wire [           7:0] body_index;
-  wire [           1:0] body_quarter;
-  wire                  body_here;
-  wire                  body_keep;
-  wire                  body_commit;
-  wire                  body_stall;
-  wire                  body_take;
-  wire [`CEU_VEC_W-1:0] body_merged;
-  wire [   BLOCK_W-1:0] body_block;
-  wire [           1:0] body_bank;
-  wire                  payload_busy;
-  wire [`CEU_BANKS-1:0] bank_free;
+  // Build and launch the placed warp
 
-  assign body_index = beat_count_reg[9:2];
-  assign body_quarter = beat_count_reg[1:0];
-  assign body_here = head_valid && in_packet_reg;
-  assign body_keep    = !drop_packet_reg && (beat_count_reg < {cur_npayload_reg, 2'b00}) &&
-      ({1'b0, body_index} < {cur_blocks_reg, 3'b000});
-  assign body_commit = body_keep && ((body_quarter == 2'd3) || head_last);
-  assign body_bank = body_index[1:0] + cur_slot_reg[1:0];
-  assign body_stall = body_commit && (payload_busy || !bank_free[body_bank] ||
-      ({1'b0, body_index[7:3]} >= cur_popped_reg));
-  assign body_take = body_here && !body_stall;
-  assign body_block = cur_map_reg[body_index[7:3]];
+  ceu_dispatch_build u_build (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .head_valid  (head_valid),
+      .head_data   (head_data),
+      .head_last   (head_last),
+      .hdr_take    (hdr_take),
+      .hdr_drop    (hdr_drop),
+      .hdr_place   (hdr_place),
+      .place_slot  (new_slot),
+      .place_ctx   (hdr_ctx),
+      .place_blocks(hdr_blocks),
+      .in_packet   (build_in_packet),
+      .active      (build_active),
+      .body_take   (body_take),
+      .pop_block   (pop_block),
+      .pool_block  (pool_block),
+      .rf_wr_valid (rf_wr_valid),
+      .rf_wr_ready (rf_wr_ready),
+      .rf_wr_bank  (rf_wr_bank),
+      .rf_wr_row   (rf_wr_row),
+      .rf_wr_data  (rf_wr_data),
+      .rf_wr_mask  (rf_wr_mask),
+      .launch_valid(launch_valid),
+      .launch_slot (launch_slot),
+      .launch_ctx  (launch_ctx),
+      .launch_pc   (launch_pc),
+      .launch_mask (launch_mask),
+      .warp_map    (warp_map_flat)
+  );
+
   assign fifo_pop = hdr_take || body_take;
-
-  genvar quarter;
-  generate
-    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_merge
-      assign body_merged[quarter*BEAT_DATA_W+:BEAT_DATA_W] = (body_quarter == quarter) ?
-          head_data : assembly_reg[quarter*BEAT_DATA_W+:BEAT_DATA_W];
-    end
-  endgenerate
-
-  // Block allocation, zero fill and launch of the warp being built
-  wire [        8:0] reg_total;
-  wire               pop_block;
-  wire [BLOCK_W-1:0] pool_block;
-  // Pool status is read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire               pool_any;
-  wire [        8:0] pool_free;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ `CEU_BANKS-1:0] zero_write;
-  wire [ `CEU_BANKS-1:0] zero_skip;
-  wire [ `CEU_BANKS-1:0] zero_done;
-  wire [        8:0] zero_start;
-  wire [`CEU_BANKS*`CEU_ROW_W-1:0] zero_row;
-  wire [ `CEU_BANKS-1:0] payload_write;
-  wire               launch_now;
-
-  assign reg_total = {cur_blocks_reg, 3'b000};
-  assign pop_block = cur_active_reg && (cur_popped_reg < cur_blocks_reg);
-  assign payload_busy = |(wr_valid_reg & wr_payload_reg);
-  assign bank_free = ~wr_valid_reg | rf_wr_ready;
-
-  // Zero fill may run ahead of the payload above the registers it carries
-  assign zero_start = ({1'b0, cur_npayload_reg} < reg_total) ? {1'b0, cur_npayload_reg} : reg_total;
-
-  // Walk each bank's rows of the warp, one register a cycle per bank
-  genvar fill_bank;
-  generate
-    for (fill_bank = 0; fill_bank < `CEU_BANKS; fill_bank = fill_bank + 1) begin : g_fill
-      wire [1:0] offset = fill_bank[1:0] - cur_slot_reg[1:0];
-      wire [8:0] fill_reg = {zero_row_reg[fill_bank], offset};
-      wire       payload_here = body_take && body_commit && (body_bank == fill_bank);
-      wire       fill_live = cur_active_reg && !zero_done[fill_bank];
-      wire       written = fill_reg < cur_written_reg;
-      wire       zero_ok = (fill_reg >= zero_start) || cur_rx_done_reg;
-      wire       block_ready = {1'b0, fill_reg[7:3]} < cur_popped_reg;
-
-      assign zero_row[fill_bank*`CEU_ROW_W+:`CEU_ROW_W] = {cur_map_reg[fill_reg[7:3]], fill_reg[2]};
-      assign payload_write[fill_bank] = payload_here;
-      assign zero_done[fill_bank] = fill_reg >= reg_total;
-      assign zero_skip[fill_bank] = fill_live && written;
-      assign zero_write[fill_bank] = fill_live && !written && zero_ok && block_ready &&
-          bank_free[fill_bank] && !payload_here;
-    end
-  endgenerate
-
-  assign launch_now = cur_active_reg && cur_rx_done_reg && (&zero_done) &&
-      !(|wr_valid_reg) && (cur_popped_reg == cur_blocks_reg);
 
   // Retirement of idle warps that ended or whose context stopped
   wire [WARPS-1:0] slot_stopped;
@@ -403,7 +334,7 @@ module ceu_dispatch (
   assign ret_ctx = slot_ctx_reg[ret_slot_reg*CTX_W+:CTX_W];
   assign ret_release = ret_active_reg && (ret_index_reg < ret_blocks);
   assign ret_finish = ret_active_reg && (ret_index_reg == ret_blocks);
-  assign ret_block = warp_map_reg[(ret_slot_reg*MAP_ENTRIES+ret_index_reg[MAP_INDEX_W-1:0])*BLOCK_W+:BLOCK_W];
+  assign ret_block = warp_map_flat[(ret_slot_reg*MAP_ENTRIES+ret_index_reg[MAP_INDEX_W-1:0])*BLOCK_W+:BLOCK_W];
 
   ceu_dispatch_pool u_pool (
       .clk          (clk),
@@ -441,24 +372,6 @@ module ceu_dispatch (
       .bar_in_use  (bar_in_use)
   );
 
-  // Receive packets
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      in_packet_reg   <= 1'b0;
-      drop_packet_reg <= 1'b0;
-      beat_count_reg  <= {BEAT_W{1'b0}};
-    end else if (hdr_take) begin
-      in_packet_reg   <= !head_last;
-      drop_packet_reg <= hdr_drop;
-      beat_count_reg  <= {BEAT_W{1'b0}};
-    end else if (body_take) begin
-      in_packet_reg <= !head_last;
-      if (beat_count_reg != BEAT_MAX) begin
-        beat_count_reg <= beat_count_reg + 1'b1;
-      end
-    end
-  end
-
   // Track the open workgroup and its reservation
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -489,121 +402,6 @@ module ceu_dispatch (
     end
   end
 
-  // Build the warp
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cur_active_reg  <= 1'b0;
-      cur_rx_done_reg <= 1'b0;
-      cur_popped_reg  <= {NBLK_W{1'b0}};
-      cur_written_reg <= 9'd0;
-    end else begin
-      if (hdr_place) begin
-        cur_active_reg  <= 1'b1;
-        cur_rx_done_reg <= head_last;
-        cur_popped_reg  <= {NBLK_W{1'b0}};
-        cur_written_reg <= 9'd0;
-      end else begin
-        if (pop_block) begin
-          cur_popped_reg <= cur_popped_reg + 1'b1;
-        end
-        if (body_take && body_commit) begin
-          cur_written_reg <= {1'b0, body_index} + 9'd1;
-        end
-        if (body_take && head_last && !drop_packet_reg) begin
-          cur_rx_done_reg <= 1'b1;
-        end
-        if (launch_now) begin
-          cur_active_reg  <= 1'b0;
-          cur_rx_done_reg <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Capture the header and the assembled payload
-  always @(posedge clk) begin
-    if (hdr_place) begin
-      cur_slot_reg     <= new_slot;
-      cur_ctx_reg      <= hdr_ctx;
-      cur_pc_reg       <= head_data[`CEU_DH_PC];
-      cur_mask_reg     <= head_data[`CEU_DH_MASK];
-      cur_npayload_reg <= head_data[`CEU_DH_NPAYLOAD];
-      cur_blocks_reg   <= hdr_blocks;
-      assembly_reg     <= {`CEU_VEC_W{1'b0}};
-    end else if (body_take && body_keep) begin
-      assembly_reg <= body_commit ? {`CEU_VEC_W{1'b0}} : body_merged;
-    end
-    if (pop_block) begin
-      cur_map_reg[cur_popped_reg[4:0]] <= pool_block;
-      warp_map_reg[(cur_slot_reg*MAP_ENTRIES+cur_popped_reg)*BLOCK_W+:BLOCK_W] <= pool_block;
-    end
-  end
-
-  // Step each bank's fill row
-  integer row_bank;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (row_bank = 0; row_bank < `CEU_BANKS; row_bank = row_bank + 1) begin
-        zero_row_reg[row_bank] <= 7'd0;
-      end
-    end else begin
-      for (row_bank = 0; row_bank < `CEU_BANKS; row_bank = row_bank + 1) begin
-        if (hdr_place) begin
-          zero_row_reg[row_bank] <= 7'd0;
-        end else if (zero_write[row_bank] || zero_skip[row_bank]) begin
-          zero_row_reg[row_bank] <= zero_row_reg[row_bank] + 7'd1;
-        end
-      end
-    end
-  end
-
-  // Register file writes, the payload before the zero fill on each bank
-  integer wr_bank;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_valid_reg   <= {`CEU_BANKS{1'b0}};
-      wr_payload_reg <= {`CEU_BANKS{1'b0}};
-    end else begin
-      for (wr_bank = 0; wr_bank < `CEU_BANKS; wr_bank = wr_bank + 1) begin
-        if (payload_write[wr_bank]) begin
-          wr_valid_reg[wr_bank]   <= 1'b1;
-          wr_payload_reg[wr_bank] <= 1'b1;
-        end else if (zero_write[wr_bank]) begin
-          wr_valid_reg[wr_bank]   <= 1'b1;
-          wr_payload_reg[wr_bank] <= 1'b0;
-        end else if (rf_wr_ready[wr_bank]) begin
-          wr_valid_reg[wr_bank] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  integer data_bank;
-  always @(posedge clk) begin
-    if (body_take && body_commit) begin
-      payload_data_reg <= body_merged;
-    end
-    for (data_bank = 0; data_bank < `CEU_BANKS; data_bank = data_bank + 1) begin
-      if (payload_write[data_bank]) begin
-        wr_row_reg[data_bank] <= {body_block, body_index[2]};
-      end else if (zero_write[data_bank]) begin
-        wr_row_reg[data_bank] <= zero_row[data_bank*`CEU_ROW_W+:`CEU_ROW_W];
-      end
-    end
-  end
-
-  genvar out_bank;
-  generate
-    for (out_bank = 0; out_bank < `CEU_BANKS; out_bank = out_bank + 1) begin : g_wr_out
-      assign rf_wr_valid[out_bank] = wr_valid_reg[out_bank];
-      assign rf_wr_bank[out_bank*2+:2] = out_bank[1:0];
-      assign rf_wr_row[out_bank*`CEU_ROW_W+:`CEU_ROW_W] = wr_row_reg[out_bank];
-      assign rf_wr_data[out_bank*`CEU_VEC_W+:`CEU_VEC_W] =
-          wr_payload_reg[out_bank] ? payload_data_reg : {`CEU_VEC_W{1'b0}};
-      assign rf_wr_mask[out_bank*`CEU_CHANNELS+:`CEU_CHANNELS] = {`CEU_CHANNELS{1'b1}};
-    end
-  endgenerate
-
   // Warp table
   integer index;
   always @(posedge clk) begin
@@ -621,8 +419,8 @@ module ceu_dispatch (
         slot_blocks_reg[new_slot*NBLK_W+:NBLK_W] <= hdr_blocks;
         slot_bar_reg[new_slot*SLOT_W+:SLOT_W]    <= wg_open_reg ? wg_bar_reg : new_bar;
       end
-      if (launch_valid_reg) begin
-        slot_live_reg[launch_slot_reg] <= 1'b1;
+      if (launch_valid) begin
+        slot_live_reg[launch_slot] <= 1'b1;
       end
       if (exit_valid && slot_live_reg[exit_slot]) begin
         slot_ended_reg[exit_slot] <= 1'b1;
@@ -659,29 +457,6 @@ module ceu_dispatch (
       end
     end
   end
-
-  // Launch the warp once its registers are written
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      launch_valid_reg <= 1'b0;
-    end else begin
-      launch_valid_reg <= launch_now;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (launch_now) begin
-      launch_slot_reg <= cur_slot_reg;
-      launch_ctx_reg  <= cur_ctx_reg;
-      launch_pc_reg   <= cur_pc_reg;
-      launch_mask_reg <= cur_mask_reg;
-    end
-  end
-
-  assign launch_valid = launch_valid_reg;
-  assign launch_slot  = launch_slot_reg;
-  assign launch_pc    = launch_pc_reg;
-  assign launch_mask  = launch_mask_reg;
 
   // Walk the block map of the retiring warp
   always @(posedge clk) begin
@@ -824,20 +599,20 @@ module ceu_dispatch (
   assign warp_valid  = slot_live_reg;
   assign warp_ctx    = slot_ctx_reg;
   assign warp_blocks = slot_blocks_reg;
-  assign warp_map    = warp_map_reg;
+  assign warp_map    = warp_map_flat;
 
   // Launch retire event
   reg [`CEU_RET_W-1:0] launch_event;
   always @(*) begin
     launch_event = {`CEU_RET_W{1'b0}};
-    launch_event[`CEU_RET_SLOT] = launch_slot_reg;
-    launch_event[`CEU_RET_CTX] = launch_ctx_reg;
-    launch_event[`CEU_RET_PC] = launch_pc_reg;
+    launch_event[`CEU_RET_SLOT] = launch_slot;
+    launch_event[`CEU_RET_CTX] = launch_ctx;
+    launch_event[`CEU_RET_PC] = launch_pc;
     launch_event[`CEU_RET_OP] = `CEU_RET_OP_LAUNCH;
-    launch_event[`CEU_RET_EXEC] = launch_mask_reg;
+    launch_event[`CEU_RET_EXEC] = launch_mask;
   end
 
-  assign ret_valid = launch_valid_reg;
+  assign ret_valid = launch_valid;
   assign ret_bus   = launch_event;
 
 endmodule
