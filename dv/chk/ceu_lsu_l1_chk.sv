@@ -206,10 +206,10 @@ module ceu_lsu_l1_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> (rd_out[rd_cmd_tag] == 0));
 
   // No fill is installed once a write or an invalidation overtook it; the
-  // cache installs a line in the cycle after it takes it
+  // cache installs a line two cycles after it takes it
   a_no_marked_install :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rsp_take && rsp_fill && rsp_marked
+      rsp_take && rsp_fill && rsp_marked, 2
   ) |-> !install_now);
 
   // A fill read keeps its miss entry, and a store keeps its table entry
@@ -322,6 +322,6 @@ bind ceu_lsu_l1 ceu_lsu_l1_chk u_l1_chk (
     .piece_count     (piece_count),
     .rd_count        (rd_count),
     .wr_count        (wr_count),
-    .queue_count     (queue_count_reg),
+    .queue_count     (queue_count),
     .fill_count      (fill_count)
 );

@@ -42,9 +42,9 @@ module ceu_lsu_gatom (
   reg     [LINE_W-1:0] old_reg     [0:SEQS-1];
   reg     [ WORDS-1:0] words_reg   [0:SEQS-1];
 
-  // Operation in progress, one channel every two cycles
+  // Operation in progress, one channel every three cycles
   reg                  busy_reg;
-  reg                  phase_reg;
+  reg     [       1:0] phase_reg;
   reg     [       1:0] seq_reg;
   reg     [ CHANS-1:0] left_reg;
   reg     [LINE_W-1:0] src1_reg;
@@ -56,6 +56,7 @@ module ceu_lsu_gatom (
   reg     [      31:0] op_old_reg;
   reg     [      31:0] op_src1_reg;
   reg     [      31:0] op_src2_reg;
+  reg     [      31:0] result_reg;
   reg                  done_reg;
 
   wire    [      31:0] new_value;
@@ -88,7 +89,7 @@ module ceu_lsu_gatom (
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg    <= 1'b0;
-      phase_reg   <= 1'b0;
+      phase_reg   <= 2'd0;
       seq_reg     <= 2'd0;
       left_reg    <= {CHANS{1'b0}};
       func_reg    <= 4'd0;
@@ -104,24 +105,27 @@ module ceu_lsu_gatom (
       // Start a sequence's operation
       if (load_valid) begin
         busy_reg            <= 1'b1;
-        phase_reg           <= 1'b0;
+        phase_reg           <= 2'd0;
         seq_reg             <= load_seq;
         left_reg            <= load_mask;
         func_reg            <= load_func;
         words_reg[load_seq] <= {WORDS{1'b0}};
-      end else if (busy_reg && !phase_reg) begin
+      end else if (busy_reg && (phase_reg == 2'd0)) begin
         // Read the word the next channel names
         if (left_reg == 0) begin
           busy_reg <= 1'b0;
           done_reg <= 1'b1;
         end else begin
-          phase_reg   <= 1'b1;
+          phase_reg   <= 2'd1;
           op_word_reg <= word;
           op_chan_reg <= chan;
         end
+      end else if (busy_reg && (phase_reg == 2'd1)) begin
+        // Register the result, since the FP32 add takes most of a cycle
+        phase_reg <= 2'd2;
       end else if (busy_reg) begin
         // Write back so that the next channel on the word chains
-        phase_reg                       <= 1'b0;
+        phase_reg                       <= 2'd0;
         left_reg[op_chan_reg]           <= 1'b0;
         words_reg[seq_reg][op_word_reg] <= 1'b1;
       end
@@ -136,13 +140,16 @@ module ceu_lsu_gatom (
       offs_reg <= load_offs;
       old_reg[load_seq] <= {LINE_W{1'b0}};
     end
-    if (busy_reg && !phase_reg && (left_reg != 0)) begin
+    if (busy_reg && (phase_reg == 2'd0) && (left_reg != 0)) begin
       op_old_reg  <= current_line[32*word+:32];
       op_src1_reg <= src1_reg[32*chan+:32];
       op_src2_reg <= src2_reg[32*chan+:32];
     end
-    if (busy_reg && phase_reg) begin
-      line_reg[seq_reg][32*op_word_reg+:32] <= new_value;
+    if (busy_reg && (phase_reg == 2'd1)) begin
+      result_reg <= new_value;
+    end
+    if (busy_reg && (phase_reg == 2'd2)) begin
+      line_reg[seq_reg][32*op_word_reg+:32] <= result_reg;
       old_reg[seq_reg][32*op_chan_reg+:32]  <= op_old_reg;
     end
     if (excl_rsp_valid) begin

@@ -8,10 +8,7 @@ module ceu_lsu_l1 (
     // Line requests from the coalescer
     input  wire                       req_valid,
     output wire                       req_ready,
-    // Size and last-line fields are used by the return unit only
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [      `CEU_LR_W-1:0] req_bus,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`CEU_CONTEXTS*2-1:0] ctx_state,
     input  wire [                7:0] cfg_retry_limit,
     input  wire [  `CEU_CONTEXTS-1:0] inval_req,
@@ -59,7 +56,6 @@ module ceu_lsu_l1 (
   localparam ENTRY_W = `CEU_MISS_ID_W;
   localparam SLOT_W = `CEU_SLOT_W;
   localparam FAULT_W = `CEU_FAULT_W;
-  localparam WARPS = `CEU_WARPS;
 
   // Request token carried by the tag and lookup stages and the replay queue
   localparam K_KIND = 0;
@@ -74,7 +70,6 @@ module ceu_lsu_l1 (
   localparam TOKEN_W = 159;
 
   // Queue and buffer depths
-  localparam REPLAYS = 4;
   localparam PIECES = 4;
   localparam READS = 4;
   localparam WRITES = 2;
@@ -82,9 +77,6 @@ module ceu_lsu_l1 (
   // Payloads of waiting loads and held writes
   localparam LOAD_PAY_W = 119;
   localparam WRITE_PAY_W = 1188;
-  localparam RD_W = TAG_W + 32 + 1 + CTX_W;
-  localparam WR_W = TAG_W + 32 + LINE_W + 64 + 1 + CTX_W;
-  localparam PIECE_W = ITAB_W + CHANS + 2 + FAULT_W + 32 + 96 + LINE_W + CTX_W;
 
   // Write table decisions
   localparam OP_HOLD = 3'd0;
@@ -102,24 +94,12 @@ module ceu_lsu_l1 (
   reg look_table_reg;
   reg [TOKEN_W-1:0] look_token_reg;
 
-  reg [TOKEN_W-1:0] queue_token_reg[0:REPLAYS-1];
-  reg [2:0] queue_count_reg;
-  reg prefer_queue_reg;
-
   reg [CTXS-1:0] inval_pending_reg;
   reg recent_inval_reg;
   reg recent_fill_reg;
   reg [5:0] recent_fill_pair_reg;
   reg recent_update_reg;
   reg [5:0] recent_update_pair_reg;
-  reg done_urgent_reg;
-
-  reg excl_rd_pending_reg;
-  reg [ADDR_W-1:0] excl_rd_line_reg;
-  reg [CTX_W-1:0] excl_rd_ctx_reg;
-  reg [1:0] excl_rd_seq_reg;
-  reg rd_lock_reg;
-  reg rd_lock_excl_reg;
 
   // Token fields of each stage
   wire [1:0] tag_kind = tag_token_reg[K_KIND+:2];
@@ -138,8 +118,42 @@ module ceu_lsu_l1 (
   wire [4:0] look_entry = look_token_reg[K_ENTRY+:5];
   wire look_half = look_line[0];
 
-  wire [SLOT_W-1:0] req_slot = req_bus[`CEU_LR_SLOT];
-  wire [1:0] req_kind = req_bus[`CEU_LR_KIND];
+  // Register each request ahead of the tag stage, so that the request port
+  // reaches no table or stage register in the cycle it is sampled
+  wire in_valid;
+  // Size and last-line fields are used by the return unit only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_LR_W-1:0] in_bus;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] in_count;
+  wire [1:0] in_slot_valid;
+  // Only the context of each held request is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*`CEU_LR_W-1:0] in_slot_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire accept;
+
+  ceu_lsu_l1_fifo #(
+      .WIDTH  (`CEU_LR_W),
+      .DEPTH  (2),
+      .COUNT_W(2)
+  ) u_in_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (req_valid && req_ready),
+      .push_data (req_bus),
+      .pop       (accept),
+      .head_valid(in_valid),
+      .head_data (in_bus),
+      .count     (in_count),
+      .slot_valid(in_slot_valid),
+      .slot_data (in_slot_data)
+  );
+
+  assign req_ready = rst_n && (in_count != 2'd2);
+
+  wire [SLOT_W-1:0] req_slot = in_bus[`CEU_LR_SLOT];
+  wire [1:0] req_kind = in_bus[`CEU_LR_KIND];
 
   // Unit outputs
   wire array_hit;
@@ -158,13 +172,13 @@ module ceu_lsu_l1 (
   wire miss_free_valid;
   wire [ENTRY_W-1:0] miss_free_entry;
   wire miss_slot_valid;
-  wire miss_fill_out;
-  wire miss_fill_mark;
+  wire miss_lead_out;
+  wire miss_lead_mark;
   wire miss_fill_wait;
   wire [6:0] miss_fill_head;
   wire [6:0] miss_fill_tail;
-  wire [CTX_W-1:0] miss_fill_ctx;
-  wire [ADDR_W-2:0] miss_fill_region;
+  wire [CTX_W-1:0] miss_lead_ctx;
+  wire [ADDR_W-2:0] miss_lead_region;
   wire [6:0] miss_serve_next;
   wire [LOAD_PAY_W-1:0] miss_serve_payload;
   // Occupancy and table contents are read by the bound checker
@@ -227,6 +241,15 @@ module ceu_lsu_l1 (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CTXS-1:0] wtab_ctx_busy;
 
+  // Queue level is read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CTXS-1:0] queue_ctx_busy;
+  wire excl_rd_busy;
+  wire piece_urgent;
+  wire [CTXS-1:0] piece_ctx_busy;
+
   wire atom_idle;
   wire atom_done_valid;
   wire [1:0] atom_done_seq;
@@ -257,26 +280,53 @@ module ceu_lsu_l1 (
 
   wire rsp_take = rd_rsp_valid && rd_rsp_ready;
   wire rsp_excl = rsp_tag_reg[TAG_W-1];
-  wire fill_now = rsp_valid_reg && !rsp_excl;
+  wire rsp_fill = rsp_valid_reg && !rsp_excl;
   wire excl_rsp_now = rsp_valid_reg && rsp_excl;
-  wire [ENTRY_W-1:0] fill_entry = rsp_tag_reg[ENTRY_W-1:0];
-  wire fill_half = rsp_tag_reg[ENTRY_W] | rsp_half_reg;
-  wire fill_err = rsp_resp_reg[1];
-  wire [ADDR_W-1:0] fill_line = {miss_fill_region, fill_half};
-  wire install_now = fill_now && !fill_err && miss_fill_out && !miss_fill_mark;
-  wire update_now = wtab_update_valid && !rsp_valid_reg;
+  wire [ENTRY_W-1:0] rsp_entry = rsp_tag_reg[ENTRY_W-1:0];
+  wire rsp_half = rsp_tag_reg[ENTRY_W] | rsp_half_reg;
+
+  // Fill stage: the line applies a cycle after its response register. The
+  // entry's address and context are read in that earlier cycle, since both
+  // stay fixed while the entry has a read out. Its out and mark bits are read
+  // there too, and a mark made in that cycle is added below. Waiting loads
+  // are read in the fill cycle itself.
+  reg fill_valid_reg;
+  reg [ENTRY_W-1:0] fill_entry_reg;
+  reg fill_half_reg;
+  reg fill_err_reg;
+  reg [ADDR_W-1:0] fill_line_reg;
+  reg [CTX_W-1:0] fill_ctx_reg;
+  reg [LINE_W-1:0] fill_data_reg;
+  reg [ADDR_W-1:0] install_line_reg;
+  reg fill_install_reg;
+
+  wire fill_now = fill_valid_reg;
+  wire [ENTRY_W-1:0] fill_entry = fill_entry_reg;
+  wire fill_half = fill_half_reg;
+  wire fill_err = fill_err_reg;
+  wire [ADDR_W-1:0] fill_line = fill_line_reg;
+  wire [CTX_W-1:0] fill_ctx = fill_ctx_reg;
+  wire install_now = fill_now && fill_install_reg;
+  wire update_now = wtab_update_valid && !fill_now;
   wire [CTXS-1:0] inval_now = inval_pending_reg;
 
-  // Take a line only when the fill buffer has room for it and the one before
-  assign rd_rsp_ready = rst_n && !wtab_update_valid &&
-                        (rsp_valid_reg ? (fill_count <= 3'd2) : (fill_count <= 3'd3));
+  // Take a line only when the fill buffer has room for it and the lines
+  // before it in the two stages
+  wire [2:0] fill_ahead = fill_count + {2'b00, rsp_valid_reg} + {2'b00, fill_valid_reg};
+  assign rd_rsp_ready = rst_n && !wtab_update_valid && (fill_ahead <= 3'd3);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rsp_valid_reg <= 1'b0;
-      rsp_tag_reg   <= {TAG_W{1'b0}};
-      rsp_half_reg  <= 1'b0;
-      rsp_resp_reg  <= 2'b00;
+      rsp_valid_reg  <= 1'b0;
+      rsp_tag_reg    <= {TAG_W{1'b0}};
+      rsp_half_reg   <= 1'b0;
+      rsp_resp_reg   <= 2'b00;
+      fill_valid_reg <= 1'b0;
+      fill_entry_reg <= {ENTRY_W{1'b0}};
+      fill_half_reg  <= 1'b0;
+      fill_err_reg   <= 1'b0;
+      fill_line_reg  <= {ADDR_W{1'b0}};
+      fill_ctx_reg   <= {CTX_W{1'b0}};
     end else begin
       rsp_valid_reg <= rsp_take;
       if (rsp_take) begin
@@ -284,12 +334,32 @@ module ceu_lsu_l1 (
         rsp_half_reg <= rd_rsp_half;
         rsp_resp_reg <= rd_rsp_resp;
       end
+      fill_valid_reg <= rsp_fill;
+      if (rsp_fill) begin
+        fill_entry_reg <= rsp_entry;
+        fill_half_reg  <= rsp_half;
+        fill_err_reg   <= rsp_resp_reg[1];
+        fill_line_reg  <= {miss_lead_region, rsp_half};
+        fill_ctx_reg   <= miss_lead_ctx;
+      end
+    end
+  end
+
+  // Give the arrays their own copy of the line, loaded only for a line that
+  // can install, because the victim pick behind it is the longest path of
+  // the fill cycle and the shared copy drives every write table compare
+  always @(posedge clk) begin
+    if (rsp_fill && !rsp_resp_reg[1]) begin
+      install_line_reg <= {miss_lead_region, rsp_half};
     end
   end
 
   always @(posedge clk) begin
     if (rsp_take) begin
       rsp_data_reg <= rd_rsp_data;
+    end
+    if (rsp_fill) begin
+      fill_data_reg <= rsp_data_reg;
     end
   end
 
@@ -313,7 +383,7 @@ module ceu_lsu_l1 (
   wire [3:0] piece_count;
   wire [2:0] rd_count;
   wire [1:0] wr_count;
-  wire piece_ok = !fill_piece_valid && (piece_count < PIECES) && !done_urgent_reg;
+  wire piece_ok = !fill_piece_valid && (piece_count < PIECES) && !piece_urgent;
   wire rd_ok = (rd_count < READS);
   wire wr_ok = (wr_count < WRITES);
 
@@ -383,88 +453,56 @@ module ceu_lsu_l1 (
   end
 
   // Choose the tag stage input: a table pass, the replay queue or a new request
-  wire                tag_request = tag_valid_reg && !tag_table_reg;
-  wire                look_request = look_valid_reg && !look_table_reg;
-  reg     [WARPS-1:0] queue_has;
-  integer             queue_index;
-  always @(*) begin
-    queue_has = {WARPS{1'b0}};
-    for (queue_index = 0; queue_index < REPLAYS; queue_index = queue_index + 1) begin
-      if (queue_index < queue_count_reg) begin
-        queue_has[queue_token_reg[queue_index][K_SLOT+:SLOT_W]] = 1'b1;
-      end
-    end
-  end
-
-  wire [SLOT_W-1:0] queue_head_slot = queue_token_reg[0][K_SLOT+:SLOT_W];
-  wire tag_with_look = look_replay && tag_request && (tag_slot == look_slot);
-  wire tag_behind = tag_request && !tag_from_queue_reg && queue_has[tag_slot] && !tag_with_look;
-  wire tag_squash = tag_with_look || tag_behind;
-  wire look_front = look_replay && queue_has[look_slot];
-  wire               can_pop = (queue_count_reg != 0) &&
-                               !(tag_request && (queue_head_slot == tag_slot)) &&
-                               !(look_request && (queue_head_slot == look_slot));
-  wire [2:0] occupancy = queue_count_reg + {2'b00, tag_request} + {2'b00, look_request};
+  wire tag_request = tag_valid_reg && !tag_table_reg;
+  wire look_request = look_valid_reg && !look_table_reg;
   wire req_write = (req_kind != `CEU_MOP_LD);
-  wire               can_new = rst_n && (occupancy < REPLAYS) && !queue_has[req_slot] &&
-                               (!req_write || wtab_free_valid);
-  wire take_start = wtab_start_valid;
-  wire take_pop = !take_start && can_pop && (prefer_queue_reg || !req_valid || !can_new);
-  wire take_new = !take_start && !take_pop && can_new;
+  wire take_start;
+  wire take_pop;
+  wire take_new;
+  wire tag_squash;
+  wire [TOKEN_W-1:0] queue_head_token;
 
-  assign req_ready = take_new;
-  wire                  accept = req_valid && take_new;
+  ceu_lsu_l1_replay #(
+      .TOKEN_W (TOKEN_W),
+      .SLOT_LSB(K_SLOT),
+      .CTX_LSB (K_CTX)
+  ) u_replay (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     (in_valid),
+      .req_slot      (req_slot),
+      .req_write     (req_write),
+      .write_free    (wtab_free_valid),
+      .start_valid   (wtab_start_valid),
+      .tag_request   (tag_request),
+      .tag_from_queue(tag_from_queue_reg),
+      .tag_slot      (tag_slot),
+      .tag_token     (tag_token_reg),
+      .tag_squash    (tag_squash),
+      .look_request  (look_request),
+      .look_replay   (look_replay),
+      .look_slot     (look_slot),
+      .look_token    (look_token_reg),
+      .take_start    (take_start),
+      .take_pop      (take_pop),
+      .take_new      (take_new),
+      .head_token    (queue_head_token),
+      .count         (queue_count),
+      .ctx_busy      (queue_ctx_busy)
+  );
 
-  // Rebuild the queue: front pushes, kept entries, back pushes
-  reg     [TOKEN_W-1:0] candidate_token                [        0:7];
-  reg     [        7:0] candidate_valid;
-  reg     [TOKEN_W-1:0] queue_next                     [0:REPLAYS-1];
-  reg     [        2:0] queue_next_count;
-  integer               c_index;
-  always @(*) begin
-    candidate_valid = 8'd0;
-    for (c_index = 0; c_index < 8; c_index = c_index + 1) begin
-      candidate_token[c_index] = tag_token_reg;
-    end
-    if (look_front) begin
-      candidate_valid[0] = 1'b1;
-      candidate_token[0] = look_token_reg;
-      candidate_valid[1] = tag_with_look;
-    end
-    for (c_index = 0; c_index < 3; c_index = c_index + 1) begin
-      candidate_token[2+c_index] = queue_token_reg[c_index+(take_pop?1 : 0)];
-      candidate_valid[2+c_index] = (c_index + (take_pop ? 1 : 0)) < queue_count_reg;
-    end
-    candidate_token[5] = queue_token_reg[3];
-    candidate_valid[5] = !take_pop && (queue_count_reg == 3'd4);
-    if (look_replay && !look_front) begin
-      candidate_valid[6] = 1'b1;
-      candidate_token[6] = look_token_reg;
-    end
-    candidate_valid[7] = tag_behind || (tag_with_look && !look_front);
-
-    queue_next_count   = 3'd0;
-    for (c_index = 0; c_index < REPLAYS; c_index = c_index + 1) begin
-      queue_next[c_index] = queue_token_reg[c_index];
-    end
-    for (c_index = 0; c_index < 8; c_index = c_index + 1) begin
-      if (candidate_valid[c_index] && (queue_next_count < REPLAYS)) begin
-        queue_next[queue_next_count[1:0]] = candidate_token[c_index];
-        queue_next_count = queue_next_count + 3'd1;
-      end
-    end
-  end
+  assign accept = in_valid && take_new;
 
   // Build the token of a new request or a table pass
   wire [TOKEN_W-1:0] new_token = {
     wtab_free_index,
-    req_bus[`CEU_LR_FULL],
-    req_bus[`CEU_LR_OFFS],
-    req_bus[`CEU_LR_MASK],
-    req_bus[`CEU_LR_LINE],
-    req_bus[`CEU_LR_ITAB],
+    in_bus[`CEU_LR_FULL],
+    in_bus[`CEU_LR_OFFS],
+    in_bus[`CEU_LR_MASK],
+    in_bus[`CEU_LR_LINE],
+    in_bus[`CEU_LR_ITAB],
     req_slot,
-    req_bus[`CEU_LR_CTX],
+    in_bus[`CEU_LR_CTX],
     req_kind
   };
   wire [TOKEN_W-1:0] start_token = {
@@ -487,18 +525,12 @@ module ceu_lsu_l1 (
       tag_from_queue_reg <= 1'b0;
       look_valid_reg     <= 1'b0;
       look_table_reg     <= 1'b0;
-      queue_count_reg    <= 3'd0;
-      prefer_queue_reg   <= 1'b0;
     end else begin
       tag_valid_reg      <= take_start || take_pop || accept;
       tag_table_reg      <= take_start;
       tag_from_queue_reg <= take_pop;
       look_valid_reg     <= tag_valid_reg && !tag_squash;
       look_table_reg     <= tag_table_reg;
-      queue_count_reg    <= queue_next_count;
-      if (take_pop || accept) begin
-        prefer_queue_reg <= accept;
-      end
     end
   end
 
@@ -506,13 +538,25 @@ module ceu_lsu_l1 (
     if (take_start) begin
       tag_token_reg <= start_token;
     end else if (take_pop) begin
-      tag_token_reg <= queue_token_reg[0];
+      tag_token_reg <= queue_head_token;
     end else if (accept) begin
       tag_token_reg <= new_token;
     end
     look_token_reg <= tag_token_reg;
-    for (queue_index = 0; queue_index < REPLAYS; queue_index = queue_index + 1) begin
-      queue_token_reg[queue_index] <= queue_next[queue_index];
+  end
+
+  // Decide the install of the line in the response register. A write sent
+  // or an invalidation in this cycle marks the line as the fill stage would
+  // have seen it, so it is added here.
+  wire lead_marked = (write_sent && miss_match && (miss_entry == rsp_entry) &&
+                      (look_half == rsp_half)) || inval_now[miss_lead_ctx];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_install_reg <= 1'b0;
+    end else begin
+      fill_install_reg <= rsp_fill && !rsp_resp_reg[1] && miss_lead_out && !miss_lead_mark &&
+          !lead_marked;
     end
   end
 
@@ -566,9 +610,9 @@ module ceu_lsu_l1 (
       .update_ctx       (wtab_update_ctx),
       .update_line_valid(array_update_line_valid),
       .install_valid    (install_now),
-      .install_line     (fill_line),
-      .install_ctx      (miss_fill_ctx),
-      .install_data     (rsp_data_reg),
+      .install_line     (install_line_reg),
+      .install_ctx      (fill_ctx),
+      .install_data     (fill_data_reg),
       .install_way      (array_install_way),
       .inval_now        (inval_now)
   );
@@ -599,13 +643,15 @@ module ceu_lsu_l1 (
       .fill_valid         (fill_now),
       .fill_entry         (fill_entry),
       .fill_half          (fill_half),
-      .fill_out           (miss_fill_out),
-      .fill_mark          (miss_fill_mark),
       .fill_wait          (miss_fill_wait),
       .fill_head          (miss_fill_head),
       .fill_tail          (miss_fill_tail),
-      .fill_ctx           (miss_fill_ctx),
-      .fill_region        (miss_fill_region),
+      .lead_entry         (rsp_entry),
+      .lead_half          (rsp_half),
+      .lead_out           (miss_lead_out),
+      .lead_mark          (miss_lead_mark),
+      .lead_ctx           (miss_lead_ctx),
+      .lead_region        (miss_lead_region),
       .serve_read_valid   (fill_read_valid),
       .serve_read_slot    (fill_read_slot),
       .serve_next         (miss_serve_next),
@@ -617,16 +663,16 @@ module ceu_lsu_l1 (
       .ctx_busy           (miss_ctx_busy)
   );
 
-  wire serve_allow = (piece_count <= PIECES - 2) && !done_urgent_reg;
+  wire serve_allow = (piece_count <= PIECES - 2) && !piece_urgent;
 
   ceu_lsu_fill u_fill (
       .clk             (clk),
       .rst_n           (rst_n),
       .push_valid      (fill_now && miss_fill_wait),
-      .push_data       (rsp_data_reg),
+      .push_data       (fill_data_reg),
       .push_err        (fill_err),
       .push_line       (fill_line),
-      .push_ctx        (miss_fill_ctx),
+      .push_ctx        (fill_ctx),
       .push_head       (miss_fill_head),
       .push_tail       (miss_fill_tail),
       .count           (fill_count),
@@ -656,16 +702,16 @@ module ceu_lsu_l1 (
       .free_index(wtab_free_index),
       .accept_valid(accept && req_write),
       .accept_atom(req_kind == `CEU_MOP_ATOM),
-      .accept_ctx(req_bus[`CEU_LR_CTX]),
-      .accept_line(req_bus[`CEU_LR_LINE]),
-      .accept_itab(req_bus[`CEU_LR_ITAB]),
-      .accept_mask(req_bus[`CEU_LR_MASK]),
+      .accept_ctx(in_bus[`CEU_LR_CTX]),
+      .accept_line(in_bus[`CEU_LR_LINE]),
+      .accept_itab(in_bus[`CEU_LR_ITAB]),
+      .accept_mask(in_bus[`CEU_LR_MASK]),
       .accept_payload({
-        req_bus[`CEU_LR_FUNC],
-        req_bus[`CEU_LR_OFFS],
-        req_bus[`CEU_LR_STRB],
-        req_bus[`CEU_LR_DATA1],
-        req_bus[`CEU_LR_DATA0]
+        in_bus[`CEU_LR_FUNC],
+        in_bus[`CEU_LR_OFFS],
+        in_bus[`CEU_LR_STRB],
+        in_bus[`CEU_LR_DATA1],
+        in_bus[`CEU_LR_DATA0]
       }),
       .tag_read_valid(tag_valid_reg && (tag_kind == `CEU_MOP_ST)),
       .tag_read_index(tag_entry),
@@ -690,7 +736,7 @@ module ceu_lsu_l1 (
       .start_line(wtab_start_line),
       .start_itab(wtab_start_itab),
       .start_mask(wtab_start_mask),
-      .excl_rd_busy(excl_rd_pending_reg),
+      .excl_rd_busy(excl_rd_busy),
       .excl_rd_valid(wtab_xrd_valid),
       .excl_rd_ctx(wtab_xrd_ctx),
       .excl_rd_line(wtab_xrd_line),
@@ -717,7 +763,7 @@ module ceu_lsu_l1 (
       .install_set(fill_line[6:0]),
       .install_way(array_install_way),
       .fill_valid(fill_now),
-      .fill_ctx(miss_fill_ctx),
+      .fill_ctx(fill_ctx),
       .fill_line(fill_line),
       .done_valid(wtab_done_valid),
       .done_itab(wtab_done_itab),
@@ -762,233 +808,91 @@ module ceu_lsu_l1 (
       .piece_old     (atom_piece_old)
   );
 
-  // Queue fill reads, and offer exclusive reads beside them
-  wire [   RD_W-1:0] rd_push_data;
-  wire               rd_head_valid;
-  wire [   RD_W-1:0] rd_head_data;
-  wire               rd_pick_excl;
-  wire               rd_push = miss_add || miss_alloc;
-  wire               rd_push_pair = miss_alloc && alloc_pair;
-  wire [ENTRY_W-1:0] rd_push_entry = miss_alloc ? miss_free_entry : miss_entry;
-  wire [ ADDR_W-1:0] rd_push_line = rd_push_pair ? {look_line[ADDR_W-1:1], 1'b0} : look_line;
+  // Queue fill reads, exclusive reads and writes
 
-  assign rd_push_data = {
-    look_ctx, rd_push_pair, rd_push_line, 6'd0, 1'b0, !rd_push_pair && look_half, rd_push_entry
-  };
-
-  ceu_lsu_l1_fifo #(
-      .WIDTH  (RD_W),
-      .DEPTH  (READS),
-      .COUNT_W(3)
-  ) u_rd_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (rd_push),
-      .push_data (rd_push_data),
-      .pop       (rd_cmd_valid && rd_cmd_ready && !rd_pick_excl),
-      .head_valid(rd_head_valid),
-      .head_data (rd_head_data),
-      .count     (rd_count),
-      // Slot contents are needed only for the piece queue's busy report
-      /* verilator lint_off PINCONNECTEMPTY */
-      .slot_valid(),
-      .slot_data ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  ceu_lsu_l1_cmd u_cmd (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_push   (miss_add || miss_alloc),
+      .read_pair   (miss_alloc && alloc_pair),
+      .read_entry  (miss_alloc ? miss_free_entry : miss_entry),
+      .read_half   (look_half),
+      .excl_valid  (wtab_xrd_valid),
+      .excl_line   (wtab_xrd_line),
+      .excl_ctx    (wtab_xrd_ctx),
+      .excl_seq    (wtab_xrd_seq),
+      .excl_busy   (excl_rd_busy),
+      .write_push  (write_sent),
+      .write_atom  (atom_send),
+      .write_entry (look_entry),
+      .write_seq   (wtab_cmd_seq),
+      .store_data  (store_data),
+      .store_strb  (store_strb),
+      .atom_data   (atom_write_data),
+      .atom_strb   (atom_write_strb),
+      .look_line   (look_line),
+      .look_ctx    (look_ctx),
+      .rd_cmd_valid(rd_cmd_valid),
+      .rd_cmd_ready(rd_cmd_ready),
+      .rd_cmd_tag  (rd_cmd_tag),
+      .rd_cmd_addr (rd_cmd_addr),
+      .rd_cmd_pair (rd_cmd_pair),
+      .rd_cmd_excl (rd_cmd_excl),
+      .rd_cmd_ctx  (rd_cmd_ctx),
+      .wr_cmd_valid(wr_cmd_valid),
+      .wr_cmd_ready(wr_cmd_ready),
+      .wr_cmd_tag  (wr_cmd_tag),
+      .wr_cmd_addr (wr_cmd_addr),
+      .wr_cmd_data (wr_cmd_data),
+      .wr_cmd_strb (wr_cmd_strb),
+      .wr_cmd_excl (wr_cmd_excl),
+      .wr_cmd_ctx  (wr_cmd_ctx),
+      .rd_count    (rd_count),
+      .wr_count    (wr_count)
   );
 
-  // Keep the offered command until it is taken
-  assign rd_pick_excl = rd_lock_reg ? rd_lock_excl_reg : excl_rd_pending_reg;
-  assign rd_cmd_valid = excl_rd_pending_reg || rd_head_valid;
-  assign rd_cmd_tag   = rd_pick_excl ? {1'b1, 5'd0, excl_rd_seq_reg} : rd_head_data[TAG_W-1:0];
-  assign rd_cmd_addr  = rd_pick_excl ? {excl_rd_line_reg, 6'd0} : rd_head_data[TAG_W+:32];
-  assign rd_cmd_pair  = !rd_pick_excl && rd_head_data[TAG_W+32];
-  assign rd_cmd_excl  = rd_pick_excl;
-  assign rd_cmd_ctx   = rd_pick_excl ? excl_rd_ctx_reg : rd_head_data[TAG_W+33+:CTX_W];
+  // Completion pieces
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      excl_rd_pending_reg <= 1'b0;
-      excl_rd_line_reg    <= {ADDR_W{1'b0}};
-      excl_rd_ctx_reg     <= {CTX_W{1'b0}};
-      excl_rd_seq_reg     <= 2'd0;
-      rd_lock_reg         <= 1'b0;
-      rd_lock_excl_reg    <= 1'b0;
-    end else begin
-      if (wtab_xrd_valid) begin
-        excl_rd_pending_reg <= 1'b1;
-        excl_rd_line_reg <= wtab_xrd_line;
-        excl_rd_ctx_reg <= wtab_xrd_ctx;
-        excl_rd_seq_reg <= wtab_xrd_seq;
-      end else if (rd_cmd_valid && rd_cmd_ready && rd_pick_excl) begin
-        excl_rd_pending_reg <= 1'b0;
-      end
-      rd_lock_reg      <= rd_cmd_valid && !rd_cmd_ready;
-      rd_lock_excl_reg <= rd_pick_excl;
-    end
-  end
-
-  // Queue write commands
-  wire [WR_W-1:0] wr_push_data = atom_send ? {
-    look_ctx,
-    1'b1,
-    atom_write_strb,
-    atom_write_data,
-    look_line,
-    6'd0,
-    1'b1,
-    5'd0,
-    wtab_cmd_seq
-  } : {
-    look_ctx,
-    1'b0,
-    store_strb,
-    store_data,
-    look_line,
-    6'd0,
-    3'd0,
-    look_entry
-  };
-  wire wr_head_valid;
-  wire [WR_W-1:0] wr_head_data;
-
-  ceu_lsu_l1_fifo #(
-      .WIDTH  (WR_W),
-      .DEPTH  (WRITES),
-      .COUNT_W(2)
-  ) u_wr_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (write_sent),
-      .push_data (wr_push_data),
-      .pop       (wr_cmd_valid && wr_cmd_ready),
-      .head_valid(wr_head_valid),
-      .head_data (wr_head_data),
-      .count     (wr_count),
-      // Slot contents are needed only for the piece queue's busy report
-      /* verilator lint_off PINCONNECTEMPTY */
-      .slot_valid(),
-      .slot_data ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  ceu_lsu_l1_piece #(
+      .SERVE_W(LOAD_PAY_W)
+  ) u_piece (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ctx_state   (ctx_state_reg),
+      .fill_valid  (fill_piece_valid),
+      .fill_data   (fill_piece_data),
+      .fill_err    (fill_piece_err),
+      .fill_line   (fill_piece_line),
+      .fill_ctx    (fill_piece_ctx),
+      .fill_payload(miss_serve_payload),
+      .look_hit    (load_hit),
+      .look_drop   (load_drop),
+      .look_data   (array_data),
+      .look_ctx    (look_ctx),
+      .look_line   (look_line),
+      .look_offs   (look_offs),
+      .look_mask   (look_mask),
+      .look_itab   (look_itab),
+      .done_valid  (wtab_done_valid),
+      .done_take   (done_take),
+      .done_itab   (wtab_done_itab),
+      .done_mask   (wtab_done_mask),
+      .done_err    (wtab_done_err),
+      .done_code   (wtab_done_code),
+      .done_line   (wtab_done_line),
+      .done_atom   (wtab_done_atom),
+      .done_ctx    (wtab_done_ctx),
+      .done_old    (atom_piece_old),
+      .piece_valid (piece_valid),
+      .piece_ready (piece_ready),
+      .piece_bus   (piece_bus),
+      .count       (piece_count),
+      .urgent      (piece_urgent),
+      .ctx_busy    (piece_ctx_busy)
   );
-
-  assign wr_cmd_valid = wr_head_valid;
-  assign wr_cmd_tag   = wr_head_data[TAG_W-1:0];
-  assign wr_cmd_addr  = wr_head_data[TAG_W+:32];
-  assign wr_cmd_data  = wr_head_data[TAG_W+32+:LINE_W];
-  assign wr_cmd_strb  = wr_head_data[TAG_W+32+LINE_W+:64];
-  assign wr_cmd_excl  = wr_head_data[TAG_W+32+LINE_W+64];
-  assign wr_cmd_ctx   = wr_head_data[TAG_W+32+LINE_W+65+:CTX_W];
-
-  // Pick the piece: fill service first, then the lookup stage, then writes
-  wire [ITAB_W-1:0] serve_itab = miss_serve_payload[ITAB_W-1:0];
-  wire [ CHANS-1:0] serve_mask = miss_serve_payload[ITAB_W+:CHANS];
-  wire [      95:0] serve_offs = miss_serve_payload[ITAB_W+CHANS+:96];
-  wire              serve_drain = (ctx_state_reg[2*fill_piece_ctx+:2] == `CEU_CTX_DRAINING);
-  wire              look_piece = load_drop || load_hit;
-  assign done_take = wtab_done_valid && !fill_piece_valid && !look_piece && (piece_count < PIECES);
-
-  reg [PIECE_W-1:0] piece_push_data;
-  always @(*) begin
-    if (fill_piece_valid) begin
-      piece_push_data = {
-        fill_piece_ctx,
-        fill_piece_data,
-        serve_offs,
-        fill_piece_line,
-        6'd0,
-        serve_drain ? `CEU_FAULT_KILL : fill_piece_err ? `CEU_FAULT_DATA : `CEU_FAULT_NONE,
-        serve_drain || fill_piece_err,
-        !serve_drain && !fill_piece_err,
-        serve_mask,
-        serve_itab
-      };
-    end else if (look_piece) begin
-      piece_push_data = {
-        look_ctx,
-        load_drop ? {LINE_W{1'b0}} : array_data,
-        look_offs,
-        look_line,
-        6'd0,
-        load_drop ? `CEU_FAULT_KILL : `CEU_FAULT_NONE,
-        load_drop,
-        !load_drop,
-        look_mask,
-        look_itab
-      };
-    end else begin
-      piece_push_data = {
-        wtab_done_ctx,
-        (wtab_done_atom && !wtab_done_err) ? atom_piece_old : {LINE_W{1'b0}},
-        96'd0,
-        wtab_done_line,
-        6'd0,
-        wtab_done_code,
-        wtab_done_err,
-        1'b0,
-        wtab_done_mask,
-        wtab_done_itab
-      };
-    end
-  end
-
-  wire                      piece_push = fill_piece_valid || look_piece || done_take;
-  wire                      piece_head_valid;
-  wire [       PIECE_W-1:0] piece_head;
-  wire [        PIECES-1:0] piece_slot_valid;
-  wire [PIECES*PIECE_W-1:0] piece_slot_data;
-
-  ceu_lsu_l1_fifo #(
-      .WIDTH  (PIECE_W),
-      .DEPTH  (PIECES),
-      .COUNT_W(4)
-  ) u_piece_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (piece_push),
-      .push_data (piece_push_data),
-      .pop       (piece_valid && piece_ready),
-      .head_valid(piece_head_valid),
-      .head_data (piece_head),
-      .count     (piece_count),
-      .slot_valid(piece_slot_valid),
-      .slot_data (piece_slot_data)
-  );
-
-  // Let a waiting write completion go ahead of the lookup stage next cycle
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      done_urgent_reg <= 1'b0;
-    end else begin
-      done_urgent_reg <= wtab_done_valid && !done_take;
-    end
-  end
-
-  localparam P_ITAB = 0;
-  localparam P_MASK = P_ITAB + ITAB_W;
-  localparam P_RAW = P_MASK + CHANS;
-  localparam P_ERR = P_RAW + 1;
-  localparam P_CODE = P_ERR + 1;
-  localparam P_ADDR = P_CODE + FAULT_W;
-  localparam P_OFFS = P_ADDR + 32;
-  localparam P_DATA = P_OFFS + 96;
-  localparam P_CTX = P_DATA + LINE_W;
-
-  assign piece_valid = piece_head_valid;
-  assign piece_bus[`CEU_LP_ITAB] = piece_head[P_ITAB+:ITAB_W];
-  assign piece_bus[`CEU_LP_MASK] = piece_head[P_MASK+:CHANS];
-  assign piece_bus[`CEU_LP_RAW] = piece_head[P_RAW];
-  assign piece_bus[`CEU_LP_ERR] = piece_head[P_ERR];
-  assign piece_bus[`CEU_LP_RSVD0] = 7'd0;
-  assign piece_bus[`CEU_LP_CODE] = piece_head[P_CODE+:FAULT_W];
-  assign piece_bus[`CEU_LP_ADDR] = piece_head[P_ADDR+:32];
-  assign piece_bus[`CEU_LP_OFFS] = piece_head[P_OFFS+:96];
-  assign piece_bus[`CEU_LP_RSVD1] = 88'd0;
-  assign piece_bus[`CEU_LP_DATA_LO] = piece_head[P_DATA+:LINE_W];
-  assign piece_bus[`CEU_LP_DATA_HI] = {LINE_W{1'b0}};
 
   // Report busy contexts
-  reg     [CTXS-1:0] stage_busy;
-  integer            p_index;
+  reg [CTXS-1:0] stage_busy;
   always @(*) begin
     stage_busy = {CTXS{1'b0}};
     if (tag_valid_reg) begin
@@ -997,18 +901,15 @@ module ceu_lsu_l1 (
     if (look_valid_reg) begin
       stage_busy[look_ctx] = 1'b1;
     end
-    for (p_index = 0; p_index < REPLAYS; p_index = p_index + 1) begin
-      if (p_index < queue_count_reg) begin
-        stage_busy[queue_token_reg[p_index][K_CTX+:CTX_W]] = 1'b1;
-      end
+    if (in_slot_valid[0]) begin
+      stage_busy[in_slot_data[`CEU_LR_CTX]] = 1'b1;
     end
-    for (p_index = 0; p_index < PIECES; p_index = p_index + 1) begin
-      if (piece_slot_valid[p_index]) begin
-        stage_busy[piece_slot_data[p_index*PIECE_W+P_CTX+:CTX_W]] = 1'b1;
-      end
+    if (in_slot_valid[1]) begin
+      stage_busy[in_slot_data[`CEU_LR_W+2+:CTX_W]] = 1'b1;
     end
   end
 
-  assign ctx_busy = stage_busy | miss_ctx_busy | fill_ctx_busy | wtab_ctx_busy;
+  assign ctx_busy = stage_busy | queue_ctx_busy | piece_ctx_busy | miss_ctx_busy | fill_ctx_busy |
+      wtab_ctx_busy;
 
 endmodule

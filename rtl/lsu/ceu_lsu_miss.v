@@ -31,13 +31,16 @@ module ceu_lsu_miss #(
     input  wire                         fill_valid,
     input  wire [   `CEU_MISS_ID_W-1:0] fill_entry,
     input  wire                         fill_half,
-    output wire                         fill_out,
-    output wire                         fill_mark,
     output wire                         fill_wait,
     output wire [                  6:0] fill_head,
     output wire [                  6:0] fill_tail,
-    output wire [       `CEU_CTX_W-1:0] fill_ctx,
-    output wire [ `CEU_LINE_ADDR_W-2:0] fill_region,
+    // Entry of a fill, read a cycle ahead of the fill
+    input  wire [   `CEU_MISS_ID_W-1:0] lead_entry,
+    input  wire                         lead_half,
+    output wire                         lead_out,
+    output wire                         lead_mark,
+    output wire [       `CEU_CTX_W-1:0] lead_ctx,
+    output wire [ `CEU_LINE_ADDR_W-2:0] lead_region,
     // Serving of waiting loads
     input  wire                         serve_read_valid,
     input  wire [                  6:0] serve_read_slot,
@@ -148,13 +151,13 @@ module ceu_lsu_miss #(
   assign free_entry = free_index;
   assign slot_free_valid = slot_found;
 
-  assign fill_out = out_reg[fill_entry][fill_half];
-  assign fill_mark = mark_reg[fill_entry][fill_half];
   assign fill_wait = wait_reg[fill_entry][fill_half];
   assign fill_head = head_reg[fill_entry][fill_half];
   assign fill_tail = tail_reg[fill_entry][fill_half];
-  assign fill_ctx = ctx_reg[fill_entry];
-  assign fill_region = region_reg[fill_entry];
+  assign lead_out = out_reg[lead_entry][lead_half];
+  assign lead_mark = mark_reg[lead_entry][lead_half];
+  assign lead_ctx = ctx_reg[lead_entry];
+  assign lead_region = region_reg[lead_entry];
 
   // Target of a link: the new entry or the matching one
   wire    [ENTRY_W-1:0] link_entry = alloc_valid ? free_index : match_index;

@@ -171,6 +171,24 @@ module ceu_lsu_wtab #(
   wire [      WRITES-1:0] fill_vec;
   wire [      WRITES-1:0] evict_vec;
 
+  // Check evictions a cycle after the install, so that the victim pick of
+  // the arrays drives no compare here; the L1 update is checked against it
+  reg                     install_valid_reg;
+  reg  [             6:0] install_set_reg;
+  reg  [             1:0] install_way_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      install_valid_reg <= 1'b0;
+      install_set_reg   <= 7'd0;
+      install_way_reg   <= 2'd0;
+    end else begin
+      install_valid_reg <= install_valid;
+      install_set_reg   <= install_set;
+      install_way_reg   <= install_way;
+    end
+  end
+
   // Classify every entry
   genvar entry;
   generate
@@ -194,8 +212,8 @@ module ceu_lsu_wtab #(
       assign done_vec[entry] = (state == S_DONE);
       assign fill_vec[entry] = fill_valid && (ctx_reg[entry] == fill_ctx) &&
                                (line_reg[entry] == fill_line);
-      assign evict_vec[entry] = install_valid && (line_reg[entry][6:0] == install_set) &&
-                                (way_reg[entry] == install_way);
+      assign evict_vec[entry] = install_valid_reg && (line_reg[entry][6:0] == install_set_reg) &&
+                                (way_reg[entry] == install_way_reg);
     end
   endgenerate
 
@@ -246,6 +264,7 @@ module ceu_lsu_wtab #(
   reg [1:0] update_seq_reg;
   reg [CTX_W-1:0] update_ctx_reg;
   wire               update_live = update_pick_reg && (state_reg[update_index_reg] == S_XUPD) &&
+                                   !evict_vec[update_index_reg] &&
                                    hit_reg[update_index_reg];
   assign update_taken = (update_take && update_live) ?
                                     ({{(WRITES - 1) {1'b0}}, 1'b1} << update_index_reg) : {WRITES{1'b0}};
@@ -315,9 +334,10 @@ module ceu_lsu_wtab #(
           hit_reg[e] <= 1'b0;
         end
 
-        // Reserve at acceptance
-        if (accept_valid && (free_pick[INDEX_W-1:0] == e[INDEX_W-1:0])) begin
-          state_reg[e]   <= S_RES;
+        // Load the free entry in every cycle and reserve it at acceptance
+        // below. The fields of a free entry are unused, so only its state
+        // waits for the accept, which keeps the request port off the fields.
+        if (free_pick[INDEX_W] && (free_pick[INDEX_W-1:0] == e[INDEX_W-1:0])) begin
           atom_reg[e]    <= accept_atom;
           ctx_reg[e]     <= accept_ctx;
           line_reg[e]    <= accept_line;
@@ -445,6 +465,12 @@ module ceu_lsu_wtab #(
         if (done_take && (done_at == e[INDEX_W-1:0])) begin
           state_reg[e]   <= S_FREE;
           has_seq_reg[e] <= 1'b0;
+        end
+
+        // Reserve last, since no other event touches a free entry and the
+        // accept comes late from the request port
+        if (accept_valid && (free_pick[INDEX_W-1:0] == e[INDEX_W-1:0])) begin
+          state_reg[e] <= S_RES;
         end
       end
     end

@@ -6,6 +6,9 @@ rtl/lsu/ceu_lsu_miss.v
 rtl/lsu/ceu_lsu_wtab.v
 rtl/lsu/ceu_lsu_fill.v
 rtl/lsu/ceu_lsu_gatom.v
+rtl/lsu/ceu_lsu_l1_replay.v
+rtl/lsu/ceu_lsu_l1_cmd.v
+rtl/lsu/ceu_lsu_l1_piece.v
 rtl/lsu/ceu_lsu_l1.v
 rtl/lsu/ceu_lsu_atom_alu.v
 rtl/lsu/ceu_lsu_axi_idq.v
