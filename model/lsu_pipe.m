@@ -9,6 +9,7 @@ const
   PIPE_REPLAY_WRITES : true;
   PIPE_REPLAY_TAG : true;
   PIPE_SQUASH : true;
+  FILL_STAGE_MARK : true;
   REVIEWED_R4 : true;
   REVIEWED_R5_BURST : true;
   REVIEWED_R5_ATOMIC : true;
@@ -122,6 +123,8 @@ var
   lstage : stage_r;
   hist : array [line_t] of boolean;
   rport : rport_r;
+  fport : rport_r;
+  fmark : array [line_t] of boolean;
   bport : bport_r;
   inv_req : boolean;
   mem : array [line_t] of val_t;
@@ -517,6 +520,9 @@ startstate "programs"
   clear_stage(lstage);
   undefine rport;
   rport.valid := false;
+  undefine fport;
+  fport.valid := false;
+  undefine fmark;
   undefine bport;
   bport.valid := false;
   inv_req := false;
@@ -563,6 +569,8 @@ var pre_tag : array [line_t] of boolean;
 var pre_mark : array [entry_t] of array [line_t] of boolean;
 var pre_wait : array [warp_t] of array [idx_t] of boolean;
 var rp : rport_r;
+var fp : rport_r;
+var fill_mark : array [line_t] of boolean;
 var bp : bport_r;
 var inv : boolean;
 var hist_old : array [line_t] of boolean;
@@ -597,13 +605,23 @@ begin
     end;
   end;
   rp := rport;
+  fp := fport;
   bp := bport;
   inv := inv_req;
-  if rp.valid & rp.isfill then
-    fill_now[rp.l] := true;
-    if me[rp.e].burst then
+  if fp.valid then
+    fill_now[fp.l] := true;
+    if me[fp.e].burst then
       for m : line_t do
         fill_now[m] := true;
+      end;
+    end;
+    -- The fill stage reads the marks in its own cycle; the other choice
+    -- reads them a cycle early, when the response register is loaded
+    for m : line_t do
+      if FILL_STAGE_MARK then
+        fill_mark[m] := pre_mark[fp.e][m];
+      else
+        fill_mark[m] := fmark[m];
       end;
     end;
   end;
@@ -701,17 +719,17 @@ begin
     end;
   end;
 
-  -- Read response port
-  if rp.valid & rp.isfill then
+  -- Fill stage: the line completes a cycle after the read port
+  if fp.valid then
     for m : line_t do
       if fill_now[m] then
-        assert me[rp.e].valid & me[rp.e].slot[m].out "fill response for no outstanding read";
+        assert me[fp.e].valid & me[fp.e].slot[m].out "fill response for no outstanding read";
         for ww : warp_t do
           for ii : idx_t do
-            if pre_wait[ww][ii] & prog[ww][ii].st = O_FILL & prog[ww][ii].entry = rp.e & prog[ww][ii].line = m then
+            if pre_wait[ww][ii] & prog[ww][ii].st = O_FILL & prog[ww][ii].entry = fp.e & prog[ww][ii].line = m then
               if ctx = C_RUN then
-                check_load(ww, ii, fill[rp.e][m].data);
-                prog[ww][ii].result := fill[rp.e][m].data;
+                check_load(ww, ii, fill[fp.e][m].data);
+                prog[ww][ii].result := fill[fp.e][m].data;
                 close_op(ww, ii, O_DONE);
               else
                 close_op(ww, ii, O_DROP);
@@ -719,24 +737,25 @@ begin
             end;
           end;
         end;
-        if !pre_mark[rp.e][m] then
+        if !fill_mark[m] then
           l1[m].tag := true;
           l1[m].valid := true;
-          l1[m].val := fill[rp.e][m].data;
+          l1[m].val := fill[fp.e][m].data;
         end;
         hist[m] := true;
-        me[rp.e].slot[m].out := false;
-        me[rp.e].slot[m].mark := false;
-        fill[rp.e][m].st := T_IDLE;
-        undefine fill[rp.e][m].data;
+        me[fp.e].slot[m].out := false;
+        me[fp.e].slot[m].mark := false;
+        fill[fp.e][m].st := T_IDLE;
+        undefine fill[fp.e][m].data;
       end;
     end;
-    me[rp.e].burst := false;
-    if !me[rp.e].slot[0].out & !me[rp.e].slot[1].out then
-      undefine me[rp.e];
-      me[rp.e].valid := false;
+    me[fp.e].burst := false;
+    if !me[fp.e].slot[0].out & !me[fp.e].slot[1].out then
+      undefine me[fp.e];
+      me[fp.e].valid := false;
     end;
   end;
+  -- Read port: exclusive read responses
   if rp.valid & !rp.isfill then
     w := rp.w;
     i := rp.i;
@@ -756,6 +775,18 @@ begin
       prog[w][i].rdval := d;
       prog[w][i].result := d;
       prog[w][i].st := O_EXPEND;
+    end;
+  end;
+  -- Move a fill response into the fill stage
+  undefine fport;
+  fport.valid := false;
+  undefine fmark;
+  if rp.valid & rp.isfill then
+    fport := rp;
+    if !FILL_STAGE_MARK then
+      for m : line_t do
+        fmark[m] := pre_mark[rp.e][m];
+      end;
     end;
   end;
   undefine rport;
@@ -1025,7 +1056,7 @@ end;
 
 function fabric_idle() : boolean;
 begin
-  if rport.valid | bport.valid then
+  if rport.valid | fport.valid | bport.valid then
     return false;
   end;
   for e : entry_t do
