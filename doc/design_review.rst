@@ -159,3 +159,31 @@ Second review
      - A context with live warps keeps its unused deficit, capped at one
        quantum.
      - ``drr-alternate`` and ``unit-arbiter-weights-a`` (two ports, alternating FFMA and IADD)
+
+Later changes
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - With ideal clocks, the path from the L1's response register through
+       the miss table (the entry's address, out and mark bits) to the
+       victim pick and the data RAM address was 905 ps over the 3.0 ns
+       period, and a request from the coalescer reached the write table
+       and stage registers in the cycle it was sampled.
+     - target miss
+     - A fill stage a cycle after the response register, which reads the
+       miss entry in the earlier cycle and adds a mark made there, a
+       two-request input buffer before the tag stage, and a registered
+       result in the global atomic's channel loop. The ordering document
+       says where the stage is and what keeps the rules.
+     - ``make synth-ceu_lsu_l1`` (worst slack with ideal clocks -182 ps,
+       all of it inside the atomic ALU, a known issue), ``make -C model
+       pipe`` and ``pipe_fill_stage_mark``, and the load-store tests

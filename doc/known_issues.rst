@@ -49,6 +49,19 @@ Targets not yet met or measured
        crowded near its macros, and extraction stopped. ``make pnr`` as a
        whole has not been run.
 
+   * - ``ceu_lsu_l1`` at 3.0 ns with ideal clocks
+     - ``make synth-ceu_lsu_l1`` gives a worst slack of -182 ps with ideal
+       clocks (it meets the clock by the layout estimate, with 44 ps to
+       spare). The failing paths run from the operand registers of
+       ``ceu_lsu_gatom`` through ``ceu_lsu_atom_alu`` (the FP32 add of the
+       atomic ALU) to its result register, so they lie inside the ALU that
+       the SLM atomics share. Registering the ALU result was tried (the
+       channel now takes three cycles), and it left the ALU alone on the
+       path. Meeting the clock needs a pipelined atomic ALU or a two-cycle
+       path with its timing exception, neither of which is built. The
+       install path inside ``ceu_lsu_l1_array`` also came within about
+       200 ps of the clock in some runs (see "Thin timing margins").
+
 Checks not yet run
 ------------------
 
@@ -123,6 +136,14 @@ Weaknesses
      - A load that waits for an open write or a miss entry is replayed
        through the tag stage until it can proceed, which takes pipeline
        slots from other requests.
+   * - L1 fill stage mark
+     - The pipeline model's counterexample for the fill stage (a store sent
+       to the unrequested line of a region burst while the burst's response
+       sits in the response register) has no directed case. With the mark
+       bypass of the fill stage removed, the unit cases still pass, and only
+       ``unit-lsu-random-a`` fails, by an unexpected retry-limit fault rather
+       than a data check. Why the cases, which move a response over 16
+       cycles, miss the window was not analysed.
    * - Arbiter wait bound
      - Proved by PDR only at reduced size (four warps, two contexts, weights
        2:1, charges 1 to 3) and by bounded model checking to depth 64 at two
@@ -141,12 +162,20 @@ Weaknesses
    * - Thin timing margins
      - By the synthesis estimate, ``ceu_lsu_slm`` has 8 ps, ``ceu_opcoll``
        10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps,
-       ``ceu_lsu_l1`` 20 ps, ``ceu_arbiter`` 21 ps, ``ceu_lsu`` 38 ps and
+       ``ceu_arbiter`` 21 ps, ``ceu_lsu`` 38 ps, ``ceu_lsu_l1`` 44 ps and
        ``ceu_c_top`` 50 ps.
-       With ideal clocks and unbuffered nets ``ceu_lsu_l1`` is 905 ps short on
-       the path from its response register through the miss table to the
-       data RAM address, and ``ceu_g_top`` 811 ps on a path from the message
-       unit to a register bank, which no unit-by-unit layout times.
+       With ideal clocks and unbuffered nets ``ceu_lsu_l1`` was 905 ps short
+       on the path from its response register through the miss table to the
+       data RAM address. After the fill stage and the input buffer it is
+       182 ps short (``make synth-ceu_lsu_l1``), and every failing endpoint
+       is the global atomic's result register, fed through
+       ``ceu_lsu_atom_alu`` from the operand registers of ``ceu_lsu_gatom``
+       (see the targets above). In earlier runs of the same flow the install
+       path inside ``ceu_lsu_l1_array`` (install line register, victim pick,
+       data RAM address) was 187 to 332 ps short, and in the last run it was
+       not among the failing endpoints, so its figure moves by some 200 ps
+       from run to run. ``ceu_g_top`` is 811 ps short on a path from the
+       message unit to a register bank, which no unit-by-unit layout times.
    * - RCP accuracy margin
      - The worst RCP error sampled is 0.74 to 0.86 ulp against the 1 ulp
        bound. It was sampled, not checked over every input.

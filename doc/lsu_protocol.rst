@@ -112,8 +112,9 @@ SLVERR on exclusive reads, or with SLVERR on exclusive writes.
        finished state
    * - ``model/lsu_pipe.m``
      - cycles: tag stage, lookup stage, write-table issue, one read response
-       and one write response port, with tags, valid bits, miss entries with
-       line bits and marks, and the outstanding write table
+       port followed by the fill stage, and one write response port, with
+       tags, valid bits, miss entries with line bits and marks, and the
+       outstanding write table
      - two operations for warp 0 and one for warp 1, with at most one atomic
      - liveness (from every state the finished state is reachable), because
        replays form cycles
@@ -225,15 +226,20 @@ under load:
      - 17,070,343
      - 129 s
    * - lsu_pipe, kill
-     - 217,681
-     - 1,000,028
-     - 12 s
+     - 245,838
+     - 1,115,641
+     - 38 s
    * - lsu_pipe, rewrite and invalidate
-     - 877,258
-     - 3,672,138
-     - 63 s
+     - 1,066,325
+     - 4,354,397
+     - 225 s
 
-Every run found no error. With each rule removed, the models gave these
+Every run found no error. The pipeline rows were measured again with the
+fill stage (``make -C model pipe``), and ``make -C model
+pipe-counterexamples`` was run again, where each of its 15 configurations,
+the fill stage's included, gave its expected counterexample. The message
+model was not run again, because the fill stage is below the level of its
+steps. With each rule removed, the models gave these
 counterexamples, each of which is a directed case.
 
 .. list-table::
@@ -303,6 +309,13 @@ counterexamples, each of which is a directed case.
      - A load replays behind an open write, and its warp's next request in
        the tag stage enters the lookup stage ahead of it.
      - ``pipe_replay_order``
+   * - Fill stage mark, read only in the response register cycle
+     - pipeline
+     - A region burst's response waits in the read port while warp 1's
+       store to the unrequested line is sent and marks the entry. The fill
+       stage uses the mark read a cycle earlier and installs the old line.
+     - none of its own; ``unit-lsu-random-a`` fails with the RTL's bypass
+       removed (a known issue)
 
 The kill cases ``kill_loads_outstanding`` and ``kill_between_phases`` have
 no failing configuration of their own. They cover the drain paths that both
@@ -327,9 +340,10 @@ rules above state:
 - The pipeline has a tag stage, which reads the tag RAM, and a lookup
   stage, which compares the tags, reads the valid flops, miss entries and
   write table, and updates them in the same cycle. The data RAM access is
-  folded into the lookup stage. A fill writes tag, valid bit and data in the
-  cycle its response is taken, and it serves the loads that were waiting at
-  the start of that cycle.
+  folded into the lookup stage. A read response waits one cycle in the
+  read port and completes in the fill stage, where it writes tag, valid bit
+  and data and serves the loads that were waiting at the start of that
+  cycle.
 - A held write starts through the tag pipeline again (rule 9), because its
   L1 hit check must see fills that completed while it was held.
 - Waiting is done by replay, not by stalling the lookup stage, so that a
@@ -345,6 +359,11 @@ Points settled by the L1 design
 The L1 follows the rules and the model decisions above. Where they leave a
 choice, it makes the following one.
 
+- Requests from the coalescer are first registered in an input buffer of
+  two requests, so that the request port reaches no table in the cycle it
+  is sampled. The buffer keeps the coalescer's order, and the L1 accepts a
+  request when it moves from the buffer into the tag stage. A request in the
+  buffer keeps its context busy for kill-done.
 - A load that waits is put in a replay queue of four requests and passes the
   tag stage again. It goes to the front of the queue when its warp already
   has requests there, so that a warp's requests keep their order, and to the
@@ -353,7 +372,7 @@ choice, it makes the following one.
   requests of a warp are not accepted while the queue holds one of its
   requests.
 - A store or atomic takes a write table entry when the L1 accepts it from
-  the coalescer, and its data is written to the table then. When the
+  the input buffer, and its data is written to the table then. When the
   request reaches the lookup stage it becomes an open write. A store is sent
   on that first pass when it may start at once (no older open write on the
   line, no waiting loads, room in the command queue and its way of the data
@@ -376,16 +395,40 @@ choice, it makes the following one.
   enabled channel names, changed or not, and the L1 update on EXOKAY writes
   the same words. The L1 update is skipped when the line was replaced or
   invalidated between the write's pass through the pipeline and EXOKAY.
-- The channels of an atomic are applied one every two cycles by one
-  ``ceu_lsu_atom_alu``, so a channel that names the word of an earlier
-  channel sees that channel's result.
+- The channels of an atomic are applied one every three cycles by one
+  ``ceu_lsu_atom_alu``: the word is read, the result is registered, and the
+  word is written back. A channel that names the word of an earlier channel
+  therefore sees that channel's result.
 - During a drain, an OKAY to an exclusive write ends the atomic with
   ``CEU_FAULT_KILL`` instead of a retry. An EXOKAY still updates the L1 copy,
   and the piece is ``ERR`` with ``CEU_FAULT_KILL`` because its data is
   discarded.
-- Each read response line is registered when it is taken and is applied in
-  the next cycle. That cycle counts as the fill's completion for rule 10,
-  and the fill serves the loads that were waiting at its start.
+- Each read response line is registered when it is taken (the response
+  register) and is applied one cycle later, in the fill stage. The fill
+  stage cycle counts as the fill's completion for rule 10, and the fill
+  serves the loads that were waiting at its start. A line in the response
+  register has not completed. Its entry still has the read out, so a load
+  in the lookup stage merges into it and a write marks it, as before.
+- The fill stage was added so that the miss table is no longer read between
+  the response register and the victim pick and data RAM address of the
+  install. In the response register cycle the fill reads its entry's
+  region and context, which cannot change while the entry has a read out,
+  and the line's out and mark bits. A write sent or an invalidation in that
+  same cycle marks the line in the entry only at the end of the cycle, so
+  the fill adds it itself (a bypass of the mark): the line does not install
+  if the lookup stage sends a write to it or the context is invalidated in
+  the response register cycle. The list of waiting loads is read in the
+  fill stage, so a load that merges in the response register cycle is
+  served. With these, the fill stage sees every miss entry and write change
+  made in the cycle before it, exactly as the single-cycle fill did, and
+  the rules above hold unchanged. The pipeline model checks this, and with
+  the mark read only in the response register cycle it finds the stale
+  install of the counterexample table.
+- The write table checks evictions one cycle after the install, so that the
+  victim pick of the arrays drives no compare in the table. An atomic's L1
+  update is checked against that registered eviction when it is applied,
+  and no update is applied in an install cycle, so an update never writes
+  a way that was just given to another line.
 - The L1 registers ``ctx_state``, so a drain takes effect there one cycle
   after the state changes. A request decided in that cycle completes as it
   would have before the drain.
