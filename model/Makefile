@@ -93,6 +93,7 @@ pipe-counterexamples:
 	$(call expect_fail,pipe_fill_race_write,$(PIPE),$(call set,PIPE_REPLAY_WRITES,false),off,L1 line differs from memory)
 	$(call expect_fail,pipe_fill_race_tag,$(PIPE),$(call set,PIPE_REPLAY_TAG,false),off,L1 line differs from memory)
 	$(call expect_fail,pipe_replay_order,$(PIPE),$(call set,PIPE_SQUASH,false),off,warp requests out of program order)
+	$(call expect_fail,pipe_fill_stage_mark,$(PIPE),$(call set,FILL_STAGE_MARK,false),off,L1 line differs from memory)
 	$(call expect_fail,pipe_r5_burst,$(PIPE),$(call set,REVIEWED_R5_BURST,false),off,L1 line differs from memory)
 	$(call expect_fail,pipe_r5_atomic,$(PIPE),$(call set,REVIEWED_R5_ATOMIC,false),off,L1 line differs from memory)
 	$(call expect_fail,pipe_r4_no_monitor,$(PIPE),$(call set,REVIEWED_R4,false) $(call set,SLAVE_FORCE,2),off,abandoned atomic updated memory)
