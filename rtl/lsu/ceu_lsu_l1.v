@@ -125,32 +125,20 @@ module ceu_lsu_l1 (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`CEU_LR_W-1:0] in_bus;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] in_count;
-  wire [1:0] in_slot_valid;
-  // Only the context of each held request is read
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*`CEU_LR_W-1:0] in_slot_data;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CTXS-1:0] in_ctx_busy;
   wire accept;
 
-  ceu_lsu_l1_fifo #(
-      .WIDTH  (`CEU_LR_W),
-      .DEPTH  (2),
-      .COUNT_W(2)
-  ) u_in_fifo (
+  ceu_lsu_l1_input u_input (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (req_valid && req_ready),
-      .push_data (req_bus),
-      .pop       (accept),
+      .req_valid (req_valid),
+      .req_ready (req_ready),
+      .req_bus   (req_bus),
       .head_valid(in_valid),
-      .head_data (in_bus),
-      .count     (in_count),
-      .slot_valid(in_slot_valid),
-      .slot_data (in_slot_data)
+      .head_bus  (in_bus),
+      .head_take (accept),
+      .ctx_busy  (in_ctx_busy)
   );
-
-  assign req_ready = rst_n && (in_count != 2'd2);
 
   wire [SLOT_W-1:0] req_slot = in_bus[`CEU_LR_SLOT];
   wire [1:0] req_kind = in_bus[`CEU_LR_KIND];
@@ -901,15 +889,9 @@ module ceu_lsu_l1 (
     if (look_valid_reg) begin
       stage_busy[look_ctx] = 1'b1;
     end
-    if (in_slot_valid[0]) begin
-      stage_busy[in_slot_data[`CEU_LR_CTX]] = 1'b1;
-    end
-    if (in_slot_valid[1]) begin
-      stage_busy[in_slot_data[`CEU_LR_W+2+:CTX_W]] = 1'b1;
-    end
   end
 
-  assign ctx_busy = stage_busy | queue_ctx_busy | piece_ctx_busy | miss_ctx_busy | fill_ctx_busy |
+  assign ctx_busy = stage_busy | in_ctx_busy | queue_ctx_busy | piece_ctx_busy | miss_ctx_busy | fill_ctx_busy |
       wtab_ctx_busy;
 
 endmodule

@@ -66,8 +66,8 @@ module ceu_lsu_l1_replay #(
   wire can_pop = (queue_count_reg != 0) && !(tag_request && (queue_head_slot == tag_slot)) &&
       !(look_request && (queue_head_slot == look_slot));
   wire [2:0] occupancy = queue_count_reg + {2'b00, tag_request} + {2'b00, look_request};
-  wire can_new = rst_n && (occupancy < REPLAYS) && !queue_has[req_slot] &&
-      (!req_write || write_free);
+  // The input buffer refuses requests in reset, so the choice needs no reset term
+  wire can_new = (occupancy < REPLAYS) && !queue_has[req_slot] && (!req_write || write_free);
 
   assign take_start = start_valid;
   assign take_pop   = !take_start && can_pop && (prefer_queue_reg || !req_valid || !can_new);

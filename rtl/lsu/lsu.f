@@ -6,6 +6,7 @@ rtl/lsu/ceu_lsu_miss.v
 rtl/lsu/ceu_lsu_wtab.v
 rtl/lsu/ceu_lsu_fill.v
 rtl/lsu/ceu_lsu_gatom.v
+rtl/lsu/ceu_lsu_l1_input.v
 rtl/lsu/ceu_lsu_l1_replay.v
 rtl/lsu/ceu_lsu_l1_cmd.v
 rtl/lsu/ceu_lsu_l1_piece.v
