@@ -183,7 +183,9 @@ Later changes
        miss entry in the earlier cycle and adds a mark made there, a
        two-request input buffer before the tag stage, and a registered
        result in the global atomic's channel loop. The ordering document
-       says where the stage is and what keeps the rules.
+       says where the stage is and what keeps the rules. The miss table's
+       match, free-entry pick and link stay in the lookup cycle, because no
+       failing path runs through them after these changes.
      - ``make synth-ceu_lsu_l1`` (worst slack with ideal clocks -182 ps,
        all of it inside the atomic ALU, a known issue), ``make -C model
        pipe`` and ``pipe_fill_stage_mark``, and the load-store tests

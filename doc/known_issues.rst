@@ -58,9 +58,7 @@ Targets not yet met or measured
        the SLM atomics share. Registering the ALU result was tried (the
        channel now takes three cycles), and it left the ALU alone on the
        path. Meeting the clock needs a pipelined atomic ALU or a two-cycle
-       path with its timing exception, neither of which is built. The
-       install path inside ``ceu_lsu_l1_array`` also came within about
-       200 ps of the clock in some runs (see "Thin timing margins").
+       path with its timing exception, neither of which is built.
 
 Checks not yet run
 ------------------
@@ -170,12 +168,13 @@ Weaknesses
        182 ps short (``make synth-ceu_lsu_l1``), and every failing endpoint
        is the global atomic's result register, fed through
        ``ceu_lsu_atom_alu`` from the operand registers of ``ceu_lsu_gatom``
-       (see the targets above). In earlier runs of the same flow the install
-       path inside ``ceu_lsu_l1_array`` (install line register, victim pick,
-       data RAM address) was 187 to 332 ps short, and in the last run it was
-       not among the failing endpoints, so its figure moves by some 200 ps
-       from run to run. ``ceu_g_top`` is 811 ps short on a path from the
-       message unit to a register bank, which no unit-by-unit layout times.
+       (see the targets above). The worst path outside it has 48 ps to
+       spare. The install path inside ``ceu_lsu_l1_array`` (install line
+       register, victim pick, data RAM address) was 70 to 332 ps short in
+       four runs of intermediate versions, and it is not among the failing
+       paths of the last run, so it is the path to watch. ``ceu_g_top`` is 811 ps short on a
+       path from the message unit to a register bank, which no unit-by-unit
+       layout times.
    * - RCP accuracy margin
      - The worst RCP error sampled is 0.74 to 0.86 ulp against the 1 ulp
        bound. It was sampled, not checked over every input.
