@@ -363,7 +363,8 @@ choice, it makes the following one.
   two requests, so that the request port reaches no table in the cycle it
   is sampled. The buffer keeps the coalescer's order, and the L1 accepts a
   request when it moves from the buffer into the tag stage. A request in the
-  buffer keeps its context busy for kill-done.
+  buffer reads and holds no L1 state, so the buffer opens no window for the
+  rules, and it keeps its context busy for kill-done.
 - A load that waits is put in a replay queue of four requests and passes the
   tag stage again. It goes to the front of the queue when its warp already
   has requests there, so that a warp's requests keep their order, and to the
