@@ -58,7 +58,12 @@ Targets not yet met or measured
        the SLM atomics share. Registering the ALU result was tried (the
        channel now takes three cycles), and it left the ALU alone on the
        path. Meeting the clock needs a pipelined atomic ALU or a two-cycle
-       path with its timing exception, neither of which is built.
+       path with its timing exception, neither of which is built. The
+       install path inside ``ceu_lsu_l1_array``, from the install line
+       register through the victim pick to the data RAM address, also fails
+       in some runs (318 ps short in ``make synth-ceu_lsu``). The fill stage
+       already gives it a register at its start, so the rest lies in the
+       arrays, which a pipelined victim pick there would fix.
 
 Checks not yet run
 ------------------
@@ -171,8 +176,10 @@ Weaknesses
        (see the targets above). The worst path outside it has 48 ps to
        spare. The install path inside ``ceu_lsu_l1_array`` (install line
        register, victim pick, data RAM address) was 70 to 332 ps short in
-       four runs of intermediate versions, and it is not among the failing
-       paths of the last run, so it is the path to watch. ``ceu_g_top`` is 811 ps short on a
+       four runs of intermediate versions and is not among the failing
+       paths of the last run. In the synthesis of the whole load-store unit
+       (``make synth-ceu_lsu``, worst -377 ps in the SLM's atomic unit) the
+       same install path is 318 ps short and the atomic ALU path 311 ps. ``ceu_g_top`` is 811 ps short on a
        path from the message unit to a register bank, which no unit-by-unit
        layout times.
    * - RCP accuracy margin
