@@ -64,6 +64,8 @@ package ceu_lsu_tb_pkg;
     bit respond_req;
     longint respond_earliest;
     bit back_to_back;
+    int respond_last = -1;
+    int beats_sent;
     bit responded;
     longint respond_cycle;
     bit [1:0] resp;
@@ -93,6 +95,14 @@ package ceu_lsu_tb_pkg;
       if (line_addr < base) return -1;
       if (((line_addr - base) >> 6) >= lines()) return -1;
       return int'((line_addr - base) >> 6);
+    endfunction
+
+    // Last beat that carries part of line index, or the last beat of the burst
+    function automatic int line_last_beat(int index);
+      int last = len;
+      if (index < 0) return len;
+      for (int beat = 0; beat <= len; beat++) if (int'((beat_addr(beat) - first_line()) >> 6) == index) last = beat;
+      return last;
     endfunction
 
     function automatic bit overlaps(lsu_txn other);
@@ -324,10 +334,19 @@ package ceu_lsu_tb_pkg;
       foreach (t.line_done[i]) perform_line(t, i);
     endfunction
 
-    function automatic void request_response(lsu_txn t, longint earliest, bit back_to_back);
+    // A held burst returns its beats up to last_beat and then pauses until
+    // the next request, so that one line of a region burst can be answered
+    // alone
+    function automatic void request_response(lsu_txn t, longint earliest, bit back_to_back, int last_beat = -1);
       t.respond_req = 1;
       t.respond_earliest = earliest;
       t.back_to_back = back_to_back;
+      t.respond_last = last_beat < 0 ? t.len : last_beat;
+    endfunction
+
+    function automatic bit may_continue(lsu_txn t);
+      if (!t.held) return 1;
+      return r_beat <= t.respond_last && cycle >= t.respond_earliest;
     endfunction
 
     function automatic bit may_respond(lsu_txn t);
@@ -387,6 +406,7 @@ package ceu_lsu_tb_pkg;
       end
       if (rvalid && m.rready) begin
         rvalid = 0;
+        r_txn.beats_sent++;
         if (r_beat == r_txn.len) begin
           r_txn.responded = 1;
           r_txn.respond_cycle = cycle;
@@ -432,7 +452,7 @@ package ceu_lsu_tb_pkg;
           r_beat = 0;
         end
       end
-      if (r_txn != null && !rvalid) begin
+      if (r_txn != null && !rvalid && may_continue(r_txn)) begin
         bit gap = !r_txn.back_to_back && $urandom_range(99) < beat_gap_odds;
         if (!gap) begin
           rvalid = 1;

@@ -187,8 +187,7 @@
           used = txn_name(tokens, 2, s.txn, s.line);
           good = used != 0 && 2 + used == tokens.size();
         end else if (s.kind == "respond") begin
-          int dummy_line;
-          used = txn_name(tokens, 2, s.txn, dummy_line);
+          used = txn_name(tokens, 2, s.txn, s.line);
           good = used != 0;
           if (good && 2 + used < tokens.size() && tokens[2+used] == "same-cycle") begin
             good = 2 + used + 3 == tokens.size() && (tokens[3+used] == "tag" || tokens[3+used] == "lookup") &&
@@ -436,6 +435,7 @@
         if (t == null || !t.issued) return settle(s);
         if (!s.started) begin
           longint earliest = 0;
+          int last_beat;
           if (s.same_kind != "") begin
             op = find_op(s.same_warp, s.same_index);
             if (op == null || !op.accepted) begin
@@ -455,11 +455,12 @@
             t.forced_resp = s.resp;
             if (t.performed) t.resp = 2'(s.resp);
           end
-          mem.request_response(t, earliest, s.same_kind != "");
+          last_beat = (s.line >= 0) ? t.line_last_beat(t.line_index(line_addr(s.line))) : -1;
+          mem.request_response(t, earliest, s.same_kind != "", last_beat);
           s.started = 1;
           s.start_cycle = cycle;
         end
-        if (t.responded) return StepDone;
+        if (t.responded || t.beats_sent > t.respond_last) return StepDone;
         if (cycle - s.start_cycle > StepPatience) begin
           note($sformatf("'%s' not taken after %0d cycles, going on", s.text, StepPatience));
           return StepDone;
