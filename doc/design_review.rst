@@ -188,4 +188,5 @@ Later changes
        failing path runs through them after these changes.
      - ``make synth-ceu_lsu_l1`` (worst slack with ideal clocks -182 ps,
        all of it inside the atomic ALU, a known issue), ``make -C model
-       pipe`` and ``pipe_fill_stage_mark``, and the load-store tests
+       pipe`` and ``pipe_fill_stage_mark``,
+       ``unit-lsu-pipe_fill_stage_mark``, and the load-store tests

@@ -159,14 +159,16 @@ Weaknesses
      - A load that waits for an open write or a miss entry is replayed
        through the tag stage until it can proceed, which takes pipeline
        slots from other requests.
-   * - L1 fill stage mark
-     - The pipeline model's counterexample for the fill stage (a store sent
-       to the unrequested line of a region burst while the burst's response
-       sits in the response register) has no directed case. With the mark
-       bypass of the fill stage removed, the unit cases still pass, and only
-       ``unit-lsu-random-a`` fails, by an unexpected retry-limit fault rather
-       than a data check. Why the cases, which move a response over 16
-       cycles, miss the window was not analysed.
+   * - L1 fill stage mark on invalidation
+     - The fill stage adds two events of the response register cycle to the
+       line's mark, a write sent to the line and an invalidation of the
+       context. Only the write has a directed case
+       (``unit-lsu-pipe_fill_stage_mark``). With the invalidation term
+       alone removed from a copy of the RTL, every directed case and both
+       random runs of the load-store unit testbench still pass, because no
+       case times a fill's response register cycle against the cycle in
+       which an invalidation is carried out. The top-level memory tests
+       were not run against that copy.
    * - Arbiter wait bound
      - Proved by PDR only at reduced size (four warps, two contexts, weights
        2:1, charges 1 to 3) and by bounded model checking to depth 64 at two

@@ -314,8 +314,7 @@ counterexamples, each of which is a directed case.
      - A region burst's response waits in the read port while warp 1's
        store to the unrequested line is sent and marks the entry. The fill
        stage uses the mark read a cycle earlier and installs the old line.
-     - none of its own; ``unit-lsu-random-a`` fails with the RTL's bypass
-       removed (a known issue)
+     - ``pipe_fill_stage_mark``
 
 The kill cases ``kill_loads_outstanding`` and ``kill_between_phases`` have
 no failing configuration of their own. They cover the drain paths that both
