@@ -8,6 +8,7 @@ module ceu_arbiter_chk #(
     parameter int CTXS = `CEU_CONTEXTS,
     parameter int CTX_W = `CEU_CTX_W,
     parameter int QUANTUM_UNIT = 16,
+    parameter int DEFICIT_W = 16,
     parameter int MAX_CHARGE = 31
 ) (
     input logic                   clk,
@@ -17,7 +18,8 @@ module ceu_arbiter_chk #(
     input logic [     CTXS*8-1:0] cfg_weight,
     input logic                   port_ready,
     input logic                   grant_valid,
-    input logic [     SLOT_W-1:0] grant_slot
+    input logic [     SLOT_W-1:0] grant_slot,
+    input logic signed [DEFICIT_W-1:0] deficit[CTXS]
 );
 
   // Wait bound of a ready warp of context c, in cycles with port_ready high.
@@ -70,6 +72,17 @@ module ceu_arbiter_chk #(
     end
   endgenerate
 
+  // A deficit never falls below the three largest charges in flight, and
+  // never rises above the largest quantum. The formal proof holds it to the
+  // context's own quantum, with its weight fixed.
+  generate
+    for (genvar c = 0; c < CTXS; c++) begin : g_ctx
+      a_deficit_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          int'(deficit[c]) >= -3 * MAX_CHARGE && int'(deficit[c]) <= 255 * QUANTUM_UNIT);
+    end
+  endgenerate
+
 endmodule
 
 bind ceu_arbiter ceu_arbiter_chk #(
@@ -77,7 +90,8 @@ bind ceu_arbiter ceu_arbiter_chk #(
     .SLOT_W      (SLOT_W),
     .CTXS        (CTXS),
     .CTX_W       (CTX_W),
-    .QUANTUM_UNIT(QUANTUM_UNIT)
+    .QUANTUM_UNIT(QUANTUM_UNIT),
+    .DEFICIT_W   (DEFICIT_W)
 ) u_arbiter_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -86,5 +100,6 @@ bind ceu_arbiter ceu_arbiter_chk #(
     .cfg_weight (cfg_weight),
     .port_ready (port_ready),
     .grant_valid(grant_valid),
-    .grant_slot (grant_slot)
+    .grant_slot (grant_slot),
+    .deficit    (deficit_reg)
 );

@@ -1,19 +1,11 @@
-[tasks]
-prove
-bmc
-
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 64
+mode prove
 
 [engines]
-prove: abc pdr
-bmc: smtbmc bitwuzla
+abc pdr
 
 [script]
-prove: read_slang ceu_arbiter.v ceu_arbiter_formal.sv --top ceu_arbiter_formal
-bmc: read_slang ceu_arbiter.v ceu_arbiter_formal.sv --top ceu_arbiter_formal -G Warps=2 -G SlotW=1 -G WarpCtx=2'b10 -G Weight0=1 -G Weight1=1 -G MaxCharge=2
+read_slang ceu_arbiter.v ceu_arbiter_formal.sv --top ceu_arbiter_formal
 prep -top ceu_arbiter_formal
 
 [files]

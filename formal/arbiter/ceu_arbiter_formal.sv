@@ -76,7 +76,20 @@ module ceu_arbiter_formal #(
     in_bound[w] = int'(wait_count[w]) <= (WarpCtx[w] ? Bound1 : Bound0);
   end
 
-  // The bound of the arbiter checker, as one clocked expression
-  assert property (@(posedge clk) !rst_n || &in_bound);
+  // The bound of the arbiter checker
+  always_comb if (rst_n) assert (&in_bound);
+
+  // Prove the deficit range with the bound. Without it as a second property,
+  // PDR took several minutes to find the invariant it needs.
+  logic signed [8:0] deficit[2];
+  assign deficit[0] = dut.deficit_reg[0];
+  assign deficit[1] = dut.deficit_reg[1];
+
+  always_comb begin
+    if (rst_n) begin
+      assert (deficit[0] <= 9'(Quantum0) && deficit[0] >= -9'(3 * MaxCharge));
+      assert (deficit[1] <= 9'(Quantum1) && deficit[1] >= -9'(3 * MaxCharge));
+    end
+  end
 
 endmodule
