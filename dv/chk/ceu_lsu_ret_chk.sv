@@ -58,6 +58,9 @@ module ceu_lsu_ret_chk (
   logic [`CEU_PHYS_W-1:0] pa_of[ENTRIES];
   logic [`CEU_PHYS_W-1:0] pb_of[ENTRIES];
   logic [ENTRIES-1:0] pair_of;
+  logic [ENTRIES-1:0] dst_of;
+  logic [ENTRIES-1:0] complete_of;
+  logic [`CEU_CHANNELS-1:0] written_of[ENTRIES];
   logic [CTXS-1:0] err_seen;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -119,8 +122,15 @@ module ceu_lsu_ret_chk (
         pa_of[itab_alloc_id] <= itab_alloc_bus[`CEU_ISS_DST_PA];
         pb_of[itab_alloc_id] <= itab_alloc_bus[`CEU_ISS_DST_PB];
         pair_of[itab_alloc_id] <= alloc_info[`CEU_INFO_DST_PAIR];
+        dst_of[itab_alloc_id] <= alloc_info[`CEU_INFO_DST_WR];
+        complete_of[itab_alloc_id] <= 1'b0;
+        written_of[itab_alloc_id] <= '0;
       end
-      if (piece_take) pending_of[piece_itab] <= pending_of[piece_itab] & ~piece_mask;
+      if (piece_take) begin
+        pending_of[piece_itab] <= pending_of[piece_itab] & ~piece_mask;
+        if ((pending_of[piece_itab] & ~piece_mask) == '0) complete_of[piece_itab] <= 1'b1;
+      end
+      if (ret_write && ret_matches == 1) written_of[ret_entry] <= written_of[ret_entry] | rf_wr_mask;
       for (int ctx = 0; ctx < CTXS; ctx++) begin
         if (s1_advance && s1_err && ctx_of[s1_itab] == 2'(ctx)) err_seen[ctx] <= 1'b1;
         else if (ctx_state[2*ctx+:2] inside {`CEU_CTX_HALTED, `CEU_CTX_DISABLED})
@@ -132,6 +142,10 @@ module ceu_lsu_ret_chk (
   // Occupancy: allocation names a free entry, and the table reports its own state
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) itab_alloc_valid |-> !busy[itab_alloc_id]);
+
+  a_alloc_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itab_alloc_valid |-> itab_free && itab_alloc_id == itab_free_id);
 
   a_free_flag :
   assert property (@(posedge clk) disable iff (!rst_n) itab_free == (rst_n && busy != '1));
@@ -157,12 +171,28 @@ module ceu_lsu_ret_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_take |-> ((piece_mask & ~pending_of[piece_itab]) == '0));
 
+  // No piece follows the one that completes its entry
+  a_piece_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) piece_take |-> !complete_of[piece_itab]);
+
   // One retirement per entry, after its last piece
   a_retire_one :
   assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> ret_matches == 1);
 
   a_retire_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_done |-> pending_of[ret_entry] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_done |-> pending_of[ret_entry] == '0 && complete_of[ret_entry]);
+
+  // No channel is written twice, and an entry that retires without a fault
+  // has written every channel of its execution mask
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_write |-> (rf_wr_mask & written_of[ret_entry]) == '0);
+
+  a_retire_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_done && dst_of[ret_entry] && !ret_bus[`CEU_RET_FAULT] |->
+      (written_of[ret_entry] | (ret_write ? rf_wr_mask : '0)) == exec_of[ret_entry]);
 
   a_retire_dec :
   assert property (@(posedge clk) disable iff (!rst_n)
