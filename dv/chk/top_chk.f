@@ -18,3 +18,5 @@ dv/chk/ceu_lsu_axi_chk.sv
 dv/chk/ceu_lsu_slm_chk.sv
 dv/chk/ceu_lsu_ret_chk.sv
 dv/chk/ceu_msg_chk.sv
+dv/chk/ceu_lsu_miss_chk.sv
+dv/chk/ceu_lsu_wtab_chk.sv
