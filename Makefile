@@ -54,7 +54,7 @@ RANDINIT_TESTS := rand-arith-randinit rand-ctrl-randinit reset-randinit
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_TESTS)
 
-.PHONY: all ci lint elab test test-one build-check synth pnr model formal formal-run mutants clean results-clear summary rf-fault
+.PHONY: all ci lint elab test test-one build-check synth pnr model formal formal-run formal-faults mutants clean results-clear summary rf-fault
 
 all: lint test elab
 
@@ -231,17 +231,26 @@ test-reset-randinit:
 rf-fault:
 	dv/bin/rf_fault.sh smoke
 
-# Formal proofs
-formal: results-clear formal-run
+# Formal proofs, and the planted faults that each proof must catch
+FORMAL_PROOFS := arbiter lsu-miss lsu-ret lsu-wtab
+
+formal: results-clear formal-run formal-mutants
 	@dv/bin/summary.sh $(RESULTS)
 
-formal-run: formal-compact formal-arbiter formal-mutants
+formal-run: formal-compact $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-compact:
 	@CHECK_KIND=tool $(RUN) formal-compact $(LOGS) formal/compact/run.sh
 
-formal-arbiter:
-	@CHECK_KIND=tool $(RUN) formal-arbiter $(LOGS) formal/arbiter/run.sh
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@CHECK_KIND=tool $(RUN) formal-$* $(LOGS) formal/$(subst -,_,$*)/run.sh
+
+formal-faults: results-clear
+	@$(MAKE) --no-print-directory -k $(addprefix formal-fault-,$(FORMAL_PROOFS))
+	@dv/bin/summary.sh $(RESULTS)
+
+$(addprefix formal-fault-,$(FORMAL_PROOFS)): formal-fault-%:
+	@CHECK_KIND=tool $(RUN) formal-fault-$* $(LOGS) formal/$(subst -,_,$*)/run.sh --fault
 
 # Synthesis of every unit and of both tops
 SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfile wb ipu sfu ctrl \

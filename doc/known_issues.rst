@@ -61,11 +61,12 @@ Checks not yet run
    * - Line and branch coverage
      - Not run. Every unit now runs at the top level, so coverage is due in
        CI, but the coverage build of the testbench has not been written.
-   * - Arbiter proof in CI
-     - ``make formal`` runs the arbiter wait-bound proof outside CI, because
-       it takes far longer than the CI budget. CI runs the compaction proof
-       and the mutant equivalence proofs, of which the proof of M43 over the
-       L1 pipeline takes about five minutes.
+   * - Arbiter and load-store proofs in CI
+     - ``make formal-run`` holds the arbiter proof and the three load-store
+       proofs, each sized to finish in a few minutes on a loaded machine,
+       but ``make ci`` does not call it yet. CI runs the compaction proof and
+       the mutant equivalence proofs, of which the proof of M43 over the L1
+       pipeline takes about five minutes.
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
      - Not written. The PDK's RAM macros have no simulation model in the
        project yet.
@@ -125,9 +126,18 @@ Weaknesses
        slots from other requests.
    * - Arbiter wait bound
      - Proved by PDR only at reduced size (four warps, two contexts, weights
-       2:1, charges 1 to 3) and by bounded model checking to depth 64 at two
-       warps. The bound derived for full size, which the concurrent assertion
-       carries, is sound but loose (57,808 cycles for a weight-1 context).
+       2:1, charges 1 to 3). The bound derived for full size, which the
+       concurrent assertion carries, is sound but loose (57,808 cycles for a
+       weight-1 context).
+   * - Return unit progress
+     - The return-unit proof shows that the piece completing an entry is
+       never lost, but not that the entry retires within a bound while the
+       register file refuses writes.
+   * - Assumptions of the load-store proofs
+     - The miss-table, return-unit and write-table proofs assume the
+       behaviour of the L1 lookup stage, the address unit and the memory
+       side (``doc/formal.rst``). Those assumptions are checked only by
+       concurrent assertions in simulation, not proved.
    * - Unit-test models of SIMT control and the arbiter
      - Written by the designer of the same RTL, so they are not independent.
        The top-level ISA model, which also checks every control instruction,

@@ -51,9 +51,9 @@ Verilog-2005, and the checkers and testbench are SystemVerilog.
 The specification is in `doc/`: the instruction set (`doc/isa.rst`), the
 interface and registers (`doc/interface.rst`), compaction (`doc/compaction.rst`),
 the unit interfaces (`doc/microarchitecture.rst`), the load-store protocol
-(`doc/lsu_protocol.rst`), the review table (`doc/design_review.rst`) and the
-known issues (`doc/known_issues.rst`). Software sees the block through
-`sw/ceu_regs.h`.
+(`doc/lsu_protocol.rst`), the formal proofs (`doc/formal.rst`), the review
+table (`doc/design_review.rst`) and the known issues
+(`doc/known_issues.rst`). Software sees the block through `sw/ceu_regs.h`.
 
 ## Using it
 
@@ -69,7 +69,8 @@ directed tests in the simulator), the mutants of `dv/mutants/`, the
 compaction proof and the equivalence proofs of mutants, and closes with one
 `N passed, N failed` line. `.ci/run` installs what these need and calls it.
 
-Outside CI, `make formal` also runs the arbiter proof, `make
+Outside CI, `make formal` also runs the arbiter and load-store proofs of
+`doc/formal.rst` (and `make formal-faults` their planted faults), `make
 model` the load-store protocol models, `make synth` synthesis of every unit
 and both tops, and `make pnr` the unit-by-unit layout. The commands of the
 simulator, synthesis, the router and the equivalence checker are in
