@@ -8,6 +8,8 @@ module ceu_lsu_wtab_chk (
     input logic [          `CEU_CTX_W-1:0] look_ctx,
     input logic [    `CEU_LINE_ADDR_W-1:0] look_line,
     input logic                            open_this,
+    input logic                            free_valid,
+    input logic                            accept_valid,
     input logic                            cmd_valid,
     input logic [                     4:0] cmd_index,
     input logic [                     2:0] cmd_op,
@@ -25,6 +27,7 @@ module ceu_lsu_wtab_chk (
     input logic [32*`CEU_LINE_ADDR_W-1:0] entry_line_flat,
     input logic [                    63:0] entry_ctx_flat,
     input logic [                     3:0] state        [32],
+    input logic [                    31:0] atom,
     input logic [                     4:0] seq_entry    [`CEU_XSEQS],
     input logic [          `CEU_XSEQS-1:0] seq_busy
 );
@@ -43,6 +46,11 @@ module ceu_lsu_wtab_chk (
   localparam logic [3:0] S_XWR = 4'd9;
 
   localparam logic [2:0] OP_SEND = 3'd1;
+  localparam logic [2:0] OP_XBACK = 3'd3;
+  localparam logic [2:0] OP_XSEND = 3'd4;
+
+  a_accept_free :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_valid |-> free_valid);
 
   // Decisions of the lookup stage: a request of the pipeline, under its own
   // key, and a first pass is sent only with no write open on its line
@@ -55,6 +63,11 @@ module ceu_lsu_wtab_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid |-> look_ctx == entry_ctx_flat[CtxW*cmd_index+:CtxW] &&
                     look_line == entry_line_flat[LineW*cmd_index+:LineW]);
+
+  a_cmd_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid |-> (cmd_op == OP_SEND ? !atom[cmd_index] :
+                     cmd_op inside {OP_XSEND, OP_XBACK} ? atom[cmd_index] && !cmd_first : 1'b1));
 
   a_first_send_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -129,6 +142,8 @@ bind ceu_lsu_wtab ceu_lsu_wtab_chk u_lsu_wtab_chk (
     .look_ctx       (look_ctx),
     .look_line      (look_line),
     .open_this      (open_this),
+    .free_valid     (free_valid),
+    .accept_valid   (accept_valid),
     .cmd_valid      (cmd_valid),
     .cmd_index      (cmd_index),
     .cmd_op         (cmd_op),
@@ -146,6 +161,7 @@ bind ceu_lsu_wtab ceu_lsu_wtab_chk u_lsu_wtab_chk (
     .entry_line_flat(entry_line_flat),
     .entry_ctx_flat (entry_ctx_flat),
     .state          (state_reg),
+    .atom           (atom_reg),
     .seq_entry      (seq_entry_reg),
     .seq_busy       (seq_busy_reg)
 );

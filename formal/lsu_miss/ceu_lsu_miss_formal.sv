@@ -16,6 +16,8 @@ module ceu_lsu_miss_formal (
     input logic                        fill_valid,
     input logic [  `CEU_MISS_ID_W-1:0] fill_entry,
     input logic                        fill_half,
+    input logic [  `CEU_MISS_ID_W-1:0] lead_entry,
+    input logic                        lead_half,
     input logic                        serve_read_valid,
     input logic [                 6:0] serve_read_slot,
     input logic                        serve_release_valid,
@@ -34,13 +36,13 @@ module ceu_lsu_miss_formal (
   logic                         free_valid;
   logic [   `CEU_MISS_ID_W-1:0] free_entry;
   logic                         slot_free_valid;
-  logic                         fill_out;
-  logic                         fill_mark;
   logic                         fill_wait;
   logic [                  6:0] fill_head;
   logic [                  6:0] fill_tail;
-  logic [       `CEU_CTX_W-1:0] fill_ctx;
-  logic [ `CEU_LINE_ADDR_W-2:0] fill_region;
+  logic                         lead_out;
+  logic                         lead_mark;
+  logic [       `CEU_CTX_W-1:0] lead_ctx;
+  logic [ `CEU_LINE_ADDR_W-2:0] lead_region;
   logic [                  6:0] serve_next;
   logic [                  0:0] serve_payload;
   logic [`CEU_MISS_ENTRIES-1:0] entry_valid;
@@ -77,13 +79,15 @@ module ceu_lsu_miss_formal (
       .fill_valid         (fill_valid),
       .fill_entry         (fill_entry),
       .fill_half          (fill_half),
-      .fill_out           (fill_out),
-      .fill_mark          (fill_mark),
       .fill_wait          (fill_wait),
       .fill_head          (fill_head),
       .fill_tail          (fill_tail),
-      .fill_ctx           (fill_ctx),
-      .fill_region        (fill_region),
+      .lead_entry         (lead_entry),
+      .lead_half          (lead_half),
+      .lead_out           (lead_out),
+      .lead_mark          (lead_mark),
+      .lead_ctx           (lead_ctx),
+      .lead_region        (lead_region),
       .serve_read_valid   (serve_read_valid),
       .serve_read_slot    (serve_read_slot),
       .serve_next         (serve_next),
