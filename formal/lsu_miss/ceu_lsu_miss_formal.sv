@@ -120,7 +120,6 @@ module ceu_lsu_miss_formal (
 
   // Two entries, chosen freely and then fixed, never both hold one context
   // and region while in use
-  localparam int Keys = `CEU_CONTEXTS * 4;
   logic [`CEU_MISS_ID_W-1:0] one;
   logic [`CEU_MISS_ID_W-1:0] two;
 
@@ -137,6 +136,7 @@ module ceu_lsu_miss_formal (
 
   // Record the entry that each key was last allocated to. Every entry in use
   // is its key's recorded owner, which makes the property inductive.
+  localparam int Keys = `CEU_CONTEXTS * 4;
   logic [`CEU_MISS_ID_W-1:0] owner[Keys];
   logic [Keys-1:0] owned;
   wire [$clog2(Keys)-1:0] look_key = {look_ctx, look_region[1:0]};

@@ -159,7 +159,7 @@ module ceu_lsu_ret_formal (
     end
   end
 
-  // Pieces of the followed entry in_unit the unit
+  // Pieces of the followed entry inside the unit
   wire [ItabW-1:0] skid_itab = dut.skid_piece_reg[6:0];
   wire [Channels-1:0] skid_mask = dut.skid_piece_reg[22:7];
   wire [ItabW-1:0] s1_itab = dut.s1_piece_reg[6:0];

@@ -1,0 +1,216 @@
+Formal Proofs
+=============
+
+Five properties that simulation reaches only by luck are proved with
+SymbiYosys. Each proof runs on one module, at the size given below, against
+a harness in ``formal/`` that drives the module's inputs freely except for
+the stated assumptions about its neighbours. A proof passes only when the
+engine reports a complete proof. A counterexample, an induction that does
+not close, an error or a time-out fails it.
+
+Each property is also a concurrent assertion in the module's bound checker
+in ``dv/chk/``, at full size, so it is checked in every top-level test and in
+the load-store unit testbench. The checkers also assert the harness
+assumptions, so a neighbour that breaks one is caught in simulation.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 18 20 20
+
+   * - Property
+     - Module and size
+     - Method and depth
+     - Planted fault seen to fail
+     - Checker assertion
+   * - The swizzle is a bijection, the schedule meets each mode's rule, and
+       the inverse swizzle puts every enabled channel back in its lane, for
+       every 16-bit mask.
+     - ``ceu_compact_sched``, ``_swz``, ``_sel`` and ``_inv``, full size
+     - SMT, combinational, complete
+     - not run
+     - ``ceu_compact_chk``, ``ceu_compact_inv_chk``
+   * - A warp that requests while the port is ready is granted within the
+       wait bound of its context. With it, each deficit stays between
+       ``-3K`` and its quantum, where ``K`` is the largest charge.
+     - ``ceu_arbiter`` at 4 warps in 2 contexts of 2 warps, weights 2:1,
+       ``QUANTUM_UNIT`` 1, charges 1 to 3
+     - PDR, unbounded
+     - The granted warp is never aged, so its context picks the same warp
+       forever. The other warp exceeds its wait bound of 132 cycles.
+     - ``a_wait_bound``, ``a_deficit_range``
+   * - At most one miss entry in use holds each context and 128-byte region.
+     - ``ceu_lsu_miss``, full size (64 entries, 4 contexts) over 4 regions,
+       one pair of entries compared
+     - k-induction, depth 1
+     - A line is added to the lowest free entry instead of the matching
+       one. The recorded-owner invariant fails at step 3.
+     - ``a_one_entry_per_region``
+   * - Every instruction-table entry retires once per allocation, and only
+       after the piece that covers its last channel. No channel is written
+       twice to either register of a pair, and an entry that retires without
+       a fault has written every channel of its execution mask.
+     - ``ceu_lsu_ret``, full size (128 entries), one entry followed
+     - k-induction, depth 3
+     - Every piece that reaches stage 2 frees its entry, not only the last.
+       The entry retires early at step 4.
+     - ``a_retire_one``, ``a_retire_complete``, ``a_write_once``,
+       ``a_retire_written``
+   * - At most one write runs per context and line, and a write runs only
+       when every write that became open on its line before it has closed
+       (rule 5 of the load-store protocol). A write runs from its start
+       (``S_START`` or the exclusive read) to its final response.
+     - ``ceu_lsu_wtab``, full size (32 entries, 4 sequences), one pair of
+       entries compared
+     - k-induction, depth 2
+     - A held store starts without waiting for the older writes of its
+       line. Two stores of one line run at once at step 5.
+     - ``a_oldest_write_runs``
+
+A proof that follows one entry or one pair picks it freely at the start and
+keeps it, so the proof holds for every entry or pair. Where a proof names a
+depth, the induction closed at that depth from any state that meets the
+stated invariants, and the same depth was checked from reset.
+
+Sizes and reductions
+--------------------
+
+The arbiter takes its sizes from parameters. Its proof runs at 4 warps and
+2 contexts because PDR converges there in about a minute. The concurrent
+assertion keeps the bound derived for full size. The share hold of the
+load-store port removes a held warp from ``req`` before the arbiter sees it,
+so the bound covers only the wait at the arbiter. The bound at the proved size is 132 cycles for a
+context of weight 2 and 228 for one of weight 1.
+
+The return unit and the write table have no size parameters and are proved
+at full size. The data paths are cut down through the payload width
+parameters (``PAY_W`` of 1), which the properties do not read.
+
+The miss table is proved at full size over four regions. It compares
+regions only for equality and slices none of their bits, so any two entries
+that could share a region can be shown sharing one of four. The harness
+records the entry that each context and region was last allocated to, and
+asserts that every entry in use is its key's recorded entry, which closes
+the induction at depth 1.
+
+The return-unit and write-table proofs follow one entry or one pair and keep
+the harness's record of it (channels sent and written, order of opening,
+transactions outstanding) next to the module's own state. Invariants that
+tie the two together are asserted with the property, so the induction
+starts only from states that agree with the record.
+
+Assumptions
+-----------
+
+Each harness assumes only what the neighbouring logic is meant to
+guarantee. Except for the arbiter's charges, the same facts are concurrent
+assertions in the bound checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Proof
+     - Assumption
+     - Checker assertion
+   * - arbiter
+     - Each grant is charged two cycles later with 1 to ``K`` cycles, and
+       the weights do not change.
+     - not asserted
+   * - miss table
+     - A line is allocated only when no entry matches the lookup key, and
+       a line is added only to the matching entry.
+     - ``a_alloc_on_miss``, ``a_add_on_match``
+   * - return unit
+     - The address unit allocates the entry the table offers. Pieces of an
+       entry come only while it is allocated, name only channels of its
+       execution mask that no earlier piece named, and stop after the piece
+       that completes it.
+     - ``a_alloc_offered``, ``a_piece_live``, ``a_piece_pending``,
+       ``a_piece_after_last``
+   * - write table
+     - Only a free entry is reserved. The lookup stage decides only a
+       request it holds, under the key it was accepted with. A first pass
+       is sent only when no write is open on its line, a store is never
+       sent as an exclusive write, and a completion is taken only when
+       offered. Responses and operation results name a transaction that is
+       outstanding.
+     - ``a_accept_free``, ``a_cmd_in_pipe``, ``a_cmd_key``,
+       ``a_cmd_kind``, ``a_first_send_closed``, ``a_done_take_valid``,
+       ``a_excl_rsp_outstanding``,
+       ``a_calc_done_outstanding``, ``a_wrsp_outstanding``
+
+What the proofs leave out:
+
+- Progress of the return unit. The proof shows that the piece that
+  completes an entry is never lost inside the unit, but not that it leaves
+  within a bound while the register file refuses writes.
+- The order of writes in the L1 as a whole. The write-table proof relies on
+  the L1 lookup stage for the first-pass check, which the checker asserts in
+  simulation and the protocol models check at the message level.
+- The share hold of the load-store port, which none of these harnesses
+  models.
+
+Running the proofs
+------------------
+
+From the repository root, run:
+
+.. code-block:: sh
+
+   make formal-run
+
+It runs ``formal-compact``, ``formal-arbiter``, ``formal-lsu-miss``,
+``formal-lsu-ret`` and ``formal-lsu-wtab``, and appends one line for each to
+``build/logs/results.txt``. Each one runs ``formal/NAME/run.sh``, whose work
+folder is ``build/formal/NAME``. ``make formal`` runs the same proofs and the
+equivalence proofs of mutants, and closes with a count.
+
+``make formal-faults`` applies each proof's planted fault (``fault.sed`` in
+its folder) to a copy of the module in ``build/formal/NAME-fault`` and
+passes only when the proof fails on it. The load-store faults are searched
+by bounded model checking (to depth 8 for the miss table and 12 for the
+return unit and the write table), and the arbiter fault by PDR.
+
+Results
+-------
+
+Every proof passed in ``make formal-run`` on a shared machine of eight cores
+under a load of about 20. The process time is the CPU time that SymbiYosys
+reports for the proof, and the wall time is the one ``make`` recorded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Process time
+     - Wall time
+   * - ``formal-compact``
+     - complete proof
+     - 46 s
+     - 28 s
+   * - ``formal-arbiter``
+     - complete proof (PDR)
+     - 29 s
+     - 32 s
+   * - ``formal-lsu-miss``
+     - complete proof (induction, depth 1)
+     - 56 s
+     - 61 s
+   * - ``formal-lsu-ret``
+     - complete proof (induction, depth 3)
+     - 4 s
+     - 5 s
+   * - ``formal-lsu-wtab``
+     - complete proof (induction, depth 2)
+     - 78 s
+     - 83 s
+
+``make formal-faults`` caught each planted fault at the step named in the
+table of properties. The miss-table and write-table faults were also run in
+the load-store unit testbench (``unit-lsu-random-a`` with the faulty module
+in place of the original), where ``a_one_entry_per_region`` and
+``a_oldest_write_runs`` failed on them.
