@@ -48,16 +48,18 @@ Properties
      - A line is added to the lowest free entry instead of the matching
        one. The recorded-owner invariant fails at step 3.
      - ``a_one_entry_per_region``
-   * - Every instruction-table entry retires once per allocation, and only
-       after the piece that covers its last channel. No channel is written
-       twice to either register of a pair, and an entry that retires without
-       a fault has written every channel of its execution mask.
+   * - Every instruction-table entry retires once per allocation, only
+       after the piece that covers its last channel, and within eight cycles
+       with the register file ready after that piece was taken. No channel
+       is written twice to either register of a pair, and an entry that
+       retires without a fault has written every channel of its execution
+       mask.
      - ``ceu_lsu_ret``, full size (128 entries), one entry followed
      - k-induction, depth 3
      - Every piece that reaches stage 2 frees its entry, not only the last.
        The entry retires early at step 4.
-     - ``a_retire_one``, ``a_retire_complete``, ``a_write_once``,
-       ``a_retire_written``
+     - ``a_retire_one``, ``a_retire_complete``, ``a_retire_bound``,
+       ``a_write_once``, ``a_retire_written``
    * - At most one write runs per context and line, and a write runs only
        when every write that became open on its line before it has closed
        (rule 5 of the load-store protocol). A write runs from its start
@@ -99,7 +101,10 @@ The return-unit and write-table proofs follow one entry or one pair and keep
 the harness's record of it (channels sent and written, order of opening,
 transactions outstanding) next to the module's own state. Invariants that
 tie the two together are asserted with the property, so the induction
-starts only from states that agree with the record.
+starts only from states that agree with the record. The retirement bound
+is closed the same way: the cycles counted plus the work left in the unit
+ahead of the entry's last piece never exceed eight, and every cycle with
+the register file ready takes at least one step of that work.
 
 Assumptions
 -----------
@@ -144,9 +149,6 @@ assertions in the bound checker.
 
 What the proofs leave out:
 
-- Progress of the return unit. The proof shows that the piece that
-  completes an entry is never lost inside the unit, but not that it leaves
-  within a bound while the register file refuses writes.
 - The order of writes in the L1 as a whole. The write-table proof relies on
   the L1 lookup stage for the first-pass check, which the checker asserts in
   simulation and the protocol models check at the message level.

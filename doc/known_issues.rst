@@ -153,10 +153,6 @@ Weaknesses
        2:1, charges 1 to 3). The bound derived for full size, which the
        concurrent assertion carries, is sound but loose (57,808 cycles for a
        weight-1 context).
-   * - Return unit progress
-     - The return-unit proof shows that the piece completing an entry is
-       never lost, but not that the entry retires within a bound while the
-       register file refuses writes.
    * - Assumptions of the load-store proofs
      - The miss-table, return-unit and write-table proofs assume the
        behaviour of the L1 lookup stage, the address unit and the memory

@@ -11,15 +11,15 @@ module ceu_arbiter_chk #(
     parameter int DEFICIT_W = 16,
     parameter int MAX_CHARGE = 31
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [      WARPS-1:0] req,
-    input logic [WARPS*CTX_W-1:0] warp_ctx,
-    input logic [     CTXS*8-1:0] cfg_weight,
-    input logic                   port_ready,
-    input logic                   grant_valid,
-    input logic [     SLOT_W-1:0] grant_slot,
-    input logic signed [DEFICIT_W-1:0] deficit[CTXS]
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic        [      WARPS-1:0] req,
+    input logic        [WARPS*CTX_W-1:0] warp_ctx,
+    input logic        [     CTXS*8-1:0] cfg_weight,
+    input logic                          port_ready,
+    input logic                          grant_valid,
+    input logic        [     SLOT_W-1:0] grant_slot,
+    input logic signed [  DEFICIT_W-1:0] deficit    [CTXS]
 );
 
   // Wait bound of a ready warp of context c, in cycles with port_ready high.

@@ -130,7 +130,8 @@ module ceu_lsu_ret_chk (
         pending_of[piece_itab] <= pending_of[piece_itab] & ~piece_mask;
         if ((pending_of[piece_itab] & ~piece_mask) == '0) complete_of[piece_itab] <= 1'b1;
       end
-      if (ret_write && ret_matches == 1) written_of[ret_entry] <= written_of[ret_entry] | rf_wr_mask;
+      if (ret_write && ret_matches == 1)
+        written_of[ret_entry] <= written_of[ret_entry] | rf_wr_mask;
       for (int ctx = 0; ctx < CTXS; ctx++) begin
         if (s1_advance && s1_err && ctx_of[s1_itab] == 2'(ctx)) err_seen[ctx] <= 1'b1;
         else if (ctx_state[2*ctx+:2] inside {`CEU_CTX_HALTED, `CEU_CTX_DISABLED})
@@ -193,6 +194,28 @@ module ceu_lsu_ret_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ret_done && dst_of[ret_entry] && !ret_bus[`CEU_RET_FAULT] |->
       (written_of[ret_entry] | (ret_write ? rf_wr_mask : '0)) == exec_of[ret_entry]);
+
+  // An entry retires within eight cycles with the register file ready,
+  // counted from the cycle after its last piece was taken
+  logic [3:0] ready_wait_of[ENTRIES];
+  logic retire_late;
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (!rst_n || !busy[entry] || !complete_of[entry]) ready_wait_of[entry] <= '0;
+      else if (rf_wr_ready && ready_wait_of[entry] != 4'hf)
+        ready_wait_of[entry] <= ready_wait_of[entry] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    retire_late = 1'b0;
+    for (int entry = 0; entry < ENTRIES; entry++)
+    if (ready_wait_of[entry] > 4'd8) retire_late = 1'b1;
+  end
+
+  a_retire_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !retire_late);
 
   a_retire_dec :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -19,28 +19,28 @@ module ceu_lsu_ret_formal (
   localparam int Channels = `CEU_CHANNELS;
   localparam int ItabW = `CEU_ITAB_W;
 
-  logic                       started = 1'b0;
-  logic                       rst_n;
-  logic                       itab_free;
-  logic [          ItabW-1:0] itab_free_id;
-  logic                       l1_piece_ready;
-  logic                       slm_piece_ready;
-  logic                       drop_piece_ready;
-  logic                       rf_wr_valid;
-  logic [                1:0] rf_wr_bank;
-  logic [     `CEU_ROW_W-1:0] rf_wr_row;
-  logic [     `CEU_VEC_W-1:0] rf_wr_data;
-  logic [       Channels-1:0] rf_wr_mask;
-  logic                       ret_valid;
-  logic [     `CEU_RET_W-1:0] ret_bus;
-  logic                       rel_valid;
-  logic [    `CEU_SLOT_W-1:0] rel_slot;
-  logic [   `CEU_SB_ID_W-1:0] rel_id;
-  logic                       mem_dec_valid;
-  logic [    `CEU_SLOT_W-1:0] mem_dec_slot;
-  logic                       fault_valid;
-  logic [    `CEU_FREP_W-1:0] fault_report;
-  logic [  `CEU_CONTEXTS-1:0] ctx_busy;
+  logic                     started = 1'b0;
+  logic                     rst_n;
+  logic                     itab_free;
+  logic [        ItabW-1:0] itab_free_id;
+  logic                     l1_piece_ready;
+  logic                     slm_piece_ready;
+  logic                     drop_piece_ready;
+  logic                     rf_wr_valid;
+  logic [              1:0] rf_wr_bank;
+  logic [   `CEU_ROW_W-1:0] rf_wr_row;
+  logic [   `CEU_VEC_W-1:0] rf_wr_data;
+  logic [     Channels-1:0] rf_wr_mask;
+  logic                     ret_valid;
+  logic [   `CEU_RET_W-1:0] ret_bus;
+  logic                     rel_valid;
+  logic [  `CEU_SLOT_W-1:0] rel_slot;
+  logic [ `CEU_SB_ID_W-1:0] rel_id;
+  logic                     mem_dec_valid;
+  logic [  `CEU_SLOT_W-1:0] mem_dec_slot;
+  logic                     fault_valid;
+  logic [  `CEU_FREP_W-1:0] fault_report;
+  logic [`CEU_CONTEXTS-1:0] ctx_busy;
 
   always_ff @(posedge clk) started <= 1'b1;
   assign rst_n = started;
@@ -90,7 +90,7 @@ module ceu_lsu_ret_formal (
 
   // Piece taken this cycle
   logic                piece_take;
-  logic [ItabW-1:0]    piece_itab;
+  logic [   ItabW-1:0] piece_itab;
   logic [Channels-1:0] piece_mask;
 
   always_comb begin
@@ -118,12 +118,12 @@ module ceu_lsu_ret_formal (
   logic [Channels-1:0] written_hi;
   logic [Channels-1:0] reported;
 
-  wire alloc_here = itab_alloc_valid && itab_free_id == track;
-  wire take_here = piece_take && piece_itab == track;
-  wire complete = live && any_piece && sent == exec;
-  wire retire_here = dut.retire && dut.s2_itab_reg == track;
-  wire write_here = rf_wr_valid && rf_wr_ready && dut.s2_itab_reg == track;
-  wire report_here = write_here && dut.last_write;
+  wire                 alloc_here = itab_alloc_valid && itab_free_id == track;
+  wire                 take_here = piece_take && piece_itab == track;
+  wire                 complete = live && any_piece && sent == exec;
+  wire                 retire_here = dut.retire && dut.s2_itab_reg == track;
+  wire                 write_here = rf_wr_valid && rf_wr_ready && dut.s2_itab_reg == track;
+  wire                 report_here = write_here && dut.last_write;
 
   // Pieces of the followed entry cover its channels once, while it is live
   always_comb assume (!take_here || (live && !complete && (piece_mask & ~(exec & ~sent)) == '0));
@@ -182,6 +182,27 @@ module ceu_lsu_ret_formal (
     end
   end
 
+  // Count the cycles with the register file ready, from the cycle after the
+  // last piece of the followed entry was taken until it retires
+  logic [3:0] ready_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !complete || retire_here) ready_wait <= '0;
+    else if (rf_wr_ready && ready_wait != 4'hf) ready_wait <= ready_wait + 1'b1;
+  end
+
+  // Work left before the followed entry retires, in cycles with the register
+  // file ready. Its last piece is the youngest of its pieces in the unit, and
+  // it needs its moves to stage 2, two writes for a piece ahead of it in
+  // stage 1, the writes left in stage 2, and two writes of its own.
+  wire [1:0] s2_writes_left = (dut.s2_valid_reg && dut.s2_write_reg) ?
+      ((dut.s2_pair && !dut.s2_second_reg) ? 2'd2 : 2'd1) : 2'd0;
+  wire [3:0] work_left = skid_here ? 4'd4 + (dut.s1_valid_reg ? 4'd2 : 4'd0) + 4'(s2_writes_left) :
+      s1_here ? 4'd3 + 4'(s2_writes_left) : 4'(s2_writes_left);
+
+  // The entry retires within eight such cycles
+  always_comb if (rst_n) assert (ready_wait <= 4'd8);
+
   // Invariants that make the properties inductive
   always_comb begin
     if (rst_n) begin
@@ -213,6 +234,7 @@ module ceu_lsu_ret_formal (
               (exec & ~pending) == (reported | ((s2_here && dut.s2_write_reg) ? dut.s2_mask_reg : '0)));
       assert (!dut.s2_second_reg || (dut.s2_valid_reg && dut.s2_write_reg && dut.s2_pair));
       assert (!(s2_here && dut.s2_second_reg) || (dut.s2_mask_reg & ~written_lo) == '0);
+      assert (!complete || 5'(ready_wait) + 5'(work_left) <= 5'd8);
     end
   end
 

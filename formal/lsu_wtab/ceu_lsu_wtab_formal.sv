@@ -4,7 +4,7 @@
 
 module ceu_lsu_wtab_formal (
     input logic                        clk,
-    input logic [`CEU_CONTEXTS*2-1:0]  ctx_state,
+    input logic [ `CEU_CONTEXTS*2-1:0] ctx_state,
     input logic [                 7:0] cfg_retry_limit,
     input logic                        accept_valid,
     input logic                        accept_atom,
@@ -61,49 +61,49 @@ module ceu_lsu_wtab_formal (
   localparam logic [2:0] OP_XBACK = 3'd3;
   localparam logic [2:0] OP_XSEND = 3'd4;
 
-  logic                                started = 1'b0;
-  logic                                rst_n;
-  logic                                free_valid;
-  logic [                         4:0] free_index;
-  logic [                         0:0] read_payload;
-  logic [              CtxW-1:0]       look_ctx;
-  logic [             LineW-1:0]       look_line;
-  logic                                open_this;
-  logic                                open_other;
-  logic [                         1:0] cmd_seq;
-  logic                                start_valid;
-  logic [                         4:0] start_index;
-  logic                                start_atom;
-  logic [              CtxW-1:0]       start_ctx;
-  logic [             LineW-1:0]       start_line;
-  logic [       `CEU_ITAB_W-1:0]       start_itab;
-  logic [     `CEU_CHANNELS-1:0]       start_mask;
-  logic                                excl_rd_valid;
-  logic [              CtxW-1:0]       excl_rd_ctx;
-  logic [             LineW-1:0]       excl_rd_line;
-  logic [                         1:0] excl_rd_seq;
-  logic                                calc_load_valid;
-  logic [                         1:0] calc_load_seq;
-  logic [     `CEU_CHANNELS-1:0]       calc_load_mask;
-  logic                                update_valid;
-  logic [                         6:0] update_set;
-  logic [                         1:0] update_way;
-  logic [                         1:0] update_seq;
-  logic [              CtxW-1:0]       update_ctx;
-  logic                                done_valid;
-  logic [       `CEU_ITAB_W-1:0]       done_itab;
-  logic [     `CEU_CHANNELS-1:0]       done_mask;
-  logic                                done_err;
-  logic [      `CEU_FAULT_W-1:0]       done_code;
-  logic [             LineW-1:0]       done_line;
-  logic                                done_atom;
-  logic [                         1:0] done_seq;
-  logic [              CtxW-1:0]       done_ctx;
-  logic [                        31:0] entry_used;
-  logic [                        31:0] entry_started;
-  logic [          32*LineW-1:0]       entry_line_flat;
-  logic [                        63:0] entry_ctx_flat;
-  logic [     `CEU_CONTEXTS-1:0]       ctx_busy;
+  logic                     started = 1'b0;
+  logic                     rst_n;
+  logic                     free_valid;
+  logic [              4:0] free_index;
+  logic [              0:0] read_payload;
+  logic [         CtxW-1:0] look_ctx;
+  logic [        LineW-1:0] look_line;
+  logic                     open_this;
+  logic                     open_other;
+  logic [              1:0] cmd_seq;
+  logic                     start_valid;
+  logic [              4:0] start_index;
+  logic                     start_atom;
+  logic [         CtxW-1:0] start_ctx;
+  logic [        LineW-1:0] start_line;
+  logic [  `CEU_ITAB_W-1:0] start_itab;
+  logic [`CEU_CHANNELS-1:0] start_mask;
+  logic                     excl_rd_valid;
+  logic [         CtxW-1:0] excl_rd_ctx;
+  logic [        LineW-1:0] excl_rd_line;
+  logic [              1:0] excl_rd_seq;
+  logic                     calc_load_valid;
+  logic [              1:0] calc_load_seq;
+  logic [`CEU_CHANNELS-1:0] calc_load_mask;
+  logic                     update_valid;
+  logic [              6:0] update_set;
+  logic [              1:0] update_way;
+  logic [              1:0] update_seq;
+  logic [         CtxW-1:0] update_ctx;
+  logic                     done_valid;
+  logic [  `CEU_ITAB_W-1:0] done_itab;
+  logic [`CEU_CHANNELS-1:0] done_mask;
+  logic                     done_err;
+  logic [ `CEU_FAULT_W-1:0] done_code;
+  logic [        LineW-1:0] done_line;
+  logic                     done_atom;
+  logic [              1:0] done_seq;
+  logic [         CtxW-1:0] done_ctx;
+  logic [             31:0] entry_used;
+  logic [             31:0] entry_started;
+  logic [     32*LineW-1:0] entry_line_flat;
+  logic [             63:0] entry_ctx_flat;
+  logic [`CEU_CONTEXTS-1:0] ctx_busy;
 
   always_ff @(posedge clk) started <= 1'b1;
   assign rst_n = started;
@@ -198,14 +198,14 @@ module ceu_lsu_wtab_formal (
   logic [Writes-1:0] in_pipe;
   logic [Writes-1:0] first_pass;
   logic [Writes-1:0] atom_of;
-  logic [  CtxW-1:0] key_ctx [Writes];
-  logic [ LineW-1:0] key_line[Writes];
+  logic [CtxW-1:0] key_ctx[Writes];
+  logic [LineW-1:0] key_line[Writes];
 
   // Transactions outstanding on the memory side
   logic [Writes-1:0] store_out;
-  logic [  Seqs-1:0] xrd_out;
-  logic [  Seqs-1:0] xwr_out;
-  logic [  Seqs-1:0] calc_out;
+  logic [Seqs-1:0] xrd_out;
+  logic [Seqs-1:0] xwr_out;
+  logic [Seqs-1:0] calc_out;
 
   // The lookup stage carries the key of the request it decides
   assign look_ctx  = key_ctx[cmd_index];
@@ -293,9 +293,9 @@ module ceu_lsu_wtab_formal (
   logic one_first_reg;
   logic two_first_reg;
 
-  wire same_key = dut.ctx_reg[one] == dut.ctx_reg[two] && dut.line_reg[one] == dut.line_reg[two];
-  wire one_first = open[one] && open[two] && (one_first_reg || (was_open_one && !was_open_two));
-  wire two_first = open[one] && open[two] && (two_first_reg || (was_open_two && !was_open_one));
+  wire  same_key = dut.ctx_reg[one] == dut.ctx_reg[two] && dut.line_reg[one] == dut.line_reg[two];
+  wire  one_first = open[one] && open[two] && (one_first_reg || (was_open_one && !was_open_two));
+  wire  two_first = open[one] && open[two] && (two_first_reg || (was_open_two && !was_open_one));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
