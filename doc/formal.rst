@@ -83,12 +83,13 @@ The arbiter takes its sizes from parameters. Its proof runs at 4 warps and
 2 contexts because PDR converges there in about a minute. The concurrent
 assertion keeps the bound derived for full size. The share hold of the
 load-store port removes a held warp from ``req`` before the arbiter sees it,
-so the bound covers only the wait at the arbiter. The bound at the proved size is 132 cycles for a
-context of weight 2 and 228 for one of weight 1.
+so the bound covers only the wait at the arbiter. The bound at the proved
+size is 132 cycles for a context of weight 2 and 228 for one of weight 1.
 
-The return unit and the write table have no size parameters and are proved
-at full size. The data paths are cut down through the payload width
-parameters (``PAY_W`` of 1), which the properties do not read.
+The return unit, the miss table and the write table have no size
+parameters and are proved at full size. The payloads of the miss table and
+the write table are cut to one bit through their ``PAY_W`` parameters,
+which the properties do not read.
 
 The miss table is proved at full size over four regions. It compares
 regions only for equality and slices none of their bits, so any two entries
@@ -180,8 +181,9 @@ Results
 -------
 
 Every proof passed in ``make formal-run`` on a shared machine of eight cores
-under a load of about 20. The process time is the CPU time that SymbiYosys
-reports for the proof, and the wall time is the one ``make`` recorded.
+under a load of about 25 to 30. The process time is the CPU time that
+SymbiYosys reports for the proof, and the wall time is the one ``make``
+recorded. The whole target took 162 s.
 
 .. list-table::
    :header-rows: 1
@@ -192,27 +194,27 @@ reports for the proof, and the wall time is the one ``make`` recorded.
      - Wall time
    * - ``formal-compact``
      - complete proof
-     - 46 s
-     - 28 s
+     - 36 s
+     - 30 s
    * - ``formal-arbiter``
      - complete proof (PDR)
-     - 29 s
-     - 32 s
+     - 15 s
+     - 17 s
    * - ``formal-lsu-miss``
      - complete proof (induction, depth 1)
-     - 56 s
-     - 61 s
+     - 45 s
+     - 47 s
    * - ``formal-lsu-ret``
      - complete proof (induction, depth 3)
      - 4 s
-     - 5 s
+     - 4 s
    * - ``formal-lsu-wtab``
      - complete proof (induction, depth 2)
-     - 78 s
-     - 83 s
+     - 58 s
+     - 63 s
 
 ``make formal-faults`` caught each planted fault at the step named in the
-table of properties. The miss-table and write-table faults were also run in
+table of properties, in 100 s in all. The miss-table and write-table faults were also run in
 the load-store unit testbench (``unit-lsu-random-a`` with the faulty module
 in place of the original), where ``a_one_entry_per_region`` and
 ``a_oldest_write_runs`` failed on them.
