@@ -214,7 +214,7 @@ recorded. The whole target took 162 s.
      - 63 s
 
 ``make formal-faults`` caught each planted fault at the step named in the
-table of properties, in 100 s in all. The miss-table and write-table faults were also run in
-the load-store unit testbench (``unit-lsu-random-a`` with the faulty module
-in place of the original), where ``a_one_entry_per_region`` and
-``a_oldest_write_runs`` failed on them.
+table of properties, in 100 s in all. The miss-table and write-table faults
+were also run in the load-store unit testbench (``unit-lsu-random-a`` with
+the faulty module in place of the original), where
+``a_one_entry_per_region`` and ``a_oldest_write_runs`` failed on them.
