@@ -292,12 +292,14 @@ formal-mutants:
 model:
 	$(MAKE) -C model
 
-# Mutants of the units whose own tests pass
+# Mutants of the units whose own tests pass, each row in its own copy
+MUTANT_JOBS ?= 2
+
 mutants: results-clear mutants-run
 	@dv/bin/summary.sh $(RESULTS)
 
 mutants-run:
-	@dv/mutants/run.sh $(LOGS)/mutants.txt
+	@MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(LOGS)/mutants.txt
 	@awk 'FILENAME == ARGV[1] { known[$$1] = 1; next } \
 	  { name = "mutant-" $$2; ok = ($$1 == "KILLED" || $$1 == "WAIVED" || $$1 == "PROVED"); \
 	    print (ok ? "PASS" : ((name in known) ? "XFAIL" : "FAIL")), name, $$3, $$1 }' \
