@@ -267,8 +267,10 @@ class ceu_tests_mem extends ceu_test_lib;
   endtask
 
   // A loop of unit-stride b32 loads of `unroll` lines from r0 into r8 upwards, run
-  // `iterations` times, with r0 stepped by `advance` bytes after each pass
-  static function ceu_prog load_loop(ceu_env env, int unroll, int iterations, int advance);
+  // `iterations` times, with r0 stepped by `advance` bytes after each pass, and with a FENCE
+  // after the loads when `fence` is set
+  static function ceu_prog load_loop(ceu_env env, int unroll, int iterations, int advance,
+                                     bit fence = 0);
     ceu_prog prog = env.new_program();
     int loop_at;
     int break_at;
@@ -278,6 +280,7 @@ class ceu_tests_mem extends ceu_test_lib;
     body = prog.here();
     for (int i = 0; i < unroll; i++)
     void'(prog.add(ceu_prog::ld(8 + i, 0, 64 * i, `CEU_SIZE_B32)));
+    if (fence) void'(prog.add(ceu_prog::ctrl(`CEU_OP_FENCE)));
     if (advance != 0) void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, advance)));
     void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
     void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
@@ -1098,6 +1101,311 @@ class ceu_tests_mem extends ceu_test_lib;
       env.scoreboard.mem_faults_allowed[0] = 0;
       env.enable(0);
     end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Shared load-store port: rates of one context beside another
+  // ------------------------------------------------------------------
+
+  // Memory timing of the rate tests: 170 cycles to the first beat, no stalls
+  static function void rate_timing(ceu_env env);
+    env.mem.fixed_latency = 170;
+    env.mem.ar_stall_percent = 0;
+    env.mem.r_gap_percent = 0;
+    env.done.stall_percent = 0;
+    env.dispatch.gap_percent = 0;
+  endfunction
+
+  static function longint unsigned retired_of(ceu_env env, int ctx, bit loads_only);
+    if (loads_only) return env.scoreboard.loads_written[ctx] + env.scoreboard.loads_dropped[ctx];
+    return env.scoreboard.mem_retires_ctx[ctx];
+  endfunction
+
+  static task wait_launches(ceu_env env, longint unsigned count, string what);
+    int waited = 0;
+    while (env.scoreboard.launches < count && waited++ < 20000) @(posedge env.ctl_vif.clk);
+    ceu_obs::check(env.scoreboard.launches >= count, $sformatf(
+                   "%s: %0d warps launched, expected %0d", what, env.scoreboard.launches, count));
+  endtask
+
+  // Memory instructions (or loads alone) of a context retired per cycle over a window that
+  // starts `warmup` cycles after the call. No warp may end before the window closes, because
+  // the rate must be that of a saturated run.
+  static task retire_rate(ceu_env env, int ctx, bit loads_only, string what, int warmup,
+                          int window, output real rate);
+    longint unsigned ended = env.scoreboard.done_beats;
+    longint unsigned first;
+    repeat (warmup) @(posedge env.ctl_vif.clk);
+    first = retired_of(env, ctx, loads_only);
+    repeat (window) @(posedge env.ctl_vif.clk);
+    rate = real'(retired_of(env, ctx, loads_only) - first) / real'(window);
+    $display("[%0d] %s: context %0d retired %.4f %s per cycle over %0d cycles", ceu_obs::cycle,
+             what, ctx, rate, loads_only ? "loads" : "memory instructions", window);
+    ceu_obs::check(env.scoreboard.done_beats == ended, $sformatf(
+                   "%s: a warp ended inside the window, so the run was not saturated", what));
+  endtask
+
+  static task compare_rates(string test, real alone, real shared);
+    $display("%s: alone %.4f per cycle, shared %.4f per cycle, %.1f%% of alone", test, alone,
+             shared, (alone > 0.0) ? 100.0 * shared / alone : 0.0);
+    ceu_obs::check(alone > 0.0 && shared >= 0.75 * alone, $sformatf(
+                   "%s: shared rate %.4f is below 75%% of the rate alone (%.4f)", test, shared,
+                   alone));
+  endtask
+
+  // Warps of one program, each with its own stream at r0 (and output at r1, data in r2)
+  static task send_streams(ceu_env env, int ctx, ceu_prog prog, int warps, logic [31:0] base,
+                           int lines);
+    for (int w = 0; w < warps; w++) begin
+      logic [31:0] rows[$][16];
+      logic [31:0] row[16];
+      logic [31:0] stream = base + 32'h1_0000 * w;
+      preload_lines(env, stream, lines, 0);
+      lanes(row, stream, 4);
+      rows.push_back(row);
+      lanes(row, stream + 32'h8000, 4);
+      rows.push_back(row);
+      foreach (row[c]) row[c] = ceu_rand::next();
+      rows.push_back(row);
+      env.send(rows_packet(env, ctx, prog, 16'hFFFF, 4, rows));
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // mem-share-light: a busy stream beside one warp with eight loads at a time
+  // ------------------------------------------------------------------
+  static task share_light(ceu_env env);
+    int unroll = 6;
+    int iterations = 48;
+    ceu_prog stream = load_loop(env, unroll, iterations, 64 * unroll);
+    ceu_prog light = load_loop(env, 8, 64, 64 * 8, 1);
+    real alone;
+    real shared;
+    rate_timing(env);
+    mem_setup(env, 2);
+
+    // Context 0 alone
+    $display("[%0d] mem-share-light: context 0 alone", ceu_obs::cycle);
+    send_streams(env, 0, stream, 15, stream_base, unroll * iterations);
+    wait_launches(env, 15, "mem-share-light");
+    retire_rate(env, 0, 0, "mem-share-light alone", 1500, 5000, alone);
+    env.wait_done();
+    env.settle();
+
+    // The light warp first, then the same stream on new lines
+    $display("[%0d] mem-share-light: context 0 beside context 1", ceu_obs::cycle);
+    send_streams(env, 1, light, 1, stream_base + 32'h0800_0000, 8 * 64);
+    send_streams(env, 0, stream, 15, stream_base + 32'h1000_0000, unroll * iterations);
+    wait_launches(env, 31, "mem-share-light");
+    retire_rate(env, 0, 0, "mem-share-light shared", 1500, 5000, shared);
+    compare_rates("mem-share-light", alone, shared);
+    env.wait_done();
+  endtask
+
+  // ------------------------------------------------------------------
+  // mem-slm-block: global loads beside SLM atomics that keep the SLM queue full
+  // ------------------------------------------------------------------
+
+  // Atomic adds of all 16 channels on the warp's own SLM word at r1, `unroll` to a pass
+  static function ceu_prog slm_atomic_loop(ceu_env env, int unroll, int iterations);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < unroll; i++)
+    void'(prog.add(ceu_prog::atom(`CEU_ATOM_ADD, 16 + i, 1, 0, 8, 0, 1)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  static task slm_block(ceu_env env);
+    int unroll = 6;
+    int iterations = 64;
+    ceu_prog stream = load_loop(env, unroll, iterations, 64 * unroll);
+    ceu_prog atomics = slm_atomic_loop(env, 8, 20);
+    real alone;
+    real shared;
+    rate_timing(env);
+    mem_setup(env, 2);
+
+    // Context 1 alone
+    $display("[%0d] mem-slm-block: context 1 alone", ceu_obs::cycle);
+    send_streams(env, 1, stream, 12, stream_base, unroll * iterations);
+    wait_launches(env, 12, "mem-slm-block");
+    retire_rate(env, 1, 1, "mem-slm-block alone", 1500, 5000, alone);
+    env.wait_done();
+    env.settle();
+
+    // Four warps of context 0 fill the SLM queue before the stream starts again
+    $display("[%0d] mem-slm-block: context 1 beside SLM atomics of context 0", ceu_obs::cycle);
+    for (int w = 0; w < 4; w++) begin
+      logic [31:0] rows[$][16];
+      logic [31:0] row[16];
+      foreach (row[c]) row[c] = 0;
+      rows.push_back(row);
+      foreach (row[c]) row[c] = 4 * w;
+      rows.push_back(row);
+      for (int j = 2; j < 9; j++) begin
+        foreach (row[c]) row[c] = ceu_rand::range(1, 1000);
+        rows.push_back(row);
+      end
+      env.send(rows_packet(env, 0, atomics, 16'hFFFF, 4, rows));
+    end
+    wait_launches(env, 16, "mem-slm-block");
+    repeat (300) @(posedge env.ctl_vif.clk);
+    send_streams(env, 1, stream, 12, stream_base + 32'h1000_0000, unroll * iterations);
+    wait_launches(env, 28, "mem-slm-block");
+    retire_rate(env, 1, 1, "mem-slm-block shared", 1500, 5000, shared);
+    ceu_obs::check(env.scoreboard.mem_retires_ctx[0] < 4 * 8 * 20, $sformatf(
+                   "mem-slm-block: the SLM atomics of context 0 ended before the window closed"));
+    compare_rates("mem-slm-block", alone, shared);
+    env.wait_done();
+    slm_dump(env, 0, 0, 16);
+  endtask
+
+  // ------------------------------------------------------------------
+  // mem-kill-half: kill-done waits for the unrequested half of a region read
+  // ------------------------------------------------------------------
+
+  // Kill-done and HALTED of context 0 must wait for the last beat of the held burst
+  static task poll_kill_done(ceu_env env, int cycles, output bit seen);
+    logic [31:0] status;
+    logic [31:0] state;
+    longint unsigned stop_at = ceu_obs::cycle + cycles;
+    seen = 0;
+    while (ceu_obs::cycle < stop_at && !seen) begin
+      env.apb.read(`CEU_REG_IRQ_STATUS, status);
+      env.apb.read(`CEU_REG_CTX_STATE, state);
+      seen = status[4] || state[1:0] == `CEU_CTX_HALTED;
+      if (seen)
+        ceu_obs::check(env.mem.tail_last_at != 0, $sformatf(
+                       "mem-kill-half: kill-done (IRQ_STATUS %h, CTX_STATE %h) with %0d of 4 beats of the region read taken",
+                       status, state, env.mem.tail_taken));
+    end
+  endtask
+
+  static task kill_half(ceu_env env);
+    ceu_prog reader = line_reader(env, 1);
+    logic [31:0] region = global_base + 32'h5000;
+    logic [31:0] value;
+    bit seen;
+    int waited = 0;
+    mem_setup(env, 1);
+    preload_lines(env, region, 2, 0);
+
+    // A full load of the lower line bursts the region; only that line's two beats return
+    env.mem.tail_addr = region;
+    env.mem.tail_beats = 2;
+    env.mem.tail_hold = 1;
+    read_lines(env, 0, reader, region);
+    env.wait_done();
+    ceu_obs::check(env.mem.count(region + 64, 0, 0) == 1 && env.mem.tail_taken == 2, $sformatf(
+                   "mem-kill-half: the load made no held region read (%0d reads of the upper line, %0d beats taken)",
+                   env.mem.count(region + 64, 0, 0), env.mem.tail_taken));
+    ceu_obs::check(env.mem.reads_outstanding(0) == 1, $sformatf(
+                   "mem-kill-half: %0d reads outstanding after the warp ended, expected the region read",
+                   env.mem.reads_outstanding(0)));
+
+    // Kill with the upper line still on its way, then let its beats come one at a time
+    $display("[%0d] mem-kill-half: kill context 0 with the upper line held", ceu_obs::cycle);
+    env.scoreboard.killed[0]   = 1;
+    env.scoreboard.draining[0] = 1;
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_KILL);
+    poll_kill_done(env, 400, seen);
+    env.mem.tail_beats = 3;
+    while (env.mem.tail_taken < 3 && waited++ < 1000) @(posedge env.ctl_vif.clk);
+    ceu_obs::check(env.mem.tail_taken == 3, "mem-kill-half: beat 2 of the region read not taken");
+    if (!seen) poll_kill_done(env, 200, seen);
+    $display("[%0d] mem-kill-half: last beat released", ceu_obs::cycle);
+    env.mem.tail_beats = 4;
+    if (!seen) poll_kill_done(env, 2000, seen);
+    ceu_obs::check(seen && env.mem.tail_last_at != 0, $sformatf(
+                   "mem-kill-half: kill-done %0d, last beat taken in cycle %0d", seen,
+                   env.mem.tail_last_at));
+    $display("[%0d] mem-kill-half: last beat taken in cycle %0d, kill-done seen", ceu_obs::cycle,
+             env.mem.tail_last_at);
+    env.mem.tail_hold = 0;
+    wait_state(env, 0, `CEU_CTX_HALTED);
+    read_reg(env, 0, `CEU_REG_C_FCAUSE, value);
+    ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_KILL, $sformatf(
+                   "mem-kill-half: kill record %h", value));
+  endtask
+
+  // ------------------------------------------------------------------
+  // mem-kill-atomic: a kill abandons global atomics in both of their phases
+  // ------------------------------------------------------------------
+  static task kill_atomic(ceu_env env);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    logic [31:0] lines = global_base + 32'h8000;
+    int waited = 0;
+    int landed;
+    env.mem.read_latency_min = 60;
+    env.mem.read_latency_max = 200;
+    env.mem.write_latency_min = 40;
+    env.mem.write_latency_max = 160;
+    mem_setup(env, 1);
+    preload_lines(env, lines, 4, 0);
+
+    // Two warps on each of four lines, every channel on its own word of the line
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < 4; i++)
+    void'(prog.add(ceu_prog::atom(i % 2 ? `CEU_ATOM_XOR : `CEU_ATOM_ADD, 16 + i, 0, 0, 8 + i % 2)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, 16, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    for (int w = 0; w < 8; w++) begin
+      logic [31:0] rows[$][16];
+      logic [31:0] row[16];
+      lanes(row, lines + 64 * (w % 4), 4);
+      rows.push_back(row);
+      for (int j = 1; j < 10; j++) begin
+        foreach (row[c]) row[c] = ceu_rand::next();
+        rows.push_back(row);
+      end
+      env.send(rows_packet(env, 0, prog, 16'hFFFF, 4, rows));
+    end
+
+    // Kill once a quarter of the atomics have retired, with exclusive reads and writes in flight
+    while ((env.scoreboard.mem_retires_ctx[0] < 8 * 64 / 4 || env.mem.exclusive_outstanding(0, 0) == 0 ||
+            env.mem.exclusive_outstanding(0, 1) == 0) && waited++ < 50000)
+      @(posedge env.ctl_vif.clk);
+    $display("[%0d] mem-kill-atomic: kill context 0 after %0d atomics, %0d exclusive reads and %0d writes outstanding",
+             ceu_obs::cycle, env.scoreboard.mem_retires_ctx[0], env.mem.exclusive_outstanding(0, 0),
+             env.mem.exclusive_outstanding(0, 1));
+    ceu_obs::check(env.mem.exclusive_outstanding(0, 0) > 0 && env.mem.exclusive_outstanding(0, 1) > 0,
+                   "mem-kill-atomic: no exclusive read and write outstanding at the kill");
+    env.scoreboard.killed[0]   = 1;
+    env.scoreboard.draining[0] = 1;
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_KILL);
+    env.wait_done();
+    wait_state(env, 0, `CEU_CTX_HALTED);
+    env.settle();
+
+    // An EXOKAY write of a dropped atomic means it landed whole
+    landed = env.mem.exclusive_ok - (env.scoreboard.mem_retires_ctx[0] - env.scoreboard.mem_drops);
+    $display("mem-kill-atomic: %0d atomics retired, %0d dropped by the kill, %0d of those after their write landed",
+             env.scoreboard.mem_retires_ctx[0], env.scoreboard.mem_drops, landed);
+    ceu_obs::check(env.scoreboard.mem_drops > 0, "mem-kill-atomic: no atomic was dropped by the kill");
   endtask
 
 endclass
