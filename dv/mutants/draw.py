@@ -139,9 +139,12 @@ def main():
     table = os.path.join(root, args.table)
 
     rows = []
+    notes = []
     if os.path.exists(table):
         with open(table) as handle:
-            rows = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
+            lines = [line.rstrip("\n") for line in handle]
+        rows = [line.split("\t") for line in lines if line and not line.startswith("#")]
+        notes = [line for line in lines[1:] if line.startswith("#")]
     taken = {(row[2], row[3]) for row in rows}
 
     pools = {"control": [], "datapath": []}
@@ -183,6 +186,8 @@ def main():
 
     with open(table, "w") as handle:
         handle.write("# id\tunit\tfile\tline\tclass\toperator\told text\tnew text\tcatching test\n")
+        for note in notes:
+            handle.write(note + "\n")
         for row in rows:
             handle.write("\t".join(row) + "\n")
     print(f"{len(rows)} rows in {args.table}")
