@@ -1,11 +1,11 @@
 [gold]
-read_verilog -sv -I @ROOT@/rtl/include -lib @ROOT@/rtl/lsu/ceu_lsu_l1_array.v @ROOT@/rtl/lsu/ceu_lsu_miss.v @ROOT@/rtl/lsu/ceu_lsu_fill.v @ROOT@/rtl/lsu/ceu_lsu_wtab.v @ROOT@/rtl/lsu/ceu_lsu_gatom.v @ROOT@/rtl/lsu/ceu_lsu_l1_fifo.v
+read_verilog -sv -I @ROOT@/rtl/include -lib @ROOT@/rtl/lsu/ceu_lsu_l1_array.v @ROOT@/rtl/lsu/ceu_lsu_miss.v @ROOT@/rtl/lsu/ceu_lsu_fill.v @ROOT@/rtl/lsu/ceu_lsu_wtab.v @ROOT@/rtl/lsu/ceu_lsu_gatom.v @ROOT@/rtl/lsu/ceu_lsu_l1_fifo.v @ROOT@/rtl/lsu/ceu_lsu_l1_replay.v @ROOT@/rtl/lsu/ceu_lsu_l1_cmd.v @ROOT@/rtl/lsu/ceu_lsu_l1_piece.v
 read_verilog -sv -I @ROOT@/rtl/include @ROOT@/rtl/lsu/ceu_lsu_l1.v
 prep -top ceu_lsu_l1
 memory_map
 
 [gate]
-read_verilog -sv -I @ROOT@/rtl/include -lib @ROOT@/rtl/lsu/ceu_lsu_l1_array.v @ROOT@/rtl/lsu/ceu_lsu_miss.v @ROOT@/rtl/lsu/ceu_lsu_fill.v @ROOT@/rtl/lsu/ceu_lsu_wtab.v @ROOT@/rtl/lsu/ceu_lsu_gatom.v @ROOT@/rtl/lsu/ceu_lsu_l1_fifo.v
+read_verilog -sv -I @ROOT@/rtl/include -lib @ROOT@/rtl/lsu/ceu_lsu_l1_array.v @ROOT@/rtl/lsu/ceu_lsu_miss.v @ROOT@/rtl/lsu/ceu_lsu_fill.v @ROOT@/rtl/lsu/ceu_lsu_wtab.v @ROOT@/rtl/lsu/ceu_lsu_gatom.v @ROOT@/rtl/lsu/ceu_lsu_l1_fifo.v @ROOT@/rtl/lsu/ceu_lsu_l1_replay.v @ROOT@/rtl/lsu/ceu_lsu_l1_cmd.v @ROOT@/rtl/lsu/ceu_lsu_l1_piece.v
 read_verilog -sv -I @ROOT@/rtl/include @GATE@/rtl/lsu/ceu_lsu_l1.v
 prep -top ceu_lsu_l1
 memory_map
