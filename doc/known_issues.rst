@@ -17,15 +17,6 @@ Checks that fail
 
    * - Check
      - Reason
-   * - ``mutant-M44``
-     - The fault sets the reset value of ``has_seq_reg`` in the write table
-       of ``ceu_lsu_l1`` to ones. It survives every test, and it is
-       equivalent only while write responses name an outstanding write,
-       which the data master ensures by dropping a response for an ID with
-       nothing outstanding. An eqy proof at the L1 cannot use that
-       assumption, because it cuts the write table's command inputs free, and
-       it left 38 partitions undecided. No waiver is left (M02 and M26 hold
-       both), so the row fails ``make mutants`` and is listed here.
    * - ``mem-share-light``
      - Context 0 streams loads from 15 warps while one warp of context 1,
        at equal weight, issues eight loads and waits for them with a FENCE.

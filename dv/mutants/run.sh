@@ -114,8 +114,8 @@ done <"$table"
 declare -A need
 for id in "${ids[@]}"; do
   IFS=$'\t' read -r unit file line operator old new test <<<"${row[$id]}"
-  proof=$root/formal/mutants/$(tr '[:upper:]' '[:lower:]' <<<"$id")_$unit.eqy
-  if [ -f "$proof" ]; then
+  proof=$(ls "$root/formal/mutants/$(tr '[:upper:]' '[:lower:]' <<<"$id")_$unit".{eqy,sby} 2>/dev/null | head -n 1)
+  if [ -n "$proof" ]; then
     report "$id" "PROVED $id $unit formal/mutants/$(basename "$proof")"
   else
     need[$test]=1

@@ -2,23 +2,32 @@
 # Prove surviving mutants equivalent to the RTL
 #
 # usage: run.sh [BUILD]   (default build/formal-mutants)
-# Each NAME.eqy proves the mutant of its row in dv/mutants/mutants.tsv (row
-# ID is the file name up to the first underscore, in upper case). The gate
-# side reads a copy of the RTL file with the row applied. A failed or
-# undecided proof fails the script.
+# Each mNN_UNIT.eqy or mNN_UNIT.sby proves the mutant of its row in
+# dv/mutants/mutants.tsv (row ID is the file name up to the first underscore,
+# in upper case). The gate side reads a copy of rtl/ with the row applied.
+# For a SymbiYosys miter every ceu_ module of that copy is renamed mut_, so
+# that the miter can hold both sides. A failed or undecided proof fails the script. An eqy proof runs
+# MUTANT_JOBS partitions at a time (default 2). MUTANT_PROOFS, a list of
+# names, runs only those.
 
 set -u
 cd "$(dirname "$0")/../.."
 root=$(pwd)
 build=${1:-build/formal-mutants}
+jobs=${MUTANT_JOBS:-2}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 table=dv/mutants/mutants.tsv
 
 passed=0
 failed=0
-for config in formal/mutants/*.eqy; do
-  name=$(basename "$config" .eqy)
+for config in formal/mutants/m[0-9]*_*.eqy formal/mutants/m[0-9]*_*.sby; do
+  [ -f "$config" ] || continue
+  kind=${config##*.}
+  name=$(basename "$config" ".$kind")
+  if [ -n "${MUTANT_PROOFS:-}" ] && ! grep -qw "$name" <<<"$MUTANT_PROOFS"; then
+    continue
+  fi
   id=$(tr '[:lower:]' '[:upper:]' <<<"${name%%_*}")
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   if [ -z "$row" ]; then
@@ -28,29 +37,44 @@ for config in formal/mutants/*.eqy; do
   fi
   IFS=$'\t' read -r _ _ file line _ _ old new _ <<<"$row"
 
-  # Apply the row to a copy of its file
+  # Apply the row to a copy of the RTL
   gate=$build/$name/gate
   rm -rf "$build/$name"
-  mkdir -p "$gate/$(dirname "$file")"
-  cp "$file" "$gate/$file"
+  mkdir -p "$gate"
+  cp -r rtl "$gate/rtl"
   if ! python3 dv/mutants/apply.py "$gate/$file" "$line" "$old" "$new"; then
     echo "[mutant-proof] FAIL $name: the line of $id is gone"
     failed=$((failed + 1))
     continue
   fi
 
+  # Rename the copy's modules for a miter, leaving include lines alone
+  if [ "$kind" = sby ]; then
+    find "$gate/rtl" -name '*.v' -exec sed -i -E '/`include/! s/\bceu_([a-z0-9_]+)/mut_\1/g' {} +
+  fi
+
   # Run the proof with both sides' paths filled in
-  sed "s#@ROOT@#$root#g; s#@GATE@#$gate#g" "$config" >"$build/$name/$name.eqy"
+  sed "s#@ROOT@#$root#g; s#@GATE@#$gate#g" "$config" >"$build/$name/$name.$kind"
   echo "[mutant-proof] $name: proving $id ($file:$line)"
-  (cd "$build/$name" && timeout 1800 eqy -f "$name.eqy" -d run >log.txt 2>&1)
-  status=$?
-  if [ "$status" -eq 0 ] && grep -q "DONE (PASS" "$build/$name/log.txt" &&
-    ! grep -q "Failed to prove" "$build/$name/log.txt"; then
-    echo "[mutant-proof] PASS $name: equivalent"
+  start=$(date +%s)
+  if [ "$kind" = eqy ]; then
+    (cd "$build/$name" && timeout 1800 eqy -j "$jobs" -f "$name.eqy" -d run >log.txt 2>&1)
+    status=$?
+    grep -q "DONE (PASS" "$build/$name/log.txt" && ! grep -q "Failed to prove" "$build/$name/log.txt"
+    proved=$?
+  else
+    (cd "$build/$name" && timeout 1800 sby -f "$name.sby" -d run >log.txt 2>&1)
+    status=$?
+    grep -q "DONE (PASS, rc=0)" "$build/$name/log.txt" && grep -q "successful proof" "$build/$name/log.txt"
+    proved=$?
+  fi
+  elapsed=$(($(date +%s) - start))
+  if [ "$status" -eq 0 ] && [ "$proved" -eq 0 ]; then
+    echo "[mutant-proof] PASS $name: equivalent (${elapsed}s)"
     passed=$((passed + 1))
   else
-    grep -E "Failed to prove|DONE" "$build/$name/log.txt" | tail -n 6
-    echo "[mutant-proof] FAIL $name: not proved (exit status $status)"
+    grep -E "Failed to prove|failed assertion|summary|DONE" "$build/$name/log.txt" | tail -n 6
+    echo "[mutant-proof] FAIL $name: not proved (exit status $status, ${elapsed}s)"
     failed=$((failed + 1))
   fi
 done
