@@ -287,7 +287,8 @@ pnr-%: synth-%
 	$(call pnr_run,$*,$*)
 
 formal-mutants:
-	@CHECK_KIND=tool $(RUN) formal-mutants $(LOGS) formal/mutants/run.sh $(BUILD)/formal/mutants
+	@MUTANT_JOBS=$(MUTANT_JOBS) CHECK_KIND=tool $(RUN) formal-mutants $(LOGS) formal/mutants/run.sh \
+	  $(BUILD)/formal/mutants
 
 # Protocol models, outside CI
 model:
