@@ -161,13 +161,15 @@ Weaknesses
    * - RCP accuracy margin
      - The worst RCP error sampled is 0.74 to 0.86 ulp against the 1 ulp
        bound. It was sampled, not checked over every input.
-   * - Mutants M02 and M26
-     - Both survive and are waived as equivalent by reasoning: M02 changes a
-       default of ``push_second`` that every push overwrites and that the
-       frame RAM ignores when no push occurs, and M26 changes the reset value
-       of ``removed_reg``, which every launch overwrites before it is read.
-       eqy runs on M02 decided every partition they reached and failed none,
-       but did not finish within 15 minutes, so neither is proved.
+   * - Assumptions of the mutant proofs
+     - The miter that proves M44 equivalent assumes the data master's rule
+       that a write or exclusive read response names a transaction it has
+       outstanding. It also assumes three rules of the L1 at the write
+       table's inputs, which no proof covers: a command names an entry that
+       the L1 reserved, the atomic unit answers only a sequence it was
+       loaded for, and a completion piece is taken only when offered. The
+       miter that proves M26 equivalent assumes that a warp is granted only
+       after its slot was launched, which no proof covers either.
    * - Memory checks of the testbench
      - Each load is checked on its own against the states of its aligned
        8-byte pair that some interleaving of the epoch's writes passes
