@@ -286,9 +286,10 @@ pnr-ceu_fpu_%: synth-ceu_fpu_%
 pnr-%: synth-%
 	$(call pnr_run,$*,$*)
 
+# Each proof has its own time limit, so the whole set gets a longer one
 formal-mutants:
-	@MUTANT_JOBS=$(MUTANT_JOBS) CHECK_KIND=tool $(RUN) formal-mutants $(LOGS) formal/mutants/run.sh \
-	  $(BUILD)/formal/mutants
+	@MUTANT_JOBS=$(MUTANT_JOBS) TEST_TIMEOUT=3600 CHECK_KIND=tool $(RUN) formal-mutants $(LOGS) \
+	  formal/mutants/run.sh $(BUILD)/formal/mutants
 
 # Protocol models, outside CI
 model:
