@@ -91,8 +91,9 @@ Checks not yet run
    * - Arbiter proof in CI
      - ``make formal`` runs the arbiter wait-bound proof outside CI, because
        it takes far longer than the CI budget. CI runs the compaction proof
-       and the mutant equivalence proofs, of which the proof of M43 over the
-       L1 pipeline takes about five minutes.
+       and the six mutant equivalence proofs, which took 891 s with two jobs
+       on a shared machine (``make formal-mutants``), the SIMT miters of M02
+       and M26 about ten minutes each.
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
      - Not written. The PDK's RAM macros have no simulation model in the
        project yet.
