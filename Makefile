@@ -59,14 +59,15 @@ TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_T
 
 all: lint test elab
 
-# CI: every check appends to one results file, then one closing count
+# Checks that CI must see a result of
 CI_CHECKS := $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS)) \
-  $(addprefix elab-,$(VARIANTS)) $(TESTS) formal-compact formal-mutants
+  $(addprefix elab-,$(VARIANTS)) $(TESTS) formal-compact $(addprefix formal-,$(FORMAL_PROOFS)) \
+  formal-mutants
 
 # CI: every check appends to one results file, then one closing count; a
 # check that left no result, or a make that failed, counts as a failure
 ci: results-clear
-	@$(MAKE) --no-print-directory -k lint elab test-run mutants-run formal-compact formal-mutants || \
+	@$(MAKE) --no-print-directory -k lint elab test-run mutants-run formal-run formal-mutants || \
 	  echo "FAIL make exit status $$?" >>$(RESULTS)
 	@dv/bin/summary.sh $(RESULTS) $(CI_CHECKS)
 
@@ -295,19 +296,23 @@ pnr-ceu_fpu_%: synth-ceu_fpu_%
 pnr-%: synth-%
 	$(call pnr_run,$*,$*)
 
+# Each proof has its own time limit, so the whole set gets a longer one
 formal-mutants:
-	@CHECK_KIND=tool $(RUN) formal-mutants $(LOGS) formal/mutants/run.sh $(BUILD)/formal/mutants
+	@MUTANT_JOBS=$(MUTANT_JOBS) TEST_TIMEOUT=3600 CHECK_KIND=tool $(RUN) formal-mutants $(LOGS) \
+	  formal/mutants/run.sh $(BUILD)/formal/mutants
 
 # Protocol models, outside CI
 model:
 	$(MAKE) -C model
 
-# Mutants of the units whose own tests pass
+# Mutants of the units whose own tests pass, each row in its own copy
+MUTANT_JOBS ?= 2
+
 mutants: results-clear mutants-run
 	@dv/bin/summary.sh $(RESULTS)
 
 mutants-run:
-	@dv/mutants/run.sh $(LOGS)/mutants.txt
+	@MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh $(LOGS)/mutants.txt
 	@awk 'FILENAME == ARGV[1] { known[$$1] = 1; next } \
 	  { name = "mutant-" $$2; ok = ($$1 == "KILLED" || $$1 == "WAIVED" || $$1 == "PROVED"); \
 	    print (ok ? "PASS" : ((name in known) ? "XFAIL" : "FAIL")), name, $$3, $$1 }' \

@@ -17,15 +17,6 @@ Checks that fail
 
    * - Check
      - Reason
-   * - ``mutant-M44``
-     - The fault sets the reset value of ``has_seq_reg`` in the write table
-       of ``ceu_lsu_l1`` to ones. It survives every test, and it is
-       equivalent only while write responses name an outstanding write,
-       which the data master ensures by dropping a response for an ID with
-       nothing outstanding. An eqy proof at the L1 cannot use that
-       assumption, because it cuts the write table's command inputs free, and
-       it left 38 partitions undecided. No waiver is left (M02 and M26 hold
-       both), so the row fails ``make mutants`` and is listed here.
    * - ``mem-share-light``
      - Context 0 streams loads from 15 warps while one warp of context 1,
        at equal weight, issues eight loads and waits for them with a FENCE.
@@ -97,12 +88,6 @@ Checks not yet run
    * - Line and branch coverage
      - Not run. Every unit now runs at the top level, so coverage is due in
        CI, but the coverage build of the testbench has not been written.
-   * - Arbiter and load-store proofs in CI
-     - ``make formal-run`` holds the arbiter proof and the three load-store
-       proofs, each sized to finish in a few minutes on a loaded machine,
-       but ``make ci`` does not call it yet. CI runs the compaction proof and
-       the mutant equivalence proofs, of which the proof of M43 over the L1
-       pipeline takes about five minutes.
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
      - Not written. The PDK's RAM macros have no simulation model in the
        project yet.
@@ -213,13 +198,15 @@ Weaknesses
    * - RCP accuracy margin
      - The worst RCP error sampled is 0.74 to 0.86 ulp against the 1 ulp
        bound. It was sampled, not checked over every input.
-   * - Mutants M02 and M26
-     - Both survive and are waived as equivalent by reasoning: M02 changes a
-       default of ``push_second`` that every push overwrites and that the
-       frame RAM ignores when no push occurs, and M26 changes the reset value
-       of ``removed_reg``, which every launch overwrites before it is read.
-       eqy runs on M02 decided every partition they reached and failed none,
-       but did not finish within 15 minutes, so neither is proved.
+   * - Assumptions of the mutant proofs
+     - The miter that proves M44 equivalent assumes the data master's rule
+       that a write or exclusive read response names a transaction it has
+       outstanding. It also assumes three rules of the L1 at the write
+       table's inputs, which no proof covers: a command names an entry that
+       the L1 reserved, the atomic unit answers only a sequence it was
+       loaded for, and a completion piece is taken only when offered. The
+       miter that proves M26 equivalent assumes that a warp is granted only
+       after its slot was launched, which no proof covers either.
    * - Memory checks of the testbench
      - Each load is checked on its own against the states of its aligned
        8-byte pair that some interleaving of the epoch's writes passes
