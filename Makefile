@@ -60,7 +60,7 @@ TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_T
 all: lint test elab
 
 # Checks that CI must see a result of
-CI_CHECKS := $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS)) \
+CI_CHECKS = $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS)) \
   $(addprefix elab-,$(VARIANTS)) $(TESTS) formal-compact $(addprefix formal-,$(FORMAL_PROOFS)) \
   formal-mutants
 
