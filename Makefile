@@ -40,7 +40,8 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   mem-ref-selftest mem-bandwidth mem-review-1 mem-review-2 mem-review-4 mem-r3 mem-r4 \
   mem-r5 mem-r10 mem-kill-slm mem-isolation mem-random-1 mem-random-2 mem-random-3 \
   mem-backpressure mem-reset mem-errors drr-lsu \
-  launch-time msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset
+  launch-time msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset \
+  cov-slm-conflict cov-miss-full cov-kill-writes cov-decerr cov-inval-fill
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
@@ -230,6 +231,24 @@ test-reset-randinit:
 # The register-file write check must catch a writeback that enables every channel
 rf-fault:
 	dv/bin/rf_fault.sh smoke
+
+# Coverage: each variant built once under Verilator with line, branch and
+# covergroup coverage, the tests of dv/cov/run.sh run on it, then the figures
+# and the bins of the test plan checked
+COV_DIR := $(BUILD)/cov
+COVERAGE_CHECKS := coverage-tests coverage-code coverage-bins
+
+.PHONY: coverage coverage-run
+
+coverage: results-clear coverage-run
+	@dv/bin/summary.sh $(RESULTS) $(COVERAGE_CHECKS)
+
+coverage-run:
+	@$(RUN) coverage-tests $(LOGS) dv/cov/run.sh $(COV_DIR)
+	@$(RUN) coverage-code $(LOGS) python3 dv/cov/check_code.py $(COV_DIR)/merged.dat \
+	  --exclusions dv/cov/exclusions.txt --missed $(COV_DIR)/missed.txt
+	@$(RUN) coverage-bins $(LOGS) python3 dv/cov/check_bins.py $(COV_DIR)/merged.dat \
+	  --plan doc/test_plan.rst
 
 # Formal proofs
 formal: results-clear formal-run

@@ -36,6 +36,7 @@ class ceu_axi_slave;
   int b_gap_percent;
   ceu_excl_mode_e excl_mode;
   ceu_axi_range_t read_errors[$];
+  bit read_errors_decerr;
   ceu_axi_range_t write_errors[$];
   bit in_order;
   bit trace;
@@ -148,7 +149,7 @@ class ceu_axi_slave;
         burst.ready_at = now + latency();
         burst.resp = `CEU_RESP_OKAY;
         if (in_ranges(read_errors, burst.addr, burst.addr + burst.len * (1 << burst.size) - 1))
-          burst.resp = `CEU_RESP_SLVERR;
+          burst.resp = read_errors_decerr ? `CEU_RESP_DECERR : `CEU_RESP_SLVERR;
         else if (burst.lock && excl_mode != CEU_EXCL_NONE) begin
           burst.resp = `CEU_RESP_EXOKAY;
           reservation_valid[burst.id] = 1;

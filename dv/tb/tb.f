@@ -10,3 +10,4 @@ dv/tb/ceu_ret_mon.sv
 dv/tb/ceu_rfw_mon.sv
 dv/tb/tb_top.sv
 -f dv/chk/top_chk.f
+-f dv/cov/cov.f

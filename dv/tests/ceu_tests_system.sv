@@ -436,7 +436,6 @@ class ceu_tests_system extends ceu_test_lib;
     if (span < window) return;
     for (int port = 0; port < 3; port++) begin
       int counts[4][];
-      if (!saturated[port]) continue;
       int sums[4] = '{0, 0, 0, 0};
       longint unsigned grants = 0;
       real worst = 0.0;
@@ -444,6 +443,7 @@ class ceu_tests_system extends ceu_test_lib;
       int worst_ctx = 0;
       real worst_share = 0.0;
       int failing = 0;
+      if (!saturated[port]) continue;
       foreach (counts[c]) counts[c] = new[span];
       foreach (counts[c, i]) counts[c][i] = 0;
       foreach (history[i]) begin
