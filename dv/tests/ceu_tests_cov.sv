@@ -153,6 +153,63 @@ class ceu_tests_cov extends ceu_tests_mem;
   endtask
 
   // ------------------------------------------------------------------
+  // cov-kill-stores: kills that land in a stream of stores, so that
+  // stores accepted just before the drain reach the lookup stage after it
+  // ------------------------------------------------------------------
+  static task kill_stores(ceu_env env);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    logic [31:0] value;
+    mem_setup(env, 1);
+
+    // Each store writes one word of 16 lines, and each iteration moves to the next 16 lines
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < 4; i++) void'(prog.add(ceu_prog::st(0, 4 * i, 8 + i % 2, `CEU_SIZE_B32)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, 1024)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, 16, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+
+    for (int round = 0; round < 4; round++) begin
+      for (int w = 0; w < 8; w++) begin
+        logic [31:0] rows[ $] [16];
+        logic [31:0] row [16];
+        lanes(row, global_base + 32'h10_0000 * round + 32'h1_0000 * w, 64);
+        rows.push_back(row);
+        for (int j = 1; j < 10; j++) begin
+          foreach (row[c]) row[c] = ceu_rand::next();
+          rows.push_back(row);
+        end
+        env.send(rows_packet(env, 0, prog, 16'hFFFF, 4, rows));
+      end
+      repeat (150 + 37 * round) @(posedge env.ctl_vif.clk);
+      $display("[%0d] cov-kill-stores: kill in round %0d", ceu_obs::cycle, round);
+      env.scoreboard.killed[0]   = 1;
+      env.scoreboard.draining[0] = 1;
+      env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_KILL);
+      env.wait_done();
+      wait_state(env, 0, `CEU_CTX_HALTED);
+      read_reg(env, 0, `CEU_REG_C_FCAUSE, value);
+      ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_KILL, $sformatf(
+                     "cov-kill-stores: kill record %h in round %0d", value, round));
+      env.apb.write(`CEU_REG_IRQ_STATUS, 32'h11);
+      env.enable(0);
+    end
+    $display("[%0d] cov-kill-stores: %0d memory instructions dropped", ceu_obs::cycle,
+             env.scoreboard.mem_drops);
+    ceu_obs::check(env.scoreboard.mem_drops > 0, "cov-kill-stores: no instruction was dropped");
+  endtask
+
+  // ------------------------------------------------------------------
   // cov-decerr: DECERR on an instruction fetch and on an exclusive write
   // ------------------------------------------------------------------
   static task decode_errors(ceu_env env);
@@ -214,6 +271,7 @@ class ceu_tests_cov extends ceu_tests_mem;
       "cov-slm-conflict": slm_conflict(env);
       "cov-miss-full": miss_full(env);
       "cov-kill-writes": kill_writes(env);
+      "cov-kill-stores": kill_stores(env);
       "cov-decerr": decode_errors(env);
       "cov-inval-fill": inval_fill(env);
       default: ceu_obs::error($sformatf("unknown test %s", name));
