@@ -8,6 +8,7 @@ from collections import defaultdict
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 PLAN_NAME = re.compile(r"``(cg_[a-z0-9_]+)\.([a-z0-9_]+)``")
+LIMIT = 100_000_000
 
 
 def main():
@@ -44,6 +45,11 @@ def main():
         problems.append(f"{group}.{point} is in the plan but has no bins in the data")
     for group, point in sorted(recorded - planned):
         problems.append(f"{group}.{point} has bins but is not in the plan")
+
+    # No run is long enough to reach this count, so a larger one is corrupt data
+    for name, count in sorted(bins.items()):
+        if count > LIMIT:
+            problems.append(f"{name} counts {count}, more than any run can reach")
 
     empty = sorted(name for name, count in bins.items() if count == 0)
     for name in sorted(bins):
