@@ -64,11 +64,15 @@ module ceu_issue_cov (
   always @(posedge clk) begin
     if (rst_n) begin
       for (int port = 0; port < 2; port++) begin
-        logic [`CEU_ISS_W-1:0] bus = iss_bus[port*`CEU_ISS_W+:`CEU_ISS_W];
-        logic [`CEU_CHANNELS-1:0] exec = exec_reg[port*`CEU_CHANNELS+:`CEU_CHANNELS];
-        logic [1:0] mode = mode_reg[port*2+:2];
-        logic [`CEU_INSTR_W-1:0] instr = instr_reg[port*`CEU_INSTR_W+:`CEU_INSTR_W];
+        logic [`CEU_ISS_W-1:0] bus;
+        logic [`CEU_CHANNELS-1:0] exec;
+        logic [1:0] mode;
+        logic [`CEU_INSTR_W-1:0] instr;
         int sources;
+        bus   = iss_bus[port*`CEU_ISS_W+:`CEU_ISS_W];
+        exec  = exec_reg[port*`CEU_CHANNELS+:`CEU_CHANNELS];
+        mode  = mode_reg[port*2+:2];
+        instr = instr_reg[port*`CEU_INSTR_W+:`CEU_INSTR_W];
         if (retire_now[port] && exec_empty[port] && !bounds_fail[port]) begin
           occupancy_cg.sample(port, 0, mode);
           if (writes_any[port]) corner_cg.sample(1);
