@@ -40,7 +40,7 @@ class ceu_tests;
       "msg-kill": ceu_tests_msg::msg_kill(env);
       "msg-errors": ceu_tests_msg::msg_errors(env);
       "msg-reset": ceu_tests_msg::msg_reset(env);
-      "cov-slm-conflict", "cov-miss-full", "cov-kill-writes", "cov-kill-stores",
+      "cov-slm-conflict", "cov-occupancy", "cov-miss-full", "cov-kill-writes", "cov-kill-stores",
       "cov-decerr", "cov-inval-fill":
       ceu_tests_cov::run(env, name);
       default: ceu_obs::error($sformatf("unknown test %s", name));

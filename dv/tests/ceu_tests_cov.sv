@@ -39,6 +39,33 @@ class ceu_tests_cov extends ceu_tests_mem;
   endtask
 
   // ------------------------------------------------------------------
+  // cov-occupancy: FPU and integer instructions at every count of active
+  // channels from 1 to 16, under BCC and SCC
+  // ------------------------------------------------------------------
+  static task occupancy_classes(ceu_env env);
+    ceu_prog prog = env.new_program();
+    logic [1:0] modes[2] = '{`CEU_MODE_BCC, `CEU_MODE_SCC};
+    void'(prog.add(ceu_prog::alu(`CEU_OP_FADD, 4, 1, 2)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_IADD, 5, 1, 2)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_FFMA, 6, 1, 2, 3)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_IMAD, 7, 1, 2, 3)));
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    setup(env, 1);
+    foreach (modes[m]) begin
+      set_mode(env, modes[m]);
+      for (int active = 1; active <= 16; active++) begin
+        logic [15:0] mask = 16'((32'd1 << active) - 1);
+
+        // Rotate the mask so that the channels do not always start at quad 0
+        mask = (mask << (active % 4)) | (mask >> (16 - active % 4));
+        env.send(arith_packet(env, 0, prog.base, mask, 1, 4));
+      end
+      env.wait_done();
+    end
+  endtask
+
+  // ------------------------------------------------------------------
   // cov-miss-full: more missing regions than miss entries
   // ------------------------------------------------------------------
   static task miss_full(ceu_env env);
@@ -269,6 +296,7 @@ class ceu_tests_cov extends ceu_tests_mem;
   static task run(ceu_env env, string name);
     case (name)
       "cov-slm-conflict": slm_conflict(env);
+      "cov-occupancy": occupancy_classes(env);
       "cov-miss-full": miss_full(env);
       "cov-kill-writes": kill_writes(env);
       "cov-kill-stores": kill_stores(env);
