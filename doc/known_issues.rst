@@ -58,9 +58,6 @@ Checks not yet run
 
    * - Check
      - Reason
-   * - Line and branch coverage
-     - Not run. Every unit now runs at the top level, so coverage is due in
-       CI, but the coverage build of the testbench has not been written.
    * - Arbiter proof in CI
      - ``make formal`` runs the arbiter wait-bound proof outside CI, because
        it takes far longer than the CI budget. CI runs the compaction proof
@@ -172,6 +169,29 @@ Weaknesses
        cases cannot be placed from the ports, so each such case is run 16
        times with the read response moved over 16 consecutive cycles. A step
        waits up to 64 cycles for its transaction before it is deferred.
+   * - Coverage run time
+     - ``make coverage`` took 687 s on a machine shared with other jobs,
+       of which the G build took 355 s and the C build 220 s, against an aim
+       of about 10 minutes on two cores. The builds are compiled at -O1 and
+       -O0 to keep them that short, and the long tests of ``make test`` are
+       left out of the coverage run (see the test plan).
+   * - Load-store unit testbench under coverage
+     - Not run under coverage, to save its build. The top-level tests hit
+       every ordering bin of the test plan without it.
+   * - Covergroup counts of the coverage tool
+     - Covergroups in a module bound to each of several instances came out
+       of the coverage tool with counts from uninitialized memory, which
+       made empty bins look hit. Every cover module is therefore bound to a
+       module with one instance, and ``coverage-bins`` fails on any count
+       above 100,000,000. A corrupt count below that limit would not be
+       caught.
+   * - Cover points that approximate their scenario
+     - ``nested_loops_at_limit`` counts loop frames on the stack, not
+       whether those loops diverged. ``loads_while_other_slm_atomics_meet``
+       takes another context's SLM atomics on one bank within the 64 cycles
+       before the kill. ``r1_load_waits_write`` does not tell an open atomic
+       from an open store, so rule 7 has no bin of its own. The kill bins
+       sample the work outstanding when the APB kill is written.
    * - Unit file lists
      - The file lists of single units (for example ``rtl/fpu/fpu.f``) are
        parts of ``rtl/common.f`` and do not build alone.

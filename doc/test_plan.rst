@@ -1,0 +1,282 @@
+Test plan
+=========
+
+Every top-level test runs the block against the transaction-level reference
+model, which checks each retired instruction's destination lanes, masks and
+memory effects. Coverage tells you which parts of the RTL those tests ran and
+which of the scenarios below they reached. ``make coverage`` measures both and
+fails when either falls short.
+
+Coverage run
+------------
+
+``make coverage`` builds each variant once with line, branch and covergroup
+coverage and runs every test of the list below on that one binary, with a
+plusarg choosing the test. It then merges the runs and makes three checks, each
+reported as a line ``N passed, M failed`` in ``build/logs/results.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Passes when
+   * - ``coverage-tests``
+     - Both builds succeed and every listed test passes its own checks.
+   * - ``coverage-code``
+     - At least 90% of the RTL's lines and at least 90% of its branches
+       were run, and the data and the exclusion list parse completely.
+   * - ``coverage-bins``
+     - Every bin of every cover point below was hit at least once, and the
+       cover points in the data are exactly those of this plan.
+
+Lines and branches are counted over ``rtl/`` only. The testbench, the
+checkers and the cover points are left out. A line is a statement of a
+procedural block, as the coverage tool counts it, so a continuous assignment
+is counted only through the arms of its ``?:``. A branch is an ``if`` or
+``else`` arm, an arm of ``?:``, or a ``case`` item, default arms included.
+The generated SFU tables are counted like the rest of the RTL. An exclusion
+names a file and line in ``dv/cov/exclusions.txt`` with its reason, and is
+only made for code that cannot be reached. The list is empty at present. The
+uncovered lines and branches of the last run are written to
+``build/cov/missed.txt``.
+
+The tests below run under coverage. The others of ``make test`` are left out
+because they add no line, branch or bin to these (``kill``,
+``mem-review-2``, ``mem-random-2`` and the directed ``r2-fragment``,
+``barrier``, ``icache``, ``kill-drain`` and ``wg-cancel`` were measured to
+add none), or because they run for minutes under coverage (``occupancy``,
+``benchmark``, ``drr``, ``drr-lsu``, ``mem-bandwidth``, ``launch-time``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Variant
+     - Tests
+   * - G
+     - ``smoke``, ``rand-arith``, ``corner``, ``rand-ctrl``, ``faults``,
+       ``dispatch``, ``apb``, ``reset-mid`` (run as ``reset``),
+       ``mem-review-1``, ``mem-review-4``, ``mem-r3``, ``mem-r4``,
+       ``mem-r5``, ``mem-r10``, ``mem-kill-slm``, ``mem-isolation``,
+       ``mem-random-1``, ``mem-backpressure``, ``mem-reset``,
+       ``mem-errors``, every ``msg-*`` test, every ``cov-*`` test, every
+       ``case-*`` program, and the directed ``r6-ctrl-first``,
+       ``r3-reenable``, ``apb-traffic``, ``stack-limit``, ``reset`` and
+       ``slm-window``
+   * - C
+     - ``smoke``, ``corner``, ``faults``, and ``rand-arith`` with programs
+       of 100 instructions
+
+The load-store unit's own testbench is not run under coverage. The top-level
+tests reach every ordering bin below without it.
+
+Cover points
+------------
+
+Each cover point is a covergroup in a module of ``dv/cov/`` that is bound
+into the RTL, and the same files are compiled into ``make test`` by the
+simulator. The tables name each cover point as ``covergroup.coverpoint``,
+list its bins, and name tests that hit them.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 40 28
+
+   * - Cover point
+     - Bins
+     - Hit by
+   * - ``cg_corner_issue.corner_cp``
+     - ``empty_orders_scoreboard``: an instruction with no enabled channel
+       retires at issue and releases its destination.
+       ``lone_lane3_quad3``: mask ``8000``.
+       ``ffma_one_bank_scc``: FFMA under SCC with all three sources in one
+       bank
+     - ``corner``
+   * - ``cg_corner_simt.corner_cp``
+     - ``nested_loops_at_limit``: a LOOP pushes the 16th frame with at
+       least two loop frames on the stack
+     - ``stack-limit``, ``rand-ctrl``
+   * - ``cg_corner_kill.corner_cp``
+     - ``loads_while_other_slm_atomics_meet``: a context is killed with
+       loads outstanding within 64 cycles of another context's SLM atomics
+       meeting on one bank
+     - ``mem-kill-slm``
+
+Compaction and operands
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 40 28
+
+   * - Cover point
+     - Bins
+     - Hit by
+   * - ``cg_issue_occupancy.occupancy``
+     - Port (FPU, INT) by active channels (0 to 16) by mode (BCC, SCC), 68
+       bins, with its three coverpoints ``cg_issue_occupancy.port_cp``,
+       ``cg_issue_occupancy.active_cp`` and ``cg_issue_occupancy.mode_cp``.
+       0 channels is an empty instruction, which retires at issue.
+     - ``cov-occupancy``, ``rand-arith``, ``corner``
+   * - ``cg_issue_banks.one_bank``
+     - Port (FPU, INT) by operand set (two sources in one bank, three
+       sources in one bank), with ``cg_issue_banks.port_cp`` and
+       ``cg_issue_banks.sources_cp``
+     - ``rand-arith``, ``corner``
+
+Mask stack
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 40 28
+
+   * - Cover point
+     - Bins
+     - Hit by
+   * - ``cg_simt_stack.depth_cp``
+     - Depth left by a control instruction, 0 to 16, and
+       ``overflow_fault``, a push onto a full stack
+     - ``stack-limit``, ``rand-ctrl``
+
+Load-store ordering
+~~~~~~~~~~~~~~~~~~~
+
+The rule numbers are those of the ordering rules in the LSU ordering
+document. Each bin is one event of the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 40 28
+
+   * - Cover point
+     - Bin ``seen`` when
+     - Hit by
+   * - ``cg_lsu_l1_order.r1_load_waits_write``
+     - A load is replayed because a write is open on its line (rule 1, and
+       rule 7 for an atomic)
+     - ``mem-r5``, ``mem-random-1``, ``case-store_data_hazard``
+   * - ``cg_lsu_l1_order.r1_region_burst``
+     - A full-line miss reads its whole region
+     - ``mem-review-4``, ``mem-r3``, ``cov-miss-full``
+   * - ``cg_lsu_l1_order.r1_burst_skips_open_write``
+     - A full-line miss reads its own line only, because the other line has
+       an open write
+     - ``mem-r5``
+   * - ``cg_lsu_l1_order.r2_write_marks_fill``
+     - A write is sent while the fill of its line is outstanding
+     - ``mem-r5``, ``case-store_data_hazard``
+   * - ``cg_lsu_l1_order.r2_marked_fill_not_installed``
+     - A marked fill serves its loads and is not installed
+     - ``mem-r5``, ``mem-review-4``
+   * - ``cg_lsu_l1_order.r6_write_waits_fill``
+     - A write reaches the lookup stage while a fill of its line has
+       waiting loads (rule 6)
+     - ``mem-review-1``, ``mem-random-1``, ``cov-kill-writes``
+   * - ``cg_lsu_l1_order.r8_inval_marks_fill``
+     - An invalidation finds a fill of its context outstanding
+     - ``mem-review-4``, ``cov-inval-fill``
+   * - ``cg_lsu_l1_order.r9_held_store_pass``
+     - A held store passes the tag pipeline again and is sent
+     - ``mem-review-1``, ``mem-random-1``, ``cov-kill-writes``
+   * - ``cg_lsu_l1_order.r9_atomic_write_pass``
+     - The write phase of an atomic passes the pipeline and is sent
+     - ``mem-r4``, ``mem-r5``
+   * - ``cg_lsu_l1_order.r10_replay_race``
+     - A load in the lookup stage is replayed because of a fill, an update
+       or an invalidation of its sets
+     - ``mem-r5``, ``mem-random-1``, ``cov-inval-fill``
+   * - ``cg_lsu_l1_order.r10_inval_with_fill``
+     - An invalidation and a fill completion fall in one cycle
+     - ``cov-inval-fill``
+   * - ``cg_lsu_l1_order.r11_replay_with_warp``
+     - The same warp's request in the tag stage is replayed with a waiting
+       one
+     - ``mem-review-1``, ``mem-random-1``
+   * - ``cg_lsu_l1_order.r11_behind_replay``
+     - A new request waits behind its warp's request in the replay queue
+     - ``mem-review-1``, ``mem-random-1``
+   * - ``cg_lsu_l1_order.r11_no_miss_entry``
+     - A missing load finds no free miss entry
+     - ``cov-miss-full``
+   * - ``cg_lsu_l1_order.drain_load_dropped``
+     - A load of a draining context is dropped at lookup
+     - ``mem-kill-slm``
+   * - ``cg_lsu_l1_order.drain_store_dropped``
+     - A store of a draining context is dropped on its first pass
+     - ``cov-kill-stores``
+   * - ``cg_lsu_l1_order.drain_atomic_dropped``
+     - An atomic of a draining context is dropped at lookup
+     - ``cov-kill-writes``
+   * - ``cg_lsu_write_order.r5_write_behind_write``
+     - A write is held behind an open write of its line
+     - ``mem-random-1``, ``cov-kill-stores``
+   * - ``cg_lsu_write_order.r6_write_held_by_fill``
+     - A write is held by a fill with waiting loads
+     - ``mem-review-1``, ``cov-kill-writes``
+   * - ``cg_lsu_write_order.drain_write_dropped``
+     - The write table drops a write of a draining context
+     - ``cov-kill-writes``, ``cov-kill-stores``
+   * - ``cg_lsu_write_order.r3_exclusive_read``
+     - Bins ``exokay``, ``okay_no_monitor``, ``slverr``, ``decerr``: the
+       response to an atomic's exclusive read
+     - ``mem-r4``, ``mem-errors``
+   * - ``cg_lsu_write_order.r3_exclusive_write``
+     - Bins ``exokay``, ``okay``, ``slverr``, ``decerr``: the response to
+       an atomic's exclusive write
+     - ``mem-r4``, ``cov-decerr``
+   * - ``cg_lsu_write_order.r3_retry``
+     - Bins ``retried`` and ``limit_reached``: an OKAY to the exclusive
+       write below and at the retry limit
+     - ``mem-r4``
+   * - ``cg_lsu_slm_order.r4_access``
+     - Bins ``load_bank_replay``, ``store_bank_replay`` and
+       ``atomic_bank_replay`` (enabled channels meet on one bank at
+       different words), ``load_same_word_merge`` and ``atomic_same_word``
+     - ``cov-slm-conflict``, ``mem-isolation``, ``mem-kill-slm``
+   * - ``cg_lsu_slm_order.drain_slm_dropped``
+     - An SLM instruction of a draining context is dropped
+     - ``mem-kill-slm``
+
+Faults, kill, responses and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 40 28
+
+   * - Cover point
+     - Bins
+     - Hit by
+   * - ``cg_fault_record.code_cp``
+     - One bin per fault code, 1 to 14, sampled as the record is made
+     - ``faults``, ``mem-r4``, ``mem-r10``, ``mem-errors``,
+       ``msg-errors``, ``dispatch``, ``stack-limit``, ``mem-kill-slm``,
+       ``mem-isolation``
+   * - ``cg_kill.kill_cp``
+     - ``loads``, ``stores``, ``atomics``, ``slm``, ``samples``: a running
+       context is killed while it has that kind of work outstanding
+     - ``mem-kill-slm``, ``cov-kill-writes``, ``cov-kill-stores``,
+       ``msg-kill``
+   * - ``cg_axi_response.ifetch_r``
+     - ``okay``, ``slverr``, ``decerr`` on the fetch read channel. A fetch
+       is never exclusive, so EXOKAY is not a bin.
+     - ``faults``, ``cov-decerr``, and every other test for OKAY
+   * - ``cg_axi_response.mem_r``
+     - ``okay``, ``exokay``, ``slverr``, ``decerr`` on the data read
+       channel
+     - ``mem-r4``, ``mem-errors``
+   * - ``cg_axi_response.mem_b``
+     - ``okay``, ``exokay``, ``slverr``, ``decerr`` on the write response
+       channel
+     - ``mem-r4``, ``mem-errors``, ``cov-decerr``
+   * - ``cg_reset.reset_cp``
+     - Reset asserted during a dispatch packet, an APB access, fetch reads,
+       data reads, data writes, SAMPLEs awaiting their response, and a
+       render-target packet. A dispatch beat, an APB access and a sampler
+       response beat presented in the first cycle after reset.
+     - ``reset-mid``, ``mem-reset``, ``msg-reset``, ``reset``

@@ -75,10 +75,15 @@ and both tops, and `make pnr` the unit-by-unit layout. The commands of the
 simulator, synthesis, the router and the equivalence checker are in
 `tools/`, whose README says which tool runs each step.
 
+`make coverage` builds both variants in an open-source simulator with line,
+branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
+lists, and checks the coverage figures below and every bin of that plan's
+cover points.
+
 ## Measured results
 
-Each figure names the `make test` test that measures it. The requirements'
-targets are in the second column.
+Each figure names the `make test` test, or the make target, that measures
+it. The requirements' targets are in the second column.
 
 | Figure | Target | Measured | Test |
 | --- | --- | --- | --- |
@@ -90,6 +95,9 @@ targets are in the second column.
 | Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 1.39% | `drr-lsu` |
 | Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.20 bytes per cycle | `mem-bandwidth` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 23 cycles for 32 registers, 79 for 256 | `launch-time` |
+| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.3% (4,940 of 4,976) | `make coverage` |
+| RTL branches run, same runs | at least 90% | 98.9% (2,406 of 2,433) | `make coverage` |
+| Bins of the test plan's cover points | every bin hit | 196 of 196, in 42 cover points | `make coverage` |
 
 Synthesis (`make synth-BLOCK`; ASAP7 slow corner, RVT, 3.0 ns) meets the
 clock by the synthesis tool's layout estimate for every unit and both tops.
