@@ -41,7 +41,8 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   mem-r5 mem-r10 mem-kill-slm mem-isolation mem-random-1 mem-random-2 mem-random-3 \
   mem-backpressure mem-reset mem-errors drr-lsu \
   launch-time msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset \
-  cov-slm-conflict cov-occupancy cov-miss-full cov-kill-writes cov-kill-stores cov-decerr cov-inval-fill
+  cov-slm-conflict cov-occupancy cov-miss-full cov-kill-writes cov-kill-stores cov-decerr \
+  cov-inval-fill
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
