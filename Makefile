@@ -41,7 +41,9 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   mem-r5 mem-r10 mem-kill-slm mem-isolation mem-random-1 mem-random-2 mem-random-3 \
   mem-backpressure mem-reset mem-errors drr-lsu \
   launch-time msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset \
-  mem-share-light mem-slm-block msg-sampler-block mem-kill-half mem-kill-atomic
+  mem-share-light mem-slm-block msg-sampler-block mem-kill-half mem-kill-atomic \
+  cov-slm-conflict cov-occupancy cov-miss-full cov-kill-writes cov-kill-stores cov-decerr \
+  cov-inval-fill
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
@@ -62,12 +64,12 @@ all: lint test elab
 # Checks that CI must see a result of
 CI_CHECKS = $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS)) \
   $(addprefix elab-,$(VARIANTS)) $(TESTS) formal-compact $(addprefix formal-,$(FORMAL_PROOFS)) \
-  formal-mutants
+  formal-mutants $(COVERAGE_CHECKS)
 
 # CI: every check appends to one results file, then one closing count; a
 # check that left no result, or a make that failed, counts as a failure
 ci: results-clear
-	@$(MAKE) --no-print-directory -k lint elab test-run mutants-run formal-run formal-mutants || \
+	@$(MAKE) --no-print-directory -k lint elab test-run mutants-run formal-run formal-mutants coverage-run || \
 	  echo "FAIL make exit status $$?" >>$(RESULTS)
 	@dv/bin/summary.sh $(RESULTS) $(CI_CHECKS)
 
@@ -232,6 +234,24 @@ test-reset-randinit:
 # The register-file write check must catch a writeback that enables every channel
 rf-fault:
 	dv/bin/rf_fault.sh smoke
+
+# Coverage: each variant built once under Verilator with line, branch and
+# covergroup coverage, the tests of dv/cov/run.sh run on it, then the figures
+# and the bins of the test plan checked
+COV_DIR := $(BUILD)/cov
+COVERAGE_CHECKS := coverage-tests coverage-code coverage-bins
+
+.PHONY: coverage coverage-run
+
+coverage: results-clear coverage-run
+	@dv/bin/summary.sh $(RESULTS) $(COVERAGE_CHECKS)
+
+coverage-run:
+	@$(RUN) coverage-tests $(LOGS) dv/cov/run.sh $(COV_DIR)
+	@$(RUN) coverage-code $(LOGS) python3 dv/cov/check_code.py $(COV_DIR)/merged.dat \
+	  --exclusions dv/cov/exclusions.txt --missed $(COV_DIR)/missed.txt
+	@$(RUN) coverage-bins $(LOGS) python3 dv/cov/check_bins.py $(COV_DIR)/merged.dat \
+	  --plan doc/test_plan.rst
 
 # Formal proofs, and the planted faults that each proof must catch
 FORMAL_PROOFS := arbiter lsu-miss lsu-ret lsu-wtab

@@ -45,6 +45,9 @@ class ceu_tests;
       "msg-errors": ceu_tests_msg::msg_errors(env);
       "msg-reset": ceu_tests_msg::msg_reset(env);
       "msg-sampler-block": ceu_tests_msg::msg_sampler_block(env);
+      "cov-slm-conflict", "cov-occupancy", "cov-miss-full", "cov-kill-writes", "cov-kill-stores",
+      "cov-decerr", "cov-inval-fill":
+      ceu_tests_cov::run(env, name);
       default: ceu_obs::error($sformatf("unknown test %s", name));
     endcase
     env.report(name);
