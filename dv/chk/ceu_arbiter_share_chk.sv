@@ -1,4 +1,4 @@
-// Load-store share limit checker
+// Load-store port hold checkers
 
 `include "ceu_defs.vh"
 
@@ -9,103 +9,280 @@ module ceu_arbiter_share_chk #(
     parameter int CTX_W = `CEU_CTX_W,
     parameter int DONE_PORTS = 4,
     parameter int COUNT_W = 8,
-    parameter int LINGER_W = 5
+    parameter int POOL = 64,
+    parameter int SLM_CREDITS = 3,
+    parameter int HOLD_BOUND = 1 << 20
 ) (
     input logic                        clk,
     input logic                        rst_n,
     input logic [           WARPS-1:0] req,
     input logic [     WARPS*CTX_W-1:0] warp_ctx,
+    input logic [         WARPS*2-1:0] head_kind,
+    input logic [          CTXS*8-1:0] cfg_weight,
     input logic                        grant_valid,
     input logic [          SLOT_W-1:0] grant_slot,
     input logic [      DONE_PORTS-1:0] done_valid,
     input logic [DONE_PORTS*CTX_W-1:0] done_ctx,
-    input logic [           WARPS-1:0] warp_hold
+    input logic                        issue_drop_valid,
+    input logic [          SLOT_W-1:0] issue_drop_slot,
+    input logic                        agu_drop_valid,
+    input logic [          SLOT_W-1:0] agu_drop_slot,
+    input logic                        msg_take_valid,
+    input logic [          SLOT_W-1:0] msg_take_slot,
+    input logic                        slm_leave,
+    input logic                        sample_room,
+    input logic                        rt_room,
+    input logic [           WARPS-1:0] warp_hold,
+    input logic [            CTXS-1:0] share_hold
 );
 
-  // Cycles for which a context that was busy can still hold another: its
-  // linger time and the registers in front of the hold
-  localparam int HOLD_WINDOW = (1 << LINGER_W) + 6;
+  localparam logic [1:0] KindGlobal = 2'd0;
+  localparam logic [1:0] KindSlm = 2'd1;
+  localparam logic [1:0] KindSample = 2'd2;
+  localparam logic [1:0] KindRt = 2'd3;
 
-  int in_flight[CTXS];
-  logic [CTXS-1:0] busy;
-  int idle_cycles[CTXS];
-  int retired[CTXS];
+  // Instructions in flight per context as the share rule sees them: grants
+  // at once, retirements one cycle late
+  int seen[CTXS];
   int granted[CTXS];
+  int retired_now[CTXS];
+  int retired_seen[CTXS];
+  int weight[CTXS];
+  logic [CTXS-1:0] waiting;
+  logic [CTXS-1:0] active_seen;
+  logic contended;
 
-  // Count the grants and retirements of each context
+  int grant_ctx;
+  assign grant_ctx = int'(warp_ctx[grant_slot*CTX_W+:CTX_W]);
+
   always_comb begin
     for (int c = 0; c < CTXS; c++) begin
-      granted[c] = (grant_valid && int'(warp_ctx[grant_slot*CTX_W+:CTX_W]) == c) ? 1 : 0;
-      retired[c] = 0;
+      granted[c] = (grant_valid && grant_ctx == c) ? 1 : 0;
+      retired_now[c] = 0;
       for (int p = 0; p < DONE_PORTS; p++) begin
-        if (done_valid[p] && int'(done_ctx[p*CTX_W+:CTX_W]) == c) retired[c]++;
+        if (done_valid[p] && int'(done_ctx[p*CTX_W+:CTX_W]) == c) retired_now[c]++;
       end
-      busy[c] = in_flight[c] != 0;
+      waiting[c] = 1'b0;
       for (int w = 0; w < WARPS; w++) begin
-        if (req[w] && int'(warp_ctx[w*CTX_W+:CTX_W]) == c) busy[c] = 1'b1;
+        if (req[w] && int'(warp_ctx[w*CTX_W+:CTX_W]) == c) waiting[c] = 1'b1;
       end
     end
+  end
+
+  // Model the contention and the contexts taking part, made on the next counts
+  logic [CTXS-1:0] part_seen;
+  int hold_run[CTXS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTXS; c++) begin
+        seen[c] <= 0;
+        retired_seen[c] <= 0;
+        hold_run[c] <= 0;
+      end
+      active_seen <= '0;
+      part_seen <= '0;
+      contended <= 1'b0;
+    end else begin
+      int next[CTXS];
+      int total;
+      int weights;
+      total = 0;
+      weights = 0;
+      for (int c = 0; c < CTXS; c++) begin
+        next[c] = seen[c] + granted[c] - retired_seen[c];
+        total += next[c];
+        if (active_seen[c]) weights += weight[c];
+      end
+      for (int c = 0; c < CTXS; c++) begin
+        logic active;
+        active = waiting[c] || next[c] != 0;
+        seen[c] <= next[c];
+        retired_seen[c] <= retired_now[c];
+        active_seen[c] <= active;
+        part_seen[c] <= active && (2 * next[c] * weights >= POOL * weight[c] ||
+            part_seen[c] && 4 * next[c] * weights >= POOL * weight[c]);
+        hold_run[c] <= share_hold[c] ? hold_run[c] + 1 : 0;
+      end
+      if (total >= POOL) contended <= 1'b1;
+      else if (total < POOL / 4) contended <= 1'b0;
+    end
+    for (int c = 0; c < CTXS; c++) begin
+      weight[c] <= (cfg_weight[8*c+:8] == 0) ? 1 : int'(cfg_weight[8*c+:8]);
+    end
+  end
+
+  generate
+    for (genvar c = 0; c < CTXS; c++) begin : g_ctx
+      // Retire only an instruction that was granted, and fit the counter
+      a_retire_granted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          retired_seen[c] <= seen[c] + granted[c]);
+
+      a_count_fits :
+      assert property (@(posedge clk) disable iff (!rst_n) seen[c] < (1 << COUNT_W) - 1);
+
+      // Hold only under contention and while another context takes part
+      a_share_reason :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          share_hold[c] |-> $past(contended) && $past(|(part_seen & ~(CTXS'(1) << c))));
+
+      // Wait bound, the property that the share proof proves at reduced size
+      a_hold_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) hold_run[c] <= HOLD_BOUND);
+
+      c_share_hold :
+      cover property (@(posedge clk) disable iff (!rst_n) share_hold[c]);
+    end
+  endgenerate
+
+  // Destinations of the instructions granted and not yet taken, from the heads
+  logic [1:0] kind[WARPS];
+  int slm_used;
+  int samples;
+  int rts;
+
+  always_ff @(posedge clk) begin
+    if (grant_valid) kind[grant_slot] <= head_kind[grant_slot*2+:2];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int c = 0; c < CTXS; c++) in_flight[c] <= 0;
-      for (int c = 0; c < CTXS; c++) idle_cycles[c] <= HOLD_WINDOW;
+      slm_used <= 0;
+      samples <= 0;
+      rts <= 0;
     end else begin
-      for (int c = 0; c < CTXS; c++) in_flight[c] <= in_flight[c] + granted[c] - retired[c];
-      for (int c = 0; c < CTXS; c++) begin
-        if (busy[c]) idle_cycles[c] <= 0;
-        else if (idle_cycles[c] < HOLD_WINDOW) idle_cycles[c] <= idle_cycles[c] + 1;
+      int slm;
+      int sample;
+      int rt;
+      slm = slm_used;
+      sample = samples;
+      rt = rts;
+      if (grant_valid) begin
+        case (head_kind[grant_slot*2+:2])
+          KindSlm: slm++;
+          KindSample: sample++;
+          KindRt: rt++;
+          default: ;
+        endcase
       end
+      if (issue_drop_valid) begin
+        case (kind[issue_drop_slot])
+          KindSlm: slm--;
+          KindSample: sample--;
+          KindRt: rt--;
+          default: ;
+        endcase
+      end
+      if (agu_drop_valid && kind[agu_drop_slot] == KindSlm) slm--;
+      if (msg_take_valid && kind[msg_take_slot] == KindSample) sample--;
+      if (msg_take_valid && kind[msg_take_slot] == KindRt) rt--;
+      if (slm_leave) slm--;
+      slm_used <= slm;
+      samples <= sample;
+      rts <= rt;
     end
   end
 
-  // Retire only an instruction that was granted, and fit the counter
-  generate
-    for (genvar c = 0; c < CTXS; c++) begin : g_ctx
-      a_retire_granted :
-      assert property (@(posedge clk) disable iff (!rst_n) retired[c] <= in_flight[c] + granted[c]);
+  // Destination credits: never more SLM instructions than the queue and the
+  // SLM stage hold, and at most one message per stream, sent into room
+  a_slm_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) slm_used >= 0 && slm_used <= SLM_CREDITS);
 
-      a_count_fits :
-      assert property (@(posedge clk) disable iff (!rst_n) in_flight[c] < (1 << COUNT_W) - 1);
-    end
-  endgenerate
+  a_one_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) samples >= 0 && samples <= 1);
 
-  // Never hold a context that has had no other context busy for a while
-  function automatic logic others_busy(int c);
-    logic seen = 1'b0;
-    for (int d = 0; d < CTXS; d++) begin
-      if (d != c && (busy[d] || idle_cycles[d] < HOLD_WINDOW)) seen = 1'b1;
-    end
-    return seen;
-  endfunction
+  a_one_rt :
+  assert property (@(posedge clk) disable iff (!rst_n) rts >= 0 && rts <= 1);
 
+  a_sample_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && head_kind[grant_slot*2+:2] == KindSample |-> $past(sample_room));
+
+  a_rt_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && head_kind[grant_slot*2+:2] == KindRt |-> $past(rt_room));
+
+  // Global instructions and warps with no rule against them are never held
   generate
     for (genvar w = 0; w < WARPS; w++) begin : g_warp
-      a_alone_not_held :
+      a_hold_reason :
       assert property (@(posedge clk) disable iff (!rst_n)
-          warp_hold[w] |-> others_busy(int'(warp_ctx[w*CTX_W+:CTX_W])));
+          warp_hold[w] |-> share_hold[warp_ctx[w*CTX_W+:CTX_W]] ||
+              head_kind[w*2+:2] != KindGlobal);
     end
   endgenerate
+
+  c_slm_full :
+  cover property (@(posedge clk) disable iff (!rst_n) slm_used == SLM_CREDITS);
 
 endmodule
 
 bind ceu_arbiter_share ceu_arbiter_share_chk #(
-    .WARPS     (WARPS),
-    .SLOT_W    (SLOT_W),
-    .CTXS      (CTXS),
-    .CTX_W     (CTX_W),
-    .DONE_PORTS(DONE_PORTS),
-    .COUNT_W   (COUNT_W),
-    .LINGER_W  (LINGER_W)
+    .WARPS      (WARPS),
+    .SLOT_W     (SLOT_W),
+    .CTXS       (CTXS),
+    .CTX_W      (CTX_W),
+    .DONE_PORTS (DONE_PORTS),
+    .COUNT_W    (COUNT_W),
+    .POOL       (POOL),
+    .SLM_CREDITS(SLM_CREDITS)
 ) u_arbiter_share_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .req             (req),
+    .warp_ctx        (warp_ctx),
+    .head_kind       (head_kind),
+    .cfg_weight      (cfg_weight),
+    .grant_valid     (grant_valid),
+    .grant_slot      (grant_slot),
+    .done_valid      (done_valid),
+    .done_ctx        (done_ctx),
+    .issue_drop_valid(issue_drop_valid),
+    .issue_drop_slot (issue_drop_slot),
+    .agu_drop_valid  (agu_drop_valid),
+    .agu_drop_slot   (agu_drop_slot),
+    .msg_take_valid  (msg_take_valid),
+    .msg_take_slot   (msg_take_slot),
+    .slm_leave       (slm_leave),
+    .sample_room     (sample_room),
+    .rt_room         (rt_room),
+    .warp_hold       (warp_hold),
+    .share_hold      (share_hold)
+);
+
+// The load-store port is idle only when every ready warp is held or issue
+// has no room, and the address unit never waits for the SLM queue
+module ceu_lsu_port_chk (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [`CEU_WARPS-1:0] req,
+    input logic [`CEU_WARPS-1:0] hold,
+    input logic                   port_ready,
+    input logic                   grant_valid,
+    input logic                   slm_offer,
+    input logic                   slm_taken
+);
+
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|(req & ~hold)) && port_ready |=> grant_valid);
+
+  a_slm_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) slm_offer |-> slm_taken);
+
+  c_held_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) (|(req & hold)) && port_ready);
+
+endmodule
+
+bind ceu_core ceu_lsu_port_chk u_lsu_port_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .req        (req),
-    .warp_ctx   (warp_ctx),
-    .grant_valid(grant_valid),
-    .grant_slot (grant_slot),
-    .done_valid (done_valid),
-    .done_ctx   (done_ctx),
-    .warp_hold  (warp_hold)
+    .req        (port_req[`CEU_PORT_LSU*`CEU_WARPS+:`CEU_WARPS]),
+    .hold       (lsu_hold),
+    .port_ready (port_ready[`CEU_PORT_LSU]),
+    .grant_valid(grant_valid[`CEU_PORT_LSU]),
+    .slm_offer  (u_lsu.agu_slm_valid),
+    .slm_taken  (u_lsu.agu_slm_ready)
 );

@@ -569,10 +569,16 @@ module ceu_core #(
       .charge_cycles (charge_cycles[`CEU_PORT_INT*5+:5])
   );
 
-  // Hold the load-store requests of contexts over their share
+  // Hold load-store requests by the share rule and the destination holds
+  localparam LSU_SLM_QUEUE = 2;
+
   wire [WARPS-1:0] lsu_hold;
+  wire [WARPS*2-1:0] head_kind;
   wire [3:0] lsu_done_valid;
   wire [4*`CEU_CTX_W-1:0] lsu_done_ctx;
+  wire slm_leave;
+  wire sample_room;
+  wire rt_room;
 
   wire [`CEU_RET_W-1:0] lsu_iss_word = ret_bus[`CEU_RET_LSU_ISS*`CEU_RET_W+:`CEU_RET_W];
   wire [`CEU_RET_W-1:0] lsu_agu_word = ret_bus[`CEU_RET_LSU_AGU*`CEU_RET_W+:`CEU_RET_W];
@@ -592,17 +598,44 @@ module ceu_core #(
     lsu_iss_word[`CEU_RET_CTX]
   };
 
-  ceu_arbiter_share u_share_lsu (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (port_req[`CEU_PORT_LSU*WARPS+:WARPS]),
-      .warp_ctx   (warp_ctx),
-      .cfg_weight (cfg_weight),
-      .grant_valid(grant_valid[`CEU_PORT_LSU]),
-      .grant_slot (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .done_valid (lsu_done_valid),
-      .done_ctx   (lsu_done_ctx),
-      .warp_hold  (lsu_hold)
+  // Find the destination of each head: global, SLM, sampler or render target
+  generate
+    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_head_kind
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`CEU_INSTR_W-1:0] word = head_instr[slot*`CEU_INSTR_W+:`CEU_INSTR_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire memory = (word[`CEU_I_OP] == `CEU_OP_LD) | (word[`CEU_I_OP] == `CEU_OP_ST) |
+          (word[`CEU_I_OP] == `CEU_OP_ATOM);
+      assign head_kind[slot*2+:2] =
+          (memory & word[`CEU_I_SPACE]) ? 2'd1 :
+          (word[`CEU_I_OP] == `CEU_OP_SAMPLE) ? 2'd2 :
+          (word[`CEU_I_OP] == `CEU_OP_RTWRITE) ? 2'd3 : 2'd0;
+    end
+  endgenerate
+
+  ceu_arbiter_share #(
+      .SLM_CREDITS(LSU_SLM_QUEUE + 1)
+  ) u_share_lsu (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .req             (port_req[`CEU_PORT_LSU*WARPS+:WARPS]),
+      .warp_ctx        (warp_ctx),
+      .head_kind       (head_kind),
+      .cfg_weight      (cfg_weight),
+      .grant_valid     (grant_valid[`CEU_PORT_LSU]),
+      .grant_slot      (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .done_valid      (lsu_done_valid),
+      .done_ctx        (lsu_done_ctx),
+      .issue_drop_valid(ret_valid[`CEU_RET_LSU_ISS]),
+      .issue_drop_slot (lsu_iss_word[`CEU_RET_SLOT]),
+      .agu_drop_valid  (ret_valid[`CEU_RET_LSU_AGU]),
+      .agu_drop_slot   (lsu_agu_word[`CEU_RET_SLOT]),
+      .msg_take_valid  (src_done_valid[`CEU_SD_MSG]),
+      .msg_take_slot   (src_done_slot[`CEU_SD_MSG*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .slm_leave       (slm_leave),
+      .sample_room     (sample_room),
+      .rt_room         (rt_room),
+      .warp_hold       (lsu_hold)
   );
 
   ceu_arbiter u_arb_lsu (
@@ -970,7 +1003,9 @@ module ceu_core #(
   assign lsu_coll_ready = coll_to_msg ? msg_in_ready : lsu_in_ready;
 
   // Load-store unit
-  ceu_lsu u_lsu (
+  ceu_lsu #(
+      .SLM_QUEUE(LSU_SLM_QUEUE)
+  ) u_lsu (
       .clk               (clk),
       .rst_n             (rst_n),
       .in_valid          (lsu_in_valid),
@@ -986,6 +1021,7 @@ module ceu_core #(
       .slm_zero_req      (slm_zero_req),
       .slm_zero_busy     (slm_zero_busy),
       .lsu_ctx_busy      (lsu_ctx_busy),
+      .slm_leave         (slm_leave),
       .mem_inc_valid     (mem_inc_valid),
       .mem_inc_slot      (mem_inc_slot),
       .mem_dec_valid     (mem_dec_valid),
@@ -1084,6 +1120,8 @@ module ceu_core #(
           .error_pulse         (msg_error),
           .ctx_busy            (msg_ctx_busy),
           .slot_full           (msg_slot_full),
+          .sample_room         (sample_room),
+          .rt_room             (rt_room),
           .m_sampler_req_tvalid(m_sampler_req_tvalid),
           .m_sampler_req_tready(m_sampler_req_tready),
           .m_sampler_req_tdata (m_sampler_req_tdata),
@@ -1102,6 +1140,8 @@ module ceu_core #(
       assign msg_in_ready = 1'b0;
       assign msg_ctx_busy = {CTXS{1'b0}};
       assign msg_slot_full = {WARPS{1'b0}};
+      assign sample_room = 1'b1;
+      assign rt_room = 1'b1;
       assign msg_error = 1'b0;
       assign src_done_valid[`CEU_SD_MSG] = 1'b0;
       assign src_done_slot[`CEU_SD_MSG*`CEU_SLOT_W+:`CEU_SLOT_W] = {`CEU_SLOT_W{1'b0}};

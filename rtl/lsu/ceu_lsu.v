@@ -2,7 +2,9 @@
 
 `include "ceu_defs.vh"
 
-module ceu_lsu (
+module ceu_lsu #(
+    parameter SLM_QUEUE = 2
+) (
     input wire clk,
     input wire rst_n,
 
@@ -22,6 +24,9 @@ module ceu_lsu (
     input wire [`CEU_CONTEXTS-1:0] slm_zero_req,
     output wire [`CEU_CONTEXTS-1:0] slm_zero_busy,
     output wire [`CEU_CONTEXTS-1:0] lsu_ctx_busy,
+
+    // Issue holds
+    output wire slm_leave,
 
     // Scoreboard
     output wire mem_inc_valid,
@@ -111,6 +116,9 @@ module ceu_lsu (
   wire glb_valid;
   wire glb_ready;
   wire [`CEU_LI_W-1:0] glb_bus;
+  wire agu_slm_valid;
+  wire agu_slm_ready;
+  wire [`CEU_LI_W-1:0] agu_slm_bus;
   wire slm_valid;
   wire slm_ready;
   wire [`CEU_LI_W-1:0] slm_bus;
@@ -183,9 +191,9 @@ module ceu_lsu (
       .glb_valid(glb_valid),
       .glb_ready(glb_ready),
       .glb_bus(glb_bus),
-      .slm_valid(slm_valid),
-      .slm_ready(slm_ready),
-      .slm_bus(slm_bus),
+      .slm_valid(agu_slm_valid),
+      .slm_ready(agu_slm_ready),
+      .slm_bus(agu_slm_bus),
       .src_done_valid(src_done_valid),
       .src_done_slot(src_done_slot),
       .fault_valid(agu_fault_valid),
@@ -196,6 +204,65 @@ module ceu_lsu (
       .rel_slot(agu_rel_slot),
       .rel_id(agu_rel_id)
   );
+
+  // SLM instruction queue
+  // Issue grants an SLM instruction only while this queue and the SLM's
+  // instruction stage have room for every SLM instruction in flight, so the
+  // address unit never waits here and a slow SLM holds no global instruction.
+  localparam SLM_COUNT_W = $clog2(SLM_QUEUE + 1);
+  localparam [SLM_COUNT_W-1:0] SLM_FULL = SLM_QUEUE;
+  localparam [SLM_COUNT_W-1:0] SLM_EMPTY = 0;
+
+  reg [`CEU_LI_W-1:0] slm_queue_reg[0:SLM_QUEUE-1];
+  reg [SLM_COUNT_W-1:0] slm_count_reg;
+  reg slm_busy_reg;
+
+  // Track the SLM's instruction stage, which takes a new instruction when it is
+  // empty or its instruction leaves in that cycle
+  wire slm_push = agu_slm_valid & agu_slm_ready;
+  wire slm_pop = slm_valid & slm_ready;
+  wire slm_pop_sure = ~slm_busy_reg & (slm_count_reg != SLM_EMPTY);
+
+  assign agu_slm_ready = rst_n & ((slm_count_reg != SLM_FULL) | slm_pop_sure);
+  assign slm_valid = (slm_count_reg != SLM_EMPTY);
+  assign slm_bus = slm_queue_reg[0];
+  assign slm_leave = slm_busy_reg & slm_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slm_count_reg <= SLM_EMPTY;
+      slm_busy_reg  <= 1'b0;
+    end else begin
+      slm_count_reg <= slm_count_reg + {{SLM_COUNT_W - 1{1'b0}}, slm_push} -
+          {{SLM_COUNT_W - 1{1'b0}}, slm_pop};
+      slm_busy_reg <= slm_pop | (slm_busy_reg & ~slm_ready);
+    end
+  end
+
+  // Shift the queue on a pop and write behind the entries that stay
+  wire [SLM_COUNT_W-1:0] slm_write_at = slm_count_reg - {{SLM_COUNT_W - 1{1'b0}}, slm_pop};
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < SLM_QUEUE; entry = entry + 1) begin : g_slm_queue
+      wire [`CEU_LI_W-1:0] behind;
+      if (entry < SLM_QUEUE - 1) begin : g_shift
+        assign behind = slm_queue_reg[entry+1];
+      end else begin : g_last
+        assign behind = agu_slm_bus;
+      end
+
+      localparam [SLM_COUNT_W-1:0] INDEX = entry;
+
+      always @(posedge clk) begin
+        if (slm_push && (slm_write_at == INDEX)) begin
+          slm_queue_reg[entry] <= agu_slm_bus;
+        end else if (slm_pop) begin
+          slm_queue_reg[entry] <= behind;
+        end
+      end
+    end
+  endgenerate
 
   // Coalescer
   ceu_lsu_coal u_coal (

@@ -34,6 +34,8 @@ module ceu_msg (
     output wire                              error_pulse,
     output wire [         `CEU_CONTEXTS-1:0] ctx_busy,
     output wire [            `CEU_WARPS-1:0] slot_full,
+    output wire                              sample_room,
+    output wire                              rt_room,
     output wire                              m_sampler_req_tvalid,
     input  wire                              m_sampler_req_tready,
     output wire [       `CEU_MSG_DATA_W-1:0] m_sampler_req_tdata,
@@ -376,6 +378,10 @@ module ceu_msg (
       assign slot_full[full_slot] = &tag_valid[2*full_slot+:2];
     end
   endgenerate
+
+  // Report an empty packet buffer per stream, so issue can hold a message that would wait here
+  assign sample_room = smp_empty;
+  assign rt_room = rt_empty;
 
   assign ctx_busy = tags_busy | ({`CEU_CONTEXTS{!rt_empty}} & ({{`CEU_CONTEXTS - 1{1'b0}}, 1'b1} << rt_ctx_reg));
 
