@@ -47,6 +47,12 @@ module ceu_issue_chk (
   a_grant_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> promised);
 
+  // Promise room whenever an entry will be free, so that a free collector
+  // always lets the port grant
+  a_ready_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held_count + 2'(grant_valid) - 2'(leaves)) < 2'd2 |-> port_ready);
+
   // At most two instructions are held, and each leaves exactly once
   a_held_bound :
   assert property (@(posedge clk) disable iff (!rst_n) (held_count + 2'(grant_valid)) <= 2'd2);
