@@ -9,6 +9,7 @@ module ceu_arbiter_share #(
     parameter CTX_W = `CEU_CTX_W,
     parameter DONE_PORTS = 4,
     parameter COUNT_W = 8,
+    parameter WEIGHT_W = 8,
     parameter POOL = `CEU_MISS_ENTRIES,
     parameter LEAD_SHIFT = 0,
     parameter ROUND_SHIFT = 4,
@@ -42,9 +43,9 @@ module ceu_arbiter_share #(
   localparam [1:0] KIND_RT = 2'd3;
 
   localparam TOTAL_W = COUNT_W + 2;
-  localparam WEIGHTS_W = 10;
+  localparam WEIGHTS_W = WEIGHT_W + 2;
   localparam PRODUCT_W = COUNT_W + WEIGHTS_W + 1;
-  localparam LEAD_W = SERVED_W + 8;
+  localparam LEAD_W = SERVED_W + WEIGHT_W;
   localparam [TOTAL_W-1:0] POOL_FULL = POOL;
   localparam [TOTAL_W-1:0] POOL_RELEASE = POOL / 4;
   localparam CREDIT_W = 3;
@@ -104,13 +105,14 @@ module ceu_arbiter_share #(
   end
 
   // Register the weights, a weight of 0 taken as 1, and sum those of the active contexts
-  reg [CTXS*8-1:0] weight_reg;
+  reg [CTXS*WEIGHT_W-1:0] weight_reg;
   reg [CTXS-1:0] active_reg;
   reg [WEIGHTS_W-1:0] weights_active;
 
   always @(posedge clk) begin
     for (c = 0; c < CTXS; c = c + 1) begin
-      weight_reg[8*c+:8] <= (cfg_weight[8*c+:8] == 8'd0) ? 8'd1 : cfg_weight[8*c+:8];
+      weight_reg[WEIGHT_W*c+:WEIGHT_W] <= (cfg_weight[8*c+:WEIGHT_W] == {WEIGHT_W{1'b0}}) ?
+          {{WEIGHT_W - 1{1'b0}}, 1'b1} : cfg_weight[8*c+:WEIGHT_W];
     end
   end
 
@@ -118,7 +120,8 @@ module ceu_arbiter_share #(
     weights_active = {WEIGHTS_W{1'b0}};
     for (c = 0; c < CTXS; c = c + 1) begin
       if (active_reg[c]) begin
-        weights_active = weights_active + {{WEIGHTS_W - 8{1'b0}}, weight_reg[8*c+:8]};
+        weights_active = weights_active +
+            {{WEIGHTS_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*c+:WEIGHT_W]};
       end
     end
   end
@@ -134,7 +137,7 @@ module ceu_arbiter_share #(
   always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
       product = {{WEIGHTS_W + 1{1'b0}}, count_next[c]} * {{COUNT_W + 1{1'b0}}, weights_active};
-      quarter_quota = {{PRODUCT_W - 8{1'b0}}, weight_reg[8*c+:8]} * (POOL / 4);
+      quarter_quota = {{PRODUCT_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*c+:WEIGHT_W]} * (POOL / 4);
       part_next[c] = active_next[c] &&
           ((product >= {quarter_quota[PRODUCT_W-2:0], 1'b0}) ||
            (part_reg[c] && product >= quarter_quota));
@@ -155,7 +158,7 @@ module ceu_arbiter_share #(
   always @* begin
     round_done = |part_reg;
     for (c = 0; c < CTXS; c = c + 1) begin
-      round[c] = {{SERVED_W - 8{1'b0}}, weight_reg[8*c+:8]} << ROUND_SHIFT;
+      round[c] = {{SERVED_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*c+:WEIGHT_W]} << ROUND_SHIFT;
       if (part_reg[c] && served_reg[c] < round[c]) begin
         round_done = 1'b0;
       end
@@ -181,9 +184,11 @@ module ceu_arbiter_share #(
   always @(posedge clk) begin
     for (c = 0; c < CTXS; c = c + 1) begin
       for (d = 0; d < CTXS; d = d + 1) begin
-        weighed_reg[c*CTXS+d] <= {8'd0, served_reg[c]} * {{LEAD_W - 8{1'b0}}, weight_reg[8*d+:8]};
-        margin_reg[c*CTXS+d] <= ({{LEAD_W - 8{1'b0}}, weight_reg[8*c+:8]} << LEAD_SHIFT) *
-            {{LEAD_W - 8{1'b0}}, weight_reg[8*d+:8]};
+        weighed_reg[c*CTXS+d] <= {{WEIGHT_W{1'b0}}, served_reg[c]} *
+            {{LEAD_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*d+:WEIGHT_W]};
+        margin_reg[c*CTXS+d] <=
+            ({{LEAD_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*c+:WEIGHT_W]} << LEAD_SHIFT) *
+            {{LEAD_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*d+:WEIGHT_W]};
       end
     end
   end
