@@ -1067,7 +1067,11 @@ A tag is outstanding from the cycle in which its request header is first
 presented until the outcome of its response is decided. Each slot has two
 tag entries, so a warp has at most two SAMPLE requests outstanding, and a
 third SAMPLE is not issued until a tag of its slot is free. It waits at the
-head of its warp's instruction buffer and holds no collector. The sampler
+head of its warp's instruction buffer and holds no collector. A SAMPLE or
+RTWRITE also waits there while the packet of its stream has not been
+completely sent, or another message of its stream is on its way to the unit,
+so a stream held off by its ``tready`` never stops loads, stores or the
+other stream. The sampler
 must answer each request without waiting for a later one.
 Responses may return in any order, and each is matched to its request by its
 tag alone.
@@ -1232,6 +1236,14 @@ Where requests meet
    * - SLM instructions of one or several contexts on one bank or word
      - Served in the order in which the SLM accepted them. Every access of
        an instruction takes effect before any access of the next one.
+   * - SLM and global accesses of one warp
+     - The order between them is free. A warp's SLM instructions take
+       effect in program order, and so do its global ones under the rules
+       above, but an SLM instruction can take effect after a younger global
+       instruction of the warp or before an older one. FENCE waits until
+       every memory operation of the warp has completed, so every access
+       after it takes effect after every access before it, and a later
+       instruction that reads a load's destination waits for that load.
    * - SLM instruction of a context that starts draining
      - An instruction that has not yet made its first access completes with
        one piece that has ``ERR`` set, code ``CEU_FAULT_KILL`` and every

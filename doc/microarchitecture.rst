@@ -264,28 +264,112 @@ one: one cycle at the grant and the rest when the charge arrives. Within the
 context the ready warp that was granted least recently on this port wins. The
 grant pulses in the cycle after the decision on ``req`` and ``port_ready``.
 
-On the LSU port the deficits alone cannot hold the weights. A load-store
-instruction holds its warp's scoreboard entry until its data return, so when
-the memory path is the bottleneck, a context issues only as fast as its own
-instructions complete, and every context can have a ready warp in the same
-proportion. ``ceu_arbiter_share`` therefore removes from ``req`` the warps of
-a context that is too far ahead of another active context. It counts the
-grants of each context on the port, and a context is held while its count
-per unit of weight is at least four above that of any other active context.
-A context is active while it has a ready warp on the port, or at least eight
-LSU instructions between grant and retirement, and for 31 cycles after
-either. A load-store instruction retires on ``CEU_RET_LSU_ISS``,
-``CEU_RET_LSU_AGU``, ``CEU_RET_MSG`` without ``CEU_RET_PART``, or
-``CEU_RET_LSU_WB`` without ``CEU_RET_PART``. When every active context has
-been granted 16 per unit of weight, that many are taken off every context's
-count, and an inactive context's count stops at 0, so a context cannot save
-credit while it is idle. A context that is the only active one is never held.
-A grant can change the hold from the third cycle after its ``grant_valid`` pulse.
+The LSU port is work-conserving like the others, and ``ceu_arbiter_share``
+removes a warp from ``req`` only by one of the holds below. Every other ready
+warp is granted as on the ALU ports.
 
-Note that a context which keeps fewer than eight loads in flight and leaves
-gaps of more than 31 cycles between its requests does not take part in the
-comparison, so its own share can fall below its weight when the memory path
-is saturated by the others.
+On the LSU port the deficits alone cannot hold the weights when the memory
+path is the bottleneck. A load holds its warp's scoreboard entry until its
+data returns, so a context then issues only as fast as its own loads
+complete, and every context can have a ready warp in the same proportion.
+The share rule therefore limits the contexts that are ahead of a busy
+context which lags, and it applies only while the load-store unit is full.
+
+.. list-table:: Share rule terms
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Term
+     - Meaning
+   * - In flight
+     - A context's LSU instructions between grant and retirement. An
+       instruction retires on ``CEU_RET_LSU_ISS``, ``CEU_RET_LSU_AGU``,
+       ``CEU_RET_MSG`` without ``CEU_RET_PART``, or ``CEU_RET_LSU_WB``
+       without ``CEU_RET_PART``. A retirement is counted one cycle late.
+   * - Pool
+     - 64 instructions, one per miss entry.
+   * - Contention
+     - Starts in the cycle after the instructions in flight of all contexts
+       reach the pool, and ends in the cycle after they fall below a quarter
+       of it (16).
+   * - Active
+     - A context with a ready warp on the port or an instruction in flight.
+   * - Quota
+     - The pool times the context's weight over the sum of the weights of
+       the active contexts (a weight of 0 is taken as 1).
+   * - Taking part
+     - A context starts taking part when its instructions in flight reach
+       half its quota, and stops when they fall below a quarter of it or it
+       is no longer active.
+   * - Served
+     - The context's grants counted during contention. When every context
+       taking part has been served 16 per unit of weight, that many are
+       taken off every count, and a count stops at 0. Every count is cleared
+       while there is no contention or no context takes part.
+
+A context ``c`` is held while there is contention and some other context
+``d`` that takes part has ``served[c] * weight[d] >= (served[d] + weight[d])
+* weight[c]``, that is, while ``c`` leads ``d`` by one grant per unit of
+weight. The hold is registered and follows a grant from the third cycle after
+its ``grant_valid`` pulse. A context that is the only one taking part is
+never held, and a context below a quarter of its quota never holds another,
+so a light context with a few loads in flight never caps a busy one. Outside
+contention no context is held by the share rule.
+
+Destination holds keep a memory or message instruction at issue while its
+destination could not take it, so that it never waits in a collector or the
+address unit, where it would block every other instruction. The head's
+destination is decoded from its opcode and ``space`` bit.
+
+.. list-table:: Destination holds
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Destination
+     - A warp whose head goes there is held while
+   * - Coalescer (global LD, ST, ATOM)
+     - never. The L1 and the instruction table are shared by the share rule.
+   * - SLM (LD, ST, ATOM with ``space`` 1)
+     - three SLM instructions are between grant and leaving the SLM's
+       instruction stage: the two entries of the SLM queue in ``ceu_lsu``
+       and the stage itself. An instruction that retires at issue or faults
+       in the address unit gives its credit back.
+   * - Sampler (SAMPLE)
+     - a SAMPLE is between grant and the message unit, or the unit's SAMPLE
+       packet buffer is not empty (``sample_room`` low), or both sampler
+       tags of the warp's slot are in use.
+   * - Render target (RTWRITE)
+     - an RTWRITE is between grant and the message unit, or the unit's
+       render-target packet buffer is not empty (``rt_room`` low).
+
+A grant of the same destination in the cycle before counts at once, so two
+back-to-back decisions never share one credit.
+
+A warp held by the share rule waits for one of three events: contention
+ends, every context that its context leads stops taking part, or those
+contexts are granted enough to catch up. A context that takes part has
+instructions in flight, so it either retires them and stops taking part, or
+is granted and catches up, and the held context gets no grant meanwhile, so
+its lead cannot grow by more than the grants decided before the hold took
+effect. The hold therefore ends within a bound set by the retirement time of
+the other contexts' instructions.
+
+The share proof (``make formal-share``) checks this bound at reduced size:
+two contexts of one warp each, weights 2:1, a pool of 4, counters of 3 bits,
+weights of 2 bits and served counts of 5 bits, at most three instructions of
+a context in flight, each context retiring one of its instructions at least
+every second cycle while it has any, and an arbiter that grants whenever a
+warp that is not held requests. Under these conditions no context is held
+for more than 20 consecutive cycles. PDR proves this completely, and BMC to
+depth 50 passes as well. With the limit set to 18, BMC finds a hold of 19
+cycles, so the bound is nearly tight. The share checker asserts the same
+property in every top-level test with a limit of 1,048,576 cycles, which
+catches only a hold that never ends, because the bound at full size depends
+on the memory latency.
+
+A warp held for its destination waits until that destination frees room:
+the SLM finishes an instruction, or the message unit sends its packet, which
+the sampler or render target must accept.
 
 Issue
 -----
@@ -449,8 +533,12 @@ precisely or accepts the instruction. In both cases it pulses ``src_done``
 instruction takes an entry of the instruction table in ``ceu_lsu_ret``
 (``itab_alloc_*``, the ``CEU_ISS_*`` word and the entry number), increments
 the warp's memory counter (``mem_inc``), and is passed as a ``CEU_LI_*``
-word to the coalescer (global) or to ``ceu_lsu_slm``. For SLM,
-``CEU_LI_ADDR`` holds each channel's SLM byte address, base plus offset.
+word to the coalescer (global) or, through the two-entry SLM queue of
+``ceu_lsu``, to ``ceu_lsu_slm``. For SLM, ``CEU_LI_ADDR`` holds each
+channel's SLM byte address, base plus offset. Because issue grants an SLM
+instruction only when the queue or the SLM's instruction stage has room for
+it, the address unit never waits for the SLM, and a slow SLM instruction
+never holds a global one.
 
 ``ceu_lsu_coal`` turns a global instruction into line requests
 (``CEU_LR_*``), one per cycle, in the order of the lowest channel of each
@@ -569,7 +657,11 @@ atomic sequences. On ``slm_zero_req`` it writes zeros over the context's
 window, every bank at once, and holds ``slm_zero_busy`` until done.
 
 ``ceu_lsu`` joins these units. Its ``lsu_inval_busy`` and ``lsu_ctx_busy``
-outputs go to ``ceu_ctrl``.
+outputs go to ``ceu_ctrl``. It pulses ``slm_leave`` when an instruction
+leaves the SLM's instruction stage, which returns an SLM credit to issue. It
+tracks that stage from the SLM's handshake, because ``ceu_lsu_slm`` takes a
+new instruction when its stage is empty or its instruction leaves in that
+cycle.
 
 Message path
 ------------
@@ -580,4 +672,9 @@ sources. SAMPLE writes its response through the message writer
 (``CEU_RFW_MSG``) and reports each write on ``CEU_RET_MSG`` like the LSU,
 releasing its scoreboard entry (``CEU_REL_MSG``) with the last write.
 RTWRITE retires on ``CEU_RET_MSG`` once its sources are latched. Errors
-report on ``CEU_FSRC_MSG`` with ``CEU_FAULT_MSG``.
+report on ``CEU_FSRC_MSG`` with ``CEU_FAULT_MSG``. ``sample_room`` and
+``rt_room`` are high while the SAMPLE and render-target packet buffers are
+empty, and issue grants a message only into an empty buffer with no other
+message of its stream in flight, so a stalled stream never holds a
+load-store collector. An RTWRITE can still wait at the unit's input while a
+sampler response is writing its registers, because both retire on one port.
