@@ -159,3 +159,35 @@ Second review
      - A context with live warps keeps its unused deficit, capped at one
        quantum.
      - ``drr-alternate`` and ``unit-arbiter-weights-a`` (two ports, alternating FFMA and IADD)
+   * - S6
+     - Weights 1:1. Context 0 streams independent unit-stride loads, and
+       context 1 runs one warp that issues eight loads, waits for them and
+       repeats, so it keeps eight loads in flight but issues about eight per
+       170 cycles. The share hold counted context 1 as active and held
+       context 0 near its rate while the port and the load-store unit's
+       tables were idle.
+     - target miss
+     - The share rule applies only while the instructions in flight fill
+       the pool, and a context holds others only while it has at least half
+       its quota of the pool in flight (Microarchitecture, Arbiter).
+     - ``mem-share-light``, ``drr-lsu``, and the port assertion of the share
+       checker in every top-level test
+   * - S7
+     - Context 0 runs 16-channel SLM atomics on one word, one channel a
+       cycle. The SLM takes one instruction at a time, the address unit
+       waits with the next SLM instruction, and context 1's global loads
+       wait behind it.
+     - starvation
+     - An SLM instruction waits at issue unless the SLM queue or the SLM's
+       instruction stage has room for it, so the address unit never waits
+       for the SLM.
+     - ``mem-slm-block``
+   * - S8
+     - The sampler holds ``tready`` low, two SAMPLEs occupy both load-store
+       collectors waiting for the packet buffer, and every context's loads
+       and stores stop until the sampler moves.
+     - starvation
+     - A SAMPLE or RTWRITE waits at issue while its stream's packet buffer
+       is not empty or another message of the stream is on its way to the
+       message unit.
+     - ``msg-sampler-block``

@@ -5,7 +5,7 @@ This list holds every feature not yet built, every target not yet met or
 measured, every check not yet run, and every weakness found by a probe or by
 reasoning, each with its reason. A test that fails is run by ``make test`` and
 reported as an expected failure when it is named in
-``dv/known_failures.txt``. Those named there are listed under "Checks that
+``dv/known_failures.txt``. The one named there is listed under "Checks that
 fail" below.
 
 Checks that fail
@@ -26,26 +26,6 @@ Checks that fail
        assumption, because it cuts the write table's command inputs free, and
        it left 38 partitions undecided. No waiver is left (M02 and M26 hold
        both), so the row fails ``make mutants`` and is listed here.
-   * - ``mem-share-light``
-     - Context 0 streams loads from 15 warps while one warp of context 1,
-       at equal weight, issues eight loads and waits for them with a FENCE.
-       Context 0 keeps 33% of the load-store rate it has alone (0.152
-       against 0.456 instructions per cycle), against at least 75%. This
-       fits the share hold on the load-store port (see Weaknesses), which
-       can hold a context that is ahead of another active one while the
-       other has nothing to issue.
-   * - ``mem-slm-block``
-     - Global loads of context 1 run at 14% of their rate alone (0.052
-       against 0.369 loads per cycle) while four warps of context 0 keep the
-       SLM queue full with atomics of 16 channels on one word, against at
-       least 75%. This fits the weakness "Slow SLM instructions hold global
-       ones" below.
-   * - ``msg-sampler-block``
-     - Global loads and stores of context 1 stop entirely (0 against 0.350
-       loads per cycle) while the sampler holds ``m_sampler_req_tready`` low
-       under four SAMPLEs of context 0, against at least 75%. This fits the
-       weakness "Message unit throughput" below, by which a SAMPLE that
-       finds its stream's packet waiting holds a load-store collector.
 
 Targets not yet met or measured
 -------------------------------
@@ -86,6 +66,10 @@ Checks not yet run
        it takes far longer than the CI budget. CI runs the compaction proof
        and the mutant equivalence proofs, of which the proof of M43 over the
        L1 pipeline takes about five minutes.
+   * - Share proof in CI
+     - ``make formal-share`` proves the load-store share rule's wait bound at
+       reduced size in about ten minutes on a loaded machine, so it runs with
+       ``make formal`` outside CI, like the arbiter proof.
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
      - Not written. The PDK's RAM macros have no simulation model in the
        project yet.
@@ -106,22 +90,33 @@ Weaknesses
        bytes per cycle (``mem-bandwidth``), above the 24-byte target. A trial
        with four collector units gave 0.82 per cycle for L1 hits, but the
        architecture provides two.
-   * - Share hold on the load-store port
-     - To keep the context weights when the memory side is the bottleneck,
-       a context that is four or more grants per unit of weight ahead of
-       another active context is held off the load-store port
-       (``drr-lsu``). The hold can leave the port idle for a cycle while the
-       held context has ready warps, and a context with fewer than eight
-       load-store instructions in flight and gaps of more than 31 cycles is
-       left out of the comparison. A held warp's wait then depends on the
-       lagging context's loads retiring, which the arbiter's wait-bound
-       proof does not cover.
-   * - Slow SLM instructions hold global ones
-     - The address unit passes instructions on in order. When the SLM's
-       queue is full, for example behind atomics of 16 channels on one word
-       (one channel per cycle), global instructions of every context wait
-       behind it. ``mem-kill-slm`` saw at most 7 reads outstanding for that
-       reason.
+   * - Share rule and slow memory
+     - The share rule applies whenever 64 load-store instructions are in
+       flight, and it cannot tell a memory path that queues from one that is
+       only slow. With a long latency and no queueing, a context that takes
+       part but lags in grants because its own warps wait on their loads
+       still holds the contexts ahead of it to its rate, and the port can
+       then idle while they have ready warps. ``drr-lsu`` relies on this
+       behaviour, and ``mem-share-light`` is not affected because its light
+       context never reaches half its quota and so never takes part.
+   * - Global instructions behind a busy L1
+     - A global instruction that the L1 cannot take (all miss entries in
+       use, or the replay queue full) waits in the address unit, and SLM and
+       message instructions of every context wait behind it in the
+       collectors. This is the memory path's own limit, which the share rule
+       divides by weight, but it is not a destination hold.
+   * - RTWRITE and sampler responses
+     - An RTWRITE can wait at the message unit's input, and so hold the
+       load-store collector output, while a sampler response is writing its
+       registers, because both retire on one port. The wait lasts as long as
+       those writes wait for a register bank.
+   * - SLM credits
+     - Issue counts an SLM credit back when the SLM's instruction stage
+       leaves, which ``ceu_lsu`` tracks from the SLM's handshake. This
+       relies on the SLM taking a new instruction when its stage is empty or
+       its instruction leaves in that cycle. The port checker's
+       ``a_slm_never_waits`` fails if the address unit ever waits for the
+       SLM queue.
    * - SLM zeroing holds every context
      - While an ENABLE zeroes a context's window, SLM instructions of every
        context wait, not only those of the context being enabled.
@@ -131,10 +126,12 @@ Weaknesses
        macros have no byte mask.
    * - Message unit throughput
      - The message unit takes at most one sampler response every 14 cycles
-       and holds one packet per stream, so a SAMPLE or RTWRITE that finds the
-       packet of its stream still waiting on backpressure holds a load-store
-       collector until the packet leaves. No top-level test runs more than
-       two SAMPLEs of one warp in flight.
+       and holds one packet per stream. Issue grants a message only into an
+       empty packet buffer with no other message of its stream on the way,
+       so by reasoning each stream takes at most one message per packet time
+       plus the eight or so cycles from grant to the unit. This was not
+       measured. No top-level test runs more than two SAMPLEs of one warp
+       in flight.
    * - Sampler that never answers
      - A SAMPLE whose response never comes holds its warp, and a drain of its
        context waits for it without limit. The specification makes an answer

@@ -69,7 +69,7 @@ directed tests in the simulator), the mutants of `dv/mutants/`, the
 compaction proof and the equivalence proofs of mutants, and closes with one
 `N passed, N failed` line. `.ci/run` installs what these need and calls it.
 
-Outside CI, `make formal` also runs the arbiter proof, `make
+Outside CI, `make formal` also runs the arbiter and load-store share proofs, `make
 model` the load-store protocol models, `make synth` synthesis of every unit
 and both tops, and `make pnr` the unit-by-unit layout. The commands of the
 simulator, synthesis, the router and the equivalence checker are in
@@ -87,7 +87,7 @@ targets are in the second column.
 | FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.5% | `benchmark` |
 | Integer pipe busy, same run | at least 85% | 97.4% | `benchmark` |
 | Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 2.00% (FPU), 1.12% (INT) | `drr` |
-| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 1.39% | `drr-lsu` |
+| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 3.70% | `drr-lsu` |
 | Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.20 bytes per cycle | `mem-bandwidth` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 23 cycles for 32 registers, 79 for 256 | `launch-time` |
 
