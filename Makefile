@@ -236,13 +236,16 @@ rf-fault:
 formal: results-clear formal-run
 	@dv/bin/summary.sh $(RESULTS)
 
-formal-run: formal-compact formal-arbiter formal-mutants
+formal-run: formal-compact formal-arbiter formal-share formal-mutants
 
 formal-compact:
 	@CHECK_KIND=tool $(RUN) formal-compact $(LOGS) formal/compact/run.sh
 
 formal-arbiter:
 	@CHECK_KIND=tool $(RUN) formal-arbiter $(LOGS) formal/arbiter/run.sh
+
+formal-share:
+	@CHECK_KIND=tool $(RUN) formal-share $(LOGS) formal/share/run.sh
 
 # Synthesis of every unit and of both tops
 SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfile wb ipu sfu ctrl \

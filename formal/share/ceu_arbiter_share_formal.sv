@@ -1,0 +1,123 @@
+// Load-store share rule wait bound proof harness
+
+module ceu_arbiter_share_formal #(
+    parameter int Weight0 = 2,
+    parameter int Weight1 = 1,
+    parameter int Retire = 2,
+    parameter int Bound = 20
+) (
+    input logic       clk,
+    input logic [1:0] req,
+    input logic       pick_valid,
+    input logic       pick_slot,
+    input logic       done_valid,
+    input logic       done_ctx
+);
+
+  localparam int CountW = 3;
+  localparam int InFlightMax = 3;
+  localparam int RunW = 7;
+
+  logic             started = 1'b0;
+  logic             rst_n;
+  logic             grant_valid;
+  logic             grant_slot;
+  logic [      1:0] warp_hold;
+  logic [1:0][CountW:0] in_flight;
+  logic [1:0][1:0] quiet;
+  logic [1:0][RunW-1:0] hold_run;
+
+  always_ff @(posedge clk) started <= 1'b1;
+  assign rst_n = started;
+
+  // Warp 0 belongs to context 0 and warp 1 to context 1, every head global
+  ceu_arbiter_share #(
+      .WARPS      (2),
+      .SLOT_W     (1),
+      .CTXS       (2),
+      .CTX_W      (1),
+      .DONE_PORTS (1),
+      .COUNT_W    (CountW),
+      .WEIGHT_W   (2),
+      .POOL       (4),
+      .LEAD_SHIFT (0),
+      .ROUND_SHIFT(1),
+      .SERVED_W   (5),
+      .SLM_CREDITS(1)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .req             (req),
+      .warp_ctx        (2'b10),
+      .head_kind       (4'b0000),
+      .cfg_weight      ({8'(Weight1), 8'(Weight0)}),
+      .grant_valid     (grant_valid),
+      .grant_slot      (grant_slot),
+      .done_valid      (done_valid),
+      .done_ctx        (done_ctx),
+      .issue_drop_valid(1'b0),
+      .issue_drop_slot (1'b0),
+      .agu_drop_valid  (1'b0),
+      .agu_drop_slot   (1'b0),
+      .msg_take_valid  (1'b0),
+      .msg_take_slot   (1'b0),
+      .slm_leave       (1'b0),
+      .sample_room     (1'b1),
+      .rt_room         (1'b1),
+      .warp_hold       (warp_hold)
+  );
+
+  // Grant a requesting warp that is not held, one cycle after the decision,
+  // as the arbiter does
+  always_ff @(posedge clk) begin
+    grant_valid <= rst_n && pick_valid;
+    grant_slot  <= pick_slot;
+  end
+
+  assume property (@(posedge clk) !pick_valid || (req[pick_slot] && !warp_hold[pick_slot]));
+
+  // Decide whenever a warp that is not held requests, as the arbiter does
+  assume property (@(posedge clk) !rst_n || pick_valid || !(|(req & ~warp_hold)));
+
+  // Count each context's instructions in flight, and retire only those
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (!rst_n) in_flight[c] <= '0;
+      else in_flight[c] <= in_flight[c] + (grant_valid && int'(grant_slot) == c) -
+          (done_valid && int'(done_ctx) == c);
+    end
+  end
+
+  assume property (@(posedge clk) !done_valid || in_flight[done_ctx] != '0);
+
+  // A warp requests only while its context has fewer than InFlightMax
+  // instructions in flight, counting the grant that is pulsing, as a full
+  // scoreboard holds it
+  assume property (@(posedge clk) !req[0] ||
+      int'(in_flight[0]) + int'(grant_valid && !grant_slot) < InFlightMax);
+
+  assume property (@(posedge clk) !req[1] ||
+      int'(in_flight[1]) + int'(grant_valid && grant_slot) < InFlightMax);
+
+  // Retire one of a context's instructions within Retire cycles while it has any
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (!rst_n || in_flight[c] == '0 || (done_valid && int'(done_ctx) == c)) quiet[c] <= '0;
+      else if (quiet[c] != '1) quiet[c] <= quiet[c] + 1'b1;
+    end
+  end
+
+  assume property (@(posedge clk) int'(quiet[0]) < Retire && int'(quiet[1]) < Retire);
+
+  // Count the cycles each context is held without a break
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (!rst_n || !warp_hold[c]) hold_run[c] <= '0;
+      else if (hold_run[c] != '1) hold_run[c] <= hold_run[c] + 1'b1;
+    end
+  end
+
+  // The wait bound, as one clocked expression
+  assert property (@(posedge clk) !rst_n || (int'(hold_run[0]) <= Bound && int'(hold_run[1]) <= Bound));
+
+endmodule
