@@ -68,8 +68,9 @@ Checks not yet run
        L1 pipeline takes about five minutes.
    * - Share proof in CI
      - ``make formal-share`` proves the load-store share rule's wait bound at
-       reduced size in about ten minutes on a loaded machine, so it runs with
-       ``make formal`` outside CI, like the arbiter proof.
+       reduced size. It runs with ``make formal``, outside CI like the
+       arbiter proof, and took 212 seconds on a loaded machine, so it could
+       join CI.
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
      - Not written. The PDK's RAM macros have no simulation model in the
        project yet.
