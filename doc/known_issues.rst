@@ -66,6 +66,13 @@ Checks not yet run
        it takes far longer than the CI budget. CI runs the compaction proof
        and the mutant equivalence proofs, of which the proof of M43 over the
        L1 pipeline takes about five minutes.
+   * - Synthesis after the load-store holds changed
+     - The tops and ``ceu_lsu`` have not been synthesized again. The
+       destination holds add a path from the load-store grant through the
+       granted head's destination to the load-store arbiter's requests, which
+       only the synthesis of a top times. ``ceu_arbiter_share`` alone meets
+       3.0 ns with 25 ps to spare by the synthesis estimate
+       (``make synth-ceu_arbiter_share``).
    * - Share proof in CI
      - ``make formal-share`` proves the load-store share rule's wait bound at
        reduced size. It runs with ``make formal``, outside CI like the
