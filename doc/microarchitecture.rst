@@ -357,9 +357,9 @@ the other contexts' instructions.
 The share proof (``make formal-share``) checks this bound at reduced size:
 two contexts of one warp each, weights 2:1, a pool of 4, counters of 3 bits,
 weights of 2 bits and served counts of 5 bits, at most three instructions of
-a context in flight, each context retiring one of its instructions at least
-every second cycle while it has any, and an arbiter that grants whenever a
-warp that is not held requests. Under these conditions no context is held
+a context in flight, one retirement per cycle, each context retiring one of
+its instructions at least every second cycle while it has any, and an
+arbiter that grants whenever a warp that is not held requests. Under these conditions no context is held
 for more than 20 consecutive cycles. PDR proves this completely, and BMC to
 depth 50 passes as well. With the limit set to 18, BMC finds a hold of 19
 cycles, so the bound is nearly tight. The share checker asserts the same
