@@ -330,9 +330,9 @@ destination is decoded from its opcode and ``space`` bit.
    * - Coalescer (global LD, ST, ATOM)
      - never. The L1 and the instruction table are shared by the share rule.
    * - SLM (LD, ST, ATOM with ``space`` 1)
-     - three SLM instructions are between grant and leaving the SLM's
-       instruction stage: the two entries of the SLM queue in ``ceu_lsu``
-       and the stage itself. An instruction that retires at issue or faults
+     - three SLM instructions are between grant and the cycle after they
+       leave the SLM's instruction stage: the two entries of the SLM queue in
+       ``ceu_lsu`` and the stage itself. An instruction that retires at issue or faults
        in the address unit gives its credit back.
    * - Sampler (SAMPLE)
      - a SAMPLE is between grant and the message unit, or the unit's SAMPLE
@@ -657,8 +657,9 @@ atomic sequences. On ``slm_zero_req`` it writes zeros over the context's
 window, every bank at once, and holds ``slm_zero_busy`` until done.
 
 ``ceu_lsu`` joins these units. Its ``lsu_inval_busy`` and ``lsu_ctx_busy``
-outputs go to ``ceu_ctrl``. It pulses ``slm_leave`` when an instruction
-leaves the SLM's instruction stage, which returns an SLM credit to issue. It
+outputs go to ``ceu_ctrl``. It pulses ``slm_leave`` in the cycle after an
+instruction leaves the SLM's instruction stage, which returns an SLM credit
+to issue. It
 tracks that stage from the SLM's handshake, because ``ceu_lsu_slm`` takes a
 new instruction when its stage is empty or its instruction leaves in that
 cycle.

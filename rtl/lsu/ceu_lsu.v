@@ -226,16 +226,22 @@ module ceu_lsu #(
   assign agu_slm_ready = rst_n & ((slm_count_reg != SLM_FULL) | slm_pop_sure);
   assign slm_valid = (slm_count_reg != SLM_EMPTY);
   assign slm_bus = slm_queue_reg[0];
-  assign slm_leave = slm_busy_reg & slm_ready;
+
+  // Return the credit a cycle late, which keeps the SLM's pass logic off the
+  // path to issue
+  reg slm_leave_reg;
+  assign slm_leave = slm_leave_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       slm_count_reg <= SLM_EMPTY;
       slm_busy_reg  <= 1'b0;
+      slm_leave_reg <= 1'b0;
     end else begin
       slm_count_reg <= slm_count_reg + {{SLM_COUNT_W - 1{1'b0}}, slm_push} -
           {{SLM_COUNT_W - 1{1'b0}}, slm_pop};
       slm_busy_reg <= slm_pop | (slm_busy_reg & ~slm_ready);
+      slm_leave_reg <= slm_busy_reg & slm_ready;
     end
   end
 
