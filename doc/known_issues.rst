@@ -66,13 +66,6 @@ Checks not yet run
        it takes far longer than the CI budget. CI runs the compaction proof
        and the mutant equivalence proofs, of which the proof of M43 over the
        L1 pipeline takes about five minutes.
-   * - Synthesis after the load-store holds changed
-     - The tops and ``ceu_lsu`` have not been synthesized again. The
-       destination holds add a path from the load-store grant through the
-       granted head's destination to the load-store arbiter's requests, which
-       only the synthesis of a top times. ``ceu_arbiter_share`` alone meets
-       3.0 ns with 25 ps to spare by the synthesis estimate
-       (``make synth-ceu_arbiter_share``).
    * - Share proof in CI
      - ``make formal-share`` proves the load-store share rule's wait bound at
        reduced size. It runs with ``make formal``, outside CI like the
@@ -166,12 +159,14 @@ Weaknesses
    * - Thin timing margins
      - By the synthesis estimate, ``ceu_lsu_slm`` has 8 ps, ``ceu_opcoll``
        10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps,
-       ``ceu_lsu_l1`` 20 ps, ``ceu_arbiter`` 21 ps, ``ceu_lsu`` 38 ps and
-       ``ceu_c_top`` 50 ps.
+       ``ceu_lsu_l1`` 20 ps, ``ceu_arbiter`` 21 ps, ``ceu_lsu`` 15 ps,
+       ``ceu_arbiter_share`` 25 ps, ``ceu_g_top`` 42 ps and ``ceu_c_top``
+       87 ps. The figures of ``ceu_lsu``, ``ceu_arbiter_share`` and both
+       tops were taken after the load-store holds changed, the others before.
        With ideal clocks and unbuffered nets ``ceu_lsu_l1`` is 905 ps short on
        the path from its response register through the miss table to the
-       data RAM address, and ``ceu_g_top`` 811 ps on a path from the message
-       unit to a register bank, which no unit-by-unit layout times.
+       data RAM address, and ``ceu_g_top`` 1,362 ps on a path from the
+       message unit to a register bank, which no unit-by-unit layout times.
    * - RCP accuracy margin
      - The worst RCP error sampled is 0.74 to 0.86 ulp against the 1 ulp
        bound. It was sampled, not checked over every input.

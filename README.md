@@ -96,9 +96,9 @@ clock by the synthesis tool's layout estimate for every unit and both tops.
 
 | Block | Cells | Registers | RAM macros | Slack |
 | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 815,643 | 148,259 | 281 | 77 ps |
-| `ceu_c_top` | 800,060 | 141,349 | 281 | 50 ps |
-| `ceu_lsu` | 375,380 | 67,963 | 119 | 38 ps |
+| `ceu_g_top` | 827,163 | 150,915 | 281 | 42 ps |
+| `ceu_c_top` | 804,704 | 144,005 | 281 | 87 ps |
+| `ceu_lsu` | 378,496 | 70,620 | 119 | 15 ps |
 | `ceu_msg` | 34,713 | 8,996 | 0 | 17 ps |
 
 The design has not been placed and routed as a whole; see
