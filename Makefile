@@ -259,7 +259,7 @@ FORMAL_PROOFS := arbiter lsu-miss lsu-ret lsu-wtab
 formal: results-clear formal-run formal-mutants
 	@dv/bin/summary.sh $(RESULTS)
 
-formal-run: formal-compact $(addprefix formal-,$(FORMAL_PROOFS))
+formal-run: formal-compact $(addprefix formal-,$(FORMAL_PROOFS)) formal-share
 
 formal-compact:
 	@CHECK_KIND=tool $(RUN) formal-compact $(LOGS) formal/compact/run.sh
@@ -273,6 +273,9 @@ formal-faults: results-clear
 
 $(addprefix formal-fault-,$(FORMAL_PROOFS)): formal-fault-%:
 	@CHECK_KIND=tool $(RUN) formal-fault-$* $(LOGS) formal/$(subst -,_,$*)/run.sh --fault
+
+formal-share:
+	@CHECK_KIND=tool $(RUN) formal-share $(LOGS) formal/share/run.sh
 
 # Synthesis of every unit and of both tops
 SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfile wb ipu sfu ctrl \

@@ -69,7 +69,7 @@ directed tests in the simulator), the mutants of `dv/mutants/`, the
 compaction proof and the equivalence proofs of mutants, and closes with one
 `N passed, N failed` line. `.ci/run` installs what these need and calls it.
 
-Outside CI, `make formal` also runs the arbiter and load-store proofs of
+Outside CI, `make formal` also runs the arbiter, load-store and share proofs of
 `doc/formal.rst` (and `make formal-faults` their planted faults), `make
 model` the load-store protocol models, `make synth` synthesis of every unit
 and both tops, and `make pnr` the unit-by-unit layout. The commands of the
@@ -93,8 +93,8 @@ it. The requirements' targets are in the second column.
 | FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.5% | `benchmark` |
 | Integer pipe busy, same run | at least 85% | 97.4% | `benchmark` |
 | Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 2.00% (FPU), 1.12% (INT) | `drr` |
-| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 1.90% | `drr-lsu` |
-| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.17 bytes per cycle | `mem-bandwidth` |
+| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 3.70% | `drr-lsu` |
+| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.20 bytes per cycle | `mem-bandwidth` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 23 cycles for 32 registers, 79 for 256 | `launch-time` |
 | RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.3% (4,940 of 4,976) | `make coverage` |
 | RTL branches run, same runs | at least 90% | 98.9% (2,406 of 2,433) | `make coverage` |
@@ -105,9 +105,9 @@ clock by the synthesis tool's layout estimate for every unit and both tops.
 
 | Block | Cells | Registers | RAM macros | Slack |
 | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 815,643 | 148,259 | 281 | 77 ps |
-| `ceu_c_top` | 800,060 | 141,349 | 281 | 50 ps |
-| `ceu_lsu` | 386,576 | 71,071 | 119 | 38 ps |
+| `ceu_g_top` | 827,163 | 150,915 | 281 | 42 ps |
+| `ceu_c_top` | 804,704 | 144,005 | 281 | 87 ps |
+| `ceu_lsu` | 378,496 | 70,620 | 119 | 15 ps |
 | `ceu_msg` | 34,713 | 8,996 | 0 | 17 ps |
 
 The design has not been placed and routed as a whole; see
