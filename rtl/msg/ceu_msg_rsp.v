@@ -175,14 +175,34 @@ module ceu_msg_rsp #(
   assign s_tready = rst_n && (state_reg == S_HEAD || state_reg == S_BODY);
 
   // Write one destination register per step
-  wire [PHYS_W-1:0] write_phys = look_phys[write_reg*PHYS_W+:PHYS_W];
+  // The request is registered ahead of the register file's write arbitration,
+  // because the tag lookup and component select do not fit in the same cycle
+  // as the bank steering. It is loaded with the component that write_reg will
+  // name, so it offers exactly what the unregistered request did.
+  wire load_request = finishing || write_taken;
+  wire [1:0] write_next = finishing ? 2'd0 : write_reg + 2'd1;
+  wire [PHYS_W-1:0] write_phys = look_phys[write_next*PHYS_W+:PHYS_W];
+
+  reg [1:0] wr_bank_reg;
+  reg [ROW_W-1:0] wr_row_reg;
+  reg [VEC_W-1:0] wr_data_reg;
+  reg [`CEU_CHANNELS-1:0] wr_mask_reg;
+
+  always @(posedge clk) begin
+    if (load_request) begin
+      wr_bank_reg <= write_phys[PHYS_W-1:ROW_W];
+      wr_row_reg  <= write_phys[ROW_W-1:0];
+      wr_data_reg <= data_reg[write_next*VEC_W+:VEC_W];
+      wr_mask_reg <= look_exec;
+    end
+  end
 
   assign look_tag    = tag_reg[TAG_W-1:0];
   assign rf_wr_valid = writing;
-  assign rf_wr_bank  = write_phys[PHYS_W-1:ROW_W];
-  assign rf_wr_row   = write_phys[ROW_W-1:0];
-  assign rf_wr_data  = data_reg[write_reg*VEC_W+:VEC_W];
-  assign rf_wr_mask  = look_exec;
+  assign rf_wr_bank  = wr_bank_reg;
+  assign rf_wr_row   = wr_row_reg;
+  assign rf_wr_data  = wr_data_reg;
+  assign rf_wr_mask  = wr_mask_reg;
 
   // Retire, release and report
   wire finish_error = finish_orphan || finish_killed || finish_fault;
