@@ -77,8 +77,6 @@ module ceu_ram_1r1w #(
       end
 
       // Select the row that was read
-      // A macro drives its output only in the cycle after a read, so read data
-      // must be taken in that cycle. The flop body holds it longer.
       if (ROWS > 1) begin : g_select
         reg [ROW_W-1:0] read_row_reg;
 
@@ -109,7 +107,20 @@ module ceu_ram_1r1w #(
         end
       end
 
+      // Read data is valid only in the cycle after a read, as on the macro.
+      // Simulation shows X in every other cycle, so that a reader that relies
+      // on held data fails its tests. Synthesis keeps the plain register.
+`ifdef SYNTHESIS
       assign rd_data = rd_data_reg;
+`else
+      reg read_reg;
+
+      always @(posedge clk) begin
+        read_reg <= rd_en;
+      end
+
+      assign rd_data = read_reg ? rd_data_reg : {WIDTH{1'bx}};
+`endif
     end
   endgenerate
 

@@ -87,8 +87,6 @@ module ceu_ram_sp #(
       end
 
       // Select the row that was read
-      // A macro drives its output only in the cycle after a read, so read data
-      // must be taken in that cycle. The flop body holds it longer.
       if (ROWS > 1) begin : g_select
         reg [ROW_W-1:0] read_row_reg;
 
@@ -124,7 +122,21 @@ module ceu_ram_sp #(
         end
       end
 
+      // Read data is valid only in the cycle after a read, as on the macro.
+      // Simulation shows X after a write or an idle cycle, so that a reader
+      // that relies on held data fails its tests. Synthesis keeps the plain
+      // register.
+`ifdef SYNTHESIS
       assign rdata = rdata_reg;
+`else
+      reg read_reg;
+
+      always @(posedge clk) begin
+        read_reg <= en && !write;
+      end
+
+      assign rdata = read_reg ? rdata_reg : {WIDTH{1'bx}};
+`endif
     end
   endgenerate
 
