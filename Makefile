@@ -31,7 +31,7 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
   unit-lsu-front unit-opcoll-lsu unit-issue-lsu \
-  $(LSU_UNIT_TESTS)
+  unit-ram unit-ram-macros $(LSU_UNIT_TESTS)
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -54,7 +54,13 @@ RANDINIT_TESTS := rand-arith-randinit rand-ctrl-randinit reset-randinit
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_TESTS)
 
-.PHONY: all ci lint elab test test-one build-check synth pnr model formal formal-run mutants clean results-clear summary rf-fault
+# Top-level tests rerun on the simulation models of the RAM macros, outside CI
+MACRO_TESTS := $(filter-out fp-selftest asm-selftest axi-selftest mem-ref-selftest,$(TOP_TESTS)) \
+  $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_TESTS)
+MACRO_LOGS := $(BUILD)/logs-macros
+MACRO_SIM_FLAGS := +define+CEU_RAM_MACROS -f dv/macros/macros.f
+
+.PHONY: all ci lint elab test test-one test-macros build-check synth pnr model formal formal-run mutants clean results-clear summary rf-fault
 
 all: lint test elab
 
@@ -102,6 +108,14 @@ test: results-clear
 test-run: $(addprefix test-,$(TESTS))
 
 test-one: results-clear test-$(TEST)
+
+test-macros:
+	@mkdir -p $(MACRO_LOGS)
+	@rm -f $(MACRO_LOGS)/results.txt
+	@$(MAKE) --no-print-directory -k LOGS=$(MACRO_LOGS) SIM="$(SIM)" \
+	  SIM_FLAGS="$(SIM_FLAGS) $(MACRO_SIM_FLAGS)" $(addprefix test-,$(MACRO_TESTS)) || \
+	  echo "FAIL make exit status $$?" >>$(MACRO_LOGS)/results.txt
+	@dv/bin/summary.sh $(MACRO_LOGS)/results.txt $(MACRO_TESTS)
 
 # Check that the design builds in the simulator, for mutants
 build-check:
@@ -151,6 +165,16 @@ test-unit-lsu-slm-%:
 	@$(RUN) unit-lsu-slm-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_slm/tb_ceu_lsu_slm.f --top tb_ceu_lsu_slm \
 	  --seed $(call seed,lsu_slm_$(subst -,_,$*)) +SEED=$(call seed,lsu_slm_$(subst -,_,$*))
+
+test-unit-ram:
+	@$(RUN) unit-ram $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_ram.f --top tb_ceu_ram \
+	  --seed $(call seed,ram-mix) +SEED=$(call seed,ram-mix)
+
+test-unit-ram-macros:
+	@$(RUN) unit-ram-macros $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(MACRO_SIM_FLAGS) -f dv/unit/ram/tb_ceu_ram.f --top tb_ceu_ram \
+	  --seed $(call seed,ram-mix) +SEED=$(call seed,ram-mix)
 
 test-unit-simt-%:
 	@$(RUN) unit-simt-$* $(LOGS) \
