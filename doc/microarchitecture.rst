@@ -356,7 +356,32 @@ RAM with a write enable per channel. Every cycle each bank performs one write
 or one read. A bank takes the write of the lowest-numbered writer that
 requests it (``wr_ready`` is high for that writer), and otherwise grants a
 read request (``rd_gnt``). Read data appear on ``rd_data`` in the cycle after
-the grant.
+the grant, and only in that cycle.
+
+RAM wrappers
+------------
+
+Every RAM of the design is an instance of ``ceu_ram_sp`` (one port, a write
+enable per slice) or ``ceu_ram_1r1w`` (one read and one write port). An array
+of up to 4,096 bits is built from flops. A larger array is built from the
+PDK's RAM macros when ``CEU_RAM_MACROS`` is defined, as synthesis does:
+``fakeregfile_128x64`` for ``ceu_ram_1r1w``, and ``fakeram7_128x64`` or
+``fakeram7_256x32`` for ``ceu_ram_sp``.
+
+Read data are valid only in the cycle after a read. In any other cycle, such
+as the one after a write to ``ceu_ram_sp`` or after an idle cycle, the macros
+drive unknown data, so a reader must take the data in that cycle or read
+again. The flop body gives X in those cycles in simulation, so that a reader
+that relies on held data fails its tests without the macros too. A read of
+``ceu_ram_1r1w`` at the address that the same edge writes returns the old
+data.
+
+The simulation models of the three macros are in ``dv/macros/``. A build
+with ``+define+CEU_RAM_MACROS`` and the file list ``dv/macros/macros.f``
+simulates the macro bodies of the wrappers. ``make test-macros`` runs the
+top-level tests that way, with their logs in ``build/logs-macros/``, and the
+``unit-ram`` and ``unit-ram-macros`` tests of ``make test`` check both bodies
+of the wrappers against a reference model.
 
 Writeback
 ---------
@@ -579,5 +604,9 @@ collectors. It pulses ``src_done`` (``CEU_SD_MSG``) when it has latched the
 sources. SAMPLE writes its response through the message writer
 (``CEU_RFW_MSG``) and reports each write on ``CEU_RET_MSG`` like the LSU,
 releasing its scoreboard entry (``CEU_REL_MSG``) with the last write.
+The bank, row, data and mask of the write come from registers, because the
+tag lookup and the register file's write steering do not fit in one cycle
+together. Only the valid depends on the tag table in the same cycle, so that
+a write is withdrawn as soon as its slot is freed.
 RTWRITE retires on ``CEU_RET_MSG`` once its sources are latched. Errors
 report on ``CEU_FSRC_MSG`` with ``CEU_FAULT_MSG``.
