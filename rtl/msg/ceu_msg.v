@@ -293,6 +293,8 @@ module ceu_msg (
       .clk         (clk),
       .rst_n       (rst_n),
       .ctx_state   (ctx_state),
+      .free_valid  (free_valid),
+      .free_slot   (free_slot),
       .s_tvalid    (s_sampler_rsp_tvalid),
       .s_tready    (s_sampler_rsp_tready),
       .s_tdata     (s_sampler_rsp_tdata),

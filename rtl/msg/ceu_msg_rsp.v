@@ -8,6 +8,8 @@ module ceu_msg_rsp #(
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire [`CEU_CONTEXTS*2-1:0] ctx_state,
+    input  wire                       free_valid,
+    input  wire [    `CEU_SLOT_W-1:0] free_slot,
     input  wire                       s_tvalid,
     output wire                       s_tready,
     input  wire [`CEU_MSG_DATA_W-1:0] s_tdata,
@@ -96,9 +98,14 @@ module ceu_msg_rsp #(
 
   // Give up the writes, even one already offered, once the slot is freed
   // Dispatch may launch a new warp into the slot in the next cycle, so a
-  // held write must not land after its zero fill.
+  // held write must not land after its zero fill. The entry cannot be
+  // released or reused while its writes run, so only a free of its slot ends
+  // it, and live_reg follows the entry's orphan flag without the lookup.
   wire entry_live = look_valid && !look_orphan;
-  wire writing = (state_reg == S_WRITE) && entry_live;
+  wire [`CEU_SLOT_W-1:0] slot = tag_reg[TAG_W-1:TAG_W-`CEU_SLOT_W];
+  wire slot_freed = free_valid && (free_slot == slot);
+  reg live_reg;
+  wire writing = (state_reg == S_WRITE) && live_reg;
   wire write_abort = (state_reg == S_WRITE) && !writing;
   wire write_taken = writing && rf_wr_ready;
   wire last_write = write_taken && (write_reg == LAST_COMPONENT);
@@ -188,6 +195,17 @@ module ceu_msg_rsp #(
   reg [VEC_W-1:0] wr_data_reg;
   reg [`CEU_CHANNELS-1:0] wr_mask_reg;
 
+  // Track the written entry across a free of its slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_reg <= 1'b0;
+    end else if (finishing) begin
+      live_reg <= entry_live && !slot_freed;
+    end else if (slot_freed) begin
+      live_reg <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (load_request) begin
       wr_bank_reg <= write_phys[PHYS_W-1:ROW_W];
@@ -207,7 +225,6 @@ module ceu_msg_rsp #(
   // Retire, release and report
   wire finish_error = finish_orphan || finish_killed || finish_fault;
   wire [1:0] cause = err_reg ? CAUSE_ERR : short_reg ? CAUSE_SHORT : CAUSE_LONG;
-  wire [`CEU_SLOT_W-1:0] slot = tag_reg[TAG_W-1:TAG_W-`CEU_SLOT_W];
 
   always @* begin
     ret_bus = {`CEU_RET_W{1'b0}};
