@@ -59,6 +59,9 @@ module ceu_ram_sp #(
       end
 
       // Enable a macro for a read of its row or a write of its slice
+      // The write enable of a macro is its own slice's, which equals the
+      // array's write wherever the macro is enabled. One write net to every
+      // macro of the array would be too slow a load.
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
           wire slice_write = we[column*MACRO_W/SLICE_W];
@@ -68,7 +71,7 @@ module ceu_ram_sp #(
             fakeram7_128x64 u_macro (
                 .clk    (clk),
                 .ce_in  (macro_enable),
-                .we_in  (write),
+                .we_in  (slice_write),
                 .addr_in(macro_addr),
                 .wd_in  (wdata[column*MACRO_W+:MACRO_W]),
                 .rd_out (row_rdata[row*WIDTH+column*MACRO_W+:MACRO_W])
@@ -77,7 +80,7 @@ module ceu_ram_sp #(
             fakeram7_256x32 u_macro (
                 .clk    (clk),
                 .ce_in  (macro_enable),
-                .we_in  (write),
+                .we_in  (slice_write),
                 .addr_in(macro_addr),
                 .wd_in  (wdata[column*MACRO_W+:MACRO_W]),
                 .rd_out (row_rdata[row*WIDTH+column*MACRO_W+:MACRO_W])
