@@ -42,7 +42,10 @@ module ceu_ram_1r1w #(
       wire [        ROWS-1:0] rd_hit;
       wire [       PAD_W-1:0] pad_wr_data = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
       wire [       PAD_W-1:0] pad_mask = {{(PAD_W - WIDTH) {1'b0}}, {WIDTH{1'b1}}};
+      // The padding columns of the macros are never read
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [  ROWS*PAD_W-1:0] row_rd_data;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       // Split both addresses into macro row and word
       if (ROWS > 1) begin : g_rows
