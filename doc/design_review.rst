@@ -3,9 +3,10 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan, and a second set of cases was found later
-by reading the plan. Each row gives the failing case, its severity, the fix
-now in the design or the reason for none, and the test or run that covers it.
-Tests are named as ``make test`` runs them.
+by reading the plan. Findings in the RTL and its synthesis are listed last.
+Each row gives the failing case, its severity, the fix now in the design or
+the reason for none, and the test or run that covers it. Tests are named as
+``make test`` runs them.
 
 Plan review
 -----------
@@ -159,3 +160,45 @@ Second review
      - A context with live warps keeps its unused deficit, capped at one
        quantum.
      - ``drr-alternate`` and ``unit-arbiter-weights-a`` (two ports, alternating FFMA and IADD)
+
+Design findings
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A SAMPLE response is written to a register. In ``ceu_g_top`` the path
+       from the message unit's tag lookup through the register file's write
+       arbitration to the bank was 811 ps over the 3.0 ns period with ideal
+       clocks.
+     - target miss
+     - The message writer's bank, row, data, mask and valid come from
+       registers ahead of the write arbitration, loaded with the component
+       that is offered next, and the valid follows frees of the slot, so the
+       writes keep their cycles. Each single-port macro takes its own slice's
+       write enable, so that no write net loads all 32 macros of a bank.
+       The path now meets the period with 421 ps to spare, timed as the
+       known issues describe under "Paths between units with ideal clocks",
+       which also lists the paths between units still over it.
+     - ``make synth-ceu_g_top``, ``msg-sample``, ``msg-kill``,
+       ``unit-msg-random-a`` (a write abandoned by a slot free),
+       ``unit-msg-random-b``, ``unit-ram-macros``
+   * - D2
+     - The PDK's RAM macros drive read data only in the cycle after a read,
+       but the flop body of the RAM wrappers held it until the next read, so
+       every RTL test ran a behavior that the netlist does not have. A
+       reader that takes the data a cycle late would pass every test.
+     - data corruption
+     - The flop body gives X outside the cycle after a read in simulation,
+       and the macros have simulation models of their own. Every reader was
+       run that way, and none relied on held data.
+     - ``unit-ram`` and ``unit-ram-macros`` (both bodies against a reference
+       model), ``make test`` on the flop body, and ``make test-macros`` (the
+       top-level tests on the macro models)

@@ -67,8 +67,14 @@ Checks not yet run
        and the mutant equivalence proofs, of which the proof of M43 over the
        L1 pipeline takes about five minutes.
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
-     - Not written. The PDK's RAM macros have no simulation model in the
-       project yet.
+     - Not written. The simulation models of the PDK's RAM macros are in
+       ``dv/macros/``, and the top-level tests pass on them at RTL
+       (``make test-macros``), but no netlist has been simulated with them.
+   * - Top-level tests on the macro models in CI
+     - ``make test-macros`` reruns the top-level tests on the simulation
+       models of the RAM macros outside CI, because it takes about as long as
+       ``make test`` again. CI runs the wrapper test on both bodies
+       (``unit-ram``, ``unit-ram-macros``).
 
 Weaknesses
 ----------
@@ -145,8 +151,41 @@ Weaknesses
        ``ceu_c_top`` 50 ps.
        With ideal clocks and unbuffered nets ``ceu_lsu_l1`` is 905 ps short on
        the path from its response register through the miss table to the
-       data RAM address, and ``ceu_g_top`` 811 ps on a path from the message
-       unit to a register bank, which no unit-by-unit layout times.
+       data RAM address. For ``ceu_g_top`` see the next row.
+   * - Paths between units with ideal clocks
+     - ``make synth-ceu_g_top`` meets 3.0 ns by the layout estimate with
+       40 ps to spare, but with ideal clocks and unbuffered nets its worst
+       path is 408 ps short, inside ``ceu_fpu``. The paths between units
+       that are over the period are listed below, each with its worst slack.
+       The list was taken by timing the synthesized netlist again with the
+       same libraries and constraints, which no make target does.
+       From the operand collector to the FPU pipe -308 ps and to the
+       integer pipe -278 ps. From decode and the scoreboard to the deficit
+       registers of the arbiters -284 ps (INT port), -192 ps (LSU),
+       -187 ps (FPU) and -167 ps (CTRL). From the load-store return unit to
+       the register-bank address -184 ps, and from the integer and FPU
+       writeback buffers to it -130 ps and -4 ps. From dispatch to the
+       I-cache data address -65 ps. From ``rst_n`` to the L1 write table
+       -161 ps and from ``s_apb_paddr`` to ``s_apb_pslverr`` -15 ps.
+       The paths that end at the register banks or the I-cache data RAM end
+       in a net that carries one address bit to 32 macros and that this
+       timing leaves unbuffered, which alone takes about 1.1 ns. The
+       message unit's writes to the register banks meet the period with
+       421 ps to spare.
+   * - RAM macro models
+     - The models in ``dv/macros/`` are written from the pin lists and
+       timing arcs of the PDK's views, which say nothing of a read of the
+       word that the same edge writes on ``fakeregfile_128x64``. The model
+       returns the old data there, as the flop body does. A probe of eight
+       top-level and unit tests (among them ``mem-random-1``,
+       ``mem-random-2`` and ``unit-lsu-random-a``) found such reads only on
+       the L1 tag arrays, which are small enough to stay in flops. Other
+       tests were not probed.
+   * - Unknown read data in two-state runs
+     - The flop body of the RAM wrappers shows X outside the cycle after a
+       read only in four-state simulation. The tests that start
+       ``ceu_core`` from a random state run it in two states, and Verilator
+       does too, so there a reader of held data can see a value instead.
    * - RCP accuracy margin
      - The worst RCP error sampled is 0.74 to 0.86 ulp against the 1 ulp
        bound. It was sampled, not checked over every input.
