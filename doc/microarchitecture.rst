@@ -604,9 +604,10 @@ collectors. It pulses ``src_done`` (``CEU_SD_MSG``) when it has latched the
 sources. SAMPLE writes its response through the message writer
 (``CEU_RFW_MSG``) and reports each write on ``CEU_RET_MSG`` like the LSU,
 releasing its scoreboard entry (``CEU_REL_MSG``) with the last write.
-The bank, row, data and mask of the write come from registers, because the
-tag lookup and the register file's write steering do not fit in one cycle
-together. Only the valid depends on the tag table in the same cycle, so that
-a write is withdrawn as soon as its slot is freed.
+The whole write request comes from registers, because the tag lookup and
+the register file's write steering do not fit in one cycle together. The
+valid register follows frees of the warp's slot, so that a write is
+withdrawn in the cycle after its slot is freed, as the tag table's orphan
+flag would withdraw it.
 RTWRITE retires on ``CEU_RET_MSG`` once its sources are latched. Errors
 report on ``CEU_FSRC_MSG`` with ``CEU_FAULT_MSG``.
