@@ -96,7 +96,7 @@ clock by the synthesis tool's layout estimate for every unit and both tops.
 
 | Block | Cells | Registers | RAM macros | Slack |
 | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 815,643 | 148,259 | 281 | 77 ps |
+| `ceu_g_top` | 813,794 | 148,799 | 281 | 40 ps |
 | `ceu_c_top` | 800,060 | 141,349 | 281 | 50 ps |
 | `ceu_lsu` | 375,380 | 67,963 | 119 | 38 ps |
 | `ceu_msg` | 34,713 | 8,996 | 0 | 17 ps |
