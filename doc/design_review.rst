@@ -3,9 +3,11 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan, and a second set of cases was found later
-by reading the plan. Each row gives the failing case, its severity, the fix
-now in the design or the reason for none, and the test or run that covers it.
-Tests are named as ``make test`` runs them.
+by reading the plan. A code review of the load-store and message units, with
+the synthesis of the L1 and the G top, found the cases listed last.
+Each row gives the failing case, its severity, the fix now in the design or
+the reason for none, and the test or run that covers it. Tests are named as
+``make test`` runs them.
 
 Plan review
 -----------
@@ -160,8 +162,8 @@ Second review
        quantum.
      - ``drr-alternate`` and ``unit-arbiter-weights-a`` (two ports, alternating FFMA and IADD)
 
-Later changes
--------------
+Code review
+-----------
 
 .. list-table::
    :header-rows: 1
@@ -222,3 +224,67 @@ Later changes
        is not empty or another message of the stream is on its way to the
        message unit.
      - ``msg-sampler-block``
+   * - T5
+     - A SAMPLE response is written to a register. In ``ceu_g_top`` the path
+       from the message unit's tag lookup through the register file's write
+       arbitration to the bank was 811 ps over the 3.0 ns period with ideal
+       clocks.
+     - target miss
+     - The message writer's bank, row, data, mask and valid come from
+       registers ahead of the write arbitration, loaded with the component
+       that is offered next, and the valid follows frees of the slot, so the
+       writes keep their cycles. Each single-port macro takes its own slice's
+       write enable, so that no write net loads all 32 macros of a bank.
+       The path now meets the period with 421 ps to spare, timed as the
+       known issues describe under "Paths between units with ideal clocks",
+       which also lists the paths between units still over it.
+     - ``make synth-ceu_g_top``, ``msg-sample``, ``msg-kill``,
+       ``unit-msg-random-a`` (a write abandoned by a slot free),
+       ``unit-msg-random-b``, ``unit-ram-macros``
+   * - T6
+     - The PDK's RAM macros drive read data only in the cycle after a read,
+       but the flop body of the RAM wrappers held it until the next read, so
+       every RTL test ran a behavior that the netlist does not have. A
+       reader that takes the data a cycle late would pass every test.
+     - data corruption
+     - The flop body gives X outside the cycle after a read in simulation,
+       and the macros have simulation models of their own. Every reader was
+       run that way, and none relied on held data.
+     - ``unit-ram`` and ``unit-ram-macros`` (both bodies against a reference
+       model), ``make test`` on the flop body, and ``make test-macros`` (the
+       top-level tests on the macro models)
+   * - T7
+     - Mutant M44 (the reset value of ``has_seq_reg`` in the write table set
+       to ones) survived every test, and the eqy proof at the L1 left
+       partitions undecided, because it cut the write table's command inputs
+       free.
+     - test gap
+     - A SymbiYosys miter of ``ceu_lsu_wtab`` and its mutant, which assumes
+       the data master's rule that a response names only a write or
+       exclusive sequence it has outstanding. The assumptions are listed in
+       the known issues.
+     - ``make formal-mutants`` (``m44_lsu``)
+   * - T8
+     - A load that mixes the bytes of two other warps' writes to one word
+       was accepted by the testbench's memory check, which checked each
+       byte on its own.
+     - test gap
+     - The reference checks each aligned word pair as a whole against the
+       states that its warp can see, under the single-copy rule of the
+       interface document.
+     - ``mem-ref-selftest`` (torn word and torn 64-bit cases), every memory
+       test
+   * - T9
+     - The word of an atomic that is dropped without returning its old
+       value was left unchecked.
+     - test gap
+     - Each word of a dropped atomic must hold the old value or the value
+       after the whole atomic.
+     - ``mem-kill-atomic``, ``mem-ref-selftest``
+   * - T10
+     - A fault that drops the load-store unit's busy term from kill-done
+       survived ``mem-kill-slm``, because live warps hide it except while
+       the unrequested half of a region read is still arriving.
+     - test gap
+     - A test that kills a context whose only load-store work is that half.
+     - ``mem-kill-half``, and chosen mutant M54, which plants the fault

@@ -8,6 +8,8 @@ module ceu_msg_rsp #(
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire [`CEU_CONTEXTS*2-1:0] ctx_state,
+    input  wire                       free_valid,
+    input  wire [    `CEU_SLOT_W-1:0] free_slot,
     input  wire                       s_tvalid,
     output wire                       s_tready,
     input  wire [`CEU_MSG_DATA_W-1:0] s_tdata,
@@ -96,9 +98,14 @@ module ceu_msg_rsp #(
 
   // Give up the writes, even one already offered, once the slot is freed
   // Dispatch may launch a new warp into the slot in the next cycle, so a
-  // held write must not land after its zero fill.
+  // held write must not land after its zero fill. The entry cannot be
+  // released or reused while its writes run, so only a free of its slot ends
+  // it, and live_reg follows the entry's orphan flag without the lookup.
   wire entry_live = look_valid && !look_orphan;
-  wire writing = (state_reg == S_WRITE) && entry_live;
+  wire [`CEU_SLOT_W-1:0] slot = tag_reg[TAG_W-1:TAG_W-`CEU_SLOT_W];
+  wire slot_freed = free_valid && (free_slot == slot);
+  reg live_reg;
+  wire writing = (state_reg == S_WRITE) && live_reg;
   wire write_abort = (state_reg == S_WRITE) && !writing;
   wire write_taken = writing && rf_wr_ready;
   wire last_write = write_taken && (write_reg == LAST_COMPONENT);
@@ -175,19 +182,49 @@ module ceu_msg_rsp #(
   assign s_tready = rst_n && (state_reg == S_HEAD || state_reg == S_BODY);
 
   // Write one destination register per step
-  wire [PHYS_W-1:0] write_phys = look_phys[write_reg*PHYS_W+:PHYS_W];
+  // The request is registered ahead of the register file's write arbitration,
+  // because the tag lookup and component select do not fit in the same cycle
+  // as the bank steering. It is loaded with the component that write_reg will
+  // name, so it offers exactly what the unregistered request did.
+  wire load_request = finishing || write_taken;
+  wire [1:0] write_next = finishing ? 2'd0 : write_reg + 2'd1;
+  wire [PHYS_W-1:0] write_phys = look_phys[write_next*PHYS_W+:PHYS_W];
+
+  reg [1:0] wr_bank_reg;
+  reg [ROW_W-1:0] wr_row_reg;
+  reg [VEC_W-1:0] wr_data_reg;
+  reg [`CEU_CHANNELS-1:0] wr_mask_reg;
+
+  // Track the written entry across a free of its slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_reg <= 1'b0;
+    end else if (finishing) begin
+      live_reg <= entry_live && !slot_freed;
+    end else if (slot_freed) begin
+      live_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_request) begin
+      wr_bank_reg <= write_phys[PHYS_W-1:ROW_W];
+      wr_row_reg  <= write_phys[ROW_W-1:0];
+      wr_data_reg <= data_reg[write_next*VEC_W+:VEC_W];
+      wr_mask_reg <= look_exec;
+    end
+  end
 
   assign look_tag    = tag_reg[TAG_W-1:0];
   assign rf_wr_valid = writing;
-  assign rf_wr_bank  = write_phys[PHYS_W-1:ROW_W];
-  assign rf_wr_row   = write_phys[ROW_W-1:0];
-  assign rf_wr_data  = data_reg[write_reg*VEC_W+:VEC_W];
-  assign rf_wr_mask  = look_exec;
+  assign rf_wr_bank  = wr_bank_reg;
+  assign rf_wr_row   = wr_row_reg;
+  assign rf_wr_data  = wr_data_reg;
+  assign rf_wr_mask  = wr_mask_reg;
 
   // Retire, release and report
   wire finish_error = finish_orphan || finish_killed || finish_fault;
   wire [1:0] cause = err_reg ? CAUSE_ERR : short_reg ? CAUSE_SHORT : CAUSE_LONG;
-  wire [`CEU_SLOT_W-1:0] slot = tag_reg[TAG_W-1:TAG_W-`CEU_SLOT_W];
 
   always @* begin
     ret_bus = {`CEU_RET_W{1'b0}};
