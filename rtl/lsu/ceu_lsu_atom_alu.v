@@ -3,6 +3,7 @@
 `include "ceu_defs.vh"
 
 module ceu_lsu_atom_alu (
+    input  wire        clk,
     input  wire [ 3:0] func,
     input  wire [31:0] old_value,
     input  wire [31:0] src1,
@@ -67,18 +68,57 @@ module ceu_lsu_atom_alu (
   wire [ALIGN_W-1:0] small_aligned = {small_wide[49:24], |small_wide[23:0]};
   wire [ALIGN_W-1:0] big_aligned = {big_man, 3'd0};
 
+  // Pick a special result ahead of the sum
+  reg special;
+  reg [31:0] special_value;
+
+  always @* begin
+    special = 1'b1;
+    if (nan_a || nan_b || (inf_a && inf_b && subtract)) begin
+      special_value = CANON_NAN;
+    end else if (inf_a) begin
+      special_value = old_value;
+    end else if (inf_b) begin
+      special_value = src1;
+    end else begin
+      special = 1'b0;
+      special_value = {old_value[31] & src1[31], 31'd0};
+    end
+  end
+
+  // Register the aligned addends. The FP32 add gives its result two cycles
+  // after its operands, while every other operation gives it at once. The
+  // stages hold nothing else, so the caller keeps its operands until then.
+  reg [ALIGN_W-1:0] big_aligned_reg;
+  reg [ALIGN_W-1:0] small_aligned_reg;
+  reg [7:0] align_exp_reg;
+  reg [7:0] align_room_reg;
+  reg align_sign_reg;
+  reg align_subtract_reg;
+  reg align_special_reg;
+  reg [31:0] align_special_value_reg;
+
+  always @(posedge clk) begin
+    big_aligned_reg         <= big_aligned;
+    small_aligned_reg       <= small_aligned;
+    align_exp_reg           <= big_exp;
+    align_room_reg          <= big_exp - 8'd1;
+    align_sign_reg          <= big_sign;
+    align_subtract_reg      <= subtract;
+    align_special_reg       <= special;
+    align_special_value_reg <= special_value;
+  end
+
   // Add, or subtract in the order that stays positive. The reverse order
   // is needed only at equal exponents, where nothing was shifted.
-  wire [SUM_W-1:0] sum_add = {1'b0, big_aligned} + {1'b0, small_aligned};
-  wire [SUM_W-1:0] sum_sub = {1'b0, big_aligned} - {1'b0, small_aligned};
-  wire [SUM_W-1:0] sum_rev = {1'b0, small_aligned} - {1'b0, big_aligned};
-  wire reverse = subtract & sum_sub[SUM_W-1];
-  wire [SUM_W-1:0] sum = !subtract ? sum_add : reverse ? sum_rev : sum_sub;
-  wire sum_sign = reverse ? ~big_sign : big_sign;
-  wire sum_zero = ~|sum;
+  wire [SUM_W-1:0] sum_add = {1'b0, big_aligned_reg} + {1'b0, small_aligned_reg};
+  wire [SUM_W-1:0] sum_sub = {1'b0, big_aligned_reg} - {1'b0, small_aligned_reg};
+  wire [SUM_W-1:0] sum_rev = {1'b0, small_aligned_reg} - {1'b0, big_aligned_reg};
+  wire reverse = align_subtract_reg & sum_sub[SUM_W-1];
+  wire [SUM_W-1:0] sum = !align_subtract_reg ? sum_add : reverse ? sum_rev : sum_sub;
+  wire sum_sign = reverse ? ~align_sign_reg : align_sign_reg;
 
-  // Normalise one place right on a carry, else left by the leading zeros.
-  // The left shift stops at exponent 1, which leaves a subnormal.
+  // Count the leading zeros of the sum
   wire [4:0] zeros;
 
   ceu_fpu_lzc #(
@@ -89,12 +129,34 @@ module ceu_lsu_atom_alu (
       .count(zeros)
   );
 
-  wire [7:0] room = big_exp - 8'd1;
-  wire [4:0] left = ({3'd0, zeros} > room) ? room[4:0] : zeros;
-  wire [ALIGN_W-1:0] shifted_left = sum[ALIGN_W-1:0] << left;
-  wire carry = sum[SUM_W-1];
-  wire [ALIGN_W-1:0] normal = carry ? {sum[SUM_W-1:2], sum[1] | sum[0]} : shifted_left;
-  wire [8:0] exp_base = carry ? {1'b0, big_exp} : ({1'b0, big_exp} - {4'd0, left} - 9'd1);
+  // Clamp the left shift at exponent 1, which leaves a subnormal
+  wire [4:0] left = ({3'd0, zeros} > align_room_reg) ? align_room_reg[4:0] : zeros;
+
+  // Register the sum
+  reg [SUM_W-1:0] sum_reg;
+  reg [4:0] left_reg;
+  reg [7:0] sum_room_reg;
+  reg [7:0] sum_exp_reg;
+  reg sum_sign_reg;
+  reg sum_special_reg;
+  reg [31:0] sum_special_value_reg;
+
+  always @(posedge clk) begin
+    sum_reg               <= sum;
+    left_reg              <= left;
+    sum_room_reg          <= align_room_reg;
+    sum_exp_reg           <= align_exp_reg;
+    sum_sign_reg          <= sum_sign;
+    sum_special_reg       <= align_special_reg;
+    sum_special_value_reg <= align_special_value_reg;
+  end
+
+  // Normalise one place right on a carry, else left by the leading zeros
+  wire sum_zero = ~|sum_reg;
+  wire [ALIGN_W-1:0] shifted_left = sum_reg[ALIGN_W-1:0] << left_reg;
+  wire carry = sum_reg[SUM_W-1];
+  wire [ALIGN_W-1:0] normal = carry ? {sum_reg[SUM_W-1:2], sum_reg[1] | sum_reg[0]} : shifted_left;
+  wire [8:0] exp_base = carry ? {1'b0, sum_exp_reg} : ({1'b0, sum_room_reg} - {4'd0, left_reg});
 
   // Round to nearest even. The hidden bit carries into the exponent field.
   wire round_up = normal[2] & (normal[1] | normal[0] | normal[3]);
@@ -102,26 +164,19 @@ module ceu_lsu_atom_alu (
   wire [31:0] rounded = assembled + {31'd0, round_up};
   wire overflow = (rounded[31:23] >= 9'd255);
 
-  // Specials
+  // Select the result
   reg [31:0] float_sum;
 
   always @* begin
-    if (nan_a || nan_b || (inf_a && inf_b && subtract)) begin
-      float_sum = CANON_NAN;
-    end else if (inf_a) begin
-      float_sum = old_value;
-    end else if (inf_b) begin
-      float_sum = src1;
-    end else if (sum_zero) begin
-      float_sum = {old_value[31] & src1[31], 31'd0};
+    if (sum_special_reg || sum_zero) begin
+      float_sum = sum_special_value_reg;
     end else if (overflow) begin
-      float_sum = {sum_sign, INF_BITS[30:0]};
+      float_sum = {sum_sign_reg, INF_BITS[30:0]};
     end else begin
-      float_sum = {sum_sign, rounded[30:0]};
+      float_sum = {sum_sign_reg, rounded[30:0]};
     end
   end
 
-  // Select the operation
   always @* begin
     case (func)
       `CEU_ATOM_ADD:  new_value = old_value + src1;

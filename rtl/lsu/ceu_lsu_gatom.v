@@ -42,7 +42,8 @@ module ceu_lsu_gatom (
   reg     [LINE_W-1:0] old_reg     [0:SEQS-1];
   reg     [ WORDS-1:0] words_reg   [0:SEQS-1];
 
-  // Operation in progress, one channel every three cycles
+  // Operation in progress, one channel every two cycles, or four for an
+  // FP32 add
   reg                  busy_reg;
   reg     [       1:0] phase_reg;
   reg     [       1:0] seq_reg;
@@ -56,7 +57,6 @@ module ceu_lsu_gatom (
   reg     [      31:0] op_old_reg;
   reg     [      31:0] op_src1_reg;
   reg     [      31:0] op_src2_reg;
-  reg     [      31:0] result_reg;
   reg                  done_reg;
 
   wire    [      31:0] new_value;
@@ -75,8 +75,11 @@ module ceu_lsu_gatom (
 
   wire [3:0] word = offs_reg[6*chan+2+:4];
   wire [LINE_W-1:0] current_line = line_reg[seq_reg];
+  wire float_add = (func_reg == `CEU_ATOM_FADD);
+  wire write_back = busy_reg && ((phase_reg == 2'd3) || ((phase_reg == 2'd1) && !float_add));
 
   ceu_lsu_atom_alu u_alu (
+      .clk      (clk),
       .func     (func_reg),
       .old_value(op_old_reg),
       .src1     (op_src1_reg),
@@ -120,9 +123,9 @@ module ceu_lsu_gatom (
           op_word_reg <= word;
           op_chan_reg <= chan;
         end
-      end else if (busy_reg && (phase_reg == 2'd1)) begin
-        // Register the result, since the FP32 add takes most of a cycle
-        phase_reg <= 2'd2;
+      end else if (busy_reg && !write_back) begin
+        // Wait for the FP32 add
+        phase_reg <= phase_reg + 2'd1;
       end else if (busy_reg) begin
         // Write back so that the next channel on the word chains
         phase_reg                       <= 2'd0;
@@ -145,11 +148,8 @@ module ceu_lsu_gatom (
       op_src1_reg <= src1_reg[32*chan+:32];
       op_src2_reg <= src2_reg[32*chan+:32];
     end
-    if (busy_reg && (phase_reg == 2'd1)) begin
-      result_reg <= new_value;
-    end
-    if (busy_reg && (phase_reg == 2'd2)) begin
-      line_reg[seq_reg][32*op_word_reg+:32] <= result_reg;
+    if (write_back) begin
+      line_reg[seq_reg][32*op_word_reg+:32] <= new_value;
       old_reg[seq_reg][32*op_chan_reg+:32]  <= op_old_reg;
     end
     if (excl_rsp_valid) begin

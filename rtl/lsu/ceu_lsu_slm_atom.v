@@ -60,6 +60,7 @@ module ceu_lsu_slm_atom (
   reg     [ `CEU_ITAB_W-1:0] itab_reg;
   reg     [  `CEU_CTX_W-1:0] ctx_reg;
   reg                        last_reg;
+  reg     [             1:0] wait_reg;
 
   wire    [SLOTS*WORD_W-1:0] alu_new;
   reg     [ SLOTS*CHANS-1:0] current;
@@ -68,7 +69,9 @@ module ceu_lsu_slm_atom (
   reg     [SLOTS*WORD_W-1:0] following_src1;
   reg     [SLOTS*WORD_W-1:0] following_src2;
 
-  wire                       apply = (phase_reg == PHASE_APPLY) && queue_room;
+  wire                       float_add = (func_reg == `CEU_ATOM_FADD);
+  wire                       result_ready = !float_add || (wait_reg == 2'd2);
+  wire                       apply = (phase_reg == PHASE_APPLY) && result_ready && queue_room;
   wire                       chains_done = (rest == {SLOTS * CHANS{1'b0}});
 
   integer                    s;
@@ -91,11 +94,20 @@ module ceu_lsu_slm_atom (
     end
   end
 
-  // Step through the phases. An apply waits for room in the piece queue.
+  // Step through the phases. An apply waits for room in the piece queue,
+  // and for an FP32 add also two cycles for the ALU result, because the
+  // next channel on a word takes that result as its old value.
   always @(posedge clk) begin
     if (!rst_n) begin
       phase_reg <= PHASE_IDLE;
+      wait_reg  <= 2'd0;
     end else begin
+      if ((phase_reg != PHASE_APPLY) || apply) begin
+        wait_reg <= 2'd0;
+      end else if (!result_ready) begin
+        wait_reg <= wait_reg + 2'd1;
+      end
+
       case (phase_reg)
         PHASE_READ: phase_reg <= PHASE_LATCH;
         PHASE_LATCH: phase_reg <= PHASE_APPLY;
@@ -152,6 +164,7 @@ module ceu_lsu_slm_atom (
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_alu
       ceu_lsu_atom_alu u_alu (
+          .clk      (clk),
           .func     (func_reg),
           .old_value(value_reg[g*WORD_W+:WORD_W]),
           .src1     (next_src1_reg[g*WORD_W+:WORD_W]),

@@ -4,6 +4,7 @@
 
 module tb_ceu_lsu_atom_alu;
 
+  logic clk = 1'b0;
   logic [3:0] func;
   logic [31:0] old_value;
   logic [31:0] src1;
@@ -15,7 +16,10 @@ module tb_ceu_lsu_atom_alu;
   int seed;
   string vec_dir;
 
+  always #5 clk = ~clk;
+
   ceu_lsu_atom_alu u_dut (
+      .clk      (clk),
       .func     (func),
       .old_value(old_value),
       .src1     (src1),
@@ -47,6 +51,12 @@ module tb_ceu_lsu_atom_alu;
     src1 = a;
     src2 = b;
     #1;
+
+    // Wait out the two stages of the FP32 add
+    if (op == `CEU_ATOM_FADD) begin
+      repeat (2) @(posedge clk);
+      #1;
+    end
     if (new_value === want) begin
       passed++;
     end else begin
