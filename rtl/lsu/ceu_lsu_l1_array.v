@@ -71,7 +71,14 @@ module ceu_lsu_l1_array (
   wire [  WAYS-1:0] hit_vec;
   wire [  WAYS-1:0] other_vec;
   wire [  WAYS-1:0] way_write;
+  wire [  WAYS-1:0] late_write;
   reg  [       1:0] victim;
+
+  // Write data held for the next cycle
+  reg  [ SET_W-1:0] late_first_set_reg;
+  reg  [LINE_W-1:0] late_first_data_reg;
+  reg  [ SET_W-1:0] late_store_set_reg;
+  reg  [LINE_W-1:0] late_store_data_reg;
 
   genvar way;
   generate
@@ -80,8 +87,8 @@ module ceu_lsu_l1_array (
       wire update_here = update_valid && (update_way == way);
       wire store_here = store_valid && (store_way == way);
       wire [SLICES-1:0] write_slices;
-      wire [SET_W-1:0] write_set;
-      wire [LINE_W-1:0] write_data;
+      wire [SET_W-1:0] late_set;
+      wire [LINE_W-1:0] late_data;
 
       // Tag RAM halves, one per line of a region, read together
       ceu_ram_1r1w #(
@@ -116,9 +123,26 @@ module ceu_lsu_l1_array (
       assign write_slices = install_here ? {SLICES{1'b1}} :
                             update_here ? update_slices :
                             store_here ? store_slices : {SLICES{1'b0}};
-      assign write_set = install_here ? install_set : update_here ? update_set : store_set;
-      assign write_data = install_here ? install_data : update_here ? update_data : store_data;
       assign way_write[way] = |write_slices;
+
+      // Register the write and apply it in the next cycle, so that the
+      // victim pick reaches no RAM pin. A read of the way in either cycle
+      // is refused, because it would miss the write.
+      reg [SLICES-1:0] late_slices_reg;
+      reg late_store_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          late_slices_reg <= {SLICES{1'b0}};
+        end else begin
+          late_slices_reg <= write_slices;
+        end
+        late_store_reg <= !install_valid && !update_here;
+      end
+
+      assign late_write[way] = |late_slices_reg;
+      assign late_set = late_store_reg ? late_store_set_reg : late_first_set_reg;
+      assign late_data = late_store_reg ? late_store_data_reg : late_first_data_reg;
 
       ceu_ram_sp #(
           .DEPTH  (SETS),
@@ -127,10 +151,10 @@ module ceu_lsu_l1_array (
           .ADDR_W (SET_W)
       ) u_data (
           .clk  (clk),
-          .en   (read_valid || way_write[way]),
-          .we   (write_slices),
-          .addr (way_write[way] ? write_set : read_set),
-          .wdata(write_data),
+          .en   (read_valid || late_write[way]),
+          .we   (late_slices_reg),
+          .addr (late_write[way] ? late_set : read_set),
+          .wdata(late_data),
           .rdata(data_q[way])
       );
 
@@ -143,12 +167,25 @@ module ceu_lsu_l1_array (
     end
   endgenerate
 
+  // Hold the data of the writes for the next cycle. An install excludes
+  // the other writers, and an update and a store go to different ways.
+  always @(posedge clk) begin
+    if (install_valid || update_valid) begin
+      late_first_set_reg  <= install_valid ? install_set : update_set;
+      late_first_data_reg <= install_valid ? install_data : update_data;
+    end
+    if (store_valid) begin
+      late_store_set_reg  <= store_set;
+      late_store_data_reg <= store_data;
+    end
+  end
+
   // Record which ways were read for the lookup stage
   always @(posedge clk) begin
     if (!rst_n) begin
       data_ok_reg <= {WAYS{1'b0}};
     end else begin
-      data_ok_reg <= {WAYS{read_valid}} & ~way_write;
+      data_ok_reg <= {WAYS{read_valid}} & ~way_write & ~late_write;
     end
   end
 
