@@ -14,6 +14,7 @@ dv/chk/ceu_wb_chk.sv
 dv/chk/ceu_lsu_agu_chk.sv
 dv/chk/ceu_lsu_coal_chk.sv
 dv/chk/ceu_lsu_l1_chk.sv
+dv/chk/ceu_lsu_l1_array_chk.sv
 dv/chk/ceu_lsu_axi_chk.sv
 dv/chk/ceu_lsu_slm_chk.sv
 dv/chk/ceu_lsu_ret_chk.sv

@@ -8,4 +8,5 @@ rtl/fpu/ceu_fpu_minmax.v
 dv/model/ceu_model_pkg.sv
 dv/unit/lsu/ceu_lsu_tb_pkg.sv
 dv/chk/ceu_lsu_chk.sv
+dv/chk/ceu_lsu_l1_array_chk.sv
 dv/unit/lsu/tb_ceu_lsu.sv
