@@ -1226,9 +1226,9 @@ Where requests meet
    * - SLM channels of one instruction on one word
      - Loads read it once. Stores are merged byte by byte, and where two
        channels write one byte the higher channel's byte is kept. Atomics
-       are applied one channel per cycle in channel order, and each channel
-       returns the value it found, so it sees the result of the channel
-       before it.
+       are applied one channel per cycle (every three cycles for an FP32
+       add) in channel order, and each channel returns the value it found,
+       so it sees the result of the channel before it.
    * - SLM instructions of one or several contexts on one bank or word
      - Served in the order in which the SLM accepted them. Every access of
        an instruction takes effect before any access of the next one.

@@ -341,9 +341,9 @@ rules above state:
   stage, which compares the tags, reads the valid flops, miss entries and
   write table, and updates them in the same cycle. The data RAM access is
   folded into the lookup stage. A read response waits one cycle in the
-  read port and completes in the fill stage, where it writes tag, valid bit
-  and data and serves the loads that were waiting at the start of that
-  cycle.
+  read port and completes in the fill stage, where it writes tag and valid
+  bit and serves the loads that were waiting at the start of that cycle.
+  The arrays write the line into the data RAM in the next cycle.
 - A held write starts through the tag pipeline again (rule 9), because its
   L1 hit check must see fills that completed while it was held.
 - Waiting is done by replay, not by stalling the lookup stage, so that a
@@ -387,8 +387,17 @@ choice, it makes the following one.
   cycle does not, because the lookup stage uses the tags and data read
   before that fill, but a hit store or an atomic's write pass is not sent in
   a cycle in which a fill line is applied, and waits for another pass. A hit on a way whose
-  data RAM was written in the tag cycle is replayed as well, because the
-  read of that way did not take place.
+  data RAM was written in the tag cycle or in the cycle before is replayed
+  as well, because the read of that way either did not take place or
+  missed the write.
+- The arrays register every data RAM write (install, atomic L1 update and
+  hit store) and apply it one cycle later, so that the victim pick of an
+  install reaches no RAM pin. The write's way, set and data are fixed when
+  it is requested, and a read of that way in the request cycle or the
+  cycle after is refused as above, so no lookup sees the line between the
+  two cycles. An install shares no cycle with an update or a store, and an
+  update and a store in one cycle go to different ways, so the held data
+  needs one register for the install or update and one for the store.
 - A load of a line whose fill is marked waits for that fill and then misses
   again, rather than taking a second miss entry for the region. A region
   therefore has at most one miss entry per context.
@@ -396,10 +405,19 @@ choice, it makes the following one.
   enabled channel names, changed or not, and the L1 update on EXOKAY writes
   the same words. The L1 update is skipped when the line was replaced or
   invalidated between the write's pass through the pipeline and EXOKAY.
-- The channels of an atomic are applied one every three cycles by one
-  ``ceu_lsu_atom_alu``: the word is read, the result is registered, and the
-  word is written back. A channel that names the word of an earlier channel
-  therefore sees that channel's result.
+- The channels of a global atomic are applied by one ``ceu_lsu_atom_alu``,
+  one every two cycles (the word is read, then the result is written back)
+  or every four cycles for an FP32 add, whose result the ALU gives two
+  cycles after its operands. The sequence waits for that result before it
+  reads the next channel's word, so a channel that names the word of an
+  earlier channel sees that channel's result.
+- The SLM's atomic unit applies the channels of an atomic on one word in
+  channel order, one per cycle, and each channel takes the result of the
+  channel before it as its old value. For an FP32 add it waits instead: a
+  channel is applied three cycles after the one before, when the ALU's
+  result is ready. No forward is built, because the next channel needs the
+  whole rounded sum. Up to four words are worked on together, and they
+  wait together.
 - During a drain, an OKAY to an exclusive write ends the atomic with
   ``CEU_FAULT_KILL`` instead of a retry. An EXOKAY still updates the L1 copy,
   and the piece is ``ERR`` with ``CEU_FAULT_KILL`` because its data is

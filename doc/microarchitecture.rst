@@ -590,7 +590,9 @@ and frees the table entry.
 that does not meet another channel on its bank at a different word in the
 same cycle. Loads of one word merge, and atomics on one word are applied in
 channel order by ``ceu_lsu_atom_alu``, which is also used by the global
-atomic sequences. On ``slm_zero_req`` it writes zeros over the context's
+atomic sequences. The ALU gives every result in the cycle of its operands
+but the FP32 add's, which takes two more cycles, so an FP32 add takes three
+cycles per channel. On ``slm_zero_req`` it writes zeros over the context's
 window, every bank at once, and holds ``slm_zero_busy`` until done.
 
 ``ceu_lsu`` joins these units. Its ``lsu_inval_busy`` and ``lsu_ctx_busy``
