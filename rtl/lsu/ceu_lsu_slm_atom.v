@@ -66,6 +66,8 @@ module ceu_lsu_slm_atom (
   reg     [ SLOTS*CHANS-1:0] current;
   reg     [ SLOTS*CHANS-1:0] rest;
   reg     [ SLOTS*CHANS-1:0] following;
+  reg     [SLOTS*WORD_W-1:0] current_src1;
+  reg     [SLOTS*WORD_W-1:0] current_src2;
   reg     [SLOTS*WORD_W-1:0] following_src1;
   reg     [SLOTS*WORD_W-1:0] following_src2;
 
@@ -83,9 +85,15 @@ module ceu_lsu_slm_atom (
       current[s*CHANS+:CHANS] = chain_reg[s*CHANS+:CHANS] & (~chain_reg[s*CHANS+:CHANS] + 1'b1);
       rest[s*CHANS+:CHANS] = chain_reg[s*CHANS+:CHANS] & ~current[s*CHANS+:CHANS];
       following[s*CHANS+:CHANS] = rest[s*CHANS+:CHANS] & (~rest[s*CHANS+:CHANS] + 1'b1);
+      current_src1[s*WORD_W+:WORD_W] = {WORD_W{1'b0}};
+      current_src2[s*WORD_W+:WORD_W] = {WORD_W{1'b0}};
       following_src1[s*WORD_W+:WORD_W] = {WORD_W{1'b0}};
       following_src2[s*WORD_W+:WORD_W] = {WORD_W{1'b0}};
       for (c = 0; c < CHANS; c = c + 1) begin
+        if (current[s*CHANS+c]) begin
+          current_src1[s*WORD_W+:WORD_W] = src1_reg[c*WORD_W+:WORD_W];
+          current_src2[s*WORD_W+:WORD_W] = src2_reg[c*WORD_W+:WORD_W];
+        end
         if (following[s*CHANS+c]) begin
           following_src1[s*WORD_W+:WORD_W] = src1_reg[c*WORD_W+:WORD_W];
           following_src2[s*WORD_W+:WORD_W] = src2_reg[c*WORD_W+:WORD_W];
@@ -117,7 +125,9 @@ module ceu_lsu_slm_atom (
     end
   end
 
-  // Take the pass and the first sources of each chain
+  // Take the pass, and the first sources of each chain in the read phase.
+  // The sources are picked from registers, because the chains arrive late
+  // from the bank check.
   always @(posedge clk) begin
     if (start) begin
       used_reg  <= start_used;
@@ -130,17 +140,9 @@ module ceu_lsu_slm_atom (
       itab_reg  <= start_itab;
       ctx_reg   <= start_ctx;
       last_reg  <= start_last;
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        next_src1_reg[s*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
-        next_src2_reg[s*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
-        for (c = 0; c < CHANS; c = c + 1) begin
-          if (start_chain[s*CHANS+c] && !(|(start_chain[s*CHANS+:CHANS] & ((16'd1 << c) - 16'd1))))
-          begin
-            next_src1_reg[s*WORD_W+:WORD_W] <= start_src1[c*WORD_W+:WORD_W];
-            next_src2_reg[s*WORD_W+:WORD_W] <= start_src2[c*WORD_W+:WORD_W];
-          end
-        end
-      end
+    end else if (phase_reg == PHASE_READ) begin
+      next_src1_reg <= current_src1;
+      next_src2_reg <= current_src2;
     end else if (apply) begin
       chain_reg <= rest;
       next_src1_reg <= following_src1;
