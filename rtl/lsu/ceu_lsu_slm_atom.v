@@ -125,9 +125,7 @@ module ceu_lsu_slm_atom (
     end
   end
 
-  // Take the pass, and the first sources of each chain in the read phase.
-  // The sources are picked from registers, because the chains arrive late
-  // from the bank check.
+  // Take the pass
   always @(posedge clk) begin
     if (start) begin
       used_reg  <= start_used;
@@ -140,11 +138,19 @@ module ceu_lsu_slm_atom (
       itab_reg  <= start_itab;
       ctx_reg   <= start_ctx;
       last_reg  <= start_last;
-    end else if (phase_reg == PHASE_READ) begin
+    end else if (apply) begin
+      chain_reg <= rest;
+    end
+  end
+
+  // Pick the first sources of each chain in the read phase, from registers,
+  // because the chains and the start arrive late from the bank check. No
+  // pass starts in the read or apply phase.
+  always @(posedge clk) begin
+    if (phase_reg == PHASE_READ) begin
       next_src1_reg <= current_src1;
       next_src2_reg <= current_src2;
     end else if (apply) begin
-      chain_reg <= rest;
       next_src1_reg <= following_src1;
       next_src2_reg <= following_src2;
     end
