@@ -70,20 +70,32 @@ Targets not yet met or measured
        whole has not been run.
 
    * - ``ceu_lsu_l1`` at 3.0 ns with ideal clocks
-     - ``make synth-ceu_lsu_l1`` gives a worst slack of -182 ps with ideal
-       clocks (it meets the clock by the layout estimate, with 44 ps to
-       spare). The failing paths run from the operand registers of
-       ``ceu_lsu_gatom`` through ``ceu_lsu_atom_alu`` (the FP32 add of the
-       atomic ALU) to its result register, so they lie inside the ALU that
-       the SLM atomics share. Registering the ALU result was tried (the
-       channel now takes three cycles), and it left the ALU alone on the
-       path. Meeting the clock needs a pipelined atomic ALU or a two-cycle
-       path with its timing exception, neither of which is built. The
-       install path inside ``ceu_lsu_l1_array``, from the install line
-       register through the victim pick to the data RAM address, also fails
-       in some runs (318 ps short in ``make synth-ceu_lsu``). The fill stage
-       already gives it a register at its start, so the rest lies in the
-       arrays, which a pipelined victim pick there would fix.
+     - ``make synth-ceu_lsu_l1`` gives a worst slack of -206 ps with ideal
+       clocks (it meets the clock by the layout estimate, with 92 ps to
+       spare). The five failing endpoints are state registers of
+       ``ceu_lsu_wtab``, reached from ``ctx_state_reg`` through the drain
+       check of every table entry, and the path carries one unbuffered net
+       of fanout 41 that alone takes 864 ps. In three other runs during this
+       work the same path ranged from 20 ps to spare to 251 ps short, so it
+       moves with the synthesis draw, and it is not fixed yet. The atomic
+       ALU now adds in three stages and the L1 arrays write the data RAM a
+       cycle after the request, so the paths that failed before have 44 ps
+       (global atomic write-back) and more than 194 ps (every array
+       endpoint) to spare. Note that the synthesis spends any time that its
+       layout estimate leaves over on area, so a path that meets the
+       estimate closely can still miss with ideal clocks where it carries a
+       heavy net.
+   * - ``ceu_lsu`` at 3.0 ns with ideal clocks
+     - ``make synth-ceu_lsu`` gives a worst slack of -259 ps with ideal
+       clocks (14 ps to spare by the estimate). Every one of the 200 worst
+       endpoints (down to -2 ps) lies in ``ceu_lsu_slm``, on the write data
+       registers of the bank pass (``r_wdata_reg``, from the remaining
+       channel mask ``cur_remaining_reg``), or in the write table of the L1
+       (``after_reg``, -63 ps, from the lookup token). None lies in the
+       atomic ALU, the SLM's atomic unit, the global atomic unit or the L1
+       arrays, which were 311 to 377 ps short before. The same SLM path
+       fails in the SLM's own synthesis (``make synth-ceu_lsu_slm``, -317
+       ps). These paths are not fixed yet.
 
 Checks not yet run
 ------------------
@@ -135,7 +147,8 @@ Weaknesses
    * - Slow SLM instructions hold global ones
      - The address unit passes instructions on in order. When the SLM's
        queue is full, for example behind atomics of 16 channels on one word
-       (one channel per cycle), global instructions of every context wait
+       (one channel per cycle, or every three cycles for an FP32 add),
+       global instructions of every context wait
        behind it. ``mem-kill-slm`` saw at most 7 reads outstanding for that
        reason.
    * - SLM zeroing holds every context
@@ -183,25 +196,13 @@ Weaknesses
        the interface document (``launch-time``), but workgroups of many
        large warps still launch one warp after another.
    * - Thin timing margins
-     - By the synthesis estimate, ``ceu_lsu_slm`` has 8 ps, ``ceu_opcoll``
-       10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps,
-       ``ceu_arbiter`` 21 ps, ``ceu_lsu`` 38 ps, ``ceu_lsu_l1`` 44 ps and
-       ``ceu_c_top`` 50 ps.
-       With ideal clocks and unbuffered nets ``ceu_lsu_l1`` was 905 ps short
-       on the path from its response register through the miss table to the
-       data RAM address. After the fill stage and the input buffer it is
-       182 ps short (``make synth-ceu_lsu_l1``), and every failing endpoint
-       is the global atomic's result register, fed through
-       ``ceu_lsu_atom_alu`` from the operand registers of ``ceu_lsu_gatom``
-       (see the targets above). The worst path outside it has 48 ps to
-       spare. The install path inside ``ceu_lsu_l1_array`` (install line
-       register, victim pick, data RAM address) was 70 to 332 ps short in
-       four runs of intermediate versions and is not among the failing
-       paths of the last run. In the synthesis of the whole load-store unit
-       (``make synth-ceu_lsu``, worst -377 ps in the SLM's atomic unit) the
-       same install path is 318 ps short and the atomic ALU path 311 ps. ``ceu_g_top`` is 811 ps short on a
-       path from the message unit to a register bank, which no unit-by-unit
-       layout times.
+     - By the synthesis estimate, ``ceu_opcoll`` has 10 ps, ``ceu_simt``
+       13 ps, ``ceu_lsu`` 14 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps,
+       ``ceu_lsu_slm`` 19 ps, ``ceu_arbiter`` 21 ps and ``ceu_c_top`` 50 ps.
+       With ideal clocks and unbuffered nets ``ceu_lsu_l1`` and ``ceu_lsu``
+       still miss the clock (see the targets above). ``ceu_g_top`` is 811 ps
+       short on a path from the message unit to a register bank, which no
+       unit-by-unit layout times.
    * - RCP accuracy margin
      - The worst RCP error sampled is 0.74 to 0.86 ulp against the 1 ulp
        bound. It was sampled, not checked over every input.
