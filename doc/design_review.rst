@@ -3,9 +3,10 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan, and a second set of cases was found later
-by reading the plan. Each row gives the failing case, its severity, the fix
-now in the design or the reason for none, and the test or run that covers it.
-Tests are named as ``make test`` runs them.
+by reading the plan. Findings in the RTL and its synthesis are listed last.
+Each row gives the failing case, its severity, the fix now in the design or
+the reason for none, and the test or run that covers it. Tests are named as
+``make test`` runs them.
 
 Plan review
 -----------
@@ -160,8 +161,8 @@ Second review
        quantum.
      - ``drr-alternate`` and ``unit-arbiter-weights-a`` (two ports, alternating FFMA and IADD)
 
-Later changes
--------------
+Design findings
+---------------
 
 .. list-table::
    :header-rows: 1
@@ -181,11 +182,41 @@ Later changes
      - target miss
      - A fill stage a cycle after the response register, which reads the
        miss entry in the earlier cycle and adds a mark made there, a
-       two-request input buffer before the tag stage, and a registered
-       result in the global atomic's channel loop. The ordering document
+       two-request input buffer before the tag stage, an atomic ALU whose
+       FP32 add takes three stages, and a data RAM that the L1 arrays write
+       a cycle after the request. The ordering document
        says where the stage is and what keeps the rules. The miss table's
        match, free-entry pick and link stay in the lookup cycle, because no
        failing path runs through them after these changes.
      - ``make synth-ceu_lsu_l1`` (worst slack with ideal clocks -182 ps,
        all of it inside the atomic ALU, a known issue), ``make -C model
        pipe`` and ``pipe_fill_stage_mark``, and the load-store tests
+   * - D1
+     - A SAMPLE response is written to a register. In ``ceu_g_top`` the path
+       from the message unit's tag lookup through the register file's write
+       arbitration to the bank was 811 ps over the 3.0 ns period with ideal
+       clocks.
+     - target miss
+     - The message writer's bank, row, data, mask and valid come from
+       registers ahead of the write arbitration, loaded with the component
+       that is offered next, and the valid follows frees of the slot, so the
+       writes keep their cycles. Each single-port macro takes its own slice's
+       write enable, so that no write net loads all 32 macros of a bank.
+       The path now meets the period with 421 ps to spare, timed as the
+       known issues describe under "Paths between units with ideal clocks",
+       which also lists the paths between units still over it.
+     - ``make synth-ceu_g_top``, ``msg-sample``, ``msg-kill``,
+       ``unit-msg-random-a`` (a write abandoned by a slot free),
+       ``unit-msg-random-b``, ``unit-ram-macros``
+   * - D2
+     - The PDK's RAM macros drive read data only in the cycle after a read,
+       but the flop body of the RAM wrappers held it until the next read, so
+       every RTL test ran a behavior that the netlist does not have. A
+       reader that takes the data a cycle late would pass every test.
+     - data corruption
+     - The flop body gives X outside the cycle after a read in simulation,
+       and the macros have simulation models of their own. Every reader was
+       run that way, and none relied on held data.
+     - ``unit-ram`` and ``unit-ram-macros`` (both bodies against a reference
+       model), ``make test`` on the flop body, and ``make test-macros`` (the
+       top-level tests on the macro models)
