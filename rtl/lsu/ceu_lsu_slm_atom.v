@@ -75,6 +75,7 @@ module ceu_lsu_slm_atom (
   wire                       result_ready = !float_add || (wait_reg == 2'd2);
   wire                       apply = (phase_reg == PHASE_APPLY) && result_ready && queue_room;
   wire                       chains_done = (rest == {SLOTS * CHANS{1'b0}});
+  wire                       pass_free = (phase_reg == PHASE_IDLE) || (phase_reg == PHASE_WRITE);
 
   integer                    s;
   integer                    c;
@@ -125,9 +126,10 @@ module ceu_lsu_slm_atom (
     end
   end
 
-  // Take the pass
+  // Take the pass. The registers follow the inputs in every cycle in which
+  // a pass can start, so that the late start term drives no enable.
   always @(posedge clk) begin
-    if (start) begin
+    if (pass_free) begin
       used_reg  <= start_used;
       bank_reg  <= start_bank;
       row_reg   <= start_row;
@@ -201,7 +203,7 @@ module ceu_lsu_slm_atom (
   assign piece_ctx = ctx_reg;
   assign piece_last = last_reg && chains_done;
 
-  assign banks_free = (phase_reg == PHASE_IDLE) || (phase_reg == PHASE_WRITE);
+  assign banks_free = pass_free;
   assign write_valid = (phase_reg == PHASE_WRITE);
   assign slot_used = used_reg;
   assign slot_bank = bank_reg;
