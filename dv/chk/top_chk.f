@@ -17,5 +17,6 @@ dv/chk/ceu_lsu_l1_chk.sv
 dv/chk/ceu_lsu_l1_array_chk.sv
 dv/chk/ceu_lsu_axi_chk.sv
 dv/chk/ceu_lsu_slm_chk.sv
+dv/chk/ceu_lsu_slm_atom_chk.sv
 dv/chk/ceu_lsu_ret_chk.sv
 dv/chk/ceu_msg_chk.sv
