@@ -188,8 +188,8 @@ Design findings
        says where the stage is and what keeps the rules. The miss table's
        match, free-entry pick and link stay in the lookup cycle, because no
        failing path runs through them after these changes.
-     - ``make synth-ceu_lsu_l1`` (worst slack with ideal clocks -182 ps,
-       all of it inside the atomic ALU, a known issue), ``make -C model
+     - ``make synth-ceu_lsu_l1`` (worst slack with ideal clocks 111 ps, with
+       an unstable margin listed in the known issues), ``make -C model
        pipe`` and ``pipe_fill_stage_mark``, and the load-store tests
    * - D1
      - A SAMPLE response is written to a register. In ``ceu_g_top`` the path

@@ -69,33 +69,30 @@ Targets not yet met or measured
        crowded near its macros, and extraction stopped. ``make pnr`` as a
        whole has not been run.
 
-   * - ``ceu_lsu_l1`` at 3.0 ns with ideal clocks
-     - ``make synth-ceu_lsu_l1`` gives a worst slack of -206 ps with ideal
-       clocks (it meets the clock by the layout estimate, with 92 ps to
-       spare). The five failing endpoints are state registers of
-       ``ceu_lsu_wtab``, reached from ``ctx_state_reg`` through the drain
-       check of every table entry, and the path carries one unbuffered net
-       of fanout 41 that alone takes 864 ps. In three other runs during this
-       work the same path ranged from 20 ps to spare to 251 ps short, so it
-       moves with the synthesis draw, and it is not fixed yet. The atomic
-       ALU now adds in three stages and the L1 arrays write the data RAM a
-       cycle after the request, so the paths that failed before have 44 ps
-       (global atomic write-back) and more than 194 ps (every array
-       endpoint) to spare. Note that the synthesis spends any time that its
-       layout estimate leaves over on area, so a path that meets the
-       estimate closely can still miss with ideal clocks where it carries a
-       heavy net.
+   * - ``ceu_lsu_l1`` margin with ideal clocks
+     - The last run of ``make synth-ceu_lsu_l1`` meets 3.0 ns with ideal
+       clocks, with 111 ps to spare on the write-back of the global atomic's
+       FP32 add (60 ps by the layout estimate). The margin is not stable.
+       In four earlier runs of intermediate versions, the path from
+       ``ctx_state_reg`` through the drain check of ``ceu_lsu_wtab`` to its
+       state registers ranged from 20 ps to spare to 251 ps short, and in
+       the last run it has 194 ps to spare. It carries an unbuffered net of
+       fanout 41 that took 864 ps in one of those runs. The synthesis spends
+       any time that its layout estimate leaves over on area, so a path that
+       meets the estimate closely can miss with ideal clocks where it
+       carries a heavy net.
    * - ``ceu_lsu`` at 3.0 ns with ideal clocks
-     - ``make synth-ceu_lsu`` gives a worst slack of -259 ps with ideal
-       clocks (14 ps to spare by the estimate). Every one of the 200 worst
-       endpoints (down to -2 ps) lies in ``ceu_lsu_slm``, on the write data
-       registers of the bank pass (``r_wdata_reg``, from the remaining
-       channel mask ``cur_remaining_reg``), or in the write table of the L1
-       (``after_reg``, -63 ps, from the lookup token). None lies in the
-       atomic ALU, the SLM's atomic unit, the global atomic unit or the L1
-       arrays, which were 311 to 377 ps short before. The same SLM path
-       fails in the SLM's own synthesis (``make synth-ceu_lsu_slm``, -317
-       ps). These paths are not fixed yet.
+     - ``make synth-ceu_lsu`` gives a worst slack of -376 ps with ideal
+       clocks (22 ps to spare by the estimate). Every one of the 200 worst
+       endpoints (down to -152 ps) is a write data or write enable register
+       of the bank pass in ``ceu_lsu_slm`` (``r_wdata_reg``, ``r_we_reg``),
+       reached from the remaining channel mask ``cur_remaining_reg``. The
+       same path fails in the SLM's own synthesis (``make
+       synth-ceu_lsu_slm``, -240 ps). The atomic ALU, the SLM's atomic
+       unit, the global atomic unit and the L1 arrays, which were 311 to
+       377 ps short before, are not among those endpoints. Whether one of
+       them lies between -152 ps and 0 is not shown by the report. The SLM
+       path is not fixed yet.
 
 Checks not yet run
 ------------------
@@ -202,12 +199,12 @@ Weaknesses
        the interface document (``launch-time``), but workgroups of many
        large warps still launch one warp after another.
    * - Thin timing margins
-     - By the synthesis estimate, ``ceu_opcoll`` has 10 ps, ``ceu_simt``
-       13 ps, ``ceu_lsu`` 14 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps,
-       ``ceu_lsu_slm`` 19 ps, ``ceu_arbiter`` 21 ps and ``ceu_c_top`` 50 ps.
-       With ideal clocks and unbuffered nets ``ceu_lsu_l1`` and ``ceu_lsu``
-       still miss the clock (see the targets above). For ``ceu_g_top`` see
-       the next row.
+     - By the synthesis estimate, ``ceu_lsu_slm`` has 8 ps, ``ceu_opcoll``
+       10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps,
+       ``ceu_arbiter`` 21 ps, ``ceu_lsu`` 22 ps and ``ceu_c_top`` 50 ps.
+       With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
+       and ``ceu_lsu_l1`` meets it with an unstable margin (see the targets
+       above). For ``ceu_g_top`` see the next row.
    * - Paths between units with ideal clocks
      - ``make synth-ceu_g_top`` meets 3.0 ns by the layout estimate with
        40 ps to spare, but with ideal clocks and unbuffered nets its worst

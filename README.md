@@ -98,7 +98,7 @@ clock by the synthesis tool's layout estimate for every unit and both tops.
 | --- | --- | --- | --- | --- |
 | `ceu_g_top` | 815,643 | 148,259 | 281 | 77 ps |
 | `ceu_c_top` | 800,060 | 141,349 | 281 | 50 ps |
-| `ceu_lsu` | 379,495 | 72,803 | 119 | 14 ps (-259 ps with ideal clocks, `make synth-ceu_lsu`) |
+| `ceu_lsu` | 376,618 | 72,801 | 119 | 22 ps (-376 ps with ideal clocks, `make synth-ceu_lsu`) |
 | `ceu_msg` | 34,713 | 8,996 | 0 | 17 ps |
 
 The design has not been placed and routed as a whole; see
