@@ -96,7 +96,7 @@ clock by the synthesis tool's layout estimate for every unit and both tops.
 
 | Block | Cells | Registers | RAM macros | Slack |
 | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 815,643 | 148,259 | 281 | 77 ps |
+| `ceu_g_top` | 813,794 | 148,799 | 281 | 40 ps |
 | `ceu_c_top` | 800,060 | 141,349 | 281 | 50 ps |
 | `ceu_lsu` | 376,618 | 72,801 | 119 | 22 ps (-376 ps with ideal clocks, `make synth-ceu_lsu`) |
 | `ceu_msg` | 34,713 | 8,996 | 0 | 17 ps |
