@@ -183,13 +183,14 @@ Code review
      - target miss
      - A fill stage a cycle after the response register, which reads the
        miss entry in the earlier cycle and adds a mark made there, a
-       two-request input buffer before the tag stage, and a registered
-       result in the global atomic's channel loop. The ordering document
+       two-request input buffer before the tag stage, an atomic ALU whose
+       FP32 add takes three stages, and a data RAM that the L1 arrays write
+       a cycle after the request. The ordering document
        says where the stage is and what keeps the rules. The miss table's
        match, free-entry pick and link stay in the lookup cycle, because no
        failing path runs through them after these changes.
-     - ``make synth-ceu_lsu_l1`` (worst slack with ideal clocks -182 ps,
-       all of it inside the atomic ALU, a known issue), ``make -C model
+     - ``make synth-ceu_lsu_l1`` (worst slack with ideal clocks 111 ps, with
+       an unstable margin listed in the known issues), ``make -C model
        pipe`` and ``pipe_fill_stage_mark``,
        ``unit-lsu-pipe_fill_stage_mark``, and the load-store tests
    * - T2

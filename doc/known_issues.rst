@@ -34,21 +34,30 @@ Targets not yet met or measured
        crowded near its macros, and extraction stopped. ``make pnr`` as a
        whole has not been run.
 
-   * - ``ceu_lsu_l1`` at 3.0 ns with ideal clocks
-     - ``make synth-ceu_lsu_l1`` gives a worst slack of -182 ps with ideal
-       clocks (it meets the clock by the layout estimate, with 44 ps to
-       spare). The failing paths run from the operand registers of
-       ``ceu_lsu_gatom`` through ``ceu_lsu_atom_alu`` (the FP32 add of the
-       atomic ALU) to its result register, so they lie inside the ALU that
-       the SLM atomics share. Registering the ALU result was tried (the
-       channel now takes three cycles), and it left the ALU alone on the
-       path. Meeting the clock needs a pipelined atomic ALU or a two-cycle
-       path with its timing exception, neither of which is built. The
-       install path inside ``ceu_lsu_l1_array``, from the install line
-       register through the victim pick to the data RAM address, also fails
-       in some runs (318 ps short in ``make synth-ceu_lsu``). The fill stage
-       already gives it a register at its start, so the rest lies in the
-       arrays, which a pipelined victim pick there would fix.
+   * - ``ceu_lsu_l1`` margin with ideal clocks
+     - The last run of ``make synth-ceu_lsu_l1`` meets 3.0 ns with ideal
+       clocks, with 111 ps to spare on the write-back of the global atomic's
+       FP32 add (60 ps by the layout estimate). The margin is not stable.
+       In four earlier runs of intermediate versions, the path from
+       ``ctx_state_reg`` through the drain check of ``ceu_lsu_wtab`` to its
+       state registers ranged from 20 ps to spare to 251 ps short, and in
+       the last run it has 194 ps to spare. It carries an unbuffered net of
+       fanout 41 that took 864 ps in one of those runs. The synthesis spends
+       any time that its layout estimate leaves over on area, so a path that
+       meets the estimate closely can miss with ideal clocks where it
+       carries a heavy net.
+   * - ``ceu_lsu`` at 3.0 ns with ideal clocks
+     - ``make synth-ceu_lsu`` gives a worst slack of -376 ps with ideal
+       clocks (22 ps to spare by the estimate). Every one of the 200 worst
+       endpoints (down to -152 ps) is a write data or write enable register
+       of the bank pass in ``ceu_lsu_slm`` (``r_wdata_reg``, ``r_we_reg``),
+       reached from the remaining channel mask ``cur_remaining_reg``. The
+       same path fails in the SLM's own synthesis (``make
+       synth-ceu_lsu_slm``, -240 ps). The atomic ALU, the SLM's atomic
+       unit, the global atomic unit and the L1 arrays, which were 311 to
+       377 ps short before, are not among those endpoints. Whether one of
+       them lies between -152 ps and 0 is not shown by the report. The SLM
+       path is not fixed yet.
 
 Checks not yet run
 ------------------
@@ -168,21 +177,10 @@ Weaknesses
    * - Thin timing margins
      - By the synthesis estimate, ``ceu_lsu_slm`` has 8 ps, ``ceu_opcoll``
        10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps,
-       ``ceu_arbiter`` 21 ps, ``ceu_lsu`` 38 ps, ``ceu_lsu_l1`` 44 ps and
-       ``ceu_c_top`` 50 ps.
-       With ideal clocks and unbuffered nets ``ceu_lsu_l1`` was 905 ps short
-       on the path from its response register through the miss table to the
-       data RAM address. After the fill stage and the input buffer it is
-       182 ps short (``make synth-ceu_lsu_l1``), and every failing endpoint
-       is the global atomic's result register, fed through
-       ``ceu_lsu_atom_alu`` from the operand registers of ``ceu_lsu_gatom``
-       (see the targets above). The worst path outside it has 48 ps to
-       spare. The install path inside ``ceu_lsu_l1_array`` (install line
-       register, victim pick, data RAM address) was 70 to 332 ps short in
-       four runs of intermediate versions and is not among the failing
-       paths of the last run. In the synthesis of the whole load-store unit
-       (``make synth-ceu_lsu``, worst -377 ps in the SLM's atomic unit) the
-       same install path is 318 ps short and the atomic ALU path 311 ps.
+       ``ceu_arbiter`` 21 ps, ``ceu_lsu`` 22 ps and ``ceu_c_top`` 50 ps.
+       With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
+       and ``ceu_lsu_l1`` meets it with an unstable margin (see the targets
+       above). For ``ceu_g_top`` see the next row.
    * - Paths between units with ideal clocks
      - ``make synth-ceu_g_top`` meets 3.0 ns by the layout estimate with
        40 ps to spare, but with ideal clocks and unbuffered nets its worst

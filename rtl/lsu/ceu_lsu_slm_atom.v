@@ -60,16 +60,22 @@ module ceu_lsu_slm_atom (
   reg     [ `CEU_ITAB_W-1:0] itab_reg;
   reg     [  `CEU_CTX_W-1:0] ctx_reg;
   reg                        last_reg;
+  reg     [             1:0] wait_reg;
 
   wire    [SLOTS*WORD_W-1:0] alu_new;
   reg     [ SLOTS*CHANS-1:0] current;
   reg     [ SLOTS*CHANS-1:0] rest;
   reg     [ SLOTS*CHANS-1:0] following;
+  reg     [SLOTS*WORD_W-1:0] current_src1;
+  reg     [SLOTS*WORD_W-1:0] current_src2;
   reg     [SLOTS*WORD_W-1:0] following_src1;
   reg     [SLOTS*WORD_W-1:0] following_src2;
 
-  wire                       apply = (phase_reg == PHASE_APPLY) && queue_room;
+  wire                       float_add = (func_reg == `CEU_ATOM_FADD);
+  wire                       result_ready = !float_add || (wait_reg == 2'd2);
+  wire                       apply = (phase_reg == PHASE_APPLY) && result_ready && queue_room;
   wire                       chains_done = (rest == {SLOTS * CHANS{1'b0}});
+  wire                       pass_free = (phase_reg == PHASE_IDLE) || (phase_reg == PHASE_WRITE);
 
   integer                    s;
   integer                    c;
@@ -80,9 +86,15 @@ module ceu_lsu_slm_atom (
       current[s*CHANS+:CHANS] = chain_reg[s*CHANS+:CHANS] & (~chain_reg[s*CHANS+:CHANS] + 1'b1);
       rest[s*CHANS+:CHANS] = chain_reg[s*CHANS+:CHANS] & ~current[s*CHANS+:CHANS];
       following[s*CHANS+:CHANS] = rest[s*CHANS+:CHANS] & (~rest[s*CHANS+:CHANS] + 1'b1);
+      current_src1[s*WORD_W+:WORD_W] = {WORD_W{1'b0}};
+      current_src2[s*WORD_W+:WORD_W] = {WORD_W{1'b0}};
       following_src1[s*WORD_W+:WORD_W] = {WORD_W{1'b0}};
       following_src2[s*WORD_W+:WORD_W] = {WORD_W{1'b0}};
       for (c = 0; c < CHANS; c = c + 1) begin
+        if (current[s*CHANS+c]) begin
+          current_src1[s*WORD_W+:WORD_W] = src1_reg[c*WORD_W+:WORD_W];
+          current_src2[s*WORD_W+:WORD_W] = src2_reg[c*WORD_W+:WORD_W];
+        end
         if (following[s*CHANS+c]) begin
           following_src1[s*WORD_W+:WORD_W] = src1_reg[c*WORD_W+:WORD_W];
           following_src2[s*WORD_W+:WORD_W] = src2_reg[c*WORD_W+:WORD_W];
@@ -91,11 +103,20 @@ module ceu_lsu_slm_atom (
     end
   end
 
-  // Step through the phases. An apply waits for room in the piece queue.
+  // Step through the phases. An apply waits for room in the piece queue,
+  // and for an FP32 add also two cycles for the ALU result, because the
+  // next channel on a word takes that result as its old value.
   always @(posedge clk) begin
     if (!rst_n) begin
       phase_reg <= PHASE_IDLE;
+      wait_reg  <= 2'd0;
     end else begin
+      if ((phase_reg != PHASE_APPLY) || apply) begin
+        wait_reg <= 2'd0;
+      end else if (!result_ready) begin
+        wait_reg <= wait_reg + 2'd1;
+      end
+
       case (phase_reg)
         PHASE_READ: phase_reg <= PHASE_LATCH;
         PHASE_LATCH: phase_reg <= PHASE_APPLY;
@@ -105,9 +126,10 @@ module ceu_lsu_slm_atom (
     end
   end
 
-  // Take the pass and the first sources of each chain
+  // Take the pass. The registers follow the inputs in every cycle in which
+  // a pass can start, so that the late start term drives no enable.
   always @(posedge clk) begin
-    if (start) begin
+    if (pass_free) begin
       used_reg  <= start_used;
       bank_reg  <= start_bank;
       row_reg   <= start_row;
@@ -118,19 +140,19 @@ module ceu_lsu_slm_atom (
       itab_reg  <= start_itab;
       ctx_reg   <= start_ctx;
       last_reg  <= start_last;
-      for (s = 0; s < SLOTS; s = s + 1) begin
-        next_src1_reg[s*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
-        next_src2_reg[s*WORD_W+:WORD_W] <= {WORD_W{1'b0}};
-        for (c = 0; c < CHANS; c = c + 1) begin
-          if (start_chain[s*CHANS+c] && !(|(start_chain[s*CHANS+:CHANS] & ((16'd1 << c) - 16'd1))))
-          begin
-            next_src1_reg[s*WORD_W+:WORD_W] <= start_src1[c*WORD_W+:WORD_W];
-            next_src2_reg[s*WORD_W+:WORD_W] <= start_src2[c*WORD_W+:WORD_W];
-          end
-        end
-      end
     end else if (apply) begin
       chain_reg <= rest;
+    end
+  end
+
+  // Pick the first sources of each chain in the read phase, from registers,
+  // because the chains and the start arrive late from the bank check. No
+  // pass starts in the read or apply phase.
+  always @(posedge clk) begin
+    if (phase_reg == PHASE_READ) begin
+      next_src1_reg <= current_src1;
+      next_src2_reg <= current_src2;
+    end else if (apply) begin
       next_src1_reg <= following_src1;
       next_src2_reg <= following_src2;
     end
@@ -152,6 +174,7 @@ module ceu_lsu_slm_atom (
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_alu
       ceu_lsu_atom_alu u_alu (
+          .clk      (clk),
           .func     (func_reg),
           .old_value(value_reg[g*WORD_W+:WORD_W]),
           .src1     (next_src1_reg[g*WORD_W+:WORD_W]),
@@ -180,7 +203,7 @@ module ceu_lsu_slm_atom (
   assign piece_ctx = ctx_reg;
   assign piece_last = last_reg && chains_done;
 
-  assign banks_free = (phase_reg == PHASE_IDLE) || (phase_reg == PHASE_WRITE);
+  assign banks_free = pass_free;
   assign write_valid = (phase_reg == PHASE_WRITE);
   assign slot_used = used_reg;
   assign slot_bank = bank_reg;
