@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# Routed netlist against RTL with eqcheck
+
+set -euo pipefail
+
+if [ $# -lt 4 ]; then
+  echo "usage: tools/equiv.sh BLOCK TOP NETLIST WORK_DIR [-G p=v] [-f list] .." >&2
+  exit 2
+fi
+block="$1" top="$2" netlist="$3" work="$4"
+shift 4
+lib_dir="${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM"
+macros=(fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64)
+cell_libs=(asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+[ -f "$netlist" ] || { echo "FAIL $block equivalence: no netlist $netlist"; exit 1; }
+
+# Inputs one folder below the folder the checker runs in, which must be no link
+rm -rf "$work"
+mkdir -p "$work/in"
+work="$(cd "$work" && pwd -P)"
+cp "$netlist" "$work/in/net.v"
+
+# Write the reference with the macros as black boxes, as synthesis reads the RTL
+macro_libs=()
+for macro in "${macros[@]}"; do
+  macro_libs+=(--lib "$lib_dir/$macro.lib")
+done
+echo "equiv: $block reference"
+if ! gatesyn ref --top "$top" -D CEU_RAM_MACROS "${macro_libs[@]}" --ignore-assertions \
+  --findings "$work/in/findings.txt" -o "$work/in/ref.v" "$@" > "$work/ref.log" 2>&1; then
+  tail -5 "$work/ref.log"
+  echo "FAIL $block equivalence: reference not written"
+  exit 1
+fi
+
+# The golden's unknowns are free, so list any that the findings name
+if grep -E '^(x|z|undriven|full_case|parallel_case|latch|stop) ' "$work/in/findings.txt" > "$work/unknowns.txt"; then
+  echo "equiv: $block reference findings:"
+  head -20 "$work/unknowns.txt"
+fi
+
+# Job: every library, both designs' macros as the same boxes, one clock
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
+  printf "liberty_files: ["
+  separator=""
+  for lib in "${cell_libs[@]}"; do
+    printf "%s'%s'" "$separator" "$lib_dir/$lib"
+    separator=", "
+  done
+  for macro in "${macros[@]}"; do
+    printf ", '%s'" "$lib_dir/$macro.lib"
+  done
+  echo "]"
+  echo "ignored_cells: ['TAPCELL_ASAP7_75t_R', 'FILLERxp5_ASAP7_75t_R', 'FILLER_ASAP7_75t_R', 'DECAPx1_ASAP7_75t_R', 'DECAPx2_ASAP7_75t_R', 'DECAPx4_ASAP7_75t_R', 'DECAPx6_ASAP7_75t_R', 'DECAPx10_ASAP7_75t_R']"
+  echo "mode: replace"
+  echo "golden_x: free"
+  echo "coarse_cells: true"
+  echo "clock: ['clk']"
+  echo "budget_wall_s: ${EQUIV_WALL_S:-1800}"
+  echo "threads: ${EQUIV_THREADS:-2}"
+  echo "report_json: 'report.json'"
+} > "$work/job.yaml"
+
+# Only exit 0 passes; 2 is no answer and fails as well
+echo "equiv: $block proving"
+status=0
+(cd "$work" && eqcheck --config job.yaml > eqcheck.log 2>&1) || status=$?
+verdict="$(grep -o 'Verdict: [A-Z-]*' "$work/eqcheck.log" | tail -1 | sed 's/Verdict: //')"
+if [ "$status" -eq 0 ]; then
+  echo "PASS $block equivalence: ${verdict:-no verdict line}"
+else
+  grep 'Verdict:' "$work/eqcheck.log" | tail -1 | cut -c1-300 || true
+  echo "FAIL $block equivalence: exit $status ${verdict:-no verdict line}"
+  exit 1
+fi
