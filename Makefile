@@ -273,17 +273,38 @@ synth-ceu_c_top:
 synth-%:
 	$(call synth_run,$*,$*,-reset rst_n -f rtl/ceu_g.f)
 
+# Layout of every block, then the equivalence of each routed netlist and the
+# gate-level tests; every block must leave a PASS line of each kind
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	@rm -f $(BUILD)/pnr/summary.txt
 	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_BLOCKS))
-	@cat $(BUILD)/pnr/summary.txt; ! grep -q '^FAIL' $(BUILD)/pnr/summary.txt
+	-@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_BLOCKS))
+	-@$(MAKE) --no-print-directory -k gate-sim
+	@echo "pnr: summary"; cat $(BUILD)/pnr/summary.txt
+	@missing=0; for block in $(PNR_BLOCKS); do \
+	  grep -q "^PASS $$block:" $(BUILD)/pnr/summary.txt || { echo "pnr: $$block has no passing layout"; missing=1; }; \
+	  grep -q "^PASS $$block equivalence" $(BUILD)/pnr/summary.txt || { echo "pnr: $$block has no passing equivalence"; missing=1; }; \
+	done; \
+	for top in $(GATE_TESTS); do \
+	  grep -q "^PASS gate-$$top" $(BUILD)/pnr/summary.txt || { echo "pnr: gate-$$top did not pass"; missing=1; }; \
+	done; \
+	test $$missing = 0 && ! grep -q '^FAIL' $(BUILD)/pnr/summary.txt
 
 pnr-ceu_fpu_%: synth-ceu_fpu_%
 	$(call pnr_run,ceu_fpu_$*,ceu_fpu)
 
 pnr-%: synth-%
 	$(call pnr_run,$*,$*)
+
+equiv-ceu_fpu_g:
+	$(call equiv_run,ceu_fpu_g,ceu_fpu,-G VARIANT=0 -f rtl/ceu_g.f)
+
+equiv-ceu_fpu_c:
+	$(call equiv_run,ceu_fpu_c,ceu_fpu,-G VARIANT=1 -f rtl/ceu_c.f)
+
+equiv-%:
+	$(call equiv_run,$*,$*,-f rtl/ceu_g.f)
 
 formal-mutants:
 	@CHECK_KIND=tool $(RUN) formal-mutants $(LOGS) formal/mutants/run.sh $(BUILD)/formal/mutants

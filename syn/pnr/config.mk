@@ -21,7 +21,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 CEU_MACROS = fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(CEU_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CEU_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Macro channels
+# A 2 um halo packed the hold buffers and pin wires of macro-heavy units into
+# the gaps beside the macro pins, so the halo is wider to give them rows.
+export MACRO_PLACE_HALO = 8 8
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
@@ -32,3 +35,6 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
+
+# Hold repair keeps a margin for the change from estimated to extracted wires
+export HOLD_SLACK_MARGIN = 20
