@@ -47,3 +47,6 @@ define equiv_run
 	@$(EQUIV_SCRIPT) $(1) $(2) $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v \
 	  $(BUILD)/equiv/$(1) $(3) | tee -a $(PNR_SUMMARY); exit $${PIPESTATUS[0]}
 endef
+
+# Gate-level simulation: the kit's cell models without their timing
+SIM_GATE_FLAGS := -nospecify
