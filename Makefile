@@ -54,7 +54,7 @@ RANDINIT_TESTS := rand-arith-randinit rand-ctrl-randinit reset-randinit
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_TESTS)
 
-.PHONY: all ci lint elab test test-one build-check synth pnr model formal formal-run mutants clean results-clear summary rf-fault
+.PHONY: all ci lint elab test test-one build-check synth pnr gate-sim model formal formal-run mutants clean results-clear summary rf-fault
 
 all: lint test elab
 
@@ -255,6 +255,9 @@ SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PART
 PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
   ceu_fpu_g ceu_fpu_c
 
+# Gate-level tests of the synthesized tops, one per variant
+GATE_TESTS := g c
+
 synth:
 	@mkdir -p $(BUILD)/syn
 	@rm -f $(BUILD)/syn/summary.txt
@@ -305,6 +308,27 @@ equiv-ceu_fpu_c:
 
 equiv-%:
 	$(call equiv_run,$*,$*,-f rtl/ceu_g.f)
+
+# Gate-level test of each synthesized top, with the kit's cell models and the
+# project's macro models, started from unknown state
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+
+gate-sim: $(addprefix gate-sim-,$(GATE_TESTS))
+
+gate-sim-%:
+	@mkdir -p $(BUILD)/gate $(BUILD)/pnr
+	@test -f $(BUILD)/syn/$(TOP_$*)/$(TOP_$*).v || \
+	  { echo "FAIL gate-$*: no netlist of $(TOP_$*), run make synth-$(TOP_$*)" | tee -a $(PNR_SUMMARY); exit 1; }
+	@echo "gate: $(TOP_$*) netlist in the simulator"
+	@if $(SIM) $(SIM_FLAGS) $(SIM_GATE_FLAGS) -f dv/gate/gate_tb.f $(if $(filter c,$*),+define+CEU_TB_C) \
+	  -f dv/macros/macros.f $(GATE_CELLS) $(BUILD)/syn/$(TOP_$*)/$(TOP_$*).v \
+	  --top tb_gate --seed $(call seed,gate-smoke) > $(BUILD)/gate/$*.log 2>&1; then \
+	  echo "PASS gate-$*: $$(grep -h '^gate: [0-9]* passed' $(BUILD)/gate/$*.log)" | tee -a $(PNR_SUMMARY); \
+	else \
+	  grep -h -E '^(ERROR|FATAL|gate:)' $(BUILD)/gate/$*.log | tail -8; \
+	  echo "FAIL gate-$*: see $(BUILD)/gate/$*.log" | tee -a $(PNR_SUMMARY); exit 1; \
+	fi
 
 formal-mutants:
 	@CHECK_KIND=tool $(RUN) formal-mutants $(LOGS) formal/mutants/run.sh $(BUILD)/formal/mutants

@@ -1,0 +1,288 @@
+// Gate-level test of a synthesized top
+
+`include "ceu_defs.vh"
+
+`ifdef CEU_TB_C
+`define CEU_GATE_DUT ceu_c_top
+`else
+`define CEU_GATE_DUT ceu_g_top
+`endif
+
+module tb_gate;
+
+  import ceu_model_pkg::*;
+  import ceu_tb_pkg::*;
+
+  localparam int RESET_CYCLES = 20;
+  localparam int WAIT_CYCLES = 200000;
+  localparam logic [31:0] PRESET_WORD = 32'hDEAD_0000;
+
+  logic clk = 1'b0;
+
+  // Run the core clock at 333 MHz
+  always #1.5 clk = ~clk;
+
+  ceu_ctl_if ctl (.clk(clk));
+  ceu_stream_if dispatch (.clk(clk));
+  ceu_stream_if done (.clk(clk));
+  ceu_apb_if apb (.clk(clk));
+  ceu_axi_if ifetch (.clk(clk));
+  ceu_axi_if mem (.clk(clk));
+  ceu_stream_if sampler_req (.clk(clk));
+  ceu_stream_if sampler_rsp (.clk(clk));
+  ceu_stream_if rt (.clk(clk));
+
+  logic irq;
+  logic [`CEU_CONTEXTS*5-1:0] headroom_warps;
+  logic [`CEU_CONTEXTS*9-1:0] headroom_blocks;
+
+  `CEU_GATE_DUT u_dut (
+      .clk                 (clk),
+      .rst_n               (ctl.rst_n),
+      .s_dispatch_tvalid   (dispatch.tvalid),
+      .s_dispatch_tready   (dispatch.tready),
+      .s_dispatch_tdata    (dispatch.tdata[127:0]),
+      .s_dispatch_tlast    (dispatch.tlast),
+      .m_done_tvalid       (done.tvalid),
+      .m_done_tready       (done.tready),
+      .m_done_tdata        (done.tdata[31:0]),
+      .m_axi_ifetch_arvalid(ifetch.arvalid),
+      .m_axi_ifetch_arready(ifetch.arready),
+      .m_axi_ifetch_arid   (ifetch.arid[`CEU_IF_ID_W-1:0]),
+      .m_axi_ifetch_araddr (ifetch.araddr),
+      .m_axi_ifetch_arlen  (ifetch.arlen),
+      .m_axi_ifetch_arsize (ifetch.arsize),
+      .m_axi_ifetch_arburst(ifetch.arburst),
+      .m_axi_ifetch_arlock (ifetch.arlock),
+      .m_axi_ifetch_arcache(),
+      .m_axi_ifetch_arprot (),
+      .m_axi_ifetch_arqos  (),
+      .m_axi_ifetch_aruser (ifetch.aruser),
+      .m_axi_ifetch_rvalid (ifetch.rvalid),
+      .m_axi_ifetch_rready (ifetch.rready),
+      .m_axi_ifetch_rid    (ifetch.rid[`CEU_IF_ID_W-1:0]),
+      .m_axi_ifetch_rdata  (ifetch.rdata[`CEU_IF_DATA_W-1:0]),
+      .m_axi_ifetch_rresp  (ifetch.rresp),
+      .m_axi_ifetch_rlast  (ifetch.rlast),
+      .m_axi_mem_awvalid   (mem.awvalid),
+      .m_axi_mem_awready   (mem.awready),
+      .m_axi_mem_awid      (mem.awid),
+      .m_axi_mem_awaddr    (mem.awaddr),
+      .m_axi_mem_awlen     (mem.awlen),
+      .m_axi_mem_awsize    (mem.awsize),
+      .m_axi_mem_awburst   (mem.awburst),
+      .m_axi_mem_awlock    (mem.awlock),
+      .m_axi_mem_awcache   (),
+      .m_axi_mem_awprot    (),
+      .m_axi_mem_awqos     (),
+      .m_axi_mem_awuser    (mem.awuser),
+      .m_axi_mem_wvalid    (mem.wvalid),
+      .m_axi_mem_wready    (mem.wready),
+      .m_axi_mem_wdata     (mem.wdata),
+      .m_axi_mem_wstrb     (mem.wstrb),
+      .m_axi_mem_wlast     (mem.wlast),
+      .m_axi_mem_bvalid    (mem.bvalid),
+      .m_axi_mem_bready    (mem.bready),
+      .m_axi_mem_bid       (mem.bid),
+      .m_axi_mem_bresp     (mem.bresp),
+      .m_axi_mem_arvalid   (mem.arvalid),
+      .m_axi_mem_arready   (mem.arready),
+      .m_axi_mem_arid      (mem.arid),
+      .m_axi_mem_araddr    (mem.araddr),
+      .m_axi_mem_arlen     (mem.arlen),
+      .m_axi_mem_arsize    (mem.arsize),
+      .m_axi_mem_arburst   (mem.arburst),
+      .m_axi_mem_arlock    (mem.arlock),
+      .m_axi_mem_arcache   (),
+      .m_axi_mem_arprot    (),
+      .m_axi_mem_arqos     (),
+      .m_axi_mem_aruser    (mem.aruser),
+      .m_axi_mem_rvalid    (mem.rvalid),
+      .m_axi_mem_rready    (mem.rready),
+      .m_axi_mem_rid       (mem.rid),
+      .m_axi_mem_rdata     (mem.rdata),
+      .m_axi_mem_rresp     (mem.rresp),
+      .m_axi_mem_rlast     (mem.rlast),
+      .s_apb_psel          (apb.psel),
+      .s_apb_penable       (apb.penable),
+      .s_apb_pwrite        (apb.pwrite),
+      .s_apb_paddr         (apb.paddr),
+      .s_apb_pwdata        (apb.pwdata),
+      .s_apb_pstrb         (apb.pstrb),
+      .s_apb_pprot         (apb.pprot),
+      .s_apb_prdata        (apb.prdata),
+      .s_apb_pready        (apb.pready),
+      .s_apb_pslverr       (apb.pslverr),
+      .irq                 (irq),
+      .ctx_headroom_warps  (headroom_warps),
+      .ctx_headroom_blocks (headroom_blocks)
+`ifndef CEU_TB_C,
+      .m_sampler_req_tvalid(sampler_req.tvalid),
+      .m_sampler_req_tready(sampler_req.tready),
+      .m_sampler_req_tdata (sampler_req.tdata),
+      .m_sampler_req_tlast (sampler_req.tlast),
+      .s_sampler_rsp_tvalid(sampler_rsp.tvalid),
+      .s_sampler_rsp_tready(sampler_rsp.tready),
+      .s_sampler_rsp_tdata (sampler_rsp.tdata),
+      .s_sampler_rsp_tlast (sampler_rsp.tlast),
+      .m_rt_tvalid         (rt.tvalid),
+      .m_rt_tready         (rt.tready),
+      .m_rt_tdata          (rt.tdata),
+      .m_rt_tlast          (rt.tlast)
+`endif
+  );
+
+  // Upper bits of the shared interfaces are unused by the narrower ports
+  assign ifetch.arid[3:`CEU_IF_ID_W] = '0;
+  assign done.tdata[255:32] = '0;
+
+  // Count cycles for the agents
+  always @(posedge clk) ceu_obs::cycle++;
+
+  // Control outputs: every valid, ready, interrupt and completion strobe
+  wire [11:0] core_controls = {
+    dispatch.tready,
+    done.tvalid,
+    ifetch.arvalid,
+    ifetch.rready,
+    mem.awvalid,
+    mem.wvalid,
+    mem.bready,
+    mem.arvalid,
+    mem.rready,
+    apb.pready,
+    apb.pslverr,
+    irq
+  };
+`ifdef CEU_TB_C
+  wire [11:0] controls = core_controls;
+`else
+  wire [14:0] controls = {core_controls, sampler_req.tvalid, sampler_rsp.tready, rt.tvalid};
+`endif
+
+  // Fail on an unknown control output in any cycle after reset
+  bit after_reset = 0;
+  int unknown_cycles = 0;
+  always @(posedge clk) begin
+    if (after_reset && $isunknown(controls)) begin
+      unknown_cycles++;
+      if (unknown_cycles <= 10)
+        ceu_obs::error($sformatf("control outputs unknown after reset: %b", controls));
+    end
+  end
+
+  // Program: channel index and a product, stored per channel
+  function automatic ceu_prog store_program(ceu_env env);
+    ceu_prog prog = env.new_program();
+    void'(prog.add(ceu_prog::s2r(1, `CEU_S2R_CHANNEL)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 5, 1, 7)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_I2F, 2, 1)));
+    void'(prog.add(ceu_prog::mov_imm(3, ceu_fp::from_real(1.5))));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_FFMA, 4, 2, 3, 2)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_SHL, 6, 1, 2)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_IADD, 6, 6, 0)));
+    void'(prog.add(ceu_prog::st(6, 0, 5, `CEU_SIZE_B32)));
+    void'(prog.add(ceu_prog::st(6, 64, 4, `CEU_SIZE_B32)));
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    return prog;
+  endfunction
+
+  initial begin
+    ceu_env env;
+    ceu_prog prog;
+    ceu_warp_packet packets[$];
+    logic [15:0] masks[2] = '{16'hFFFF, 16'hA5C3};
+    logic [1:0] modes[2] = '{`CEU_MODE_OFF, (`CEU_MODE_SCC)};
+    logic [31:0] bases[$];
+    logic [31:0] beat;
+    logic [31:0] base;
+    logic [31:0] sum;
+    logic [31:0] product;
+    ceu_warp_packet p;
+    int unsigned tag;
+    bit seen[int unsigned];
+    int waited = 0;
+
+    ceu_rand::seed_name("gate-smoke");
+`ifdef CEU_TB_C
+    env = new(dispatch, done, apb, ifetch, mem, ctl, 1'b1);
+`else
+    env = new(dispatch, done, apb, ifetch, mem, ctl, 1'b0);
+`endif
+    ceu_msg_agents::attach(sampler_req, sampler_rsp, rt, ctl);
+    env.dispatch.gap_percent = 0;
+    env.done.stall_percent = 0;
+
+    // Reset from unknown state, then check the control outputs every cycle
+    $display("gate: reset for %0d cycles", RESET_CYCLES);
+    env.reset(RESET_CYCLES);
+    after_reset = 1;
+    env.ifetch.run(0);
+    env.mem.run(1);
+    fork
+      env.done.run();
+    join_none
+
+    // Enable one context and load the program
+    $display("gate: enabling context 0");
+    env.apb.enable_context(0, 16, 256, 1);
+    prog = store_program(env);
+    void'(env.load(prog));
+
+    // One full and one partial warp in each compaction mode
+    foreach (modes[m]) begin
+      env.apb.set_mode(modes[m]);
+      foreach (masks[w]) begin
+        base = 32'h1000_0000 + 32'h1000 * (2 * m + w);
+        p = env.packet(0, prog.base, masks[w], 1, 1);
+        for (int c = 0; c < 16; c++) begin
+          p.payload[0][c] = base;
+          env.mem.write_word(base + 4 * c, PRESET_WORD | c);
+          env.mem.write_word(base + 64 + 4 * c, PRESET_WORD | c);
+        end
+        bases.push_back(base);
+        packets.push_back(p);
+        $display("gate: warp tag %0d, mask %h, mode %0d", p.tag, p.mask, modes[m]);
+        env.dispatch.send(p);
+      end
+    end
+
+    // Wait for a completion beat of every warp
+    while (seen.num() < packets.size() && waited < WAIT_CYCLES) begin
+      @(posedge clk);
+      waited++;
+      while (env.done.beats.try_get(beat)) begin
+        tag = beat[`CEU_DONE_TAG];
+        ceu_obs::check(!seen.exists(tag), $sformatf("second completion beat %h", beat));
+        seen[tag] = 1;
+        ceu_obs::check(beat[`CEU_DONE_STATUS] == `CEU_DONE_OK && beat[`CEU_DONE_CTX] == 0 &&
+                       beat[`CEU_DONE_RSVD] == 0, $sformatf("completion beat %h", beat));
+      end
+    end
+    ceu_obs::check(seen.num() == packets.size(), $sformatf(
+                   "%0d of %0d completion beats after %0d cycles", seen.num(), packets.size(), waited
+                   ));
+    repeat (2000) @(posedge clk);
+    ceu_obs::check(env.mem.outstanding() == 0, "memory transactions still outstanding");
+
+    // Compare the stored words with the arithmetic done here
+    foreach (packets[i]) begin
+      foreach (packets[i].payload[0][c]) begin
+        sum = packets[i].mask[c] ? 32'(c + 7) : (PRESET_WORD | c);
+        product = packets[i].mask[c] ? ceu_fp::from_real(2.5 * c) : (PRESET_WORD | c);
+        ceu_obs::check(env.mem.read_word(bases[i] + 4 * c) === sum, $sformatf(
+                       "warp %0d channel %0d: sum %h, expected %h", i, c,
+                       env.mem.read_word(bases[i] + 4 * c), sum));
+        ceu_obs::check(env.mem.read_word(bases[i] + 64 + 4 * c) === product, $sformatf(
+                       "warp %0d channel %0d: product %h, expected %h", i, c,
+                       env.mem.read_word(bases[i] + 64 + 4 * c), product));
+      end
+    end
+
+    $display("gate: %0d cycles with unknown control outputs after reset", unknown_cycles);
+    $display("gate: %0d passed, %0d failed", ceu_obs::checks - ceu_obs::errors, ceu_obs::errors);
+    if (ceu_obs::errors != 0) $fatal(1, "gate-level test failed with %0d errors", ceu_obs::errors);
+    $finish;
+  end
+
+endmodule
