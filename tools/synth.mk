@@ -25,7 +25,9 @@ define synth_run
 	  test -n "$$line" || { echo "FAIL $(1) no timing estimate"; echo "FAIL $(1) no timing estimate" >>$(SYNTH_SUMMARY); exit 1; }; \
 	  verdict=PASS; case "$$line" in *missed*) verdict=FAIL;; esac; \
 	  macros=$$(awk '$$1 == "macros" { print $$2 }' $(BUILD)/syn/$(1)/results.txt); \
-	  echo "$$verdict $(1): $$line, $$macros macros"; \
-	  echo "$$verdict $(1): $$line, $$macros macros" >>$(SYNTH_SUMMARY); \
+	  ideal=$$(awk '$$1 == "worst" && $$2 == "slack" { printf "%.0f", $$3 }' $(BUILD)/syn/$(1)/results.txt); \
+	  test -n "$$ideal" || { echo "FAIL $(1) no ideal-clock slack"; echo "FAIL $(1) no ideal-clock slack" >>$(SYNTH_SUMMARY); exit 1; }; \
+	  echo "$$verdict $(1): $$line, $$macros macros, worst slack $$ideal ps with ideal clocks"; \
+	  echo "$$verdict $(1): $$line, $$macros macros, worst slack $$ideal ps with ideal clocks" >>$(SYNTH_SUMMARY); \
 	  test $$verdict = PASS
 endef
