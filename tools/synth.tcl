@@ -156,7 +156,7 @@ report_design_area > $out_dir/area.txt
 report_cell_usage >> $out_dir/area.txt
 report_memories > $out_dir/memories.txt
 report_checks -path_count 20 -as_given > $out_dir/timing.txt
-report_checks -path_count 200 -format end -as_given > $out_dir/endpoints.txt
+report_checks -path_count 100000 -slack_max 0 -format end -as_given > $out_dir/endpoints.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_check_types > $out_dir/design_rules.txt
 
