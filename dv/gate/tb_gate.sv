@@ -191,8 +191,8 @@ module tb_gate;
     ceu_env env;
     ceu_prog prog;
     ceu_warp_packet packets[$];
-    logic [15:0] masks[2] = '{16'hFFFF, 16'hA5C3};
-    logic [1:0] modes[2] = '{`CEU_MODE_OFF, (`CEU_MODE_SCC)};
+    static logic [15:0] masks[2] = '{16'hFFFF, 16'hA5C3};
+    static logic [1:0] modes[2] = '{`CEU_MODE_OFF, (`CEU_MODE_SCC)};
     logic [31:0] bases[$];
     logic [31:0] beat;
     logic [31:0] base;
@@ -201,7 +201,7 @@ module tb_gate;
     ceu_warp_packet p;
     int unsigned tag;
     bit seen[int unsigned];
-    int waited = 0;
+    int waited;
 
     ceu_rand::seed_name("gate-smoke");
 `ifdef CEU_TB_C
@@ -215,6 +215,12 @@ module tb_gate;
 
     // Reset from unknown state, then check the control outputs every cycle
     $display("gate: reset for %0d cycles", RESET_CYCLES);
+    fork
+      begin
+        @(posedge clk);
+        $display("gate: control outputs at the first edge: %b", controls);
+      end
+    join_none
     env.reset(RESET_CYCLES);
     after_reset = 1;
     env.ifetch.run(0);
@@ -248,6 +254,7 @@ module tb_gate;
     end
 
     // Wait for a completion beat of every warp
+    waited = 0;
     while (seen.num() < packets.size() && waited < WAIT_CYCLES) begin
       @(posedge clk);
       waited++;
@@ -267,7 +274,7 @@ module tb_gate;
 
     // Compare the stored words with the arithmetic done here
     foreach (packets[i]) begin
-      foreach (packets[i].payload[0][c]) begin
+      for (int c = 0; c < 16; c++) begin
         sum = packets[i].mask[c] ? 32'(c + 7) : (PRESET_WORD | c);
         product = packets[i].mask[c] ? ceu_fp::from_real(2.5 * c) : (PRESET_WORD | c);
         ceu_obs::check(env.mem.read_word(bases[i] + 4 * c) === sum, $sformatf(
