@@ -37,17 +37,69 @@ Targets not yet met or measured
    * - Target
      - State
    * - 333 MHz after place and route
-     - Synthesis estimates of every unit and both tops meet 3.0 ns at the
-       slow corner (``make synth``). Layout was tried for five units only:
-       ``ceu_ctrl``, ``ceu_decode`` and ``ceu_simt`` routed with no DRC and
-       met setup and hold at both corners; ``ceu_regfile`` routed but missed
-       hold by 170 ps at the slow corner and 126 ps at the fast corner,
-       because its input ports drive macro pins that sit behind about 330 to
-       500 ps of clock tree; ``ceu_lsu_l1`` (161,170 cells) was placed and
-       found no setup violation after the clock tree, but detailed routing
-       left 2,194 violations, mostly metal-4 spacing and shorts at pins
-       crowded near its macros, and extraction stopped. ``make pnr`` as a
-       whole has not been run.
+     - ``make pnr`` does not pass. The units laid out so far and their
+       figures are in the README (``make pnr-BLOCK``). ``ceu_arbiter`` and
+       ``ceu_sfu`` route with no violation and meet setup and hold at both
+       corners, and their routed netlists are proved equal to the RTL. Every
+       unit with a path from an input port to an output port misses setup
+       under the port budgets (see "Paths from input to output ports"), and
+       ``ceu_regfile`` and ``ceu_lsu_l1`` miss as described in their own
+       rows. Units that were not laid out for lack of time are
+       ``ceu_opcoll``, ``ceu_msg``, ``ceu_lsu_slm``, ``ceu_lsu_ret``,
+       ``ceu_fpu_g``, ``ceu_fpu_c`` and those without a line in the README.
+   * - Paths from input to output ports
+     - The port budgets of ``syn/ceu.sdc`` give the sender and the receiver
+       of a connection one period between them, so a path through a unit
+       from an input port to an output port has no time left and must be
+       registered in the RTL. By the synthesis estimate (``make
+       synth-BLOCK``), these units have such paths, worst first:
+       ``ceu_scoreboard`` ``head_instr`` to ``ready`` (775 ps short),
+       ``ceu_ctrl`` ``s_apb_paddr`` to ``s_apb_pslverr`` and ``s_apb_prdata``
+       (427 ps), ``ceu_msg`` ``in_bus`` to ``ret_bus`` (385 ps),
+       ``ceu_issue`` ``warp_map`` to ``iss_bus`` (347 ps), ``ceu_regfile``
+       ``wr_bank`` to ``wr_ready`` and ``rd_gnt`` (176 ps), ``ceu_lsu_axi``
+       ``rd_cmd_tag`` to ``rd_cmd_ready`` (144 ps) and ``rst_n`` to
+       ``m_axi_mem_rready`` (77 ps), ``ceu_opcoll`` ``fpu_buf_free`` to
+       ``fpu_feed_tag`` and ``int_buf_free`` to ``int_alloc_valid`` (121 ps),
+       ``ceu_lsu_l1`` ``rst_n`` to ``req_ready`` (94 ps), ``ceu_ipu``
+       ``in_op`` to ``in_ready`` (93 ps), ``ceu_lsu_agu`` ``slm_ready`` to
+       ``in_ready`` and ``itab_free`` to ``slm_valid`` (64 ps), ``ceu_wb``
+       ``rf_wr_ready`` to ``ret_valid`` (47 ps), ``ceu_ifetch`` ``rst_n`` to
+       ``m_axi_ifetch_rready`` (44 ps), ``ceu_dispatch`` ``rst_n`` to
+       ``s_dispatch_tready`` (38 ps) and ``ceu_lsu_coal`` ``rst_n`` to
+       ``in_ready`` (35 ps). A ready that is gated by ``rst_n`` needs a
+       registered reset term, and the APB slave a registered response.
+       The same holds at the tops, where ``s_apb_paddr`` to
+       ``s_apb_pslverr`` is 408 ps short (``make synth-ceu_g_top``).
+   * - Register file hold at its input ports
+     - ``ceu_regfile`` misses hold. Its input ports drive the pins of 128
+       macros through the write steering alone, and the clock tree to the
+       macros is 408 to 811 ps deep, so each of about 4,700 macro pins needs
+       400 to 800 ps of delay after a port that may change 50 ps after the
+       edge. Two layouts were tried (``make pnr-ceu_regfile``): with a 2 um
+       macro halo, hold repair after the clock tree stopped at -502 ps, and
+       with an 8 um halo and a 20 ps hold margin it stopped at -480 ps after
+       the clock tree and -514 ps after global routing, with about 14,000
+       buffers added. Both runs were stopped before detailed routing. The
+       wider halo spread the macros over more of the die and lengthened the
+       clock tree. Input registers in the unit would not help alone, because
+       their clock pins sit behind the same tree. A fix needs either the
+       register file and the operand collector laid out as one unit, so
+       that the macro inputs come from registers on the same tree, or port
+       budgets that follow the clock tree of a balanced top level (a virtual
+       clock for the port delays with the insertion delay of the unit),
+       which is a change of the budgets and is not made here.
+   * - L1 router violations
+     - ``ceu_lsu_l1`` (161,361 cells, 53 macros) still leaves router
+       violations. With the 8 um macro halo, hold repair met hold after
+       global routing (20 ps margin) where the input request drives the
+       write-table macros, but global routing left an overflow of 3,856
+       before its repair, and detailed routing went from 21,842 violations
+       to 1,970 after six passes, falling by about 2 % a pass, when it was
+       stopped for time (``make pnr-ceu_lsu_l1``). The earlier layout with a
+       2 um halo ended at 2,194. Setup misses by 376 ps on ``rst_n`` to
+       ``req_ready``. The pipelined and split L1 of the load-store branch
+       has not been laid out.
 
 Checks not yet run
 ------------------
@@ -67,8 +119,16 @@ Checks not yet run
        and the mutant equivalence proofs, of which the proof of M43 over the
        L1 pipeline takes about five minutes.
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
-     - Not written. The PDK's RAM macros have no simulation model in the
-       project yet.
+     - Each routed netlist is proved equal to its RTL with the macros as
+       black boxes (``make equiv-BLOCK``), for the units that were routed:
+       see the README. A planted gate change in the routed netlist of
+       ``ceu_arbiter`` was found not equivalent. The gate-level test
+       (``make gate-sim``) runs the synthesized netlist of each top, not the
+       routed one, because the tops are not laid out as a whole. It checks
+       the completion beats and the stored results of four warps, and that
+       every control output is known after reset, but not every retired
+       instruction, because the testbench's retire monitors bind to modules
+       that the flat netlist no longer has.
 
 Weaknesses
 ----------
