@@ -43,9 +43,10 @@ endef
 # Prove the routed netlist of block $(1), top $(2), equal to its RTL; $(3)
 # holds the read options
 define equiv_run
-	@mkdir -p $(BUILD)/pnr
+	@mkdir -p $(BUILD)/pnr/$(1)
 	@$(EQUIV_SCRIPT) $(1) $(2) $(BUILD)/pnr/$(1)/results/asap7/$(1)/base/6_final.v \
-	  $(BUILD)/equiv/$(1) $(3) | tee -a $(PNR_SUMMARY); exit $${PIPESTATUS[0]}
+	  $(BUILD)/equiv/$(1) $(3) | tee $(BUILD)/pnr/$(1)/equiv.log; status=$${PIPESTATUS[0]}; \
+	  grep -E '^(PASS|FAIL) ' $(BUILD)/pnr/$(1)/equiv.log >>$(PNR_SUMMARY); exit $$status
 endef
 
 # Gate-level simulation: the kit's cell models without their timing
