@@ -276,6 +276,7 @@ SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PART
 
 # The whole design is past 40,000 cells, so it is laid out unit by unit. The
 # load-store unit alone is past 300,000, so its parts are laid out one by one.
+# The operand collector and the L1 are still past 40,000 and run whole.
 PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
   ceu_fpu_g ceu_fpu_c
 
@@ -307,6 +308,7 @@ pnr:
 	@rm -f $(BUILD)/pnr/summary.txt
 	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_BLOCKS))
 	-@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_BLOCKS))
+	-@$(MAKE) --no-print-directory -k $(foreach variant,$(GATE_TESTS),synth-$(TOP_$(variant)))
 	-@$(MAKE) --no-print-directory -k gate-sim
 	@echo "pnr: summary"; cat $(BUILD)/pnr/summary.txt
 	@missing=0; for block in $(PNR_BLOCKS); do \
