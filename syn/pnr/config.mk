@@ -31,6 +31,16 @@ export GDS_ALLOW_EMPTY = fake.*
 # The units have wide ports for their size, so the core is kept sparse and
 # pins may take every track, to give the pin placer enough edge.
 export CORE_UTILIZATION ?= 40
+
+# Pin-bound units
+# The issue stage has 10,271 port bits and the address unit 8,450, more than
+# the edge of a 40 % core holds, so their cores are sparser.
+ifeq ($(DESIGN_NICKNAME),ceu_issue)
+export CORE_UTILIZATION = 6
+endif
+ifeq ($(DESIGN_NICKNAME),ceu_lsu_agu)
+export CORE_UTILIZATION = 20
+endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
