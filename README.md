@@ -91,15 +91,67 @@ targets are in the second column.
 | Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.20 bytes per cycle | `mem-bandwidth` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 23 cycles for 32 registers, 79 for 256 | `launch-time` |
 
-Synthesis (`make synth-BLOCK`; ASAP7 slow corner, RVT, 3.0 ns) meets the
-clock by the synthesis tool's layout estimate for every unit and both tops.
+## Synthesis and layout
 
-| Block | Cells | Registers | RAM macros | Slack |
-| --- | --- | --- | --- | --- |
-| `ceu_g_top` | 815,643 | 148,259 | 281 | 77 ps |
-| `ceu_c_top` | 800,060 | 141,349 | 281 | 50 ps |
-| `ceu_lsu` | 375,380 | 67,963 | 119 | 38 ps |
-| `ceu_msg` | 34,713 | 8,996 | 0 | 17 ps |
+Synthesis maps the RTL to the ASAP7 RVT cells at the slow corner, with the
+RAMs as macros behind their wrappers, and times it at 3.0 ns from
+`syn/ceu.sdc`. `make synth` synthesizes every unit, the parts of the
+load-store unit and both tops at full size, and prints for each the
+synthesis tool's estimate of the layout and the worst slack with ideal
+clocks and unbuffered nets. Both tops miss the clock, so `make synth`
+fails.
 
-The design has not been placed and routed as a whole; see
-`doc/known_issues.rst`.
+| Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
+| --- | --- | --- | --- | --- | --- | --- |
+| `ceu_g_top` | 816,823 | 148,798 | 281 | -408 ps | -1,522 ps | `make synth-ceu_g_top` |
+| `ceu_c_top` | 793,093 | 141,349 | 281 | -419 ps | -1,117 ps | `make synth-ceu_c_top` |
+
+The estimate of both tops is set by the APB slave, whose `s_apb_paddr`
+reaches `s_apb_pslverr` without a register. With ideal clocks the worst
+paths of `ceu_g_top` run from the message unit's response tag register to
+the register bank macros, and those of `ceu_c_top` from the L1's response
+tag register to its data RAM address. `doc/known_issues.rst` lists them.
+
+The whole design is far past 40,000 cells, so `make pnr` lays it out unit by
+unit from one configuration (`syn/pnr/config.mk`) and one set of constraints
+(`syn/ceu.sdc`) on the stock OpenROAD flow. Every unit runs whole, except the
+load-store unit, which runs as its six parts (address generation, coalescer,
+L1, AXI master, SLM and return unit). The operand collector (141,463 cells)
+and the L1 (161,361 cells) are still past 40,000 cells and run whole at
+full size, because their sizes are fixed by the design's defines. No block
+runs at a reduced size.
+
+Every input and output port has a minimum and a maximum delay. A sender's
+maximum output delay and the receiver's maximum input delay add up to one
+period, so a path between two units is timed by these budgets alone, and a
+path from an input port to an output port of one unit has no time left.
+
+A block passes when every net is routed, the router leaves no violation,
+setup and hold are met at the slow (WC) and fast (BC) corners on extracted
+parasitics, and its routed netlist is proved equal to its RTL with the RAM
+macros as black boxes. `make pnr` lays out every block, proves each routed
+netlist, and runs the gate-level test of each synthesized top (`make
+gate-sim`), which starts from unknown state and fails on an unknown control
+output after reset. It passes only if every block and both tops pass. You can
+run one step alone with `make pnr-BLOCK`, `make equiv-BLOCK` or `make
+gate-sim`.
+
+| Block | Cells | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ceu_arbiter` | 2,680 | 0 | 0 | 161 ps | 36 ps | 806 ps | 20 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
+| `ceu_sfu` | 10,438 | 0 | 0 | 81 ps | 65 ps | 767 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
+| `ceu_decode` | 19,378 | 0 | 0 | 287 ps | 62 ps | 867 ps | 19 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
+| `ceu_simt` | 25,454 | 0 | 0 | 116 ps | 67 ps | 795 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
+| `ceu_ctrl` | 7,613 | 0 | 0 | -573 ps | 34 ps | -333 ps | 7 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
+| `ceu_wb` | 20,126 | 0 | 0 | -190 ps | 56 ps | -142 ps | 18 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
+| `ceu_fpu_g` | 41,092 | 0 | 0 | 68 ps | 63 ps | 773 ps | 17 ps | not run | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
+| `ceu_regfile` | 11,393 | stopped after global routing | not reached | -589 ps (estimate) | -514 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_regfile` |
+| `ceu_lsu_l1` | 161,361 | stopped in detailed routing | 1,970 after six passes | -376 ps (estimate) | 20 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_lsu_l1` |
+
+| Top | Gate-level test | Measured by |
+| --- | --- | --- |
+| `ceu_g_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-g` |
+| `ceu_c_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-c` |
+
+Blocks that are not in the table have not been laid out yet. The misses and
+their causes are in `doc/known_issues.rst`.
