@@ -136,7 +136,7 @@ output after reset. It passes only if every block and both tops pass. You can
 run one step alone with `make pnr-BLOCK`, `make equiv-BLOCK` or `make
 gate-sim`.
 
-| Block | Cells | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
+| Block | Cells after synthesis | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `ceu_arbiter` | 2,680 | 0 | 0 | 161 ps | 36 ps | 806 ps | 20 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
 | `ceu_sfu` | 10,438 | 0 | 0 | 81 ps | 65 ps | 767 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
