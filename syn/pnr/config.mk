@@ -48,3 +48,4 @@ export PLACE_DENSITY ?= 0.55
 
 # Hold repair keeps a margin for the change from estimated to extracted wires
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(CEU_HOME)/syn/pnr/post_cts.tcl
