@@ -98,8 +98,8 @@ RAMs as macros behind their wrappers, and times it at 3.0 ns from
 `syn/ceu.sdc`. `make synth` synthesizes every unit, the parts of the
 load-store unit and both tops at full size, and prints for each the
 synthesis tool's estimate of the layout and the worst slack with ideal
-clocks and unbuffered nets. Both tops miss the clock, so `make synth`
-fails.
+clocks and unbuffered nets. Both tops and most units miss the clock by the
+estimate, so `make synth` fails.
 
 | Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
 | --- | --- | --- | --- | --- | --- | --- |
