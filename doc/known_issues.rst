@@ -37,16 +37,21 @@ Targets not yet met or measured
    * - Target
      - State
    * - 333 MHz after place and route
-     - ``make pnr`` does not pass. The units laid out so far and their
-       figures are in the README (``make pnr-BLOCK``). ``ceu_arbiter`` and
-       ``ceu_sfu`` route with no violation and meet setup and hold at both
-       corners, and their routed netlists are proved equal to the RTL. Every
-       unit with a path from an input port to an output port misses setup
-       under the port budgets (see "Paths from input to output ports"), and
-       ``ceu_regfile`` and ``ceu_lsu_l1`` miss as described in their own
-       rows. Units that were not laid out for lack of time are
-       ``ceu_opcoll``, ``ceu_msg``, ``ceu_lsu_slm``, ``ceu_lsu_ret``,
-       ``ceu_fpu_g``, ``ceu_fpu_c`` and those without a line in the README.
+     - ``make pnr`` does not pass. The figures of each block are in the
+       README (``make pnr-BLOCK``, ``make equiv-BLOCK``).
+       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt`` and
+       ``ceu_fpu_g`` route with no violation, meet setup and hold at
+       both corners and are proved equal to their RTL. ``ceu_ctrl``,
+       ``ceu_issue``, ``ceu_wb``, ``ceu_lsu_agu``, ``ceu_scoreboard``,
+       ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``, ``ceu_dispatch``,
+       ``ceu_lsu_axi``, ``ceu_msg`` and ``ceu_fpu_c`` route with no
+       violation but miss setup on paths from input to output ports (see
+       "Paths from input to output ports"). ``ceu_lsu_ret`` leaves
+       router violations (see its row). ``ceu_regfile`` and
+       ``ceu_lsu_l1`` miss as described in their own rows.
+       ``ceu_opcoll`` and ``ceu_lsu_slm`` were not laid out for lack of
+       time. Every routed netlist whose proof finished is proved equal
+       to its RTL.
    * - Paths from input to output ports
      - The port budgets of ``syn/ceu.sdc`` give the sender and the receiver
        of a connection one period between them, so a path through a unit
@@ -111,7 +116,18 @@ Targets not yet met or measured
        that the macro inputs come from registers on the same tree, or port
        budgets that follow the clock tree of a balanced top level (a virtual
        clock for the port delays with the insertion delay of the unit),
-       which is a change of the budgets and is not made here.
+       which is a change of the budgets and is not made here. Smaller
+       trees are repaired: ``ceu_lsu_agu``, with 192 ps of clock tree, first
+       stopped at the repair's buffer cap with -112 ps, and met hold once
+       hold repair ran again after the clock tree without that cap
+       (``syn/pnr/post_cts.tcl``). The register file was not laid out again
+       with that step, because two attempts had been made.
+   * - Return unit router violations
+     - ``ceu_lsu_ret`` (37,403 cells, 2 macros, 6,110 port bits) routes with
+       271 violations (142 metal spacing, 67 shorts, 48 end-of-line
+       keep-outs), so extraction refuses the layout and it is not timed
+       (``make pnr-ceu_lsu_ret``). One layout was tried. Its routed netlist
+       is proved equal to its RTL.
    * - L1 router violations
      - ``ceu_lsu_l1`` (161,361 cells, 53 macros) still leaves router
        violations. With the 8 um macro halo, hold repair met hold after
