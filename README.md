@@ -165,9 +165,10 @@ gate-sim`.
 | `ceu_g_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-g` |
 | `ceu_c_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-c` |
 
-The first eight blocks of the table were laid out before the second hold
-repair after the clock tree (`syn/pnr/post_cts.tcl`) was added. They met
-hold without it, and the repair changes nothing where hold is met. Blocks
+`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb`,
+`ceu_fpu_g` and `ceu_scoreboard` were laid out before the second hold repair
+after the clock tree (`syn/pnr/post_cts.tcl`) was added, and met hold at both
+corners without it. Blocks
 that are not in the table (`ceu_opcoll`, `ceu_lsu_slm`) have not been laid
 out yet. The misses and
 their causes are in `doc/known_issues.rst`.
