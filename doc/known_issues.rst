@@ -160,7 +160,9 @@ Checks not yet run
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
      - Each routed netlist is proved equal to its RTL with the macros as
        black boxes (``make equiv-BLOCK``), for the units that were routed:
-       see the README. A planted gate change in the routed netlist of
+       see the README. The proof of ``ceu_fpu_c``, with its FP64 FMA, was
+       still searching after 840 s of its 1,800 s budget when these
+       figures were written, and an undecided proof fails ``make pnr``. A planted gate change in the routed netlist of
        ``ceu_arbiter`` was found not equivalent. The gate-level test
        (``make gate-sim``) runs the synthesized netlist of each top, not the
        routed one, because the tops are not laid out as a whole. It checks
