@@ -63,7 +63,7 @@ MACRO_TESTS := $(filter-out fp-selftest asm-selftest axi-selftest mem-ref-selfte
 MACRO_LOGS := $(BUILD)/logs-macros
 MACRO_SIM_FLAGS := +define+CEU_RAM_MACROS -f dv/macros/macros.f
 
-.PHONY: all ci lint elab test test-one test-macros build-check synth pnr model formal formal-run formal-faults mutants clean results-clear summary rf-fault
+.PHONY: all ci lint elab test test-one test-macros build-check synth pnr gate-sim model formal formal-run formal-faults mutants clean results-clear summary rf-fault
 
 all: lint test elab
 
@@ -310,8 +310,12 @@ SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PART
 
 # The whole design is past 40,000 cells, so it is laid out unit by unit. The
 # load-store unit alone is past 300,000, so its parts are laid out one by one.
+# The operand collector and the L1 are still past 40,000 and run whole.
 PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
   ceu_fpu_g ceu_fpu_c
+
+# Gate-level tests of the synthesized tops, one per variant
+GATE_TESTS := g c
 
 synth:
 	@mkdir -p $(BUILD)/syn
@@ -331,17 +335,60 @@ synth-ceu_c_top:
 synth-%:
 	$(call synth_run,$*,$*,-reset rst_n -f rtl/ceu_g.f)
 
+# Layout of every block, then the equivalence of each routed netlist and the
+# gate-level tests; every block must leave a PASS line of each kind
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	@rm -f $(BUILD)/pnr/summary.txt
 	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_BLOCKS))
-	@cat $(BUILD)/pnr/summary.txt; ! grep -q '^FAIL' $(BUILD)/pnr/summary.txt
+	-@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_BLOCKS))
+	-@$(MAKE) --no-print-directory -k $(foreach variant,$(GATE_TESTS),synth-$(TOP_$(variant)))
+	-@$(MAKE) --no-print-directory -k gate-sim
+	@echo "pnr: summary"; cat $(BUILD)/pnr/summary.txt
+	@missing=0; for block in $(PNR_BLOCKS); do \
+	  grep -q "^PASS $$block:" $(BUILD)/pnr/summary.txt || { echo "pnr: $$block has no passing layout"; missing=1; }; \
+	  grep -q "^PASS $$block equivalence" $(BUILD)/pnr/summary.txt || { echo "pnr: $$block has no passing equivalence"; missing=1; }; \
+	done; \
+	for top in $(GATE_TESTS); do \
+	  grep -q "^PASS gate-$$top" $(BUILD)/pnr/summary.txt || { echo "pnr: gate-$$top did not pass"; missing=1; }; \
+	done; \
+	test $$missing = 0 && ! grep -q '^FAIL' $(BUILD)/pnr/summary.txt
 
 pnr-ceu_fpu_%: synth-ceu_fpu_%
 	$(call pnr_run,ceu_fpu_$*,ceu_fpu)
 
 pnr-%: synth-%
 	$(call pnr_run,$*,$*)
+
+equiv-ceu_fpu_g:
+	$(call equiv_run,ceu_fpu_g,ceu_fpu,-G VARIANT=0 -f rtl/ceu_g.f)
+
+equiv-ceu_fpu_c:
+	$(call equiv_run,ceu_fpu_c,ceu_fpu,-G VARIANT=1 -f rtl/ceu_c.f)
+
+equiv-%:
+	$(call equiv_run,$*,$*,-f rtl/ceu_g.f)
+
+# Gate-level test of each synthesized top, with the kit's cell models and the
+# project's macro models, started from unknown state
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+
+gate-sim: $(addprefix gate-sim-,$(GATE_TESTS))
+
+gate-sim-%:
+	@mkdir -p $(BUILD)/gate $(BUILD)/pnr
+	@test -f $(BUILD)/syn/$(TOP_$*)/$(TOP_$*).v || \
+	  { echo "FAIL gate-$*: no netlist of $(TOP_$*), run make synth-$(TOP_$*)" | tee -a $(PNR_SUMMARY); exit 1; }
+	@echo "gate: $(TOP_$*) netlist in the simulator"
+	@if $(SIM) $(SIM_FLAGS) $(SIM_GATE_FLAGS) -f dv/gate/gate_tb.f $(if $(filter c,$*),+define+CEU_TB_C) \
+	  -f dv/macros/macros.f $(GATE_CELLS) $(BUILD)/syn/$(TOP_$*)/$(TOP_$*).v \
+	  --top tb_gate --seed $(call seed,gate-smoke) > $(BUILD)/gate/$*.log 2>&1; then \
+	  echo "PASS gate-$*: $$(grep -h '^gate: [0-9]* passed' $(BUILD)/gate/$*.log)" | tee -a $(PNR_SUMMARY); \
+	else \
+	  grep -h -E '^(ERROR|FATAL|gate:)' $(BUILD)/gate/$*.log | tail -8; \
+	  echo "FAIL gate-$*: see $(BUILD)/gate/$*.log" | tee -a $(PNR_SUMMARY); exit 1; \
+	fi
 
 # Each proof has its own time limit, so the whole set gets a longer one
 formal-mutants:

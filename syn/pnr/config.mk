@@ -21,14 +21,31 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 CEU_MACROS = fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(CEU_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CEU_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Macro channels
+# A 2 um halo packed the hold buffers and pin wires of macro-heavy units into
+# the gaps beside the macro pins, so the halo is wider to give them rows.
+export MACRO_PLACE_HALO = 8 8
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
 # The units have wide ports for their size, so the core is kept sparse and
 # pins may take every track, to give the pin placer enough edge.
 export CORE_UTILIZATION ?= 40
+
+# Pin-bound units
+# The issue stage has 10,271 port bits and the address unit 8,450, more than
+# the edge of a 40 % core holds, so their cores are sparser.
+ifeq ($(DESIGN_NICKNAME),ceu_issue)
+export CORE_UTILIZATION = 6
+endif
+ifeq ($(DESIGN_NICKNAME),ceu_lsu_agu)
+export CORE_UTILIZATION = 20
+endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
+
+# Hold repair keeps a margin for the change from estimated to extracted wires
+export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(CEU_HOME)/syn/pnr/post_cts.tcl

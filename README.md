@@ -100,15 +100,84 @@ it. The requirements' targets are in the second column.
 | RTL branches run, same runs | at least 90% | 98.9% (2,406 of 2,433) | `make coverage` |
 | Bins of the test plan's cover points | every bin hit | 196 of 196, in 42 cover points | `make coverage` |
 
-Synthesis (`make synth-BLOCK`; ASAP7 slow corner, RVT, 3.0 ns) meets the
-clock by the synthesis tool's layout estimate for every unit and both tops.
+## Synthesis and layout
 
-| Block | Cells | Registers | RAM macros | Slack |
-| --- | --- | --- | --- | --- |
-| `ceu_g_top` | 813,794 | 148,799 | 281 | 40 ps |
-| `ceu_c_top` | 800,060 | 141,349 | 281 | 50 ps |
-| `ceu_lsu` | 376,618 | 72,801 | 119 | 22 ps (-376 ps with ideal clocks, `make synth-ceu_lsu`) |
-| `ceu_msg` | 34,713 | 8,996 | 0 | 17 ps |
+Synthesis maps the RTL to the ASAP7 RVT cells at the slow corner, with the
+RAMs as macros behind their wrappers, and times it at 3.0 ns from
+`syn/ceu.sdc`. `make synth` synthesizes every unit, the parts of the
+load-store unit and both tops at full size, and prints for each the
+synthesis tool's estimate of the layout and the worst slack with ideal
+clocks and unbuffered nets. Both tops and most units miss the clock by the
+estimate, so `make synth` fails.
 
-The design has not been placed and routed as a whole; see
-`doc/known_issues.rst`.
+| Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
+| --- | --- | --- | --- | --- | --- | --- |
+| `ceu_g_top` | 816,823 | 148,798 | 281 | -408 ps | -1,522 ps | `make synth-ceu_g_top` |
+| `ceu_c_top` | 793,093 | 141,349 | 281 | -419 ps | -1,117 ps | `make synth-ceu_c_top` |
+
+The estimate of both tops is set by the APB slave, whose `s_apb_paddr`
+reaches `s_apb_pslverr` without a register. With ideal clocks the worst
+paths of `ceu_g_top` run from the message unit's response tag register to
+the register bank macros, and those of `ceu_c_top` from the L1's response
+tag register to its data RAM address. `doc/known_issues.rst` lists them.
+
+The whole design is far past 40,000 cells, so `make pnr` lays it out unit by
+unit from one configuration (`syn/pnr/config.mk`) and one set of constraints
+(`syn/ceu.sdc`) on the stock OpenROAD flow. Every unit runs whole, except the
+load-store unit, which runs as its six parts (address generation, coalescer,
+L1, AXI master, SLM and return unit). Five blocks are still past 40,000
+cells after synthesis and run whole at full size, because their sizes are
+fixed by the design's defines: the L1 (161,361 cells), the operand collector
+(141,463), the SLM part (101,558) and the FPU of each variant (41,092 and
+56,842). No block runs at a reduced size.
+
+Every input and output port has a minimum and a maximum delay. A sender's
+maximum output delay and the receiver's maximum input delay add up to one
+period, so a path between two units is timed by these budgets alone, and a
+path from an input port to an output port of one unit has no time left.
+
+A block passes when every net is routed, the router leaves no violation,
+setup and hold are met at the slow (WC) and fast (BC) corners on extracted
+parasitics, and its routed netlist is proved equal to its RTL with the RAM
+macros as black boxes. `make pnr` lays out every block, proves each routed
+netlist, and runs the gate-level test of each synthesized top (`make
+gate-sim`), which starts from unknown state and fails on an unknown control
+output after reset. It passes only if every block and both tops pass. You can
+run one step alone with `make pnr-BLOCK`, `make equiv-BLOCK` or `make
+gate-sim`.
+
+| Block | Cells after synthesis | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ceu_arbiter` | 2,680 | 0 | 0 | 161 ps | 36 ps | 806 ps | 20 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
+| `ceu_sfu` | 10,438 | 0 | 0 | 81 ps | 65 ps | 767 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
+| `ceu_decode` | 19,378 | 0 | 0 | 287 ps | 62 ps | 867 ps | 19 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
+| `ceu_simt` | 25,454 | 0 | 0 | 116 ps | 67 ps | 795 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
+| `ceu_ctrl` | 7,613 | 0 | 0 | -573 ps | 34 ps | -333 ps | 7 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
+| `ceu_wb` | 20,126 | 0 | 0 | -190 ps | 56 ps | -142 ps | 18 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
+| `ceu_fpu_g` | 41,092 | 0 | 0 | 68 ps | 63 ps | 773 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
+| `ceu_lsu_agu` | 16,799 | 0 | 0 | -227 ps | 34 ps | -161 ps | 7 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
+| `ceu_scoreboard` | 26,251 | 0 | 0 | -915 ps | 65 ps | -488 ps | 21 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
+| `ceu_ipu` | 26,700 | 0 | 0 | -242 ps | 53 ps | -172 ps | 16 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
+| `ceu_lsu_coal` | 27,946 | 0 | 0 | -181 ps | 51 ps | -140 ps | 15 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
+| `ceu_ifetch` | 33,030 | 0 | 0 | -183 ps | 29 ps | -140 ps | 5 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
+| `ceu_dispatch` | 34,518 | 0 | 0 | -182 ps | 52 ps | -139 ps | 17 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
+| `ceu_lsu_axi` | 36,069 | 0 | 0 | -281 ps | 57 ps | -188 ps | 19 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
+| `ceu_msg` | 37,794 | 0 | 0 | -541 ps | 44 ps | -322 ps | 11 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
+| `ceu_fpu_c` | 56,842 | 0 | 0 | -224 ps | 58 ps | -162 ps | 17 ps | not finished | `make pnr-ceu_fpu_c`, `make equiv-ceu_fpu_c` |
+| `ceu_issue` | 8,789 | 0 | 0 | -531 ps | 62 ps | -310 ps | 23 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
+| `ceu_regfile` | 11,393 | stopped after global routing | not reached | -589 ps (estimate) | -514 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_regfile` |
+| `ceu_lsu_ret` | 37,403 | not counted | 271 | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
+| `ceu_lsu_l1` | 161,361 | stopped in detailed routing | 1,970 after six passes | -376 ps (estimate) | 20 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_lsu_l1` |
+
+| Top | Gate-level test | Measured by |
+| --- | --- | --- |
+| `ceu_g_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-g` |
+| `ceu_c_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-c` |
+
+`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb`,
+`ceu_fpu_g` and `ceu_scoreboard` were laid out before the second hold repair
+after the clock tree (`syn/pnr/post_cts.tcl`) was added, and met hold at both
+corners without it. Blocks
+that are not in the table (`ceu_opcoll`, `ceu_lsu_slm`) have not been laid
+out yet. The misses and
+their causes are in `doc/known_issues.rst`.
