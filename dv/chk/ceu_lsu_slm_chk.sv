@@ -3,32 +3,39 @@
 `include "ceu_defs.vh"
 
 module ceu_lsu_slm_chk (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        in_valid,
-    input logic                        in_ready,
-    input logic [       `CEU_LI_W-1:0] in_bus,
-    input logic [`CEU_CONTEXTS*17-1:0] cfg_slm_base,
-    input logic [`CEU_CONTEXTS*17-1:0] cfg_slm_limit,
-    input logic [   `CEU_CONTEXTS-1:0] slm_zero_req,
-    input logic [   `CEU_CONTEXTS-1:0] slm_zero_busy,
-    input logic                        piece_valid,
-    input logic                        piece_ready,
-    input logic [       `CEU_LP_W-1:0] piece_bus,
-    input logic [   `CEU_CONTEXTS-1:0] ctx_busy,
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   in_valid,
+    input logic                                   in_ready,
+    input logic [                  `CEU_LI_W-1:0] in_bus,
+    input logic [           `CEU_CONTEXTS*17-1:0] cfg_slm_base,
+    input logic [           `CEU_CONTEXTS*17-1:0] cfg_slm_limit,
+    input logic [              `CEU_CONTEXTS-1:0] slm_zero_req,
+    input logic [              `CEU_CONTEXTS-1:0] slm_zero_busy,
+    input logic                                   piece_valid,
+    input logic                                   piece_ready,
+    input logic [                  `CEU_LP_W-1:0] piece_bus,
+    input logic [              `CEU_CONTEXTS-1:0] ctx_busy,
     // Pass, queue and zeroing state of the unit
-    input logic                        issue,
-    input logic [   `CEU_CHANNELS-1:0] served,
-    input logic [   `CEU_CHANNELS-1:0] cur_remaining_reg,
-    input logic                        cur_valid_reg,
-    input logic [      `CEU_CTX_W-1:0] cur_ctx_reg,
-    input logic [                 2:0] fifo_count_reg,
-    input logic                        d_piece_reg,
-    input logic                        atom_push,
-    input logic                        head_last,
-    input logic                        zero_write,
-    input logic [                 9:0] zero_row_reg,
-    input logic [      `CEU_CTX_W-1:0] zero_ctx_reg
+    input logic                                   issue,
+    input logic [              `CEU_CHANNELS-1:0] served,
+    input logic [            4*`CEU_CHANNELS-1:0] slot_chain_reg,
+    input logic [                            3:0] slot_used_reg,
+    input logic [                           15:0] slot_chan_reg,
+    input logic [                            1:0] cur_op_reg,
+    input logic [`CEU_CHANNELS*`CEU_CHANNELS-1:0] cur_conflict_reg,
+    input logic [`CEU_CHANNELS*`CEU_CHANNELS-1:0] cur_same_bank_reg,
+    input logic [            `CEU_CHANNELS*5-1:0] cur_bank_reg,
+    input logic [              `CEU_CHANNELS-1:0] cur_remaining_reg,
+    input logic                                   cur_valid_reg,
+    input logic [                 `CEU_CTX_W-1:0] cur_ctx_reg,
+    input logic [                            2:0] fifo_count_reg,
+    input logic                                   d_piece_reg,
+    input logic                                   atom_push,
+    input logic                                   head_last,
+    input logic                                   zero_write,
+    input logic [                            9:0] zero_row_reg,
+    input logic [                 `CEU_CTX_W-1:0] zero_ctx_reg
 );
 
   localparam int CTXS = `CEU_CONTEXTS;
@@ -86,6 +93,51 @@ module ceu_lsu_slm_chk (
   a_served_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue |-> (served & ~cur_remaining_reg) == '0);
+
+  // Plan of the pass, recomputed from the remaining channels
+  localparam int CHANS = `CEU_CHANNELS;
+  logic [CHANS-1:0] want_served;
+  logic [3:0] want_used;
+  logic [15:0] want_chan;
+  logic [4*CHANS-1:0] want_chain;
+
+  always_comb begin
+    logic [CHANS-1:0] ready;
+    logic [CHANS-1:0] first;
+    int slots;
+    for (int ch = 0; ch < CHANS; ch++) begin
+      ready[ch] = cur_remaining_reg[ch] &&
+          ((cur_remaining_reg & cur_conflict_reg[ch*CHANS+:CHANS]) == '0);
+      first[ch] = cur_remaining_reg[ch] &&
+          ((cur_remaining_reg & cur_same_bank_reg[ch*CHANS+:CHANS]) == '0);
+    end
+    want_used = '0;
+    want_chan = '0;
+    want_chain = '0;
+    slots = 0;
+    for (int ch = 0; ch < CHANS; ch++) begin
+      if (first[ch] && slots < 4) begin
+        want_used[slots] = 1'b1;
+        want_chan[slots*4+:4] = 4'(ch);
+        for (int other = 0; other < CHANS; other++) begin
+          want_chain[slots*CHANS+other] = ready[other] &&
+              (cur_bank_reg[other*5+:5] == cur_bank_reg[ch*5+:5]);
+        end
+        slots++;
+      end
+    end
+    want_served = ready;
+    if (cur_op_reg == `CEU_MOP_ATOM) begin
+      want_served = want_chain[0+:CHANS] | want_chain[CHANS+:CHANS] |
+          want_chain[2*CHANS+:CHANS] | want_chain[3*CHANS+:CHANS];
+    end
+  end
+
+  // The plan registered a cycle ahead matches it
+  a_plan_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cur_valid_reg |-> served == want_served && slot_used_reg == want_used &&
+          slot_chan_reg == want_chan && slot_chain_reg == want_chain);
   a_piece_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_fire |-> (piece_bus[`CEU_LP_MASK] & piece_seen) == '0);
@@ -138,7 +190,14 @@ bind ceu_lsu_slm ceu_lsu_slm_chk u_lsu_slm_chk (
     .piece_bus        (piece_bus),
     .ctx_busy         (ctx_busy),
     .issue            (issue),
-    .served           (served),
+    .served           (served_reg),
+    .slot_chain_reg   (slot_chain_reg),
+    .slot_used_reg    (slot_used_reg),
+    .slot_chan_reg    (slot_chan_reg),
+    .cur_op_reg       (cur_op_reg),
+    .cur_conflict_reg (cur_conflict_reg),
+    .cur_same_bank_reg(cur_same_bank_reg),
+    .cur_bank_reg     (cur_bank_reg),
     .cur_remaining_reg(cur_remaining_reg),
     .cur_valid_reg    (cur_valid_reg),
     .cur_ctx_reg      (cur_ctx_reg),

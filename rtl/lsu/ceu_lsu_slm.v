@@ -34,7 +34,6 @@ module ceu_lsu_slm (
   localparam WORD_W = `CEU_DATA_W;
   localparam VEC_W = `CEU_VEC_W;
   localparam SLOTS = 4;
-  localparam SLOT_W = 2;
   localparam FIFO_DEPTH = 4;
   localparam FIFO_PTR_W = 2;
   localparam FIFO_W = ITAB_W + CTX_W + CHANS + 2 + VEC_W;
@@ -117,62 +116,113 @@ module ceu_lsu_slm (
   // Pick the channels of this pass
   // ---------------------------------------------------------------------
 
-  wire                    is_b64 = (cur_size_reg == `CEU_SIZE_B64);
-  wire [       CHANS-1:0] eligible;
-  wire [       CHANS-1:0] leader;
-  reg  [       CHANS-1:0] served;
-  reg  [     SLOTS*4-1:0] slot_chan;
-  reg  [       SLOTS-1:0] slot_used;
-  reg  [ SLOTS*CHANS-1:0] slot_chain;
-  reg  [SLOTS*BANK_W-1:0] slot_bank;
-  reg  [ SLOTS*ROW_W-1:0] slot_row;
-  reg  [             2:0] slot_count;
+  localparam PLAN_W = CHANS + SLOTS + SLOTS * 4 + SLOTS * CHANS;
 
-  generate
-    for (c = 0; c < CHANS; c = c + 1) begin : g_eligible
-      assign eligible[c] = cur_remaining_reg[c] &&
-          !(|(cur_remaining_reg & cur_conflict_reg[c*CHANS+:CHANS]));
-      assign leader[c] = cur_remaining_reg[c] &&
-          !(|(cur_remaining_reg & cur_same_bank_reg[c*CHANS+:CHANS]));
+  wire is_b64 = (cur_size_reg == `CEU_SIZE_B64);
+
+  // Plan a pass over the remaining channels. A channel is eligible when
+  // no earlier remaining channel holds its bank at another row. The first
+  // remaining channel of a bank leads it, the first four leaders start
+  // atomic chains, and each chain takes the eligible channels of its
+  // leader's bank. The plan is packed as {chains, leaders, slots used,
+  // served}.
+  function [PLAN_W-1:0] pass_plan;
+    input [CHANS-1:0] remaining;
+    input [CHANS*CHANS-1:0] conflict;
+    input [CHANS*CHANS-1:0] same_bank;
+    input [CHANS*BANK_W-1:0] bank;
+    input atomic;
+    reg [CHANS-1:0] free;
+    reg [CHANS-1:0] lead;
+    reg [CHANS*CHANS-1:0] lead_chain;
+    reg [CHANS-1:0] chained;
+    reg [SLOTS-1:0] used;
+    reg [SLOTS*4-1:0] chan;
+    reg [SLOTS*CHANS-1:0] chain;
+    reg [4:0] earlier;
+    reg pick;
+    integer m;
+    integer n;
+    integer slot;
+    begin
+      for (m = 0; m < CHANS; m = m + 1) begin
+        free[m] = remaining[m] && !(|(remaining & conflict[m*CHANS+:CHANS]));
+        lead[m] = remaining[m] && !(|(remaining & same_bank[m*CHANS+:CHANS]));
+      end
+
+      // Channels each leader would chain
+      for (m = 0; m < CHANS; m = m + 1) begin
+        for (n = 0; n < CHANS; n = n + 1) begin
+          lead_chain[m*CHANS+n] = lead[m] && free[n] &&
+              (bank[n*BANK_W+:BANK_W] == bank[m*BANK_W+:BANK_W]);
+        end
+      end
+
+      // Give the leader with j earlier leaders slot j. Each slot has at
+      // most one leader, so the slot fields are ORed rather than muxed to
+      // keep the counts off a priority chain.
+      used = {SLOTS{1'b0}};
+      chan = {SLOTS * 4{1'b0}};
+      chain = {SLOTS * CHANS{1'b0}};
+      chained = {CHANS{1'b0}};
+      for (m = 0; m < CHANS; m = m + 1) begin
+        earlier = 5'd0;
+        for (n = 0; n < m; n = n + 1) begin
+          earlier = earlier + {4'd0, lead[n]};
+        end
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+          pick = lead[m] && (earlier == slot[4:0]);
+          used[slot] = used[slot] | pick;
+          chan[slot*4+:4] = chan[slot*4+:4] | ({4{pick}} & m[3:0]);
+          chain[slot*CHANS+:CHANS] = chain[slot*CHANS+:CHANS] |
+              ({CHANS{pick}} & lead_chain[m*CHANS+:CHANS]);
+        end
+        if (earlier < 5'd4) begin
+          chained = chained | lead_chain[m*CHANS+:CHANS];
+        end
+      end
+      pass_plan = {chain, chan, used, atomic ? chained : free};
     end
-  endgenerate
+  endfunction
 
-  // Form up to four atomic chains. The first channel waiting on a bank
-  // leads the eligible channels on its word.
+  // Plan the next pass a cycle ahead, from the instruction being accepted
+  // or from the channels this pass leaves. The bank merge, the write
+  // enables and the atomic chains then start from registers, because the
+  // planning alone fills most of the period.
+  wire in_atomic = (in_op == `CEU_MOP_ATOM);
+  wire cur_atomic = (cur_op_reg == `CEU_MOP_ATOM);
+  wire [PLAN_W-1:0] plan_first;
+  wire [PLAN_W-1:0] plan_after;
+  reg [CHANS-1:0] served_reg;
+  reg [SLOTS-1:0] slot_used_reg;
+  reg [SLOTS*4-1:0] slot_chan_reg;
+  reg [SLOTS*CHANS-1:0] slot_chain_reg;
+  reg [SLOTS*BANK_W-1:0] slot_bank;
+  reg [SLOTS*ROW_W-1:0] slot_row;
+
+  assign plan_first = pass_plan(
+      in_bus[`CEU_LI_EXEC], in_conflict, in_same_bank, in_bank, in_atomic
+  );
+  assign plan_after = pass_plan(
+      cur_remaining_reg & ~served_reg, cur_conflict_reg, cur_same_bank_reg, cur_bank_reg, cur_atomic
+  );
+
+  // Look up each chain leader's word
   always @* begin
-    served = eligible;
-    slot_chan = {SLOTS * 4{1'b0}};
-    slot_used = {SLOTS{1'b0}};
-    slot_count = 3'd0;
-    for (i = 0; i < CHANS; i = i + 1) begin
-      if (leader[i] && (slot_count < SLOTS)) begin
-        slot_chan[slot_count[SLOT_W-1:0]*4+:4] = i[3:0];
-        slot_used[slot_count[SLOT_W-1:0]] = 1'b1;
-        slot_count = slot_count + 3'd1;
-      end
-    end
     for (j = 0; j < SLOTS; j = j + 1) begin
-      slot_bank[j*BANK_W+:BANK_W] = cur_bank_reg[slot_chan[j*4+:4]*BANK_W+:BANK_W];
-      slot_row[j*ROW_W+:ROW_W] = cur_row_reg[slot_chan[j*4+:4]*ROW_W+:ROW_W];
-      for (i = 0; i < CHANS; i = i + 1) begin
-        slot_chain[j*CHANS+i] = slot_used[j] && eligible[i] &&
-            (cur_bank_reg[i*BANK_W+:BANK_W] == slot_bank[j*BANK_W+:BANK_W]);
-      end
-    end
-    if (cur_op_reg == `CEU_MOP_ATOM) begin
-      served = slot_chain[0+:CHANS] | slot_chain[CHANS+:CHANS] | slot_chain[2*CHANS+:CHANS] |
-          slot_chain[3*CHANS+:CHANS];
+      slot_bank[j*BANK_W+:BANK_W] = cur_bank_reg[slot_chan_reg[j*4+:4]*BANK_W+:BANK_W];
+      slot_row[j*ROW_W+:ROW_W] = cur_row_reg[slot_chan_reg[j*4+:4]*ROW_W+:ROW_W];
     end
   end
 
   // Bank requests of the pass
-  reg [       BANKS-1:0] bank_used;
-  reg [       BANKS-1:0] bank_full;
-  reg [ BANKS*ROW_W-1:0] bank_row;
+  reg [BANKS-1:0] bank_used;
+  reg [BANKS-1:0] bank_full;
+  reg [BANKS*ROW_W-1:0] bank_row;
   reg [BANKS*WORD_W-1:0] bank_wdata;
-  reg [     BANKS*4-1:0] bank_mask;
+  reg [BANKS*4-1:0] bank_mask;
 
-  reg [     CHANS*4-1:0] chan_mask;
+  reg [CHANS*4-1:0] chan_mask;
   reg [CHANS*WORD_W-1:0] chan_lane;
 
   // Place each channel's store bytes on its lanes
@@ -205,7 +255,7 @@ module ceu_lsu_slm (
         bank_wdata[b*WORD_W+:WORD_W] = {WORD_W{1'b0}};
         bank_mask[b*4+:4] = 4'b0000;
         for (j = 0; j < CHANS; j = j + 1) begin
-          if (served[j] && (cur_bank_reg[j*BANK_W+:BANK_W] == b)) begin
+          if (served_reg[j] && (cur_bank_reg[j*BANK_W+:BANK_W] == b)) begin
             bank_used[b] = 1'b1;
             bank_row[b*ROW_W+:ROW_W] = bank_row[b*ROW_W+:ROW_W] | cur_row_reg[j*ROW_W+:ROW_W];
             bank_mask[b*4+:4] = bank_mask[b*4+:4] | chan_mask[j*4+:4];
@@ -214,7 +264,7 @@ module ceu_lsu_slm (
             if (chan_mask[j*4+2]) bank_wdata[b*WORD_W+16+:8] = chan_lane[j*WORD_W+16+:8];
             if (chan_mask[j*4+3]) bank_wdata[b*WORD_W+24+:8] = chan_lane[j*WORD_W+24+:8];
           end
-          if (served[j] && is_b64 && ((cur_bank_reg[j*BANK_W+:BANK_W] | 5'd1) == b)) begin
+          if (served_reg[j] && is_b64 && ((cur_bank_reg[j*BANK_W+:BANK_W] | 5'd1) == b)) begin
             bank_used[b] = 1'b1;
             bank_row[b*ROW_W+:ROW_W] = bank_row[b*ROW_W+:ROW_W] | cur_row_reg[j*ROW_W+:ROW_W];
             bank_mask[b*4+:4] = 4'b1111;
@@ -247,12 +297,12 @@ module ceu_lsu_slm (
   wire banks_free = (hold_reg == 2'd0) && atom_banks_free;
   wire slot_free = banks_free && !zero_active_reg && !(|zero_pending_reg);
   wire issue = cur_valid_reg && slot_free && credit;
-  wire last_pass = kill_now || ((cur_remaining_reg & ~served) == {CHANS{1'b0}});
+  wire last_pass = kill_now || ((cur_remaining_reg & ~served_reg) == {CHANS{1'b0}});
   wire cur_leaving = issue && last_pass;
   wire partial = !(&bank_full);
   wire [           2:0] pass_kind = kill_now ? KIND_KILL :
       (cur_op_reg == `CEU_MOP_LD) ? KIND_LOAD :
-      ((cur_op_reg == `CEU_MOP_ATOM) && (served != {CHANS{1'b0}})) ? KIND_ATOM :
+      ((cur_op_reg == `CEU_MOP_ATOM) && (served_reg != {CHANS{1'b0}})) ? KIND_ATOM :
       (partial && (cur_op_reg != `CEU_MOP_ATOM)) ? KIND_PARTIAL : KIND_STORE;
   wire in_accept = in_valid && in_ready;
 
@@ -287,7 +337,15 @@ module ceu_lsu_slm (
       cur_data1_reg <= in_bus[`CEU_LI_DATA1];
     end else if (issue) begin
       cur_started_reg   <= 1'b1;
-      cur_remaining_reg <= cur_remaining_reg & ~served;
+      cur_remaining_reg <= cur_remaining_reg & ~served_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_accept) begin
+      {slot_chain_reg, slot_chan_reg, slot_used_reg, served_reg} <= plan_first;
+    end else if (issue) begin
+      {slot_chain_reg, slot_chan_reg, slot_used_reg, served_reg} <= plan_after;
     end
   end
 
@@ -398,7 +456,7 @@ module ceu_lsu_slm (
       r_mask_reg <= bank_mask;
       r_itab_reg <= cur_itab_reg;
       r_ctx_reg <= cur_ctx_reg;
-      r_served_reg <= kill_now ? cur_remaining_reg : served;
+      r_served_reg <= kill_now ? cur_remaining_reg : served_reg;
       r_last_reg <= last_pass;
       r_size_reg <= cur_size_reg;
       r_bank_reg <= cur_bank_reg;
@@ -549,10 +607,10 @@ module ceu_lsu_slm (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (issue && (pass_kind == KIND_ATOM)),
-      .start_used (slot_used),
+      .start_used (slot_used_reg),
       .start_bank (slot_bank),
       .start_row  (slot_row),
-      .start_chain(slot_chain),
+      .start_chain(slot_chain_reg),
       .start_func (cur_func_reg),
       .start_src1 (cur_data0_reg),
       .start_src2 (cur_data1_reg),
