@@ -47,17 +47,20 @@ Targets not yet met or measured
        meets the estimate closely can miss with ideal clocks where it
        carries a heavy net.
    * - ``ceu_lsu`` at 3.0 ns with ideal clocks
-     - ``make synth-ceu_lsu`` gives a worst slack of -376 ps with ideal
-       clocks (22 ps to spare by the estimate). Every one of the 200 worst
-       endpoints (down to -152 ps) is a write data or write enable register
-       of the bank pass in ``ceu_lsu_slm`` (``r_wdata_reg``, ``r_we_reg``),
-       reached from the remaining channel mask ``cur_remaining_reg``. The
-       same path fails in the SLM's own synthesis (``make
-       synth-ceu_lsu_slm``, -240 ps). The atomic ALU, the SLM's atomic
-       unit, the global atomic unit and the L1 arrays, which were 311 to
-       377 ps short before, are not among those endpoints. Whether one of
-       them lies between -152 ps and 0 is not shown by the report. The SLM
-       path is not fixed yet.
+     - ``make synth-ceu_lsu`` gives a worst slack of -66 ps with ideal
+       clocks (46 ps to spare by the estimate). The 41 endpoints that miss
+       are all in the L1, at the state and ordering registers of its write
+       table (see the row above). No endpoint of ``ceu_lsu_slm`` is among
+       the 200 worst, which reach 51 ps to spare.
+   * - ``ceu_lsu_slm`` at 3.0 ns with ideal clocks
+     - ``make synth-ceu_lsu_slm`` gives a worst slack of -308 ps with ideal
+       clocks (37 ps to spare by the estimate). Every endpoint that misses
+       (77 of them) is a register of the next pass's plan, loaded from the
+       ``in_bus`` port, which the constraints give 30% of the period as
+       input delay. Inside ``ceu_lsu`` that port is driven by the head
+       register of the SLM queue, and those paths meet (see the row above).
+       The worst path that starts at a register of the unit has 117 ps to
+       spare.
 
 Checks not yet run
 ------------------
@@ -175,12 +178,13 @@ Weaknesses
        the interface document (``launch-time``), but workgroups of many
        large warps still launch one warp after another.
    * - Thin timing margins
-     - By the synthesis estimate, ``ceu_lsu_slm`` has 8 ps, ``ceu_opcoll``
-       10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps,
-       ``ceu_arbiter`` 21 ps, ``ceu_lsu`` 22 ps and ``ceu_c_top`` 50 ps.
+     - By the synthesis estimate, ``ceu_opcoll`` has 10 ps, ``ceu_simt``
+       13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps, ``ceu_arbiter``
+       21 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
+       50 ps.
        With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
-       and ``ceu_lsu_l1`` meets it with an unstable margin (see the targets
-       above). For ``ceu_g_top`` see the next row.
+       in its L1 write table, and ``ceu_lsu_l1`` meets it with an unstable
+       margin (see the targets above). For ``ceu_g_top`` see the next row.
    * - Paths between units with ideal clocks
      - ``make synth-ceu_g_top`` meets 3.0 ns by the layout estimate with
        40 ps to spare, but with ideal clocks and unbuffered nets its worst
