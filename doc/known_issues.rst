@@ -202,9 +202,13 @@ Weaknesses
        -161 ps and from ``s_apb_paddr`` to ``s_apb_pslverr`` -15 ps.
        The paths that end at the register banks or the I-cache data RAM end
        in a net that carries one address bit to 32 macros and that this
-       timing leaves unbuffered, which alone takes about 1.1 ns. The
-       message unit's writes to the register banks meet the period with
-       421 ps to spare.
+       timing leaves unbuffered, which alone takes about 1.1 ns. Neither
+       the register file nor the I-cache registers that address, because
+       the macro samples it, so a register per group of macros that
+       splits the load without adding a cycle must be loaded from the
+       writer's or the fetch's next-state logic a cycle ahead. This is not
+       done yet. The message unit's writes to the register banks meet the
+       period with 421 ps to spare.
    * - RAM macro models
      - The models in ``dv/macros/`` are written from the pin lists and
        timing arcs of the PDK's views, which say nothing of a read of the
