@@ -65,21 +65,27 @@ make ci
 
 It runs `make lint` (Verilator and slang on both builds), `make elab` (the
 synthesis front end on both builds), `make test` (unit, top-level and
-directed tests in the simulator), the mutants of `dv/mutants/`, the
-compaction proof and the equivalence proofs of mutants, and closes with one
-`N passed, N failed` line. `.ci/run` installs what these need and calls it.
-
-Outside CI, `make formal` also runs the arbiter, load-store and share proofs of
-`doc/formal.rst` (and `make formal-faults` their planted faults), `make
-model` the load-store protocol models, `make synth` synthesis of every unit
-and both tops, and `make pnr` the unit-by-unit layout. The commands of the
-simulator, synthesis, the router and the equivalence checker are in
-`tools/`, whose README says which tool runs each step.
+directed tests in the simulator), every mutant of `dv/mutants/` against its
+catching test, the formal proofs of `doc/formal.rst` (swizzle bijection,
+arbiter wait bound, load-store share rule, miss-table ownership, return-unit
+retirement and write-table ordering), the equivalence proofs of mutants, and
+the coverage run, and closes with one `N passed, N failed` line. `.ci/run`
+installs what these need and calls it as `make -jN -k ci`, with one job per
+core unless `CI_JOBS` sets the count.
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
 lists, and checks the coverage figures below and every bin of that plan's
 cover points.
+
+Outside CI, `make formal-faults` checks that each proof fails on its planted
+fault, `make model` runs the load-store protocol models, `make test-macros`
+reruns the top-level tests on the simulation models of the RAM macros, `make
+synth` synthesizes every unit and both tops, and `make pnr` runs the
+unit-by-unit layout, the equivalence of each routed netlist and the
+gate-level tests. The commands of the simulator, synthesis, the router and
+the equivalence checker are in `tools/`, whose README says which tool runs
+each step.
 
 ## Measured results
 
@@ -93,8 +99,8 @@ it. The requirements' targets are in the second column.
 | FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.5% | `benchmark` |
 | Integer pipe busy, same run | at least 85% | 97.4% | `benchmark` |
 | Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 2.00% (FPU), 1.12% (INT) | `drr` |
-| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 3.70% | `drr-lsu` |
-| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.20 bytes per cycle | `mem-bandwidth` |
+| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 4.19% | `drr-lsu` |
+| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.17 bytes per cycle | `mem-bandwidth` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 23 cycles for 32 registers, 79 for 256 | `launch-time` |
 | RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.3% (4,940 of 4,976) | `make coverage` |
 | RTL branches run, same runs | at least 90% | 98.9% (2,406 of 2,433) | `make coverage` |
