@@ -39,6 +39,7 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   fp-selftest asm-selftest axi-selftest reset-mid \
   mem-ref-selftest mem-bandwidth mem-review-1 mem-review-2 mem-review-4 mem-r3 mem-r4 \
   mem-r5 mem-r10 mem-kill-slm mem-isolation mem-random-1 mem-random-2 mem-random-3 \
+  mem-random-1-c mem-random-2-c mem-random-3-c \
   mem-backpressure mem-reset mem-errors drr-lsu \
   launch-time msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset \
   mem-share-light mem-slm-block msg-sampler-block mem-kill-half mem-kill-atomic \
@@ -238,8 +239,12 @@ $(addprefix test-,$(filter-out %-c reset-mid,$(TOP_TESTS))): test-%:
 test-reset-mid:
 	@$(RUN) reset-mid $(LOGS) dv/tests/run.sh reset
 
-$(addprefix test-,$(filter %-c,$(TOP_TESTS))): test-%-c:
+$(addprefix test-,$(filter-out mem-random-%,$(filter %-c,$(TOP_TESTS)))): test-%-c:
 	@$(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c $*
+
+# Give the C runs of the random memory tests seeds of their own
+$(addprefix test-,$(filter mem-random-%-c,$(TOP_TESTS))): test-%-c:
+	@$(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c --seed-name $*-c $*
 
 $(addprefix test-,$(CASE_TESTS)): test-case-%:
 	@$(RUN) case-$* $(LOGS) dv/tests/run.sh case:dv/tests/cases/$*.s
