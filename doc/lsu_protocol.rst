@@ -537,6 +537,9 @@ The actions are these:
 - ``respond TXN same-cycle tag|lookup W.N``: the read response is presented
   in the cycle in which request W.N is in the tag or lookup stage. For a
   held store, the lookup is the pass that sends the write.
+- ``respond TXN same-cycle invalidate``: the read response is presented
+  so that the fill's response register cycle falls in the cycle in which
+  the invalidation command for the context is carried out.
 - ``other-store LINE``: another master stores into the line's monitored
   granule. The line's word is unchanged.
 - ``rewrite LINE VALUE``: another agent writes the word directly in memory.

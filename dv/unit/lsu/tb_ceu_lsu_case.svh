@@ -8,6 +8,7 @@
   localparam int TxnSettle = 64;
   localparam int CaseRunLimit = 8000;
   localparam int SweepSpan = 16;
+  localparam int InvalLead = 12;
   localparam int PreludeSlot = 15;
   localparam int QuietCycles = 20;
   localparam int CaseWarps = 8;
@@ -27,6 +28,8 @@
     bit started;
     longint start_cycle;
     longint first_try = -1;
+    bit inval_sent;
+    longint inval_cycle;
   endclass
 
   class case_expect;
@@ -189,7 +192,10 @@
         end else if (s.kind == "respond") begin
           used = txn_name(tokens, 2, s.txn, s.line);
           good = used != 0;
-          if (good && 2 + used < tokens.size() && tokens[2+used] == "same-cycle") begin
+          if (good && 3 + used == tokens.size() - 1 && tokens[2+used] == "same-cycle" &&
+              tokens[3+used] == "invalidate") begin
+            s.same_kind = "invalidate";
+          end else if (good && 2 + used < tokens.size() && tokens[2+used] == "same-cycle") begin
             good = 2 + used + 3 == tokens.size() && (tokens[3+used] == "tag" || tokens[3+used] == "lookup") &&
                 op_ref(tokens[4+used], s.same_warp, s.same_index);
             s.same_kind = tokens[3+used];
@@ -436,7 +442,11 @@
         if (!s.started) begin
           longint earliest = 0;
           int last_beat;
-          if (s.same_kind != "") begin
+          if (s.same_kind == "invalidate") begin
+            earliest = cycle + 1 + offset;
+            note($sformatf("'%s': response from cycle %0d, invalidation requested at cycle %0d", s.text, earliest + 1,
+                           cycle + InvalLead));
+          end else if (s.same_kind != "") begin
             op = find_op(s.same_warp, s.same_index);
             if (op == null || !op.accepted) begin
               if (cycle - s.first_try > StepPatience) begin
@@ -460,7 +470,20 @@
           s.started = 1;
           s.start_cycle = cycle;
         end
-        if (t.responded || t.beats_sent > t.respond_last) return StepDone;
+
+        // Request the invalidation a fixed time after the response was scheduled
+        if (s.same_kind == "invalidate") begin
+          if (!s.inval_sent && cycle - s.start_cycle >= InvalLead) begin
+            inval_req[case_ctx] <= 1'b1;
+            s.inval_sent = 1;
+            s.inval_cycle = cycle;
+          end
+          if (s.inval_sent && cycle - s.inval_cycle >= 2 && !lsu_inval_busy[case_ctx] &&
+              (t.responded || t.beats_sent > t.respond_last))
+            return StepDone;
+        end else if (t.responded || t.beats_sent > t.respond_last) begin
+          return StepDone;
+        end
         if (cycle - s.start_cycle > StepPatience) begin
           note($sformatf("'%s' not taken after %0d cycles, going on", s.text, StepPatience));
           return StepDone;
@@ -684,6 +707,7 @@
       foreach (steps[i]) begin
         steps[i].started = 0;
         steps[i].first_try = -1;
+        steps[i].inval_sent = 0;
       end
       make_case_ops();
       enable_contexts(4'(1 << case_ctx));
