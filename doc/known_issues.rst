@@ -250,13 +250,13 @@ Weaknesses
    * - L1 fill stage mark on invalidation
      - The fill stage adds two events of the response register cycle to the
        line's mark, a write sent to the line and an invalidation of the
-       context. Only the write has a directed case
-       (``unit-lsu-pipe_fill_stage_mark``). With the invalidation term
-       alone removed from a copy of the RTL, every directed case and both
-       random runs of the load-store unit testbench still pass, because no
-       case times a fill's response register cycle against the cycle in
-       which an invalidation is carried out. The top-level memory tests
-       were not run against that copy.
+       context. ``unit-lsu-pipe_fill_stage_inval`` moves a single-line
+       fill's response over 16 cycles against an invalidation and passes.
+       With the invalidation term alone removed from a copy of the RTL, it
+       fails in one of its 16 runs (a later load hits the stale line), while
+       ``mem-random-1``, ``mem-random-2``, ``mem-random-1-c`` and
+       ``cov-inval-fill`` still pass. The unrequested line of a region
+       burst is not timed against an invalidation.
    * - Arbiter wait bound
      - Proved by PDR only at reduced size (four warps, two contexts, weights
        2:1, charges 1 to 3). The bound derived for full size, which the
