@@ -206,6 +206,12 @@ Weaknesses
        then idle while they have ready warps. ``drr-lsu`` relies on this
        behaviour, and ``mem-share-light`` is not affected because its light
        context never reaches half its quota and so never takes part.
+   * - Load-store fairness margin
+     - ``drr-lsu`` passes with its worst 10,000-cycle window 4.19% off the
+       weight share, close to the 5% limit. It was 1.39% under the earlier
+       share hold and 3.70% with the new share rule before the L1 pipelining
+       was merged. A further change of the memory path's timing can push it
+       over the limit.
    * - Global instructions behind a busy L1
      - A global instruction that the L1 cannot take (all miss entries in
        use, or the replay queue full) waits in the address unit, and SLM and
