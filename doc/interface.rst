@@ -393,8 +393,17 @@ Control registers
 
 The APB slave has no wait states. A transfer completes in its access phase,
 with ``s_apb_prdata`` and ``s_apb_pslverr`` valid while ``s_apb_psel``,
-``s_apb_penable`` and ``s_apb_pready`` are high. A write takes effect at the
-end of its access phase, so the logic sees it from the next cycle on.
+``s_apb_penable`` and ``s_apb_pready`` are high. Both are registered at the
+end of the setup phase. A read therefore returns the value its register held
+in the setup cycle, and a write's legality is decided from the address, data,
+strobes and context state of the setup cycle. A write takes effect at the end
+of its access phase, so the logic sees it from the next cycle on. A
+transfer whose setup phase falls in reset ends with ``PSLVERR`` and no effect.
+
+A fault of the context, or a header accepted for it, in the setup cycle of a
+legal ``KILL`` or ``DISABLE`` wins over the command. The write is not
+refused. After a fault the context drains and halts with the fault recorded,
+and after a header a ``DISABLE`` leaves the context ENABLED.
 
 A write is refused with ``PSLVERR``, and has no effect, when:
 

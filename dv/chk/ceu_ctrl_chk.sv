@@ -36,6 +36,14 @@ module ceu_ctrl_chk (
   a_prdata_idle :
   assert property (@(posedge clk)
       !(s_apb_psel && s_apb_penable && !s_apb_pwrite) |-> s_apb_prdata == 32'd0);
+  // The response is decoded in the setup phase, so every access must follow one.
+  // The sampled rst_n is repeated because disable iff sees the value after the edge.
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && s_apb_psel && s_apb_penable |-> $past(s_apb_psel && !s_apb_penable));
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
   a_msg_error_sets_irq :

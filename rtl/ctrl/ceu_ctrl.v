@@ -232,11 +232,12 @@ module ceu_ctrl #(
 
   wire wr_accept;
   wire wr_error;
+  reg write_ok_reg;
   wire perf_clear;
   wire irq_status_write;
   wire [CTXS-1:0] ctx_write;
 
-  assign wr_accept        = wr_access && strobe_ok && wr_legal;
+  assign wr_accept        = wr_access && write_ok_reg;
   assign wr_error         = !(strobe_ok && wr_legal);
   assign perf_clear       = wr_accept && in_global && (word == `CEU_REG_PERF_CLEAR);
   assign irq_status_write = wr_accept && in_global && (word == `CEU_REG_IRQ_STATUS);
@@ -311,7 +312,9 @@ module ceu_ctrl #(
               if (cmd_kill[ctx] || fault_hit[ctx]) begin
                 state_reg[ctx*2+:2] <= `CEU_CTX_DRAINING;
                 drain_kill_reg[ctx] <= cmd_kill[ctx];
-              end else if (cmd_disable[ctx]) begin
+              end else if (cmd_disable[ctx] && !ctx_live[ctx]) begin
+                // A header accepted in the setup phase makes the context live after
+                // DISABLE was judged legal, so the command is dropped without error.
                 state_reg[ctx*2+:2] <= `CEU_CTX_DISABLED;
               end
             end
@@ -538,10 +541,30 @@ module ceu_ctrl #(
     end
   end
 
+  // Register the response in the setup phase
+  wire        setup;
+  reg  [31:0] prdata_reg;
+  reg         pslverr_reg;
+
+  assign setup = rst_n && s_apb_psel && !s_apb_penable;
+
+  always @(posedge clk) begin
+    if (!rst_n || !setup) begin
+      // A transfer set up in reset is refused, because nothing was decoded for it
+      prdata_reg   <= 32'd0;
+      pslverr_reg  <= !rst_n && s_apb_psel && !s_apb_penable;
+      write_ok_reg <= 1'b0;
+    end else begin
+      prdata_reg   <= s_apb_pwrite ? 32'd0 : read_value;
+      pslverr_reg  <= s_apb_pwrite ? wr_error : !read_legal;
+      write_ok_reg <= s_apb_pwrite && !wr_error;
+    end
+  end
+
   // APB response without wait states
   assign s_apb_pready     = rst_n;
-  assign s_apb_prdata     = (access && !s_apb_pwrite) ? read_value : 32'd0;
-  assign s_apb_pslverr    = access && (s_apb_pwrite ? wr_error : !read_legal);
+  assign s_apb_prdata     = rst_n ? prdata_reg : 32'd0;
+  assign s_apb_pslverr    = rst_n && pslverr_reg;
 
   // Outputs
   assign irq              = |(irq_status_reg & irq_enable_reg);
