@@ -44,8 +44,7 @@ Targets not yet met or measured
        registered in the RTL. By the synthesis estimate (``make
        synth-BLOCK``), these units have such paths, worst first:
        ``ceu_scoreboard`` ``head_instr`` to ``ready`` (775 ps short),
-       ``ceu_ctrl`` ``s_apb_paddr`` to ``s_apb_pslverr`` and ``s_apb_prdata``
-       (427 ps), ``ceu_msg`` ``ctx_state`` to ``ret_bus`` (347 ps),
+       ``ceu_msg`` ``ctx_state`` to ``ret_bus`` (347 ps),
        ``ceu_issue`` ``warp_map`` to ``iss_bus`` (347 ps), ``ceu_regfile``
        ``wr_bank`` to ``wr_ready`` and ``rd_gnt`` (176 ps), ``ceu_lsu_axi``
        ``rd_cmd_tag`` to ``rd_cmd_ready`` (144 ps) and ``rst_n`` to
@@ -53,37 +52,49 @@ Targets not yet met or measured
        ``fpu_feed_tag`` and ``int_buf_free`` to ``int_alloc_valid`` (121 ps),
        ``ceu_lsu_slm`` ``ctx_state`` to ``in_ready`` (139 ps), ``ceu_fpu_c``
        ``in_op`` to ``in_ready`` (98 ps), ``ceu_lsu_l1`` ``rst_n`` to
-       ``req_ready`` (94 ps), ``ceu_lsu_ret`` ``rf_wr_ready`` to
+       ``req_ready`` (94 ps), ``ceu_ctrl`` ``rst_n`` to ``s_apb_prdata``
+       and ``s_apb_pslverr`` (89 ps), ``ceu_lsu_ret`` ``rf_wr_ready`` to
        ``ret_valid`` (60 ps), ``ceu_ipu``
        ``in_op`` to ``in_ready`` (93 ps), ``ceu_lsu_agu`` ``slm_ready`` to
        ``in_ready`` and ``itab_free`` to ``slm_valid`` (64 ps), ``ceu_wb``
        ``rf_wr_ready`` to ``ret_valid`` (47 ps), ``ceu_ifetch`` ``rst_n`` to
        ``m_axi_ifetch_rready`` (44 ps), ``ceu_dispatch`` ``rst_n`` to
        ``s_dispatch_tready`` (38 ps) and ``ceu_lsu_coal`` ``rst_n`` to
-       ``in_ready`` (35 ps). A ready that is gated by ``rst_n`` needs a
-       registered reset term, and the APB slave a registered response.
-       The same holds at the tops, where ``s_apb_paddr`` to
-       ``s_apb_pslverr`` is 408 ps short (``make synth-ceu_g_top``). After
+       ``in_ready`` (35 ps). A ready or a response that is gated by
+       ``rst_n`` needs a registered reset term. The APB slave registers its
+       response in the setup phase, so only its reset gating is left. Before
+       that change ``ceu_ctrl`` missed by 427 ps, from ``s_apb_paddr`` to
+       ``s_apb_pslverr`` and ``s_apb_prdata``, and its worst slack with ideal
+       clocks was -574 ps, which is now -200 ps (``make synth-ceu_ctrl``).
+       The same holds at the tops, where ``rst_n`` to ``s_apb_prdata`` is
+       156 ps short (``make synth-ceu_g_top``). After
        layout these paths miss by more, for example 573 ps in ``ceu_ctrl``
-       and 190 ps in ``ceu_wb`` at the slow corner (``make pnr-BLOCK``).
+       before its response was registered (not laid out since) and 190 ps
+       in ``ceu_wb`` at the slow corner (``make pnr-BLOCK``).
        ``ceu_fpu_c`` also misses by 25 ps inside, from ``sub_s3_reg`` to the
        last stage of its FP64 FMA, by the estimate.
    * - Paths over the period in the synthesis of the tops
-     - ``make synth`` misses the clock at both tops. The layout estimate of
-       each is set by ``s_apb_paddr`` to ``s_apb_pslverr`` (408 ps short in
-       ``ceu_g_top``, 419 ps in ``ceu_c_top``). With ideal clocks and
-       unbuffered nets, the 200 worst endpoints of ``ceu_g_top`` fall in four
-       groups: the message unit's ``u_rsp.tag_reg`` to the enables of the
-       register bank macros (-1,522 ps), the SLM's ``cur_remaining_reg`` to
-       ``u_atom.next_src2_reg`` (-834 ps), the L1's ``rsp_tag_reg`` to its
-       data RAM address (-822 ps) and the APB path (-804 ps). Those of
-       ``ceu_c_top`` are the L1's ``rsp_tag_reg`` to its data RAM address
-       (-1,117 ps), the APB path (-844 ps), the operand collector's
-       ``u_feed_fpu.unit_reg`` to the FP64 ``partial_s2_reg`` and the FPU
-       lanes (-747 ps) and ``u_wb_int.order_head_reg`` to the register bank
-       macros (-693 ps). Unbuffered fan-out to 128 macros makes up much of the
-       register bank figures. The endpoint reports of these runs held 200
-       endpoints, so paths beyond them were not listed.
+     - ``make synth`` misses the clock at both tops. Since the APB slave
+       registers its response, the layout estimate of ``ceu_g_top`` is set
+       by ``rst_n`` to ``m_axi_mem_wvalid`` (159 ps short) and to
+       ``s_apb_prdata`` (156 ps), and its worst slack with ideal clocks and
+       unbuffered nets is -499 ps (``make synth-ceu_g_top``). Its worst
+       endpoints then fall in these groups: the operand collector's
+       ``u_feed_fpu.unit_reg`` to the FP32 ``partial_s2_reg`` of the FPU
+       lanes (-499 ps), decode's ``head_instr_reg`` to the deficit registers
+       of the CTRL arbiter (-484 ps), paths inside the FPU lanes (-411 ps),
+       ``u_feed_int`` to the integer lanes (-401 ps), and ``rst_n`` to
+       ``s_apb_prdata`` and the other ports gated by reset (-391 to
+       -312 ps). ``ceu_c_top`` was not synthesized again after that change.
+       Before it, its layout estimate was set by ``s_apb_paddr`` to
+       ``s_apb_pslverr`` (419 ps short, 408 ps in ``ceu_g_top``), and its
+       200 worst endpoints with ideal clocks were the L1's ``rsp_tag_reg``
+       to its data RAM address (-1,117 ps), the APB path (-844 ps), the
+       operand collector's ``u_feed_fpu.unit_reg`` to the FP64
+       ``partial_s2_reg`` and the FPU lanes (-747 ps) and
+       ``u_wb_int.order_head_reg`` to the register bank macros (-693 ps).
+       Unbuffered fan-out to 128 macros makes up much of the register bank
+       figure.
    * - Register file hold at its input ports
      - ``ceu_regfile`` misses hold. Its input ports drive the pins of 128
        macros through the write steering alone, and the clock tree to the
