@@ -85,16 +85,16 @@ Targets not yet met or measured
        of the CTRL arbiter (-484 ps), paths inside the FPU lanes (-411 ps),
        ``u_feed_int`` to the integer lanes (-401 ps), and ``rst_n`` to
        ``s_apb_prdata`` and the other ports gated by reset (-391 to
-       -312 ps). ``ceu_c_top`` was not synthesized again after that change.
-       Before it, its layout estimate was set by ``s_apb_paddr`` to
-       ``s_apb_pslverr`` (419 ps short, 408 ps in ``ceu_g_top``), and its
-       200 worst endpoints with ideal clocks were the L1's ``rsp_tag_reg``
-       to its data RAM address (-1,117 ps), the APB path (-844 ps), the
-       operand collector's ``u_feed_fpu.unit_reg`` to the FP64
-       ``partial_s2_reg`` and the FPU lanes (-747 ps) and
-       ``u_wb_int.order_head_reg`` to the register bank macros (-693 ps).
-       Unbuffered fan-out to 128 macros makes up much of the register bank
-       figure.
+       -312 ps). The layout estimate of ``ceu_c_top`` is set by ``rst_n``
+       to ``s_apb_prdata`` (147 ps short), and its worst slack with ideal
+       clocks is -667 ps (``make synth-ceu_c_top``), from the operand
+       collector's ``u_feed_int`` to the integer lanes. Its next groups are
+       the FPU lanes to ``out_data_reg`` (-582 ps), ``u_feed_int`` to the
+       SFU (-411 ps) and ``rst_n`` to ``s_apb_prdata`` and the other ports
+       gated by reset (-398 ps and less). Before the change, the layout
+       estimate of both tops was set by ``s_apb_paddr`` to
+       ``s_apb_pslverr`` (408 ps short in ``ceu_g_top``, 419 ps in
+       ``ceu_c_top``).
    * - Register file hold at its input ports
      - ``ceu_regfile`` misses hold. Its input ports drive the pins of 128
        macros through the write steering alone, and the clock tree to the
