@@ -1223,8 +1223,11 @@ Where requests meet
      - Both take effect. The fault is recorded, and the warps end KILLED.
    * - ``DISABLE`` in the cycle a header of the context is accepted
      - A header waiting to be placed counts as a live warp from the cycle
-       before it is placed, so the command is refused. The first workgroup
-       placed into a context with no live warp therefore waits one cycle.
+       before it is placed, so a command whose setup cycle sees it is
+       refused. The first workgroup placed into a context with no live warp
+       therefore waits one cycle. A header accepted in the setup cycle of
+       the write lets the write pass without error, and the context stays
+       ENABLED.
    * - ``DISABLE`` and a fault of one context in one cycle
      - The write is not refused, but the fault wins. The fault is recorded
        and the context drains and then halts.
