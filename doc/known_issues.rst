@@ -256,6 +256,14 @@ Weaknesses
        plus the eight or so cycles from grant to the unit. This was not
        measured. No top-level test runs more than two SAMPLEs of one warp
        in flight.
+   * - APB commands judged in the setup phase
+     - The control block decides a write's legality in the APB setup phase.
+       A header accepted for a context in the setup cycle of a legal
+       ``DISABLE`` lets the write end without ``PSLVERR`` while the context
+       stays ENABLED, so software must read ``CTX_STATE`` to see whether the
+       command took effect. No test covers that cycle, nor a fault in the
+       setup cycle of a legal ``KILL`` or ``DISABLE``. The assertion
+       ``a_disable_empty`` of the control block's checker guards the first.
    * - Sampler that never answers
      - A SAMPLE whose response never comes holds its warp, and a drain of its
        context waits for it without limit. The specification makes an answer
