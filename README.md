@@ -105,6 +105,12 @@ it. The requirements' targets are in the second column.
 | RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.3% (4,940 of 4,976) | `make coverage` |
 | RTL branches run, same runs | at least 90% | 98.9% (2,406 of 2,433) | `make coverage` |
 | Bins of the test plan's cover points | every bin hit | 196 of 196, in 42 cover points | `make coverage` |
+| FP32, FP16x2 and FP64 results, bit-exact against generated vectors | bit-exact | no mismatch: 163,935 checks on G, 207,304 on C (FP64 included) | `unit-fpu-g`, `unit-fpu-c` |
+| SFU results against NumPy float64 | within the specification's ulp bounds | 120,000 sampled, worst 0.742 of the bound (RCP) | `unit-sfu` |
+| Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
+| Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts, full-size bound asserted in every top-level test | `make formal-arbiter` |
+| One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 54 rows: 48 killed, 6 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 5 of the 20 laid-out blocks pass (see below) | `make pnr` |
 
 ## Synthesis and layout
 
