@@ -22,7 +22,8 @@ reported as a line ``N passed, M failed`` in ``build/logs/results.txt``:
    * - Check
      - Passes when
    * - ``coverage-tests``
-     - Both builds succeed and every listed test passes its own checks.
+     - Both builds succeed, every signal that a cover module is bound to
+       exists in the design, and every listed test passes its own checks.
    * - ``coverage-code``
      - At least 90% of the RTL's lines and at least 90% of its branches
        were run, and the data and the exclusion list parse completely.

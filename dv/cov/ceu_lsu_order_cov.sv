@@ -31,13 +31,23 @@ module ceu_lsu_l1_cov (
     input logic                     load_drop,
     input logic                     fill_now,
     input logic                     fill_err,
-    input logic                     miss_fill_out,
-    input logic                     miss_fill_mark,
+    input logic                     rsp_fill,
+    input logic                     rsp_err,
+    input logic                     lead_out,
+    input logic                     lead_mark,
+    input logic                     lead_marked,
     input logic [`CEU_CONTEXTS-1:0] inval_now,
     input logic [`CEU_CONTEXTS-1:0] miss_ctx_busy,
     input logic                     tag_with_look,
     input logic                     tag_behind
 );
+
+  // Carry the response register's mark of a good line into the fill stage
+  logic fill_marked_reg;
+  always @(posedge clk) begin
+    if (!rst_n) fill_marked_reg <= 1'b0;
+    else fill_marked_reg <= rsp_fill && !rsp_err && lead_out && (lead_mark || lead_marked);
+  end
 
   covergroup cg_lsu_l1_order @(posedge clk iff rst_n);
     r1_load_waits_write: coverpoint look_is_load && !look_draining && !race && wtab_open_this {
@@ -51,8 +61,7 @@ module ceu_lsu_l1_cov (
     r2_write_marks_fill: coverpoint write_sent && miss_match && miss_out[look_half] {
       bins seen = {1};
     }
-    r2_marked_fill_not_installed: coverpoint fill_now && !fill_err && miss_fill_out &&
-                                              miss_fill_mark {
+    r2_marked_fill_not_installed: coverpoint fill_now && !fill_err && fill_marked_reg {
       bins seen = {1};
     }
     r6_write_waits_fill: coverpoint (look_is_store || look_is_atom) && line_waits && !race &&
@@ -235,12 +244,15 @@ bind ceu_lsu_l1 ceu_lsu_l1_cov u_l1_cov (
     .load_drop      (load_drop),
     .fill_now       (fill_now),
     .fill_err       (fill_err),
-    .miss_fill_out  (miss_fill_out),
-    .miss_fill_mark (miss_fill_mark),
+    .rsp_fill       (rsp_fill),
+    .rsp_err        (rsp_resp_reg[1]),
+    .lead_out       (miss_lead_out),
+    .lead_mark      (miss_lead_mark),
+    .lead_marked    (lead_marked),
     .inval_now      (inval_now),
     .miss_ctx_busy  (miss_ctx_busy),
-    .tag_with_look  (tag_with_look),
-    .tag_behind     (tag_behind)
+    .tag_with_look  (u_replay.tag_with_look),
+    .tag_behind     (u_replay.tag_behind)
 );
 
 bind ceu_lsu_wtab ceu_lsu_wtab_cov u_wtab_cov (

@@ -59,11 +59,18 @@ build_variant() {
   [ "$variant" = c ] && opt="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
   echo "[coverage] $variant: building with coverage"
   if ! verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
-    -Wno-style --timescale 1ns/1ps -j "$jobs" --top-module tb -f "$build/src_$variant/files.f" \
+    -Wwarn-IMPLICIT -Wno-style --timescale 1ns/1ps -j "$jobs" --top-module tb -f "$build/src_$variant/files.f" \
     -Mdir "$build/vl_$variant" -o vtb -MAKEFLAGS "$opt" \
     >"$build/logs/build_$variant.log" 2>&1; then
     tail -n 20 "$build/logs/build_$variant.log"
     echo "[coverage] FAIL: $variant build"
+    return 1
+  fi
+  # Fail on a bound signal that the RTL no longer has, which would otherwise become an
+  # undriven implicit net and leave its bins empty
+  if grep -q '%Warning-IMPLICIT: dv/cov/' "$build/logs/build_$variant.log"; then
+    grep '%Warning-IMPLICIT: dv/cov/' "$build/logs/build_$variant.log"
+    echo "[coverage] FAIL: $variant binds a signal the design does not have"
     return 1
   fi
   echo "[coverage] $variant: built in $((SECONDS - start))s"
