@@ -349,9 +349,9 @@ Weaknesses
        times with the read response moved over 16 consecutive cycles. A step
        waits up to 64 cycles for its transaction before it is deferred.
    * - Coverage run time
-     - ``make coverage`` took 687 s on a machine shared with other jobs,
-       of which the G build took 355 s and the C build 220 s, against an aim
-       of about 10 minutes on two cores. The builds are compiled at -O1 and
+     - ``make coverage`` with ``COV_JOBS=3`` took 442 s on a machine shared
+       with other jobs, of which the G build took 229 s and the C build
+       138 s, against an aim of about 10 minutes on two cores. The builds are compiled at -O1 and
        -O0 to keep them that short, and the long tests of ``make test`` are
        left out of the coverage run (see the test plan).
    * - Load-store unit testbench under coverage

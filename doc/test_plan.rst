@@ -206,7 +206,7 @@ document. Each bin is one event of the rule.
      - ``cov-miss-full``
    * - ``cg_lsu_l1_order.drain_load_dropped``
      - A load of a draining context is dropped at lookup
-     - ``mem-kill-slm``
+     - ``cov-kill-slm``
    * - ``cg_lsu_l1_order.drain_store_dropped``
      - A store of a draining context is dropped on its first pass
      - ``cov-kill-stores``
@@ -241,7 +241,7 @@ document. Each bin is one event of the rule.
      - ``cov-slm-conflict``, ``mem-isolation``, ``mem-kill-slm``
    * - ``cg_lsu_slm_order.drain_slm_dropped``
      - An SLM instruction of a draining context is dropped
-     - ``mem-kill-slm``
+     - ``cov-kill-slm``
 
 Faults, kill, responses and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -261,8 +261,8 @@ Faults, kill, responses and reset
    * - ``cg_kill.kill_cp``
      - ``loads``, ``stores``, ``atomics``, ``slm``, ``samples``: a running
        context is killed while it has that kind of work outstanding
-     - ``mem-kill-slm``, ``cov-kill-writes``, ``cov-kill-stores``,
-       ``msg-kill``
+     - ``mem-kill-slm``, ``cov-kill-slm``, ``cov-kill-writes``,
+       ``cov-kill-stores``, ``msg-kill``
    * - ``cg_axi_response.ifetch_r``
      - ``okay``, ``slverr``, ``decerr`` on the fetch read channel. A fetch
        is never exclusive, so EXOKAY is not a bin.

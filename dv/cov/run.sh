@@ -20,7 +20,7 @@ tests_g=(
   mem-review-1 mem-review-4 mem-r3 mem-r4 mem-r5 mem-r10 mem-kill-slm mem-isolation mem-random-1
   mem-backpressure mem-reset mem-errors
   msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset
-  cov-slm-conflict cov-occupancy cov-miss-full cov-kill-writes cov-kill-stores cov-decerr cov-inval-fill
+  cov-slm-conflict cov-occupancy cov-miss-full cov-kill-writes cov-kill-stores cov-decerr cov-inval-fill cov-kill-slm
   case:if_else case:loop_break case:sfu_each case:sfu_guarded case:store_data_hazard
   dir:r6-ctrl-first:r6_pairs_a dir:r3-reenable:r3_rewrite_a dir:apb-traffic:apb_rules_a
   dir:stack-limit:stack_nest_a dir:reset:reset_midflight_a dir:slm-window:slm_extend_a

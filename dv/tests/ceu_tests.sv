@@ -46,7 +46,7 @@ class ceu_tests;
       "msg-reset": ceu_tests_msg::msg_reset(env);
       "msg-sampler-block": ceu_tests_msg::msg_sampler_block(env);
       "cov-slm-conflict", "cov-occupancy", "cov-miss-full", "cov-kill-writes", "cov-kill-stores",
-      "cov-decerr", "cov-inval-fill":
+      "cov-decerr", "cov-inval-fill", "cov-kill-slm":
       ceu_tests_cov::run(env, name);
       default: ceu_obs::error($sformatf("unknown test %s", name));
     endcase

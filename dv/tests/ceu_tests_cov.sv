@@ -293,6 +293,146 @@ class ceu_tests_cov extends ceu_tests_mem;
     env.wait_done();
   endtask
 
+  // ------------------------------------------------------------------
+  // cov-kill-slm: a kill of a context running SLM atomics, then a kill
+  // with more loads than miss entries waiting to replay
+  // ------------------------------------------------------------------
+  static task kill_slm_replay(ceu_env env);
+    ceu_prog loader = env.new_program();
+    ceu_prog atomics = env.new_program();
+    int loop_at;
+    logic [31:0] body;
+    logic [31:0] value;
+    int waited = 0;
+    int stable = 0;
+    int held = 0;
+    longint unsigned atomics_at_kill;
+    mem_setup(env, 2);
+
+    // Each load of a warp reads a region of its own, so 12 warps want more regions than
+    // there are miss entries
+    for (int i = 0; i < 8; i++) void'(loader.add(ceu_prog::ld(8 + i, 0, 128 * i, `CEU_SIZE_B32)));
+    void'(loader.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(loader));
+
+    // A loop of SLM atomics, every channel on one word of banks 0 and 1, so that each
+    // instruction waits in the SLM for the chain of the one before it
+    void'(atomics.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = atomics.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = atomics.here();
+    void'(atomics.add(ceu_prog::atom(`CEU_ATOM_ADD, 16, 1, 0, 8, 0, 1)));
+    void'(atomics.add(ceu_prog::atom(`CEU_ATOM_ADD, 17, 1, 4, 9, 0, 1)));
+    void'(atomics.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(atomics.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, 64, `CEU_CMP_GE)));
+    void'(atomics.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK, 0), 3, 0)));
+    atomics.set_target(atomics.words.size() - 1, atomics.here());
+    void'(atomics.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    atomics.set_target(loop_at, atomics.here());
+    void'(atomics.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(atomics));
+
+    // Kill context 1 part way through its atomics. The loads below fill the load-store
+    // input, so they would keep the SLM idle at a kill.
+    for (int w = 0; w < 4; w++) begin
+      logic [31:0] rows[ $] [16];
+      logic [31:0] row [16];
+      lanes(row, 0, 4);
+      rows.push_back(row);
+      foreach (row[c]) row[c] = 128;
+      rows.push_back(row);
+      for (int j = 2; j < 10; j++) begin
+        foreach (row[c]) row[c] = ceu_rand::range(1, 1000);
+        rows.push_back(row);
+      end
+      env.send(rows_packet(env, 1, atomics, 16'hFFFF, 4, rows));
+    end
+    while (env.scoreboard.mem_retires_ctx[1] < 16 && waited++ < 20000) @(posedge env.ctl_vif.clk);
+    atomics_at_kill = env.scoreboard.mem_retires_ctx[1];
+    $display("[%0d] cov-kill-slm: kill context 1 after %0d SLM atomics", ceu_obs::cycle,
+             atomics_at_kill);
+    ceu_obs::check(
+        atomics_at_kill >= 16 && atomics_at_kill < 4 * 128, $sformatf(
+        "cov-kill-slm: %0d of context 1's 512 SLM atomics retired at the kill", atomics_at_kill));
+    env.scoreboard.killed[1]   = 1;
+    env.scoreboard.draining[1] = 1;
+    env.apb.write(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_KILL);
+    env.wait_done();
+    wait_state(env, 1, `CEU_CTX_HALTED);
+    read_reg(env, 1, `CEU_REG_C_FCAUSE, value);
+    ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_KILL, $sformatf(
+                   "cov-kill-slm: kill record %h of context 1", value));
+    waited = 0;
+
+    // Send the atomics first, then the loads, with every read response held
+    env.mem.hold_reads = 1;
+    for (int w = 0; w < 4; w++) begin
+      logic [31:0] rows[ $] [16];
+      logic [31:0] row [16];
+      lanes(row, 0, 4);
+      rows.push_back(row);
+      foreach (row[c]) row[c] = 128;
+      rows.push_back(row);
+      for (int j = 2; j < 10; j++) begin
+        foreach (row[c]) row[c] = ceu_rand::range(1, 1000);
+        rows.push_back(row);
+      end
+      env.send(rows_packet(env, 0, atomics, 16'hFFFF, 4, rows));
+    end
+    for (int w = 0; w < 12; w++) begin
+      logic [31:0] rows[$][16];
+      logic [31:0] row[16];
+      logic [31:0] base = stream_base + 32'h1_0000 * w;
+      for (int l = 0; l < 8; l++) preload_lines(env, base + 128 * l, 1, 0);
+      lanes(row, base, 4);
+      rows.push_back(row);
+      env.send(rows_packet(env, 0, loader, 16'hFFFF, 4, rows));
+    end
+
+    // Kill once the held reads have stopped growing, while the atomics still run
+    while (stable < 200 &&
+    waited++
+    < 20000) begin
+      @(posedge env.ctl_vif.clk);
+      if (env.mem.reads_outstanding(0) == held && held > 0) stable++;
+      else stable = 0;
+      held = env.mem.reads_outstanding(0);
+    end
+    atomics_at_kill = env.scoreboard.mem_retires_ctx[0];
+    $display("[%0d] cov-kill-slm: kill context 0 with %0d reads held, after %0d SLM atomics",
+             ceu_obs::cycle, held, atomics_at_kill);
+    ceu_obs::check(
+        held >= `CEU_MISS_ENTRIES, $sformatf(
+        "cov-kill-slm: %0d reads held, fewer than the %0d miss entries", held, `CEU_MISS_ENTRIES));
+    ceu_obs::check(atomics_at_kill < 4 * 128, $sformatf(
+                   "cov-kill-slm: all %0d SLM atomics retired before the kill", atomics_at_kill));
+    env.scoreboard.killed[0]   = 1;
+    env.scoreboard.draining[0] = 1;
+    env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_KILL);
+
+    // Release the reads so that the waiting loads replay into the drain
+    repeat (300) @(posedge env.ctl_vif.clk);
+    env.mem.hold_reads = 0;
+    env.wait_done();
+    wait_state(env, 0, `CEU_CTX_HALTED);
+    ceu_obs::check(env.mem.outstanding_of(0) == 0, $sformatf(
+                   "cov-kill-slm: context 0 halted with %0d transactions outstanding",
+                   env.mem.outstanding_of(
+                       0
+                   )
+                   ));
+    $display("[%0d] cov-kill-slm: context 0 halted, %0d of its loads dropped", ceu_obs::cycle,
+             env.scoreboard.loads_dropped[0]);
+    ceu_obs::check(env.scoreboard.loads_written[0] == 0 && env.scoreboard.loads_dropped[0] > 0,
+                   $sformatf(
+                   "cov-kill-slm: %0d loads written and %0d dropped",
+                   env.scoreboard.loads_written[0],
+                   env.scoreboard.loads_dropped[0]
+                   ));
+    read_reg(env, 0, `CEU_REG_C_FCAUSE, value);
+    ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_KILL, $sformatf(
+                   "cov-kill-slm: kill record %h", value));
+  endtask
+
   static task run(ceu_env env, string name);
     case (name)
       "cov-slm-conflict": slm_conflict(env);
@@ -302,6 +442,7 @@ class ceu_tests_cov extends ceu_tests_mem;
       "cov-kill-stores": kill_stores(env);
       "cov-decerr": decode_errors(env);
       "cov-inval-fill": inval_fill(env);
+      "cov-kill-slm": kill_slm_replay(env);
       default: ceu_obs::error($sformatf("unknown test %s", name));
     endcase
   endtask
