@@ -349,11 +349,12 @@ Weaknesses
        times with the read response moved over 16 consecutive cycles. A step
        waits up to 64 cycles for its transaction before it is deferred.
    * - Coverage run time
-     - ``make coverage`` with ``COV_JOBS=3`` took 442 s on a machine shared
-       with other jobs, of which the G build took 229 s and the C build
-       138 s, against an aim of about 10 minutes on two cores. The builds are compiled at -O1 and
-       -O0 to keep them that short, and the long tests of ``make test`` are
-       left out of the coverage run (see the test plan).
+     - ``make coverage`` with ``COV_JOBS=3`` took 410 s on a machine shared
+       with other jobs, of which the G build took 194 s and the C build
+       139 s, against an aim of about 10 minutes on two cores. The builds
+       are compiled at -O1 and -O0 to keep them that short, and the long
+       tests of ``make test`` are left out of the coverage run (see the test
+       plan).
    * - Load-store unit testbench under coverage
      - Not run under coverage, to save its build. The top-level tests hit
        every ordering bin of the test plan without it.
