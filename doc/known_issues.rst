@@ -373,6 +373,13 @@ Weaknesses
        cases cannot be placed from the ports, so each such case is run 16
        times with the read response moved over 16 consecutive cycles. A step
        waits up to 64 cycles for its transaction before it is deferred.
+   * - CI time on two cores
+     - ``.ci/run`` with ``CI_JOBS=2``, pinned to two cores of an eight-core
+       machine, took 2,533 s, within the hour but over the half-hour aim.
+       The share proof (815 s), the mutant equivalence proofs (759 s, the
+       SIMT miters of M02 and M26 the longest) and the coverage run (508 s)
+       take most of it. That run was made one commit before the coverage
+       fix that added ``cov-kill-slm``, so its coverage bins failed there.
    * - Coverage run time
      - ``make coverage`` with ``COV_JOBS=3`` took 410 s on a machine shared
        with other jobs, of which the G build took 194 s and the C build

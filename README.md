@@ -71,7 +71,11 @@ arbiter wait bound, load-store share rule, miss-table ownership, return-unit
 retirement and write-table ordering), the equivalence proofs of mutants, and
 the coverage run, and closes with one `N passed, N failed` line. `.ci/run`
 installs what these need and calls it as `make -jN -k ci`, with one job per
-core unless `CI_JOBS` sets the count.
+core unless `CI_JOBS` sets the count. With `CI_JOBS=2` on two cores of an
+eight-core machine, `.ci/run` took 2,533 s (42 minutes), against an aim of
+half an hour. The longest steps were the share proof (815 s), the mutant
+equivalence proofs (759 s) and the coverage run (508 s). With six jobs on
+six cores it took 1,126 s.
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
