@@ -17,47 +17,57 @@ Clock and reset
 
 ``rst_n`` is a synchronous, active-low reset. It is sampled at the rising
 edge of ``clk`` like any other input, so it must be held low for at least one
-rising edge. Reset returns every control state to its reset value. The
-register file, caches and SLM are not cleared by reset, and nothing that you
-can observe depends on their contents before they are written.
+rising edge. The block registers it once at its edge before any logic sees
+it, so the logic is in reset one cycle after ``rst_n``. Counting the first
+cycle in which ``rst_n`` is low as cycle 0, the logic is in reset from cycle 1
+up to and including the first cycle in which ``rst_n`` is high again, and it
+returns every control state to its reset value at each rising edge that ends
+such a cycle. The register file, caches and SLM are not cleared by reset, and
+nothing that you can observe depends on their contents before they are
+written.
 
-While ``rst_n`` is low no port accepts a transfer. Every ready output that
-accepts a transfer into the block is forced low combinationally by ``rst_n``,
-so it is low already in the first cycle in which ``rst_n`` is low. Every other
-output takes its reset value at the first rising edge at which ``rst_n`` is
-low.
+No port accepts a transfer while the logic is in reset. Every ready output
+that accepts a transfer into the block comes from a register that follows
+``rst_n`` with the same delay, so it is low in every cycle in which the logic
+is in reset. In cycle 0 the block still runs, so a transfer can complete at
+the end of it and is then lost to the reset like any other work in progress.
+Every other output takes its reset value at the end of cycle 1.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Port
-     - While ``rst_n`` is low
+     - While the logic is in reset
    * - ``s_dispatch_tready``
      - Low. A packet in progress is lost, and the front end must restart its
        stream with a header beat after reset.
    * - ``m_done_tvalid``
-     - Low. A completion beat not yet taken is lost.
+     - Low from cycle 2. A completion beat not yet taken is lost.
    * - ``m_axi_ifetch_arvalid``, ``m_axi_mem_arvalid``, ``m_axi_mem_awvalid``,
        ``m_axi_mem_wvalid``
-     - Low. Outstanding transactions are dropped, so the fabric must be reset
-       with the block.
+     - Low from cycle 2. Outstanding transactions are dropped, so the fabric
+       must be reset with the block.
    * - ``m_axi_ifetch_rready``, ``m_axi_mem_rready``, ``m_axi_mem_bready``
      - Low.
    * - ``s_apb_pready``, ``s_apb_pslverr``, ``s_apb_prdata``
      - Low, low, zero. An APB transfer in progress is not completed.
    * - ``irq``
-     - Low.
+     - Low from cycle 2.
    * - ``ctx_headroom_warps``, ``ctx_headroom_blocks``
-     - Zero. They show the reset quotas from the second cycle after reset.
-   * - ``m_sampler_req_tvalid``, ``m_rt_tvalid``, ``s_sampler_rsp_tready``
-     - Low (G only). A packet in progress is cut off, and the sampler and
-       render target must be reset with the block.
+     - Zero from cycle 2. They show the reset quotas from the second cycle
+       after the logic leaves reset.
+   * - ``m_sampler_req_tvalid``, ``m_rt_tvalid``
+     - Low from cycle 2 (G only). A packet in progress is cut off, and the
+       sampler and render target must be reset with the block.
+   * - ``s_sampler_rsp_tready``
+     - Low (G only).
 
-The first transfer after reset ends is accepted normally. A transfer that is
-presented in the first cycle in which ``rst_n`` is high is accepted in that
-cycle when the block is otherwise ready. Reset leaves every context DISABLED
-with the register values given in the register map.
+The logic leaves reset at the end of the first cycle in which ``rst_n`` is
+high, so a transfer presented in that cycle waits at least one cycle. The
+first transfer after reset is accepted normally, at the earliest at the end
+of the second cycle in which ``rst_n`` is high. Reset leaves every context
+DISABLED with the register values given in the register map.
 
 Ports
 -----
@@ -151,7 +161,8 @@ Ports
    * - ``s_apb_pready``
      - out
      - 1
-     - High whenever ``rst_n`` is high. Transfers have no wait states.
+     - High whenever the logic is not in reset (see "Clock and reset").
+       Transfers have no wait states.
    * - ``s_apb_pslverr``
      - out
      - 1
@@ -398,7 +409,8 @@ end of the setup phase. A read therefore returns the value its register held
 in the setup cycle, and a write's legality is decided from the address, data,
 strobes and context state of the setup cycle. A write takes effect at the end
 of its access phase, so the logic sees it from the next cycle on. A
-transfer whose setup phase falls in reset ends with ``PSLVERR`` and no effect.
+transfer whose setup phase falls in a cycle in which the logic is in reset
+ends with ``PSLVERR`` and no effect.
 
 A fault of the context, or a header accepted for it, in the setup cycle of a
 legal ``KILL`` or ``DISABLE`` wins over the command. The write is not
@@ -950,7 +962,8 @@ no more than that (64 miss entries of two lines, and 64 writes).
 
 Every channel takes backpressure in any cycle. ``awvalid`` and ``wvalid`` are
 offered independently, so the write data of a burst can come before, with
-or after its address. ``bready`` is high whenever ``rst_n`` is high.
+or after its address. ``bready`` is high whenever the logic is not in
+reset.
 ``rready`` is low while a line read earlier is still waiting to be taken by
 the L1, so the fabric must be able to hold read data. A line is passed on
 with the worst response of its two beats, in the order DECERR, SLVERR,
@@ -1062,9 +1075,8 @@ Sampler responses
      - reserved
      - Ignored.
 
-``s_sampler_rsp_tready`` is high in the first cycle in which ``rst_n`` is
-high, so a response beat presented in that cycle is taken at the rising edge
-that ends it.
+``s_sampler_rsp_tready`` is high from the first cycle in which the logic is
+not in reset, so a response beat is never held off by the message unit.
 
 A response without ``ERR`` has nine beats. Beats ``2k+1`` and ``2k+2``
 carry component ``k`` of every channel, which is written to ``dst+k``, and
