@@ -278,7 +278,7 @@ endmodule
 
 bind ceu_core ceu_lsu_port_chk u_lsu_port_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n_reg),
     .req        (port_req[`CEU_PORT_LSU*`CEU_WARPS+:`CEU_WARPS]),
     .hold       (lsu_hold),
     .port_ready (port_ready[`CEU_PORT_LSU]),

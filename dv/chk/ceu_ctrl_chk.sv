@@ -33,9 +33,10 @@ module ceu_ctrl_chk (
   assert property (@(posedge clk) rst_n |-> s_apb_pready);
   a_pslverr_access :
   assert property (@(posedge clk) s_apb_pslverr |-> s_apb_psel && s_apb_penable && rst_n);
+  // The reset register is unknown until the first edge after power-up
   a_prdata_idle :
   assert property (@(posedge clk)
-      !(s_apb_psel && s_apb_penable && !s_apb_pwrite) |-> s_apb_prdata == 32'd0);
+      !$isunknown(rst_n) && !(s_apb_psel && s_apb_penable && !s_apb_pwrite) |-> s_apb_prdata == 32'd0);
   // The response is decoded in the setup phase, so every access must follow one.
   // The sampled rst_n is repeated because disable iff sees the value after the edge.
   a_setup_then_access :
@@ -97,7 +98,7 @@ endmodule
 
 bind ceu_ctrl ceu_ctrl_chk u_ctrl_chk (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (rst_n_reg),
     .s_apb_psel     (s_apb_psel),
     .s_apb_penable  (s_apb_penable),
     .s_apb_pwrite   (s_apb_pwrite),

@@ -157,7 +157,7 @@ endmodule
 
 bind ceu_dispatch ceu_dispatch_chk u_dispatch_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n_reg),
     .s_dispatch_tvalid(s_dispatch_tvalid),
     .s_dispatch_tready(s_dispatch_tready),
     .m_done_tvalid(m_done_tvalid),

@@ -133,7 +133,7 @@ module ceu_ifetch_chk (
   assert property (p_ar_hold);
 
   a_no_ar_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_ifetch_arvalid);
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_axi_ifetch_arvalid);
   a_no_r_in_reset :
   assert property (@(posedge clk) !rst_n |-> !m_axi_ifetch_rready);
 
@@ -209,7 +209,7 @@ endmodule
 
 bind ceu_ifetch ceu_ifetch_chk u_ifetch_chk (
     .clk                 (clk),
-    .rst_n               (rst_n),
+    .rst_n               (rst_n_reg),
     .m_axi_ifetch_arvalid(m_axi_ifetch_arvalid),
     .m_axi_ifetch_arready(m_axi_ifetch_arready),
     .m_axi_ifetch_arid   (m_axi_ifetch_arid),

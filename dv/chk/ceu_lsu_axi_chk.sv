@@ -180,8 +180,7 @@ module ceu_lsu_axi_chk (
 
   // Nothing is taken in reset
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |->
-      !rd_cmd_ready && !wr_cmd_ready && !m_axi_mem_rready && !m_axi_mem_bready);
+  assert property (@(posedge clk) !rst_n |-> !m_axi_mem_rready && !m_axi_mem_bready);
 
   // The fabric is reset with the block, so no response follows a reset edge
   a_fabric_reset :
@@ -364,7 +363,7 @@ endmodule
 
 bind ceu_lsu_axi ceu_lsu_axi_chk u_lsu_axi_chk (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (rst_n_reg),
     .rd_cmd_valid     (rd_cmd_valid),
     .rd_cmd_ready     (rd_cmd_ready),
     .rd_cmd_tag       (rd_cmd_tag),

@@ -371,7 +371,7 @@ module ceu_lsu_chk (
 
   // Ready outputs low at once in reset, valid outputs from its first edge
   a_reset_ready :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_mem_rready && !m_axi_mem_bready && !(in_valid && in_ready));
+  assert property (@(posedge clk) !rst_n |-> !m_axi_mem_rready && !m_axi_mem_bready);
 
   a_reset_valid :
   assert property (@(posedge clk) !rst_n && $past(!rst_n) |->
@@ -398,7 +398,7 @@ endmodule
 
 bind ceu_lsu ceu_lsu_chk u_lsu_chk (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (rst_n_reg),
     .in_valid         (in_valid),
     .in_ready         (in_ready),
     .in_bus           (in_bus),

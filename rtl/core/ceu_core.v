@@ -112,6 +112,13 @@ module ceu_core #(
     output wire                                m_rt_tlast
 );
 
+  // Register the block's reset once for the inner units
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam WARPS = `CEU_WARPS;
   localparam CTXS = `CEU_CONTEXTS;
 
@@ -454,7 +461,7 @@ module ceu_core #(
       .VARIANT(VARIANT)
   ) u_decode (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n_reg),
       .fetch_valid  (fetch_valid),
       .fetch_slot   (fetch_slot),
       .fetch_pc     (fetch_pc),
@@ -488,7 +495,7 @@ module ceu_core #(
   // Scoreboard
   ceu_scoreboard u_scoreboard (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_reg),
       .head_valid      (head_valid),
       .head_instr      (head_instr),
       .head_info       (head_info),
@@ -543,7 +550,7 @@ module ceu_core #(
   // Arbiters
   ceu_arbiter u_arb_fpu (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_reg),
       .req           (port_req[`CEU_PORT_FPU*WARPS+:WARPS]),
       .warp_ctx      (warp_ctx),
       .cfg_weight    (cfg_weight),
@@ -557,7 +564,7 @@ module ceu_core #(
 
   ceu_arbiter u_arb_int (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_reg),
       .req           (port_req[`CEU_PORT_INT*WARPS+:WARPS]),
       .warp_ctx      (warp_ctx),
       .cfg_weight    (cfg_weight),
@@ -617,7 +624,7 @@ module ceu_core #(
       .SLM_CREDITS(LSU_SLM_QUEUE + 1)
   ) u_share_lsu (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_reg),
       .req             (port_req[`CEU_PORT_LSU*WARPS+:WARPS]),
       .warp_ctx        (warp_ctx),
       .head_kind       (head_kind),
@@ -640,7 +647,7 @@ module ceu_core #(
 
   ceu_arbiter u_arb_lsu (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_reg),
       .req           (port_req[`CEU_PORT_LSU*WARPS+:WARPS] & ~lsu_hold),
       .warp_ctx      (warp_ctx),
       .cfg_weight    (cfg_weight),
@@ -654,7 +661,7 @@ module ceu_core #(
 
   ceu_arbiter u_arb_ctrl (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_reg),
       .req           (port_req[`CEU_PORT_CTRL*WARPS+:WARPS]),
       .warp_ctx      (warp_ctx),
       .cfg_weight    (cfg_weight),
@@ -669,7 +676,7 @@ module ceu_core #(
   // Control instructions take one cycle of the port
   reg ctrl_charge_reg;
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       ctrl_charge_reg <= 1'b0;
     end else begin
       ctrl_charge_reg <= grant_valid[`CEU_PORT_CTRL];
@@ -684,7 +691,7 @@ module ceu_core #(
       .PORT(`CEU_PORT_FPU)
   ) u_issue_fpu (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_reg),
       .grant_valid    (grant_valid[`CEU_PORT_FPU]),
       .grant_slot     (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_FPU]),
@@ -719,7 +726,7 @@ module ceu_core #(
       .PORT(`CEU_PORT_INT)
   ) u_issue_int (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_reg),
       .grant_valid    (grant_valid[`CEU_PORT_INT]),
       .grant_slot     (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_INT]),
@@ -754,7 +761,7 @@ module ceu_core #(
       .PORT(`CEU_PORT_LSU)
   ) u_issue_lsu (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_reg),
       .grant_valid    (grant_valid[`CEU_PORT_LSU]),
       .grant_slot     (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_LSU]),
@@ -788,7 +795,7 @@ module ceu_core #(
   // SIMT control
   ceu_simt u_simt (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_reg),
       .launch_valid     (launch_valid),
       .launch_slot      (launch_slot),
       .launch_mask      (launch_mask),
@@ -825,7 +832,7 @@ module ceu_core #(
   // Operand collectors
   ceu_opcoll u_opcoll (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_reg),
       .fpu_iss_valid    (fpu_iss_valid),
       .fpu_iss_ready    (fpu_iss_ready),
       .fpu_iss_bus      (fpu_iss_bus),
@@ -878,7 +885,7 @@ module ceu_core #(
   // Register file
   ceu_regfile u_regfile (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_reg),
       .wr_valid    (rf_wr_valid),
       .wr_ready    (rf_wr_ready),
       .wr_bank     (rf_wr_bank),
@@ -896,7 +903,7 @@ module ceu_core #(
       .VARIANT(VARIANT)
   ) u_fpu (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_reg),
       .in_valid    (fpu_feed_valid),
       .in_ready    (fpu_feed_ready),
       .in_op       (fpu_feed_op),
@@ -914,7 +921,7 @@ module ceu_core #(
   // Integer and SFU pipe
   ceu_ipu u_ipu (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_reg),
       .in_valid    (int_feed_valid),
       .in_ready    (int_feed_ready),
       .in_op       (int_feed_op),
@@ -935,7 +942,7 @@ module ceu_core #(
       .PORT(`CEU_PORT_FPU)
   ) u_wb_fpu (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_reg),
       .alloc_valid (fpu_alloc_valid),
       .alloc_buf   (fpu_alloc_buf),
       .alloc_bus   (fpu_alloc_bus),
@@ -966,7 +973,7 @@ module ceu_core #(
       .PORT(`CEU_PORT_INT)
   ) u_wb_int (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_reg),
       .alloc_valid (int_alloc_valid),
       .alloc_buf   (int_alloc_buf),
       .alloc_bus   (int_alloc_bus),

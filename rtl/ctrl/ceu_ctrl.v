@@ -67,6 +67,13 @@ module ceu_ctrl #(
     input wire                             perf_int_busy
 );
 
+  // Register the block's reset at its edge
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam CTXS = `CEU_CONTEXTS;
   localparam PORTS = `CEU_PORTS;
   localparam FSRC = `CEU_FSRC;
@@ -138,7 +145,7 @@ module ceu_ctrl #(
   wire [                5:0] sel_reg;
   wire                       strobe_ok;
 
-  assign access = rst_n && s_apb_psel && s_apb_penable;
+  assign access = rst_n_reg && s_apb_psel && s_apb_penable;
   assign wr_access = access && s_apb_pwrite;
   assign word = {s_apb_paddr[`CEU_APB_ADDR_W-1:2], 2'b00};
   assign in_global = s_apb_paddr < `CEU_REG_CTX_BASE;
@@ -296,7 +303,7 @@ module ceu_ctrl #(
           !ifetch_ctx_busy[ctx] && !lsu_ctx_busy[ctx];
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           state_reg[ctx*2+:2]   <= `CEU_CTX_DISABLED;
           drain_kill_reg[ctx]   <= 1'b0;
           enabling_reg[ctx]     <= 1'b0;
@@ -340,7 +347,7 @@ module ceu_ctrl #(
 
       // Keep the first fault, or the kill, until the next enable
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           fault_recorded_reg[ctx] <= 1'b0;
           fault_code_reg[ctx*8+:8] <= `CEU_FAULT_NONE;
           fault_slot_reg[ctx*4+:4] <= 4'd0;
@@ -371,7 +378,7 @@ module ceu_ctrl #(
 
   // Configuration writes
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       mode_reg       <= `CEU_MODE_SCC;
       retry_reg      <= RETRY_RESET;
       irq_enable_reg <= {IRQ_BITS{1'b0}};
@@ -391,7 +398,7 @@ module ceu_ctrl #(
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_config
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           weight_reg[ctx*8+:8]            <= WEIGHT_RESET;
           quota_warps_reg[ctx*5+:5]       <= QUOTA_WARPS_MAX;
           quota_blocks_reg[ctx*9+:9]      <= QUOTA_BLOCKS_MAX;
@@ -415,7 +422,7 @@ module ceu_ctrl #(
 
   // Interrupt status, set wins over clear
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       irq_status_reg <= {IRQ_BITS{1'b0}};
     end else begin
       irq_status_reg <= (irq_status_reg &
@@ -426,7 +433,7 @@ module ceu_ctrl #(
 
   // Count message errors, untouched by PERF_CLEAR
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       msg_errors_reg <= 32'd0;
     end else begin
       msg_errors_reg <= msg_errors_reg + {31'd0, msg_error};
@@ -448,7 +455,7 @@ module ceu_ctrl #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || perf_clear) begin
+    if (!rst_n_reg || perf_clear) begin
       counter_reg     <= {COUNTERS * 32{1'b0}};
       ctx_dropped_reg <= {CTXS * 32{1'b0}};
       ctx_issued_reg  <= {CTXS * 32{1'b0}};
@@ -546,13 +553,13 @@ module ceu_ctrl #(
   reg  [31:0] prdata_reg;
   reg         pslverr_reg;
 
-  assign setup = rst_n && s_apb_psel && !s_apb_penable;
+  assign setup = rst_n_reg && s_apb_psel && !s_apb_penable;
 
   always @(posedge clk) begin
-    if (!rst_n || !setup) begin
+    if (!rst_n_reg || !setup) begin
       // A transfer set up in reset is refused, because nothing was decoded for it
       prdata_reg   <= 32'd0;
-      pslverr_reg  <= !rst_n && s_apb_psel && !s_apb_penable;
+      pslverr_reg  <= !rst_n_reg && s_apb_psel && !s_apb_penable;
       write_ok_reg <= 1'b0;
     end else begin
       prdata_reg   <= s_apb_pwrite ? 32'd0 : read_value;
@@ -562,9 +569,9 @@ module ceu_ctrl #(
   end
 
   // APB response without wait states
-  assign s_apb_pready     = rst_n;
-  assign s_apb_prdata     = rst_n ? prdata_reg : 32'd0;
-  assign s_apb_pslverr    = rst_n && pslverr_reg;
+  assign s_apb_pready     = rst_n_reg;
+  assign s_apb_prdata     = rst_n_reg ? prdata_reg : 32'd0;
+  assign s_apb_pslverr    = rst_n_reg && pslverr_reg;
 
   // Outputs
   assign irq              = |(irq_status_reg & irq_enable_reg);

@@ -67,6 +67,13 @@ module ceu_dispatch (
     output wire [ `CEU_RET_W-1:0] ret_bus
 );
 
+  // Register the block's reset at its edge
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam WARPS = `CEU_WARPS;
   localparam CTXS = `CEU_CONTEXTS;
   localparam SLOT_W = `CEU_SLOT_W;
@@ -146,7 +153,7 @@ module ceu_dispatch (
   reg  [ CTXS*QBLK_W-1:0] headroom_blocks_reg;
 
   // Buffer the stream so that tready comes from a register
-  assign s_dispatch_tready = rst_n && (fifo_count_reg != 2'd2);
+  assign s_dispatch_tready = rst_n_reg && (fifo_count_reg != 2'd2);
   assign fifo_push = s_dispatch_tvalid && s_dispatch_tready;
   assign head_valid = fifo_count_reg != 2'd0;
   assign head_data = fifo_data_reg[fifo_rd_ptr_reg][BEAT_DATA_W-1:0];
@@ -159,7 +166,7 @@ module ceu_dispatch (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       fifo_wr_ptr_reg <= 1'b0;
       fifo_rd_ptr_reg <= 1'b0;
       fifo_count_reg  <= 2'd0;
@@ -273,7 +280,7 @@ module ceu_dispatch (
 
   ceu_dispatch_build u_build (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_reg),
       .head_valid  (head_valid),
       .head_data   (head_data),
       .head_last   (head_last),
@@ -338,7 +345,7 @@ module ceu_dispatch (
 
   ceu_dispatch_pool u_pool (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_n_reg),
       .alloc_valid  (pop_block),
       .alloc_block  (pool_block),
       .alloc_any    (pool_any),
@@ -358,7 +365,7 @@ module ceu_dispatch (
 
   ceu_dispatch_bar u_bar (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_reg),
       .slot_busy   (slot_busy_reg),
       .slot_ended  (slot_ended_reg),
       .slot_bar    (slot_bar_reg),
@@ -374,7 +381,7 @@ module ceu_dispatch (
 
   // Track the open workgroup and its reservation
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       wg_open_reg     <= 1'b0;
       wg_cancel_reg   <= 1'b0;
       wg_ctx_reg      <= {CTX_W{1'b0}};
@@ -405,7 +412,7 @@ module ceu_dispatch (
   // Warp table
   integer index;
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       slot_busy_reg   <= {WARPS{1'b0}};
       slot_live_reg   <= {WARPS{1'b0}};
       slot_ended_reg  <= {WARPS{1'b0}};
@@ -441,7 +448,7 @@ module ceu_dispatch (
 
   // Count warps and blocks held by each context
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       for (index = 0; index < CTXS; index = index + 1) begin
         live_warps_reg[index]  <= {QWARP_W{1'b0}};
         held_blocks_reg[index] <= {QBLK_W{1'b0}};
@@ -460,7 +467,7 @@ module ceu_dispatch (
 
   // Walk the block map of the retiring warp
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       ret_active_reg <= 1'b0;
       ret_slot_reg   <= {SLOT_W{1'b0}};
       ret_index_reg  <= {NBLK_W{1'b0}};
@@ -486,7 +493,7 @@ module ceu_dispatch (
 
   // Completion beats, freed warps ahead of dropped ones
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       done_valid_reg <= 1'b0;
     end else if (retire_load || hdr_drop) begin
       done_valid_reg <= 1'b1;
@@ -510,7 +517,7 @@ module ceu_dispatch (
 
   // Per-context pulses and the quota fault
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       drop_pulse_reg   <= {CTXS{1'b0}};
       retire_pulse_reg <= {CTXS{1'b0}};
       fault_valid_reg  <= 1'b0;
@@ -558,7 +565,7 @@ module ceu_dispatch (
       assign finish_here = ret_finish && (ret_ctx == ctx);
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           ctx_live_reg[ctx] <= 1'b0;
         end else begin
           ctx_live_reg[ctx] <= fit_here || (live_warps_reg[ctx] > 5'd1) ||
@@ -577,7 +584,7 @@ module ceu_dispatch (
       assign room_blocks = (cap_blocks > used_blocks) ? cap_blocks - used_blocks : {NEED_W{1'b0}};
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           headroom_warps_reg[ctx*QWARP_W+:QWARP_W] <= {QWARP_W{1'b0}};
           headroom_blocks_reg[ctx*QBLK_W+:QBLK_W]  <= {QBLK_W{1'b0}};
         end else begin

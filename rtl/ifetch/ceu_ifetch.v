@@ -56,6 +56,13 @@ module ceu_ifetch #(
     output wire [        `CEU_CONTEXTS-1:0] ctx_busy
 );
 
+  // Register the block's reset at its edge
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   // Sizes
   localparam WARPS = `CEU_WARPS;
   localparam SLOT_W = `CEU_SLOT_W;
@@ -349,7 +356,7 @@ module ceu_ifetch #(
 
   // Advance each warp
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       for (w = 0; w < WARPS; w = w + 1) begin
         state_reg[w]       <= ST_FREE;
         err_pending_reg[w] <= 1'b0;
@@ -428,7 +435,7 @@ module ceu_ifetch #(
 
   // Lookup stage register
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       s1_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg <= pick_fire;
@@ -441,7 +448,7 @@ module ceu_ifetch #(
 
   // Fetch return register
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       out_valid_reg  <= 1'b0;
       out_second_reg <= 1'b0;
       out_error_reg  <= 1'b0;
@@ -476,7 +483,7 @@ module ceu_ifetch #(
 
   // Allocate fills, send their requests and retire them
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       fill_valid_reg <= {FILLS{1'b0}};
       fill_sent_reg  <= {FILLS{1'b0}};
       fill_drop_reg  <= {FILLS{1'b0}};
@@ -536,7 +543,7 @@ module ceu_ifetch #(
 
   // Register each read beat, written to the data RAM in the next cycle
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       beat_valid_reg <= 1'b0;
     end else begin
       beat_valid_reg <= m_axi_ifetch_rvalid;
@@ -552,7 +559,7 @@ module ceu_ifetch #(
       !inval_req[fill_ctx_reg[beat_id_reg]] && !inval_pending_reg[fill_ctx_reg[beat_id_reg]];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       line_valid_reg    <= {LINES{1'b0}};
       inval_pending_reg <= {CTXS{1'b0}};
     end else begin
@@ -604,8 +611,8 @@ module ceu_ifetch #(
     end
   end
 
-  // Outputs, with the AXI channels closed during reset
-  assign m_axi_ifetch_arvalid = ar_valid_reg && rst_n;
+  // Outputs, with the read channel closed during reset
+  assign m_axi_ifetch_arvalid = ar_valid_reg;
   assign m_axi_ifetch_arid = ar_id_reg;
   assign m_axi_ifetch_araddr = {ar_line_reg, {OFFSET_W{1'b0}}};
   assign m_axi_ifetch_arlen = AR_LEN;
@@ -616,7 +623,7 @@ module ceu_ifetch #(
   assign m_axi_ifetch_arprot = AR_PROT;
   assign m_axi_ifetch_arqos = AR_QOS;
   assign m_axi_ifetch_aruser = ar_ctx_reg;
-  assign m_axi_ifetch_rready = rst_n;
+  assign m_axi_ifetch_rready = rst_n_reg;
 
   assign fetch_valid = out_valid_reg;
   assign fetch_slot = out_slot_reg;

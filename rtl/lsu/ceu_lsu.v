@@ -102,6 +102,13 @@ module ceu_lsu #(
     input wire m_axi_mem_rlast
 );
 
+  // Register the block's reset at its edge
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam CTXS = `CEU_CONTEXTS;
   localparam TAG_W = `CEU_AXI_TAG_W;
 
@@ -174,7 +181,7 @@ module ceu_lsu #(
   // Address check and table allocation
   ceu_lsu_agu u_agu (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .in_valid(in_valid),
       .in_ready(in_ready),
       .in_bus(in_bus),
@@ -223,7 +230,7 @@ module ceu_lsu #(
   wire slm_pop = slm_valid & slm_ready;
   wire slm_pop_sure = ~slm_busy_reg & (slm_count_reg != SLM_EMPTY);
 
-  assign agu_slm_ready = rst_n & ((slm_count_reg != SLM_FULL) | slm_pop_sure);
+  assign agu_slm_ready = (slm_count_reg != SLM_FULL) | slm_pop_sure;
   assign slm_valid = (slm_count_reg != SLM_EMPTY);
   assign slm_bus = slm_queue_reg[0];
 
@@ -233,7 +240,7 @@ module ceu_lsu #(
   assign slm_leave = slm_leave_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       slm_count_reg <= SLM_EMPTY;
       slm_busy_reg  <= 1'b0;
       slm_leave_reg <= 1'b0;
@@ -273,7 +280,7 @@ module ceu_lsu #(
   // Coalescer
   ceu_lsu_coal u_coal (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .in_valid(glb_valid),
       .in_ready(glb_ready),
       .in_bus(glb_bus),
@@ -289,7 +296,7 @@ module ceu_lsu #(
   // L1 data cache
   ceu_lsu_l1 u_l1 (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .req_valid(req_valid),
       .req_ready(req_ready),
       .req_bus(req_bus),
@@ -400,7 +407,7 @@ module ceu_lsu #(
   // Shared local memory
   ceu_lsu_slm u_slm (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .in_valid(slm_valid),
       .in_ready(slm_ready),
       .in_bus(slm_bus),
@@ -418,7 +425,7 @@ module ceu_lsu #(
   // Return and retirement
   ceu_lsu_ret u_ret (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .itab_free(itab_free),
       .itab_free_id(itab_free_id),
       .itab_alloc_valid(itab_alloc_valid),

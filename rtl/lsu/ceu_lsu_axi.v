@@ -78,6 +78,13 @@ module ceu_lsu_axi (
     input  wire                         m_axi_mem_rlast
 );
 
+  // Register the block's reset at its edge
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam IDS = 1 << `CEU_MEM_ID_W;
   localparam ID_W = `CEU_MEM_ID_W;
   localparam PLAIN_IDS = 12;
@@ -169,11 +176,11 @@ module ceu_lsu_axi (
   wire ar_free = !ar_valid_reg || m_axi_mem_arready;
   wire rd_accept = rd_cmd_valid && rd_cmd_ready;
 
-  assign rd_cmd_ready = rst_n && ar_free && rd_id_open;
+  assign rd_cmd_ready = rst_n_reg && ar_free && rd_id_open;
 
   // Load the address register
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       ar_valid_reg <= 1'b0;
       rd_rr_reg <= {ID_W{1'b0}};
     end else begin
@@ -198,7 +205,7 @@ module ceu_lsu_axi (
     end
   end
 
-  assign m_axi_mem_arvalid = ar_valid_reg && rst_n;
+  assign m_axi_mem_arvalid = ar_valid_reg;
   assign m_axi_mem_arid = ar_id_reg;
   assign m_axi_mem_araddr = ar_addr_reg;
   assign m_axi_mem_arlen = ar_pair_reg ? 8'd3 : 8'd1;
@@ -231,14 +238,14 @@ module ceu_lsu_axi (
   wire r_second = r_beat[0];
   wire rd_rsp_fire = rsp_valid_reg && rd_rsp_ready;
 
-  assign m_axi_mem_rready = rst_n && (!rsp_valid_reg || rd_rsp_ready);
+  assign m_axi_mem_rready = rst_n_reg && (!rsp_valid_reg || rd_rsp_ready);
 
   // Count beats per ID
   genvar id;
   generate
     for (id = 0; id < IDS; id = id + 1) begin : g_beat
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           beat_reg[id] <= 2'd0;
         end else if (r_fire && (m_axi_mem_rid == id)) begin
           beat_reg[id] <= m_axi_mem_rlast ? 2'd0 : beat_reg[id] + 2'd1;
@@ -258,7 +265,7 @@ module ceu_lsu_axi (
   // Present a line on its second beat. Beats for an ID with nothing
   // outstanding are taken and dropped.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       rsp_valid_reg <= 1'b0;
     end else if (r_fire && r_second && r_known) begin
       rsp_valid_reg <= 1'b1;
@@ -286,7 +293,7 @@ module ceu_lsu_axi (
       .WIDTH(QUEUE_W)
   ) u_rd_queue (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n_reg),
       .push     (rd_accept),
       .push_id  (rd_id),
       .push_data({rd_cmd_ctx, rd_cmd_tag}),
@@ -337,11 +344,11 @@ module ceu_lsu_axi (
   wire lower_only = ~|wr_cmd_strb[`CEU_LINE_BYTES-1:STRB_W];
   wire upper_only = ~|wr_cmd_strb[STRB_W-1:0] && !lower_only;
 
-  assign wr_cmd_ready = rst_n && aw_free && w_free && wr_id_open;
+  assign wr_cmd_ready = rst_n_reg && aw_free && w_free && wr_id_open;
 
   // Load the address and data registers
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       aw_valid_reg <= 1'b0;
       w_valid_reg <= 1'b0;
       wr_rr_reg <= {ID_W{1'b0}};
@@ -386,7 +393,7 @@ module ceu_lsu_axi (
     end
   end
 
-  assign m_axi_mem_awvalid = aw_valid_reg && rst_n;
+  assign m_axi_mem_awvalid = aw_valid_reg;
   assign m_axi_mem_awid = aw_id_reg;
   assign m_axi_mem_awaddr = aw_addr_reg;
   assign m_axi_mem_awlen = aw_single_reg ? 8'd0 : 8'd1;
@@ -398,7 +405,7 @@ module ceu_lsu_axi (
   assign m_axi_mem_awqos = AX_QOS;
   assign m_axi_mem_awuser = aw_ctx_reg;
 
-  assign m_axi_mem_wvalid = w_valid_reg && rst_n;
+  assign m_axi_mem_wvalid = w_valid_reg;
   assign m_axi_mem_wdata = w_beat_reg ? w_data_reg[`CEU_LINE_W-1:BEAT_W] : w_data_reg[BEAT_W-1:0];
   assign m_axi_mem_wstrb = w_beat_reg ? w_strb_reg[`CEU_LINE_BYTES-1:STRB_W] : w_strb_reg[STRB_W-1:0];
   assign m_axi_mem_wlast = w_single_reg || w_beat_reg;
@@ -415,10 +422,10 @@ module ceu_lsu_axi (
   wire b_fire = m_axi_mem_bvalid && m_axi_mem_bready;
   wire b_known = !wr_empty[m_axi_mem_bid];
 
-  assign m_axi_mem_bready = rst_n;
+  assign m_axi_mem_bready = rst_n_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       wr_rsp_valid_reg <= 1'b0;
     end else begin
       wr_rsp_valid_reg <= b_fire && b_known;
@@ -441,7 +448,7 @@ module ceu_lsu_axi (
       .WIDTH(QUEUE_W)
   ) u_wr_queue (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n_reg),
       .push     (wr_accept),
       .push_id  (wr_id),
       .push_data({wr_cmd_ctx, wr_cmd_tag}),
@@ -472,7 +479,7 @@ module ceu_lsu_axi (
       wire wr_down = wr_rsp_valid_reg && (wr_rsp_ctx_reg == c);
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           rd_count_reg[c] <= {RD_COUNT_W{1'b0}};
           wr_count_reg[c] <= {WR_COUNT_W{1'b0}};
         end else begin

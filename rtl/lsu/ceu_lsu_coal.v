@@ -85,7 +85,7 @@ module ceu_lsu_coal (
   wire split_load = split_free & (skid_valid_reg | in_take);
   wire [LI_W-1:0] next_word = skid_valid_reg ? skid_word_reg : in_bus;
 
-  assign in_ready = rst_n & ~skid_valid_reg;
+  assign in_ready = ~skid_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
