@@ -26,12 +26,15 @@ such a cycle. The register file, caches and SLM are not cleared by reset, and
 nothing that you can observe depends on their contents before they are
 written.
 
-No port accepts a transfer while the logic is in reset. Every ready output
-that accepts a transfer into the block comes from a register that follows
-``rst_n`` with the same delay, so it is low in every cycle in which the logic
-is in reset. In cycle 0 the block still runs, so a transfer can complete at
-the end of it and is then lost to the reset like any other work in progress.
-Every other output takes its reset value at the end of cycle 1.
+No transfer completes at a port of the block while the logic is in reset, in
+either direction. Every ready and valid output, ``irq``, the headroom outputs
+and the APB response are gated by a register that follows ``rst_n`` with the
+same delay, so they are low or zero in every cycle in which the logic is in
+reset, also after power-up from an unknown state, and no output is reached
+from ``rst_n`` through logic alone. In cycle 0 the block still runs, so a
+transfer can complete at the end of it and is then lost to the reset like any
+other work in progress. The address, data and user fields take their reset
+values at the end of cycle 1 and carry no meaning while their valid is low.
 
 .. list-table::
    :header-rows: 1
@@ -43,30 +46,33 @@ Every other output takes its reset value at the end of cycle 1.
      - Low. A packet in progress is lost, and the front end must restart its
        stream with a header beat after reset.
    * - ``m_done_tvalid``
-     - Low from cycle 2. A completion beat not yet taken is lost.
+     - Low. A completion beat not yet taken is lost.
    * - ``m_axi_ifetch_arvalid``, ``m_axi_mem_arvalid``, ``m_axi_mem_awvalid``,
        ``m_axi_mem_wvalid``
-     - Low from cycle 2. Outstanding transactions are dropped, so the fabric
-       must be reset with the block.
+     - Low. Outstanding transactions and a write burst in progress are
+       dropped, so the fabric must be reset with the block.
    * - ``m_axi_ifetch_rready``, ``m_axi_mem_rready``, ``m_axi_mem_bready``
      - Low.
    * - ``s_apb_pready``, ``s_apb_pslverr``, ``s_apb_prdata``
-     - Low, low, zero. An APB transfer in progress is not completed.
+     - Low, low, zero. An APB transfer in progress waits (see below).
    * - ``irq``
-     - Low from cycle 2.
+     - Low.
    * - ``ctx_headroom_warps``, ``ctx_headroom_blocks``
-     - Zero from cycle 2. They show the reset quotas from the second cycle
-       after the logic leaves reset.
+     - Zero. They show the reset quotas from the second cycle after the logic
+       leaves reset.
    * - ``m_sampler_req_tvalid``, ``m_rt_tvalid``
-     - Low from cycle 2 (G only). A packet in progress is cut off, and the
-       sampler and render target must be reset with the block.
+     - Low (G only). A packet in progress is cut off, and the sampler and
+       render target must be reset with the block.
    * - ``s_sampler_rsp_tready``
      - Low (G only).
 
 The logic leaves reset at the end of the first cycle in which ``rst_n`` is
 high, so a transfer presented in that cycle waits at least one cycle. The
-first transfer after reset is accepted normally, at the earliest at the end
-of the second cycle in which ``rst_n`` is high. Reset leaves every context
+first transfer after reset is accepted at the earliest at the end of the
+second cycle in which ``rst_n`` is high. An APB transfer whose setup or
+access phase falls in a cycle in which the logic is in reset waits until the
+logic has left reset and is then refused: its access phase ends with
+``PSLVERR`` high, ``PRDATA`` zero and no effect. Reset leaves every context
 DISABLED with the register values given in the register map.
 
 Ports
@@ -162,7 +168,7 @@ Ports
      - out
      - 1
      - High whenever the logic is not in reset (see "Clock and reset").
-       Transfers have no wait states.
+       Outside reset, transfers have no wait states.
    * - ``s_apb_pslverr``
      - out
      - 1
@@ -409,8 +415,8 @@ end of the setup phase. A read therefore returns the value its register held
 in the setup cycle, and a write's legality is decided from the address, data,
 strobes and context state of the setup cycle. A write takes effect at the end
 of its access phase, so the logic sees it from the next cycle on. A
-transfer whose setup phase falls in a cycle in which the logic is in reset
-ends with ``PSLVERR`` and no effect.
+transfer whose setup or access phase falls in a cycle in which the logic is
+in reset is refused as "Clock and reset" says.
 
 A fault of the context, or a header accepted for it, in the setup cycle of a
 legal ``KILL`` or ``DISABLE`` wins over the command. The write is not
@@ -1074,9 +1080,6 @@ Sampler responses
    * - 255:32
      - reserved
      - Ignored.
-
-``s_sampler_rsp_tready`` is high from the first cycle in which the logic is
-not in reset, so a response beat is never held off by the message unit.
 
 A response without ``ERR`` has nine beats. Beats ``2k+1`` and ``2k+2``
 carry component ``k`` of every channel, which is written to ``dst+k``, and

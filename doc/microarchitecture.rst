@@ -16,7 +16,9 @@ dispatch, instruction fetch, the load-store unit's AXI master and the message
 unit) takes the block's ``rst_n`` instead and registers it itself, so that its
 ready outputs come from a register and no port of the block is gated by
 ``rst_n`` through logic. Both registers are loaded from the same input at the
-same edge, so they agree in every cycle. Interfaces between units are not
+same edge, so they agree in every cycle. These units also gate every valid
+and response output of the block with their register, so that no transfer
+leaves the block while its logic is in reset. Interfaces between units are not
 gated by reset, because both ends of each are reset at the same edge, and a
 transfer that completes at that edge is lost on both sides.
 
@@ -90,8 +92,8 @@ An FP64 operand of a channel is ``{hi, lo}`` in bits 63:0 of ``in_a``,
 ``out_data``. F2D takes FP32 in lane 0 and returns FP64; D2F takes FP64 and
 returns FP32 in lane 0.
 
-The integer pipe holds ``out_valid`` low during reset and drops results in
-flight. SFU operations take no source modifiers.
+A reset drops every result in flight in both pipes. SFU operations take no
+source modifiers.
 
 S2R reaches the integer pipe with its value already in ``in_a`` (the collector
 fills the source latch with the channel numbers, the slot or the context), and
