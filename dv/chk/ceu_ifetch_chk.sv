@@ -133,7 +133,7 @@ module ceu_ifetch_chk (
   assert property (p_ar_hold);
 
   a_no_ar_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_axi_ifetch_arvalid);
+  assert property (@(posedge clk) !rst_n |-> !m_axi_ifetch_arvalid);
   a_no_r_in_reset :
   assert property (@(posedge clk) !rst_n |-> !m_axi_ifetch_rready);
 

@@ -568,13 +568,25 @@ module ceu_ctrl #(
     end
   end
 
-  // APB response without wait states
+  // Refuse a transfer that met reset in either phase. Its access phase waits
+  // for the end of reset, and the registers above were cleared meanwhile.
+  reg refuse_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      refuse_reg <= s_apb_psel;
+    end else if (!s_apb_psel || s_apb_penable) begin
+      refuse_reg <= 1'b0;
+    end
+  end
+
+  // APB response without wait states outside reset
   assign s_apb_pready     = rst_n_reg;
   assign s_apb_prdata     = rst_n_reg ? prdata_reg : 32'd0;
-  assign s_apb_pslverr    = rst_n_reg && pslverr_reg;
+  assign s_apb_pslverr    = rst_n_reg && (pslverr_reg || refuse_reg);
 
   // Outputs
-  assign irq              = |(irq_status_reg & irq_enable_reg);
+  assign irq              = rst_n_reg && |(irq_status_reg & irq_enable_reg);
   assign cfg_mode         = mode_reg;
   assign cfg_retry_limit  = retry_reg;
   assign cfg_weight       = weight_reg;

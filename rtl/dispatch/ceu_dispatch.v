@@ -512,7 +512,7 @@ module ceu_dispatch (
     end
   end
 
-  assign m_done_tvalid = done_valid_reg;
+  assign m_done_tvalid = done_valid_reg && rst_n_reg;
   assign m_done_tdata  = done_data_reg;
 
   // Per-context pulses and the quota fault
@@ -599,8 +599,8 @@ module ceu_dispatch (
 
   assign ctx_live = ctx_live_reg;
 
-  assign ctx_headroom_warps  = headroom_warps_reg;
-  assign ctx_headroom_blocks = headroom_blocks_reg;
+  assign ctx_headroom_warps  = headroom_warps_reg & {CTXS * QWARP_W{rst_n_reg}};
+  assign ctx_headroom_blocks = headroom_blocks_reg & {CTXS * QBLK_W{rst_n_reg}};
 
   // Warp table outputs
   assign warp_valid  = slot_live_reg;

@@ -611,8 +611,8 @@ module ceu_ifetch #(
     end
   end
 
-  // Outputs, with the read channel closed during reset
-  assign m_axi_ifetch_arvalid = ar_valid_reg;
+  // Outputs, with the AXI channels closed during reset
+  assign m_axi_ifetch_arvalid = ar_valid_reg && rst_n_reg;
   assign m_axi_ifetch_arid = ar_id_reg;
   assign m_axi_ifetch_araddr = {ar_line_reg, {OFFSET_W{1'b0}}};
   assign m_axi_ifetch_arlen = AR_LEN;
