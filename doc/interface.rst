@@ -970,8 +970,8 @@ Every channel takes backpressure in any cycle. ``awvalid`` and ``wvalid`` are
 offered independently, so the write data of a burst can come before, with
 or after its address. ``bready`` is high whenever the logic is not in
 reset.
-``rready`` is low while a line read earlier is still waiting to be taken by
-the L1, so the fabric must be able to hold read data. A line is passed on
+``rready`` is low while two lines read earlier are still waiting to be taken
+by the L1, so the fabric must be able to hold read data. A line is passed on
 with the worst response of its two beats, in the order DECERR, SLVERR,
 OKAY, EXOKAY, so that it reads EXOKAY only when both beats were EXOKAY. A
 read beat or write response with an ID that has nothing outstanding is taken

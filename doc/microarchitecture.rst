@@ -612,7 +612,10 @@ the rules of the load-store ordering document. It sends reads and writes to
      - Meaning
    * - ``rd_cmd_valid``, ``rd_cmd_ready``
      - 1
-     - A read is offered, and taken when both are high.
+     - A read is offered, and taken when both are high. The ready comes from
+       a register. A read that cannot go to ``arvalid`` at once, for want of
+       a free ID queue or because ``arready`` is low, is held in the master,
+       and ready is low until it has gone.
    * - ``rd_cmd_tag``
      - ``CEU_AXI_TAG_W``
      - Returned with every line of the response. For an exclusive read, bits
@@ -628,7 +631,8 @@ the rules of the load-store ordering document. It sends reads and writes to
      - Exclusive read, and the context for ``aruser``.
    * - ``rd_rsp_valid``, ``rd_rsp_ready``
      - 1
-     - One 64-byte line of a response. Low ready holds ``rready`` low.
+     - One 64-byte line of a response. Low ready holds ``rready`` low once
+       a second line is waiting behind it.
    * - ``rd_rsp_tag``, ``rd_rsp_half``
      - 8, 1
      - The command's tag, and which line of a pair (0 for the lower).
@@ -638,7 +642,7 @@ the rules of the load-store ordering document. It sends reads and writes to
        both beats are EXOKAY).
    * - ``wr_cmd_valid``, ``wr_cmd_ready``
      - 1
-     - A write of one line is offered.
+     - A write of one line is offered, and held in the master as a read is.
    * - ``wr_cmd_tag``, ``wr_cmd_addr``
      - 8, 32
      - Tag, and 64-byte aligned address.

@@ -59,7 +59,13 @@ module ceu_lsu_axi_chk (
     input logic [                 15:0] rd_full,
     input logic [                 15:0] wr_full,
     input logic [    `CEU_MEM_ID_W-1:0] rd_id,
-    input logic [    `CEU_MEM_ID_W-1:0] wr_id
+    input logic [    `CEU_MEM_ID_W-1:0] wr_id,
+    input logic                         rd_issue,
+    input logic                         rd_front_excl,
+    input logic [   `CEU_AXI_TAG_W-1:0] rd_front_tag,
+    input logic                         wr_issue,
+    input logic                         wr_front_excl,
+    input logic [   `CEU_AXI_TAG_W-1:0] wr_front_tag
 );
 
   localparam int IDS = 16;
@@ -141,6 +147,42 @@ module ceu_lsu_axi_chk (
       head_len[id] = (r_len[id].size() != 0) ? r_len[id][0] : 8'd0;
       for (int n = 0; n < r_ctx[id].size(); n++) axi_ctx_open[r_ctx[id][n]] = 1'b1;
       for (int n = 0; n < b_ctx[id].size(); n++) axi_ctx_open[b_ctx[id][n]] = 1'b1;
+    end
+  end
+
+  // Issue commands in the order they were taken, with at most one held. The
+  // check starts at the first reset, because a random start state may hold a
+  // command that was never taken.
+  logic [`CEU_AXI_TAG_W-1:0] rd_taken_q[$];
+  logic [`CEU_AXI_TAG_W-1:0] wr_taken_q[$];
+  bit reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_taken_q.delete();
+      wr_taken_q.delete();
+      reset_seen <= 1'b1;
+    end else if (reset_seen) begin
+      if (rd_accept) rd_taken_q.push_back(rd_cmd_tag);
+      if (wr_accept) wr_taken_q.push_back(wr_cmd_tag);
+      if (rd_issue) begin
+        a_rd_issue_order :
+        assert (rd_taken_q.size() != 0 && rd_taken_q[0] == rd_front_tag)
+        else $error("read command issued out of the order it was taken");
+        if (rd_taken_q.size() != 0) void'(rd_taken_q.pop_front());
+      end
+      if (wr_issue) begin
+        a_wr_issue_order :
+        assert (wr_taken_q.size() != 0 && wr_taken_q[0] == wr_front_tag)
+        else $error("write command issued out of the order it was taken");
+        if (wr_taken_q.size() != 0) void'(wr_taken_q.pop_front());
+      end
+      a_rd_held_one :
+      assert (rd_taken_q.size() <= 1)
+      else $error("more than one read command held");
+      a_wr_held_one :
+      assert (wr_taken_q.size() <= 1)
+      else $error("more than one write command held");
     end
   end
 
@@ -299,16 +341,16 @@ module ceu_lsu_axi_chk (
       m_axi_mem_awvalid |-> (m_axi_mem_awlock == (m_axi_mem_awid >= PLAIN_IDS)));
   a_rd_excl_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_accept && rd_cmd_excl |-> rd_id == {2'b11, rd_cmd_tag[1:0]});
+      rd_issue && rd_front_excl |-> rd_id == {2'b11, rd_front_tag[1:0]});
   a_wr_excl_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_accept && wr_cmd_excl |-> wr_id == {2'b11, wr_cmd_tag[1:0]});
+      wr_issue && wr_front_excl |-> wr_id == {2'b11, wr_front_tag[1:0]});
 
   // Tag queues: a command is taken only into a queue with room
   a_rd_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_accept |-> !rd_full[rd_id]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_full[rd_id]);
   a_wr_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_accept |-> !wr_full[wr_id]);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_issue |-> !wr_full[wr_id]);
 
   // Responses only for IDs with a burst outstanding, rlast on the last beat
   a_r_open :
@@ -417,5 +459,11 @@ bind ceu_lsu_axi ceu_lsu_axi_chk u_lsu_axi_chk (
     .rd_full          (rd_full),
     .wr_full          (wr_full),
     .rd_id            (rd_id),
-    .wr_id            (wr_id)
+    .wr_id            (wr_id),
+    .rd_issue         (rd_issue),
+    .rd_front_excl    (rd_front_excl),
+    .rd_front_tag     (rd_front_tag),
+    .wr_issue         (wr_issue),
+    .wr_front_excl    (wr_front_excl),
+    .wr_front_tag     (wr_front_tag)
 );

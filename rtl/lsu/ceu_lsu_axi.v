@@ -169,14 +169,52 @@ module ceu_lsu_axi (
   reg [CTX_W-1:0] ar_ctx_reg;
   reg [ID_W-1:0] rd_rr_reg;
 
+  // Hold a command that cannot go on at once, so that rd_cmd_ready comes
+  // from a register and not from the ID queues or arready
+  reg rd_skid_valid_reg;
+  reg [TAG_W-1:0] rd_skid_tag_reg;
+  reg [`CEU_AXI_ADDR_W-1:0] rd_skid_addr_reg;
+  reg rd_skid_pair_reg;
+  reg rd_skid_excl_reg;
+  reg [CTX_W-1:0] rd_skid_ctx_reg;
+
+  wire rd_front_valid = rd_skid_valid_reg || rd_cmd_valid;
+  wire [TAG_W-1:0] rd_front_tag = rd_skid_valid_reg ? rd_skid_tag_reg : rd_cmd_tag;
+  wire [`CEU_AXI_ADDR_W-1:0] rd_front_addr = rd_skid_valid_reg ? rd_skid_addr_reg : rd_cmd_addr;
+  wire rd_front_pair = rd_skid_valid_reg ? rd_skid_pair_reg : rd_cmd_pair;
+  wire rd_front_excl = rd_skid_valid_reg ? rd_skid_excl_reg : rd_cmd_excl;
+  wire [CTX_W-1:0] rd_front_ctx = rd_skid_valid_reg ? rd_skid_ctx_reg : rd_cmd_ctx;
+
   wire [ID_W:0] rd_plain = pick_plain(~rd_full[PLAIN_IDS-1:0], rd_rr_reg);
-  wire [ID_W-1:0] rd_excl_id = {2'b11, rd_cmd_tag[1:0]};
-  wire [ID_W-1:0] rd_id = rd_cmd_excl ? rd_excl_id : rd_plain[ID_W-1:0];
-  wire rd_id_open = rd_cmd_excl ? !rd_full[rd_excl_id] : !rd_plain[ID_W];
+  wire [ID_W-1:0] rd_excl_id = {2'b11, rd_front_tag[1:0]};
+  wire [ID_W-1:0] rd_id = rd_front_excl ? rd_excl_id : rd_plain[ID_W-1:0];
+  wire rd_id_open = rd_front_excl ? !rd_full[rd_excl_id] : !rd_plain[ID_W];
   wire ar_free = !ar_valid_reg || m_axi_mem_arready;
   wire rd_accept = rd_cmd_valid && rd_cmd_ready;
+  wire rd_issue = rd_front_valid && ar_free && rd_id_open;
 
-  assign rd_cmd_ready = rst_n_reg && ar_free && rd_id_open;
+  assign rd_cmd_ready = !rd_skid_valid_reg;
+
+  // Fill the command buffer when the front cannot issue
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      rd_skid_valid_reg <= 1'b0;
+    end else if (rd_skid_valid_reg) begin
+      rd_skid_valid_reg <= !rd_issue;
+    end else begin
+      rd_skid_valid_reg <= rd_accept && !rd_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rd_skid_valid_reg) begin
+      rd_skid_tag_reg  <= rd_cmd_tag;
+      rd_skid_addr_reg <= rd_cmd_addr;
+      rd_skid_pair_reg <= rd_cmd_pair;
+      rd_skid_excl_reg <= rd_cmd_excl;
+      rd_skid_ctx_reg  <= rd_cmd_ctx;
+    end
+  end
 
   // Load the address register
   always @(posedge clk) begin
@@ -184,28 +222,28 @@ module ceu_lsu_axi (
       ar_valid_reg <= 1'b0;
       rd_rr_reg <= {ID_W{1'b0}};
     end else begin
-      if (rd_accept) begin
+      if (rd_issue) begin
         ar_valid_reg <= 1'b1;
       end else if (m_axi_mem_arready) begin
         ar_valid_reg <= 1'b0;
       end
-      if (rd_accept && !rd_cmd_excl) begin
+      if (rd_issue && !rd_front_excl) begin
         rd_rr_reg <= (rd_id == LAST_PLAIN) ? {ID_W{1'b0}} : rd_id + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (rd_accept) begin
+    if (rd_issue) begin
       ar_id_reg   <= rd_id;
-      ar_addr_reg <= rd_cmd_addr;
-      ar_pair_reg <= rd_cmd_pair;
-      ar_lock_reg <= rd_cmd_excl;
-      ar_ctx_reg  <= rd_cmd_ctx;
+      ar_addr_reg <= rd_front_addr;
+      ar_pair_reg <= rd_front_pair;
+      ar_lock_reg <= rd_front_excl;
+      ar_ctx_reg  <= rd_front_ctx;
     end
   end
 
-  assign m_axi_mem_arvalid = ar_valid_reg;
+  assign m_axi_mem_arvalid = ar_valid_reg && rst_n_reg;
   assign m_axi_mem_arid = ar_id_reg;
   assign m_axi_mem_araddr = ar_addr_reg;
   assign m_axi_mem_arlen = ar_pair_reg ? 8'd3 : 8'd1;
@@ -238,7 +276,26 @@ module ceu_lsu_axi (
   wire r_second = r_beat[0];
   wire rd_rsp_fire = rsp_valid_reg && rd_rsp_ready;
 
-  assign m_axi_mem_rready = rst_n_reg && (!rsp_valid_reg || rd_rsp_ready);
+  // A second line waits in the skid register while the L1 holds the first, so
+  // that rready comes from registers and not from rd_rsp_ready
+  reg rsp_skid_valid_reg;
+  reg [TAG_W-1:0] rsp_skid_tag_reg;
+  reg rsp_skid_half_reg;
+  reg rsp_skid_last_reg;
+  reg [CTX_W-1:0] rsp_skid_ctx_reg;
+  reg [1:0] rsp_skid_resp_reg;
+  reg [`CEU_LINE_W-1:0] rsp_skid_data_reg;
+
+  wire line_done = r_fire && r_second && r_known;
+  wire rsp_free = !rsp_valid_reg || rd_rsp_fire;
+  wire [TAG_W-1:0] line_tag = rd_head[TAG_W-1:0];
+  wire [CTX_W-1:0] line_ctx = rd_head[QUEUE_W-1:TAG_W];
+  wire line_half = r_beat[1];
+  wire line_last = m_axi_mem_rlast;
+  wire [1:0] line_resp = worst(first_resp_reg[m_axi_mem_rid], m_axi_mem_rresp);
+  wire [`CEU_LINE_W-1:0] line_data = {m_axi_mem_rdata, first_beat_reg[m_axi_mem_rid]};
+
+  assign m_axi_mem_rready = rst_n_reg && !rsp_skid_valid_reg;
 
   // Count beats per ID
   genvar id;
@@ -267,21 +324,46 @@ module ceu_lsu_axi (
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       rsp_valid_reg <= 1'b0;
-    end else if (r_fire && r_second && r_known) begin
-      rsp_valid_reg <= 1'b1;
-    end else if (rd_rsp_fire) begin
-      rsp_valid_reg <= 1'b0;
+      rsp_skid_valid_reg <= 1'b0;
+    end else begin
+      if (rsp_free) begin
+        rsp_valid_reg <= rsp_skid_valid_reg || line_done;
+      end
+      if (rsp_skid_valid_reg) begin
+        rsp_skid_valid_reg <= !rsp_free;
+      end else begin
+        rsp_skid_valid_reg <= line_done && !rsp_free;
+      end
+    end
+  end
+
+  // Load the response from the skid register first, because rready was low
+  always @(posedge clk) begin
+    if (rsp_free && rsp_skid_valid_reg) begin
+      rsp_tag_reg  <= rsp_skid_tag_reg;
+      rsp_ctx_reg  <= rsp_skid_ctx_reg;
+      rsp_half_reg <= rsp_skid_half_reg;
+      rsp_last_reg <= rsp_skid_last_reg;
+      rsp_resp_reg <= rsp_skid_resp_reg;
+      rsp_data_reg <= rsp_skid_data_reg;
+    end else if (rsp_free && line_done) begin
+      rsp_tag_reg  <= line_tag;
+      rsp_ctx_reg  <= line_ctx;
+      rsp_half_reg <= line_half;
+      rsp_last_reg <= line_last;
+      rsp_resp_reg <= line_resp;
+      rsp_data_reg <= line_data;
     end
   end
 
   always @(posedge clk) begin
-    if (r_fire && r_second && r_known) begin
-      rsp_tag_reg  <= rd_head[TAG_W-1:0];
-      rsp_ctx_reg  <= rd_head[QUEUE_W-1:TAG_W];
-      rsp_half_reg <= r_beat[1];
-      rsp_last_reg <= m_axi_mem_rlast;
-      rsp_resp_reg <= worst(first_resp_reg[m_axi_mem_rid], m_axi_mem_rresp);
-      rsp_data_reg <= {m_axi_mem_rdata, first_beat_reg[m_axi_mem_rid]};
+    if (!rsp_skid_valid_reg && line_done) begin
+      rsp_skid_tag_reg  <= line_tag;
+      rsp_skid_ctx_reg  <= line_ctx;
+      rsp_skid_half_reg <= line_half;
+      rsp_skid_last_reg <= line_last;
+      rsp_skid_resp_reg <= line_resp;
+      rsp_skid_data_reg <= line_data;
     end
   end
 
@@ -294,9 +376,9 @@ module ceu_lsu_axi (
   ) u_rd_queue (
       .clk      (clk),
       .rst_n    (rst_n_reg),
-      .push     (rd_accept),
+      .push     (rd_issue),
       .push_id  (rd_id),
-      .push_data({rd_cmd_ctx, rd_cmd_tag}),
+      .push_data({rd_front_ctx, rd_front_tag}),
       .pop      (r_fire && m_axi_mem_rlast && r_known),
       .pop_id   (m_axi_mem_rid),
       .head_data(rd_head),
@@ -331,20 +413,60 @@ module ceu_lsu_axi (
   reg [`CEU_LINE_W-1:0] w_data_reg;
   reg [`CEU_LINE_BYTES-1:0] w_strb_reg;
 
+  // Hold a command that cannot go on at once, as for reads
+  reg wr_skid_valid_reg;
+  reg [TAG_W-1:0] wr_skid_tag_reg;
+  reg [`CEU_AXI_ADDR_W-1:0] wr_skid_addr_reg;
+  reg [`CEU_LINE_W-1:0] wr_skid_data_reg;
+  reg [`CEU_LINE_BYTES-1:0] wr_skid_strb_reg;
+  reg wr_skid_excl_reg;
+  reg [CTX_W-1:0] wr_skid_ctx_reg;
+
+  wire wr_front_valid = wr_skid_valid_reg || wr_cmd_valid;
+  wire [TAG_W-1:0] wr_front_tag = wr_skid_valid_reg ? wr_skid_tag_reg : wr_cmd_tag;
+  wire [`CEU_AXI_ADDR_W-1:0] wr_front_addr = wr_skid_valid_reg ? wr_skid_addr_reg : wr_cmd_addr;
+  wire [`CEU_LINE_W-1:0] wr_front_data = wr_skid_valid_reg ? wr_skid_data_reg : wr_cmd_data;
+  wire [`CEU_LINE_BYTES-1:0] wr_front_strb = wr_skid_valid_reg ? wr_skid_strb_reg : wr_cmd_strb;
+  wire wr_front_excl = wr_skid_valid_reg ? wr_skid_excl_reg : wr_cmd_excl;
+  wire [CTX_W-1:0] wr_front_ctx = wr_skid_valid_reg ? wr_skid_ctx_reg : wr_cmd_ctx;
+
   wire [ID_W:0] wr_plain = pick_plain(~wr_full[PLAIN_IDS-1:0], wr_rr_reg);
-  wire [ID_W-1:0] wr_excl_id = {2'b11, wr_cmd_tag[1:0]};
-  wire [ID_W-1:0] wr_id = wr_cmd_excl ? wr_excl_id : wr_plain[ID_W-1:0];
-  wire wr_id_open = wr_cmd_excl ? !wr_full[wr_excl_id] : !wr_plain[ID_W];
+  wire [ID_W-1:0] wr_excl_id = {2'b11, wr_front_tag[1:0]};
+  wire [ID_W-1:0] wr_id = wr_front_excl ? wr_excl_id : wr_plain[ID_W-1:0];
+  wire wr_id_open = wr_front_excl ? !wr_full[wr_excl_id] : !wr_plain[ID_W];
   wire w_fire = m_axi_mem_wvalid && m_axi_mem_wready;
   wire aw_free = !aw_valid_reg || m_axi_mem_awready;
   wire w_free = !w_valid_reg || (w_fire && m_axi_mem_wlast);
   wire wr_accept = wr_cmd_valid && wr_cmd_ready;
+  wire wr_issue = wr_front_valid && aw_free && w_free && wr_id_open;
 
   // Send one beat when the strobes touch one half only
-  wire lower_only = ~|wr_cmd_strb[`CEU_LINE_BYTES-1:STRB_W];
-  wire upper_only = ~|wr_cmd_strb[STRB_W-1:0] && !lower_only;
+  wire lower_only = ~|wr_front_strb[`CEU_LINE_BYTES-1:STRB_W];
+  wire upper_only = ~|wr_front_strb[STRB_W-1:0] && !lower_only;
 
-  assign wr_cmd_ready = rst_n_reg && aw_free && w_free && wr_id_open;
+  assign wr_cmd_ready = !wr_skid_valid_reg;
+
+  // Fill the command buffer when the front cannot issue
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      wr_skid_valid_reg <= 1'b0;
+    end else if (wr_skid_valid_reg) begin
+      wr_skid_valid_reg <= !wr_issue;
+    end else begin
+      wr_skid_valid_reg <= wr_accept && !wr_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!wr_skid_valid_reg) begin
+      wr_skid_tag_reg  <= wr_cmd_tag;
+      wr_skid_addr_reg <= wr_cmd_addr;
+      wr_skid_data_reg <= wr_cmd_data;
+      wr_skid_strb_reg <= wr_cmd_strb;
+      wr_skid_excl_reg <= wr_cmd_excl;
+      wr_skid_ctx_reg  <= wr_cmd_ctx;
+    end
+  end
 
   // Load the address and data registers
   always @(posedge clk) begin
@@ -353,47 +475,47 @@ module ceu_lsu_axi (
       w_valid_reg <= 1'b0;
       wr_rr_reg <= {ID_W{1'b0}};
     end else begin
-      if (wr_accept) begin
+      if (wr_issue) begin
         aw_valid_reg <= 1'b1;
       end else if (m_axi_mem_awready) begin
         aw_valid_reg <= 1'b0;
       end
-      if (wr_accept) begin
+      if (wr_issue) begin
         w_valid_reg <= 1'b1;
       end else if (w_fire && m_axi_mem_wlast) begin
         w_valid_reg <= 1'b0;
       end
-      if (wr_accept && !wr_cmd_excl) begin
+      if (wr_issue && !wr_front_excl) begin
         wr_rr_reg <= (wr_id == LAST_PLAIN) ? {ID_W{1'b0}} : wr_id + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (wr_accept) begin
+    if (wr_issue) begin
       aw_id_reg <= wr_id;
       aw_addr_reg <= {
-        wr_cmd_addr[`CEU_AXI_ADDR_W-1:6], wr_cmd_addr[5] | upper_only, wr_cmd_addr[4:0]
+        wr_front_addr[`CEU_AXI_ADDR_W-1:6], wr_front_addr[5] | upper_only, wr_front_addr[4:0]
       };
       aw_single_reg <= lower_only || upper_only;
-      aw_lock_reg <= wr_cmd_excl;
-      aw_ctx_reg <= wr_cmd_ctx;
+      aw_lock_reg <= wr_front_excl;
+      aw_ctx_reg <= wr_front_ctx;
       w_single_reg <= lower_only || upper_only;
-      w_data_reg <= wr_cmd_data;
-      w_strb_reg <= wr_cmd_strb;
+      w_data_reg <= wr_front_data;
+      w_strb_reg <= wr_front_strb;
     end
   end
 
   // Step through the beats
   always @(posedge clk) begin
-    if (wr_accept) begin
+    if (wr_issue) begin
       w_beat_reg <= upper_only;
     end else if (w_fire) begin
       w_beat_reg <= 1'b1;
     end
   end
 
-  assign m_axi_mem_awvalid = aw_valid_reg;
+  assign m_axi_mem_awvalid = aw_valid_reg && rst_n_reg;
   assign m_axi_mem_awid = aw_id_reg;
   assign m_axi_mem_awaddr = aw_addr_reg;
   assign m_axi_mem_awlen = aw_single_reg ? 8'd0 : 8'd1;
@@ -405,7 +527,7 @@ module ceu_lsu_axi (
   assign m_axi_mem_awqos = AX_QOS;
   assign m_axi_mem_awuser = aw_ctx_reg;
 
-  assign m_axi_mem_wvalid = w_valid_reg;
+  assign m_axi_mem_wvalid = w_valid_reg && rst_n_reg;
   assign m_axi_mem_wdata = w_beat_reg ? w_data_reg[`CEU_LINE_W-1:BEAT_W] : w_data_reg[BEAT_W-1:0];
   assign m_axi_mem_wstrb = w_beat_reg ? w_strb_reg[`CEU_LINE_BYTES-1:STRB_W] : w_strb_reg[STRB_W-1:0];
   assign m_axi_mem_wlast = w_single_reg || w_beat_reg;
@@ -449,9 +571,9 @@ module ceu_lsu_axi (
   ) u_wr_queue (
       .clk      (clk),
       .rst_n    (rst_n_reg),
-      .push     (wr_accept),
+      .push     (wr_issue),
       .push_id  (wr_id),
-      .push_data({wr_cmd_ctx, wr_cmd_tag}),
+      .push_data({wr_front_ctx, wr_front_tag}),
       .pop      (b_fire && b_known),
       .pop_id   (m_axi_mem_bid),
       .head_data(wr_head),

@@ -66,6 +66,15 @@ module ceu_lsu_axi_idq #(
     end
   endgenerate
 
-  assign head_data = entry_reg[pop_id*DEPTH+head_reg[pop_id]];
+  // Read the head of every ID from registers, so that pop_id selects last
+  wire [WIDTH-1:0] id_head[0:IDS-1];
+
+  generate
+    for (g = 0; g < IDS; g = g + 1) begin : g_head
+      assign id_head[g] = entry_reg[g*DEPTH+head_reg[g]];
+    end
+  endgenerate
+
+  assign head_data = id_head[pop_id];
 
 endmodule
