@@ -24,12 +24,12 @@ Targets not yet met or measured
    * - 333 MHz after place and route
      - ``make pnr`` does not pass. The figures of each block are in the
        README (``make pnr-BLOCK``, ``make equiv-BLOCK``).
-       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt`` and
-       ``ceu_fpu_g`` route with no violation, meet setup and hold at
-       both corners and are proved equal to their RTL. ``ceu_ctrl``,
+       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt``,
+       ``ceu_fpu_g``, ``ceu_ctrl``, ``ceu_dispatch``, ``ceu_ifetch``,
+       ``ceu_lsu_coal`` and ``ceu_lsu_axi`` route with no violation, meet
+       setup and hold at both corners and are proved equal to their RTL.
        ``ceu_issue``, ``ceu_wb``, ``ceu_lsu_agu``, ``ceu_scoreboard``,
-       ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``, ``ceu_dispatch``,
-       ``ceu_lsu_axi``, ``ceu_msg`` and ``ceu_fpu_c`` route with no
+       ``ceu_ipu``, ``ceu_msg`` and ``ceu_fpu_c`` route with no
        violation but miss setup on paths from input to output ports (see
        "Paths from input to output ports"). ``ceu_lsu_ret`` leaves
        router violations (see its row). ``ceu_regfile`` and
@@ -46,35 +46,34 @@ Targets not yet met or measured
        ``ceu_scoreboard`` ``head_instr`` to ``ready`` (775 ps short),
        ``ceu_msg`` ``ctx_state`` to ``ret_bus`` (347 ps),
        ``ceu_issue`` ``warp_map`` to ``iss_bus`` (347 ps), ``ceu_regfile``
-       ``wr_bank`` to ``wr_ready`` and ``rd_gnt`` (176 ps), ``ceu_lsu_axi``
-       ``rd_cmd_tag`` to ``rd_cmd_ready`` (144 ps) and ``rst_n`` to
-       ``m_axi_mem_rready`` (77 ps), ``ceu_opcoll`` ``fpu_buf_free`` to
+       ``wr_bank`` to ``wr_ready`` and ``rd_gnt`` (176 ps), ``ceu_opcoll``
+       ``fpu_buf_free`` to
        ``fpu_feed_tag`` and ``int_buf_free`` to ``int_alloc_valid`` (121 ps),
        ``ceu_lsu_slm`` ``ctx_state`` to ``in_ready`` (139 ps), ``ceu_fpu_c``
        ``in_op`` to ``in_ready`` (98 ps), ``ceu_lsu_l1`` ``rst_n`` to
-       ``req_ready`` (94 ps), ``ceu_ctrl`` ``rst_n`` to ``s_apb_prdata``
-       and ``s_apb_pslverr`` (89 ps), ``ceu_lsu_ret`` ``rf_wr_ready`` to
+       ``req_ready`` (94 ps), ``ceu_lsu_ret`` ``rf_wr_ready`` to
        ``ret_valid`` (60 ps), ``ceu_ipu``
        ``in_op`` to ``in_ready`` (93 ps), ``ceu_lsu_agu`` ``slm_ready`` to
-       ``in_ready`` and ``itab_free`` to ``slm_valid`` (64 ps), ``ceu_wb``
-       ``rf_wr_ready`` to ``ret_valid`` (47 ps), ``ceu_ifetch`` ``rst_n`` to
-       ``m_axi_ifetch_rready`` (44 ps), ``ceu_dispatch`` ``rst_n`` to
-       ``s_dispatch_tready`` (38 ps) and ``ceu_lsu_coal`` ``rst_n`` to
-       ``in_ready`` (35 ps). A ready or a response that is gated by
-       ``rst_n`` needs a registered reset term. The APB slave registers its
-       response in the setup phase, so only its reset gating is left. Before
-       that change ``ceu_ctrl`` missed by 427 ps, from ``s_apb_paddr`` to
-       ``s_apb_pslverr`` and ``s_apb_prdata``, and its worst slack with ideal
-       clocks was -574 ps, which is now -200 ps (``make synth-ceu_ctrl``).
-       The same holds at the tops, where ``rst_n`` to ``s_apb_prdata`` is
-       156 ps short (``make synth-ceu_g_top``). After
-       layout these paths miss by more, for example 573 ps in ``ceu_ctrl``
-       before its response was registered (not laid out since) and 190 ps
-       in ``ceu_wb`` at the slow corner (``make pnr-BLOCK``).
+       ``in_ready`` and ``itab_free`` to ``slm_valid`` (64 ps) and ``ceu_wb``
+       ``rf_wr_ready`` to ``ret_valid`` (47 ps). ``ceu_ctrl``,
+       ``ceu_dispatch``, ``ceu_ifetch``, ``ceu_lsu_axi`` and
+       ``ceu_lsu_coal`` have no such path left, because the units that own
+       a port of the block now register the block's reset themselves and the
+       data AXI master holds a command and a second read line in registers.
+       After layout these paths miss by more, for example 190 ps in
+       ``ceu_wb`` at the slow corner (``make pnr-BLOCK``).
        ``ceu_fpu_c`` also misses by 25 ps inside, from ``sub_s3_reg`` to the
        last stage of its FP64 FMA, by the estimate.
    * - Paths over the period in the synthesis of the tops
-     - ``make synth`` misses the clock at both tops. Since the APB slave
+     - ``make synth`` misses the clock at both tops. In the last run of
+       ``make synth-ceu_g_top``, made after the units that own a port of
+       the block began to register its reset, the layout estimate of
+       ``ceu_g_top`` misses by 36 ps, set by ``rst_n`` to
+       ``s_sampler_rsp_tready``, which the message unit still gates through
+       logic, and its worst slack with ideal clocks is -509 ps, from the
+       L1's ``ctx_state_reg`` to the state registers of its write table.
+       The figures below are from the runs before that change, and
+       ``ceu_c_top`` was not synthesized again. Since the APB slave
        registers its response, the layout estimate of ``ceu_g_top`` is set
        by ``rst_n`` to ``m_axi_mem_wvalid`` (159 ps short) and to
        ``s_apb_prdata`` (156 ps), and its worst slack with ideal clocks and
@@ -186,6 +185,11 @@ Checks not yet run
        every control output is known after reset, but not every retired
        instruction, because the testbench's retire monitors bind to modules
        that the flat netlist no longer has.
+   * - Mutants M20 and M36
+     - Their lines were rewritten when the control block and the data AXI
+       master began to run on their own reset register, so ``make mutants``
+       reports both rows as stale. The other rows of the changed files were
+       moved to their new line numbers, and M13 is still proved equivalent.
    * - Top-level tests on the macro models in CI
      - ``make test-macros`` reruns the top-level tests on the simulation
        models of the RAM macros outside CI, because it takes about as long as
@@ -303,10 +307,11 @@ Weaknesses
        the interface document (``launch-time``), but workgroups of many
        large warps still launch one warp after another.
    * - Thin timing margins
-     - By the synthesis estimate, ``ceu_opcoll`` has 10 ps, ``ceu_simt``
-       13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps, ``ceu_arbiter``
-       21 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
-       50 ps.
+     - By the synthesis estimate, ``ceu_ifetch`` has 4 ps (from
+       ``launch_slot`` to the fill registers), ``ceu_opcoll`` 10 ps,
+       ``ceu_simt`` 13 ps, ``ceu_msg`` 17 ps, ``ceu_arbiter`` 21 ps,
+       ``ceu_ctrl`` 29 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu_axi`` 43 ps,
+       ``ceu_lsu`` 46 ps and ``ceu_c_top`` 50 ps.
        With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
        in its L1 write table, and ``ceu_lsu_l1`` meets it with an unstable
        margin (see the targets above). For ``ceu_g_top`` see the next row.
@@ -323,7 +328,9 @@ Weaknesses
        -187 ps (FPU) and -167 ps (CTRL). From the load-store return unit to
        the register-bank address -184 ps, and from the integer and FPU
        writeback buffers to it -130 ps and -4 ps. From dispatch to the
-       I-cache data address -65 ps. From ``rst_n`` to the L1 write table
+       I-cache data address -65 ps, and -460 ps from dispatch's
+       ``launch_slot_reg`` in the endpoint list of the last run of ``make
+       synth-ceu_g_top``. From ``rst_n`` to the L1 write table
        -161 ps and from ``s_apb_paddr`` to ``s_apb_pslverr`` -15 ps.
        The paths that end at the register banks or the I-cache data RAM end
        in a net that carries one address bit to 32 macros and that this
@@ -332,8 +339,14 @@ Weaknesses
        the macro samples it, so a register per group of macros that
        splits the load without adding a cycle must be loaded from the
        writer's or the fetch's next-state logic a cycle ahead. This is not
-       done yet. The message unit's writes to the register banks meet the
-       period with 421 ps to spare.
+       done yet. Fetch cannot form its next pick a cycle ahead without
+       adding a cycle to the fetch of a warp, because the pick depends on
+       the launch, redirect and free events of the same cycle and on the
+       warp table, context states and buffer counts of other units. Inside
+       ``ceu_ifetch`` the same address is 1,147 ps short with ideal clocks,
+       from its ``launch_valid`` input, and met after layout (``make
+       synth-ceu_ifetch``, ``make pnr-ceu_ifetch``). The message unit's
+       writes to the register banks meet the period with 421 ps to spare.
    * - RAM macro models
      - The models in ``dv/macros/`` are written from the pin lists and
        timing arcs of the PDK's views, which say nothing of a read of the

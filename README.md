@@ -168,16 +168,16 @@ gate-sim`.
 | `ceu_sfu` | 10,438 | 0 | 0 | 81 ps | 65 ps | 767 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
 | `ceu_decode` | 19,378 | 0 | 0 | 287 ps | 62 ps | 867 ps | 19 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
 | `ceu_simt` | 25,454 | 0 | 0 | 116 ps | 67 ps | 795 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
-| `ceu_ctrl` | 7,613 | 0 | 0 | -573 ps | 34 ps | -333 ps | 7 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
+| `ceu_ctrl` | 8,027 | 0 | 0 | 322 ps | 69 ps | 897 ps | 28 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
 | `ceu_wb` | 20,126 | 0 | 0 | -190 ps | 56 ps | -142 ps | 18 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
 | `ceu_fpu_g` | 41,092 | 0 | 0 | 68 ps | 63 ps | 773 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
 | `ceu_lsu_agu` | 16,799 | 0 | 0 | -227 ps | 34 ps | -161 ps | 7 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
 | `ceu_scoreboard` | 26,251 | 0 | 0 | -915 ps | 65 ps | -488 ps | 21 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
 | `ceu_ipu` | 26,700 | 0 | 0 | -242 ps | 53 ps | -172 ps | 16 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
-| `ceu_lsu_coal` | 27,946 | 0 | 0 | -181 ps | 51 ps | -140 ps | 15 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
-| `ceu_ifetch` | 33,030 | 0 | 0 | -183 ps | 29 ps | -140 ps | 5 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
-| `ceu_dispatch` | 34,518 | 0 | 0 | -182 ps | 52 ps | -139 ps | 17 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
-| `ceu_lsu_axi` | 36,069 | 0 | 0 | -281 ps | 57 ps | -188 ps | 19 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
+| `ceu_lsu_coal` | 27,742 | 0 | 0 | 681 ps | 65 ps | 1,074 ps | 19 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
+| `ceu_ifetch` | 33,245 | 0 | 0 | 88 ps | 61 ps | 773 ps | 3 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
+| `ceu_dispatch` | 34,605 | 0 | 0 | 353 ps | 65 ps | 916 ps | 20 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
+| `ceu_lsu_axi` | 39,783 | 0 | 0 | 534 ps | 66 ps | 990 ps | 20 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
 | `ceu_msg` | 37,794 | 0 | 0 | -541 ps | 44 ps | -322 ps | 11 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
 | `ceu_fpu_c` | 56,842 | 0 | 0 | -224 ps | 58 ps | -162 ps | 17 ps | not finished | `make pnr-ceu_fpu_c`, `make equiv-ceu_fpu_c` |
 | `ceu_issue` | 8,789 | 0 | 0 | -531 ps | 62 ps | -310 ps | 23 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
@@ -190,7 +190,7 @@ gate-sim`.
 | `ceu_g_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-g` |
 | `ceu_c_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-c` |
 
-`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb`,
+`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_wb`,
 `ceu_fpu_g` and `ceu_scoreboard` were laid out before the second hold repair
 after the clock tree (`syn/pnr/post_cts.tcl`) was added, and met hold at both
 corners without it. Blocks
