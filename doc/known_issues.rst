@@ -65,15 +65,17 @@ Targets not yet met or measured
        ``ceu_fpu_c`` also misses by 25 ps inside, from ``sub_s3_reg`` to the
        last stage of its FP64 FMA, by the estimate.
    * - Paths over the period in the synthesis of the tops
-     - ``make synth`` misses the clock at both tops. In the last run of
-       ``make synth-ceu_g_top``, made after the units that own a port of
-       the block began to register its reset, the layout estimate of
-       ``ceu_g_top`` misses by 36 ps, set by ``rst_n`` to
-       ``s_sampler_rsp_tready``, which the message unit still gates through
-       logic, and its worst slack with ideal clocks is -509 ps, from the
-       L1's ``ctx_state_reg`` to the state registers of its write table.
-       The figures below are from the runs before that change, and
-       ``ceu_c_top`` was not synthesized again. Since the APB slave
+     - ``make synth`` misses the clock at ``ceu_g_top``. In the last runs,
+       made after the units that own a port of the block began to register
+       its reset, the layout estimate of ``ceu_g_top`` misses by 36 ps, set
+       by ``rst_n`` to ``s_sampler_rsp_tready``, which the message unit
+       still gates through logic, and its worst slack with ideal clocks is
+       -509 ps, from the L1's ``ctx_state_reg`` to the state registers of
+       its write table (``make synth-ceu_g_top``). ``ceu_c_top`` meets the
+       estimate with 44 ps to spare, and its worst slack with ideal clocks
+       is -454 ps, from the operand collector's ``u_feed_fpu`` to the FP64
+       FMA (``make synth-ceu_c_top``). The figures below are from the runs
+       before that change. Since the APB slave
        registers its response, the layout estimate of ``ceu_g_top`` is set
        by ``rst_n`` to ``m_axi_mem_wvalid`` (159 ps short) and to
        ``s_apb_prdata`` (156 ps), and its worst slack with ideal clocks and
@@ -311,7 +313,7 @@ Weaknesses
        ``launch_slot`` to the fill registers), ``ceu_opcoll`` 10 ps,
        ``ceu_simt`` 13 ps, ``ceu_msg`` 17 ps, ``ceu_arbiter`` 21 ps,
        ``ceu_ctrl`` 29 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu_axi`` 43 ps,
-       ``ceu_lsu`` 46 ps and ``ceu_c_top`` 50 ps.
+       ``ceu_c_top`` 44 ps and ``ceu_lsu`` 46 ps.
        With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
        in its L1 write table, and ``ceu_lsu_l1`` meets it with an unstable
        margin (see the targets above). For ``ceu_g_top`` see the next row.
