@@ -123,19 +123,19 @@ RAMs as macros behind their wrappers, and times it at 3.0 ns from
 `syn/ceu.sdc`. `make synth` synthesizes every unit, the parts of the
 load-store unit and both tops at full size, and prints for each the
 synthesis tool's estimate of the layout and the worst slack with ideal
-clocks and unbuffered nets. Both tops and most units miss the clock by the
-estimate, so `make synth` fails.
+clocks and unbuffered nets. `ceu_g_top` and several units miss the clock by
+the estimate, so `make synth` fails.
 
 | Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
 | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 816,823 | 148,798 | 281 | -408 ps | -1,522 ps | `make synth-ceu_g_top` |
-| `ceu_c_top` | 793,093 | 141,349 | 281 | -419 ps | -1,117 ps | `make synth-ceu_c_top` |
+| `ceu_g_top` | 833,987 | 157,602 | 281 | -36 ps | -509 ps | `make synth-ceu_g_top` |
+| `ceu_c_top` | 811,391 | 150,152 | 281 | 44 ps | -454 ps | `make synth-ceu_c_top` |
 
-The estimate of both tops is set by the APB slave, whose `s_apb_paddr`
-reaches `s_apb_pslverr` without a register. With ideal clocks the worst
-paths of `ceu_g_top` run from the message unit's response tag register to
-the register bank macros, and those of `ceu_c_top` from the L1's response
-tag register to its data RAM address. `doc/known_issues.rst` lists them.
+The estimate of `ceu_g_top` is set by `rst_n` to `s_sampler_rsp_tready`,
+which the message unit still gates through logic. With ideal clocks the
+worst paths of `ceu_g_top` run from the L1's context state to its write
+table, and those of `ceu_c_top` from the operand collector to the FP64 FMA.
+`doc/known_issues.rst` lists them.
 
 The whole design is far past 40,000 cells, so `make pnr` lays it out unit by
 unit from one configuration (`syn/pnr/config.mk`) and one set of constraints
