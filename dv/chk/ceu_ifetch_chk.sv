@@ -209,7 +209,7 @@ endmodule
 
 bind ceu_ifetch ceu_ifetch_chk u_ifetch_chk (
     .clk                 (clk),
-    .rst_n               (rst_n),
+    .rst_n               (rst_n_reg),
     .m_axi_ifetch_arvalid(m_axi_ifetch_arvalid),
     .m_axi_ifetch_arready(m_axi_ifetch_arready),
     .m_axi_ifetch_arid   (m_axi_ifetch_arid),
