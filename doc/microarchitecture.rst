@@ -451,10 +451,36 @@ Register file
 
 ``ceu_regfile`` holds four banks of 512 rows by 512 bits, each a single-port
 RAM with a write enable per channel. Every cycle each bank performs one write
-or one read. A bank takes the write of the lowest-numbered writer that
-requests it (``wr_ready`` is high for that writer), and otherwise grants a
-read request (``rd_gnt``). Read data appear on ``rd_data`` in the cycle after
-the grant, and only in that cycle.
+or one read. Each writer has one stage register, and ``wr_ready`` is high
+while it is empty, whatever the writer offers. A write offered while
+``wr_ready`` is high is accepted, and the bank makes it in the next cycle
+unless another write takes the bank, in which case it waits in the stage
+register. Each bank makes the staged writes first, oldest first, and then
+the newly accepted ones by writer number, so a bank makes its writes in the
+order they were accepted (writes of one cycle by writer number), and each
+within eight cycles of its acceptance.
+
+``rd_gnt`` is high while the bank makes no write in the cycle, and a read
+request on such a bank is performed. Because a bank that holds a staged
+write is written in every cycle until none is left, no read is granted on a
+bank before every write accepted there in an earlier cycle has been made.
+Read data appear on ``rd_data`` in the cycle after the grant, and only in
+that cycle. ``wr_ready`` and ``rd_gnt`` come from registers.
+
+.. list-table:: Register file timing
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event in cycle ``t``
+     - Result
+   * - Write accepted (``wr_valid`` and ``wr_ready``)
+     - Made in one of the cycles ``t + 1`` to ``t + 8``. If it is not made
+       in ``t + 1``, ``wr_ready`` of that writer is low from ``t + 1`` until
+       the cycle after the write is made.
+   * - ``rd_req`` with ``rd_gnt`` high
+     - The row is read, and ``rd_data`` holds it in cycle ``t + 1``.
+   * - ``rd_req`` with ``rd_gnt`` low
+     - Nothing. The request may be made again in a later cycle.
 
 RAM wrappers
 ------------

@@ -4,19 +4,16 @@
 
 module ceu_regfile (
     input  wire                                     clk,
-    // The banks hold data only, so reset has nothing to clear
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                                     rst_n,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [              `CEU_RF_WRITERS-1:0] wr_valid,
-    output reg  [              `CEU_RF_WRITERS-1:0] wr_ready,
+    output wire [              `CEU_RF_WRITERS-1:0] wr_ready,
     input  wire [            `CEU_RF_WRITERS*2-1:0] wr_bank,
     input  wire [   `CEU_RF_WRITERS*`CEU_ROW_W-1:0] wr_row,
     input  wire [   `CEU_RF_WRITERS*`CEU_VEC_W-1:0] wr_data,
     input  wire [`CEU_RF_WRITERS*`CEU_CHANNELS-1:0] wr_mask,
     input  wire [                   `CEU_BANKS-1:0] rd_req,
     input  wire [        `CEU_BANKS*`CEU_ROW_W-1:0] rd_row,
-    output reg  [                   `CEU_BANKS-1:0] rd_gnt,
+    output wire [                   `CEU_BANKS-1:0] rd_gnt,
     output wire [        `CEU_BANKS*`CEU_VEC_W-1:0] rd_data
 );
 
@@ -25,66 +22,214 @@ module ceu_regfile (
   localparam ROW_W = `CEU_ROW_W;
   localparam VEC_W = `CEU_VEC_W;
   localparam CHANNELS = `CEU_CHANNELS;
+  localparam WORD = `CEU_DATA_W;
 
-  reg     [   BANKS-1:0] bank_write;
-  reg     [   ROW_W-1:0] bank_row    [0:BANKS-1];
-  reg     [   VEC_W-1:0] bank_wdata  [0:BANKS-1];
-  reg     [CHANNELS-1:0] bank_wen    [0:BANKS-1];
-  reg     [   BANKS-1:0] bank_enable;
-  integer                bank;
-  integer                writer;
-  integer                lower;
-  integer                bank_writer;
+  // Each bank is built as four arrays of four channels, and each array has
+  // its own write flag and row, so that no address net carries the load of a
+  // whole bank. An array whose channels are all disabled is not written.
+  localparam GROUPS = 4;
+  localparam GROUP_CHANNELS = CHANNELS / GROUPS;
+  localparam GROUP_W = GROUP_CHANNELS * WORD;
 
-  // Grant each writer whose bank no lower writer claims
+  // Staged writes, one per writer
+  reg     [        WRITERS-1:0] stage_valid_reg;
+  reg     [                1:0] stage_bank_reg  [     0:WRITERS-1];
+  reg     [          ROW_W-1:0] stage_row_reg   [     0:WRITERS-1];
+  reg     [          VEC_W-1:0] stage_data_reg  [     0:WRITERS-1];
+  reg     [       CHANNELS-1:0] stage_mask_reg  [     0:WRITERS-1];
+  reg     [WRITERS*WRITERS-1:0] stage_older_reg;
+
+  // Bank operations of this cycle
+  reg     [          BANKS-1:0] busy_reg;
+  reg     [   BANKS*GROUPS-1:0] write_reg;
+  reg     [          ROW_W-1:0] write_row_reg   [0:BANKS*GROUPS-1];
+  reg     [          VEC_W-1:0] write_data_reg  [       0:BANKS-1];
+  reg     [       CHANNELS-1:0] write_mask_reg  [       0:BANKS-1];
+
+  integer                       writer;
+  integer                       other;
+  integer                       bank;
+  integer                       group;
+
+  // A writer is ready while its stage is empty
+  assign wr_ready = ~stage_valid_reg;
+
+  // Candidates: the staged write, else the offered one
+  reg [ WRITERS-1:0] candidate_valid;
+  reg [         1:0] candidate_bank  [0:WRITERS-1];
+  reg [   ROW_W-1:0] candidate_row   [0:WRITERS-1];
+  reg [   VEC_W-1:0] candidate_data  [0:WRITERS-1];
+  reg [CHANNELS-1:0] candidate_mask  [0:WRITERS-1];
+
   always @* begin
     for (writer = 0; writer < WRITERS; writer = writer + 1) begin
-      wr_ready[writer] = wr_valid[writer];
-      for (lower = 0; lower < writer; lower = lower + 1) begin
-        if (wr_valid[lower] && (wr_bank[2*lower+:2] == wr_bank[2*writer+:2])) begin
-          wr_ready[writer] = 1'b0;
+      if (stage_valid_reg[writer]) begin
+        candidate_valid[writer] = 1'b1;
+        candidate_bank[writer]  = stage_bank_reg[writer];
+        candidate_row[writer]   = stage_row_reg[writer];
+        candidate_data[writer]  = stage_data_reg[writer];
+        candidate_mask[writer]  = stage_mask_reg[writer];
+      end else begin
+        candidate_valid[writer] = wr_valid[writer];
+        candidate_bank[writer]  = wr_bank[2*writer+:2];
+        candidate_row[writer]   = wr_row[ROW_W*writer+:ROW_W];
+        candidate_data[writer]  = wr_data[VEC_W*writer+:VEC_W];
+        candidate_mask[writer]  = wr_mask[CHANNELS*writer+:CHANNELS];
+      end
+    end
+  end
+
+  // Pick one candidate per bank. Staged writes go first, oldest first, then
+  // offered ones by writer number, so that every bank takes its writes in
+  // the order they were accepted.
+  reg [WRITERS-1:0] win;
+  reg               ahead;
+  always @* begin
+    for (writer = 0; writer < WRITERS; writer = writer + 1) begin
+      win[writer] = candidate_valid[writer];
+      for (other = 0; other < WRITERS; other = other + 1) begin
+        if (stage_valid_reg[other] && !stage_valid_reg[writer]) begin
+          ahead = 1'b1;
+        end else if (stage_valid_reg[other] && stage_valid_reg[writer]) begin
+          ahead = stage_older_reg[WRITERS*writer+other];
+        end else if (!stage_valid_reg[other] && !stage_valid_reg[writer]) begin
+          ahead = (other < writer);
+        end else begin
+          ahead = 1'b0;
+        end
+        if ((other != writer) && candidate_valid[other] && (candidate_bank[other] == candidate_bank[writer]) &&
+            ahead) begin
+          win[writer] = 1'b0;
         end
       end
     end
   end
 
-  // Steer each bank to its write or its read
+  // Next bank operations
+  reg [   BANKS-1:0] write_next;
+  reg [   ROW_W-1:0] write_row_next [0:BANKS-1];
+  reg [   VEC_W-1:0] write_data_next[0:BANKS-1];
+  reg [CHANNELS-1:0] write_mask_next[0:BANKS-1];
   always @* begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      bank_write[bank] = 1'b0;
-      bank_row[bank]   = rd_row[ROW_W*bank+:ROW_W];
-      bank_wdata[bank] = wr_data[0+:VEC_W];
-      bank_wen[bank]   = {CHANNELS{1'b0}};
-      for (bank_writer = 0; bank_writer < WRITERS; bank_writer = bank_writer + 1) begin
-        if (wr_ready[bank_writer] && (wr_bank[2*bank_writer+:2] == bank[1:0])) begin
-          bank_write[bank] = 1'b1;
-          bank_row[bank]   = wr_row[ROW_W*bank_writer+:ROW_W];
-          bank_wdata[bank] = wr_data[VEC_W*bank_writer+:VEC_W];
-          bank_wen[bank]   = wr_mask[CHANNELS*bank_writer+:CHANNELS];
+      write_next[bank]      = 1'b0;
+      write_row_next[bank]  = {ROW_W{1'b0}};
+      write_data_next[bank] = {VEC_W{1'b0}};
+      write_mask_next[bank] = {CHANNELS{1'b0}};
+      for (writer = 0; writer < WRITERS; writer = writer + 1) begin
+        if (win[writer] && (candidate_bank[writer] == bank[1:0])) begin
+          write_next[bank]      = 1'b1;
+          write_row_next[bank]  = write_row_next[bank] | candidate_row[writer];
+          write_data_next[bank] = write_data_next[bank] | candidate_data[writer];
+          write_mask_next[bank] = write_mask_next[bank] | candidate_mask[writer];
         end
       end
-      rd_gnt[bank] = rd_req[bank] & ~bank_write[bank];
-      bank_enable[bank] = bank_write[bank] | rd_req[bank];
     end
   end
+
+  // Stage the offered writes that lost their bank
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= {WRITERS{1'b0}};
+    end else begin
+      stage_valid_reg <= candidate_valid & ~win;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (writer = 0; writer < WRITERS; writer = writer + 1) begin
+      if (!stage_valid_reg[writer]) begin
+        stage_bank_reg[writer] <= wr_bank[2*writer+:2];
+        stage_row_reg[writer]  <= wr_row[ROW_W*writer+:ROW_W];
+        stage_data_reg[writer] <= wr_data[VEC_W*writer+:VEC_W];
+        stage_mask_reg[writer] <= wr_mask[CHANNELS*writer+:CHANNELS];
+      end
+    end
+  end
+
+  // Age of the staged writes: a new one is younger than those already
+  // staged and older than those staged later, and ties go by writer number
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_older_reg <= {(WRITERS * WRITERS) {1'b0}};
+    end else begin
+      for (writer = 0; writer < WRITERS; writer = writer + 1) begin
+        for (other = 0; other < WRITERS; other = other + 1) begin
+          if (!stage_valid_reg[writer]) begin
+            stage_older_reg[WRITERS*writer+other] <= stage_valid_reg[other] || (other < writer);
+          end else if (!stage_valid_reg[other]) begin
+            stage_older_reg[WRITERS*writer+other] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Load the bank operations of the next cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg  <= {BANKS{1'b0}};
+      write_reg <= {(BANKS * GROUPS) {1'b0}};
+    end else begin
+      busy_reg <= write_next;
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        for (group = 0; group < GROUPS; group = group + 1) begin
+          write_reg[GROUPS*bank+group] <=
+              |write_mask_next[bank][GROUP_CHANNELS*group+:GROUP_CHANNELS];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      if (!rst_n) begin
+        write_mask_reg[bank] <= {CHANNELS{1'b0}};
+      end else begin
+        write_mask_reg[bank] <= write_mask_next[bank];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      write_data_reg[bank] <= write_data_next[bank];
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        if (|write_mask_next[bank][GROUP_CHANNELS*group+:GROUP_CHANNELS]) begin
+          write_row_reg[GROUPS*bank+group] <= write_row_next[bank];
+        end
+      end
+    end
+  end
+
+  // A bank that is written this cycle takes no read
+  assign rd_gnt = ~busy_reg;
 
   // Bank arrays
   genvar g_bank;
+  genvar g_group;
   generate
     for (g_bank = 0; g_bank < BANKS; g_bank = g_bank + 1) begin : g_banks
-      ceu_ram_sp #(
-          .DEPTH  (`CEU_BANK_ROWS),
-          .WIDTH  (VEC_W),
-          .SLICE_W(`CEU_DATA_W),
-          .ADDR_W (ROW_W)
-      ) u_bank (
-          .clk  (clk),
-          .en   (bank_enable[g_bank]),
-          .we   (bank_wen[g_bank]),
-          .addr (bank_row[g_bank]),
-          .wdata(bank_wdata[g_bank]),
-          .rdata(rd_data[VEC_W*g_bank+:VEC_W])
-      );
+      for (g_group = 0; g_group < GROUPS; g_group = g_group + 1) begin : g_groups
+        localparam INDEX = GROUPS * g_bank + g_group;
+
+        wire             write = write_reg[INDEX];
+        wire [ROW_W-1:0] row = write ? write_row_reg[INDEX] : rd_row[ROW_W*g_bank+:ROW_W];
+
+        ceu_ram_sp #(
+            .DEPTH  (`CEU_BANK_ROWS),
+            .WIDTH  (GROUP_W),
+            .SLICE_W(WORD),
+            .ADDR_W (ROW_W)
+        ) u_bank (
+            .clk  (clk),
+            .en   (write | rd_req[g_bank]),
+            .we   (write_mask_reg[g_bank][GROUP_CHANNELS*g_group+:GROUP_CHANNELS]),
+            .addr (row),
+            .wdata(write_data_reg[g_bank][GROUP_W*g_group+:GROUP_W]),
+            .rdata(rd_data[VEC_W*g_bank+GROUP_W*g_group+:GROUP_W])
+        );
+      end
     end
   endgenerate
 
