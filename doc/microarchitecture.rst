@@ -514,9 +514,12 @@ Writeback
 placed into its channel by the inverse of the compaction schedule
 (``ceu_compact_inv``). When the last compressed cycle of an instruction has
 landed, its buffer writes the register (two writes for a pair) with the
-execution mask as channel enable. A compare writes its predicate on ``pw_*``
-instead. In the cycle the write is accepted the buffer pulses ``rel_valid``
-and retires the instruction, and the buffer is free in the following cycle.
+execution mask as channel enable. In the cycle after its last write is
+accepted, or after it reaches the head of the completion order if it writes
+no register, the buffer pulses ``rel_valid``, writes a compare's predicate on
+``pw_*`` and retires the instruction, and ``buf_free`` shows it free from
+that cycle. These outputs come from registers and never depend on
+``rf_wr_ready`` in the same cycle.
 
 Retire events
 -------------

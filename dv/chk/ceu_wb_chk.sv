@@ -29,7 +29,8 @@ module ceu_wb_chk (
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [   `CEU_RET_W-1:0] ret_bus,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [              1:0] head_buf
+    input logic [              1:0] head_buf,
+    input logic [              1:0] retire_buf
 );
 
   localparam int DEPTH = `CEU_WQ_DEPTH;
@@ -77,22 +78,26 @@ module ceu_wb_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid |-> !landed[res_tag[`CEU_PTAG_BUF]]);
 
-  // A buffer writes and retires only after its last result, then is free the next cycle
+  // A buffer writes only after its last result, and retires in the next
+  // cycle, when it is free again
   a_write_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rf_wr_valid || pw_valid || ret_valid) |-> (landed[head_buf] && !buf_free[head_buf]));
+      rf_wr_valid |-> (landed[head_buf] && !buf_free[head_buf]));
 
-  a_free_after_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |=> buf_free[$past(head_buf)]);
+  a_retire_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pw_valid || ret_valid) |-> (landed[retire_buf] && buf_free[retire_buf]));
 
   a_free_only_by_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) (!$past(
-      ret_valid
-  ) && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) (!ret_valid && !$past(
       !rst_n
   )) |-> ((buf_free & ~$past(
       buf_free
   )) == '0));
+
+  a_retire_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rf_wr_valid && rf_wr_ready) |=> (ret_valid || rf_wr_valid));
 
   // Register write handshake holds its request
   a_write_hold :
@@ -114,7 +119,7 @@ module ceu_wb_chk (
       rf_wr_valid |-> (rf_wr_mask == exec_of[head_buf] && rf_wr_mask != '0));
 
   a_pred_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> (pw_mask == exec_of[head_buf]));
+  assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> (pw_mask == exec_of[retire_buf]));
 
   a_pred_retire :
   assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> ret_valid);
@@ -123,12 +128,12 @@ module ceu_wb_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ret_valid |-> (ret_bus[`CEU_RET_WMASK] ==
                      (ret_bus[`CEU_RET_DST_WR] ? ret_bus[`CEU_RET_EXEC] : '0)) &&
-                    (ret_bus[`CEU_RET_EXEC] == exec_of[head_buf]) && !ret_bus[`CEU_RET_FAULT]);
+                    (ret_bus[`CEU_RET_EXEC] == exec_of[retire_buf]) && !ret_bus[`CEU_RET_FAULT]);
 
   a_ret_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ret_valid |-> (ret_bus[`CEU_RET_PRED_WR] == pred_of[head_buf]) &&
-                    (ret_bus[`CEU_RET_DST_WR] == write_of[head_buf]));
+      ret_valid |-> (ret_bus[`CEU_RET_PRED_WR] == pred_of[retire_buf]) &&
+                    (ret_bus[`CEU_RET_DST_WR] == write_of[retire_buf]));
 
   a_rel_with_ret :
   assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> ret_valid);
@@ -161,5 +166,6 @@ bind ceu_wb ceu_wb_chk u_wb_chk (
     .rel_valid  (rel_valid),
     .ret_valid  (ret_valid),
     .ret_bus    (ret_bus),
-    .head_buf   (head_buf)
+    .head_buf   (head_buf),
+    .retire_buf (retire_buf_reg)
 );

@@ -63,32 +63,48 @@ module ceu_wb #(
 
   assign buf_free = ~busy_reg;
 
-  // Schedule of the allocated instruction, of which only the channel map is kept
+  // Channel map of the instruction allocated in the previous cycle. The
+  // schedule is taken from the stored word a cycle after allocation to keep
+  // it off the path from the port, and the first result comes later still.
+  reg       chan_load_reg;
+  reg [1:0] chan_buf_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chan_load_reg <= 1'b0;
+      chan_buf_reg  <= 2'd0;
+    end else begin
+      chan_load_reg <= alloc_valid;
+      chan_buf_reg  <= alloc_buf;
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`CEU_INFO_W-1:0] alloc_info = alloc_bus[`CEU_ISS_INFO];
-  wire [2:0] alloc_cycles;
-  wire [4:0] alloc_feed_cycles;
-  wire [4:0] alloc_charge;
-  wire [`CEU_CHANNELS*2-1:0] alloc_swz_sel;
-  wire [`CEU_CHANNELS-1:0] alloc_swz_en;
-  wire [`CEU_CHANNELS*2-1:0] alloc_quad_sel;
-  wire [`CEU_CHANNELS-1:0] alloc_lane_en;
+  wire [`CEU_ISS_W-1:0] chan_word = word_reg[chan_buf_reg];
+  wire [`CEU_INFO_W-1:0] chan_info = chan_word[`CEU_ISS_INFO];
+  wire [2:0] chan_cycles;
+  wire [4:0] chan_feed_cycles;
+  wire [4:0] chan_charge;
+  wire [`CEU_CHANNELS*2-1:0] chan_swz_sel;
+  wire [`CEU_CHANNELS-1:0] chan_swz_en;
+  wire [`CEU_CHANNELS*2-1:0] chan_quad_sel;
+  wire [`CEU_CHANNELS-1:0] chan_lane_en;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [CHAN_W-1:0] alloc_chan;
+  wire [CHAN_W-1:0] chan_map;
 
   ceu_compact_sched u_sched (
-      .exec_mask  (alloc_bus[`CEU_ISS_EXEC]),
-      .mode       (alloc_bus[`CEU_ISS_MODE]),
-      .one_lane   (alloc_info[`CEU_INFO_ONE_LANE]),
-      .quarter    (alloc_info[`CEU_INFO_QUARTER]),
-      .cycles     (alloc_cycles),
-      .feed_cycles(alloc_feed_cycles),
-      .charge     (alloc_charge),
-      .swz_sel    (alloc_swz_sel),
-      .swz_en     (alloc_swz_en),
-      .quad_sel   (alloc_quad_sel),
-      .lane_en    (alloc_lane_en),
-      .chan       (alloc_chan)
+      .exec_mask  (chan_word[`CEU_ISS_EXEC]),
+      .mode       (chan_word[`CEU_ISS_MODE]),
+      .one_lane   (chan_info[`CEU_INFO_ONE_LANE]),
+      .quarter    (chan_info[`CEU_INFO_QUARTER]),
+      .cycles     (chan_cycles),
+      .feed_cycles(chan_feed_cycles),
+      .charge     (chan_charge),
+      .swz_sel    (chan_swz_sel),
+      .swz_en     (chan_swz_en),
+      .quad_sel   (chan_quad_sel),
+      .lane_en    (chan_lane_en),
+      .chan       (chan_map)
   );
 
   // Locate the result in its buffer
@@ -125,7 +141,9 @@ module ceu_wb #(
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       if (alloc_valid && (alloc_buf == entry[1:0])) begin
         word_reg[entry] <= alloc_bus;
-        chan_reg[entry] <= alloc_chan;
+      end
+      if (chan_load_reg && (chan_buf_reg == entry[1:0])) begin
+        chan_reg[entry] <= chan_map;
       end
       if (res_valid && (res_buf == entry[1:0])) begin
         for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
@@ -138,17 +156,15 @@ module ceu_wb #(
     end
   end
 
-  // Head buffer of the completion order
+  // Head buffer of the completion order, which writes the register
   /* verilator lint_off UNUSEDSIGNAL */
   wire head_valid = (order_count_reg != {COUNT_W{1'b0}});
   wire [1:0] head_buf = order_reg[order_head_reg];
   wire [`CEU_ISS_W-1:0] head_word = word_reg[head_buf];
   wire [`CEU_INFO_W-1:0] head_info = head_word[`CEU_ISS_INFO];
-  wire [`CEU_INSTR_W-1:0] head_instr = head_word[`CEU_ISS_INSTR];
   /* verilator lint_on UNUSEDSIGNAL */
   wire head_dst_write = head_info[`CEU_INFO_DST_WR];
   wire head_pair = head_info[`CEU_INFO_DST_PAIR];
-  wire head_pred_write = head_info[`CEU_INFO_PRED_WR];
   wire [CHANNELS-1:0] head_exec = head_word[`CEU_ISS_EXEC];
   wire [`CEU_PHYS_W-1:0] head_phys = second_reg ? head_word[`CEU_ISS_DST_PB] :
       head_word[`CEU_ISS_DST_PA];
@@ -162,18 +178,46 @@ module ceu_wb #(
   assign rf_wr_data  = second_reg ? data_hi_reg[head_buf] : data_lo_reg[head_buf];
   assign rf_wr_mask  = head_exec;
 
-  // Predicate write of a compare
-  integer pred_channel;
-  always @* begin
-    for (pred_channel = 0; pred_channel < CHANNELS; pred_channel = pred_channel + 1) begin
-      pw_value[pred_channel] = data_lo_reg[head_buf][WORD*pred_channel] & head_exec[pred_channel];
+  // Retire in the cycle after the last write was accepted, from the buffer
+  // that wrote it, so that no output depends on the register file's ready.
+  // The buffer is free from that cycle, but a new instruction writes its
+  // word only at the end of the cycle and its results later still.
+  reg       retire_reg;
+  reg [1:0] retire_buf_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retire_reg     <= 1'b0;
+      retire_buf_reg <= 2'd0;
+    end else begin
+      retire_reg     <= finish;
+      retire_buf_reg <= head_buf;
     end
   end
 
-  assign pw_valid = head_valid & head_pred_write;
-  assign pw_slot  = head_word[`CEU_ISS_SLOT];
-  assign pw_preg  = head_instr[`CEU_I_PREG];
-  assign pw_mask  = head_exec;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_ISS_W-1:0] done_word = word_reg[retire_buf_reg];
+  wire [`CEU_INFO_W-1:0] done_info = done_word[`CEU_ISS_INFO];
+  wire [`CEU_INSTR_W-1:0] done_instr = done_word[`CEU_ISS_INSTR];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire done_dst_write = done_info[`CEU_INFO_DST_WR];
+  wire done_pair = done_info[`CEU_INFO_DST_PAIR];
+  wire done_pred_write = done_info[`CEU_INFO_PRED_WR];
+  wire [CHANNELS-1:0] done_exec = done_word[`CEU_ISS_EXEC];
+
+  // Predicate write of a compare, with its retirement
+  integer pred_channel;
+  always @* begin
+    for (pred_channel = 0; pred_channel < CHANNELS; pred_channel = pred_channel + 1) begin
+      pw_value[pred_channel] = data_lo_reg[retire_buf_reg][WORD*pred_channel] &
+          done_exec[pred_channel];
+    end
+  end
+
+  assign pw_valid = retire_reg & done_pred_write;
+  assign pw_slot  = done_word[`CEU_ISS_SLOT];
+  assign pw_preg  = done_instr[`CEU_I_PREG];
+  assign pw_mask  = done_exec;
 
   // Track buffers, completion order and pair writes
   wire landed = res_valid & res_tag[`CEU_PTAG_LAST];
@@ -220,27 +264,27 @@ module ceu_wb #(
   reg [`CEU_RET_W-1:0] retire_word;
   always @* begin
     retire_word = {`CEU_RET_W{1'b0}};
-    retire_word[`CEU_RET_SLOT] = head_word[`CEU_ISS_SLOT];
-    retire_word[`CEU_RET_CTX] = head_word[`CEU_ISS_CTX];
-    retire_word[`CEU_RET_SEQ] = head_word[`CEU_ISS_SEQ];
-    retire_word[`CEU_RET_PC] = head_word[`CEU_ISS_PC];
-    retire_word[`CEU_RET_OP] = head_instr[`CEU_I_OP];
-    retire_word[`CEU_RET_EXEC] = head_exec;
-    retire_word[`CEU_RET_DST] = head_instr[`CEU_I_DST];
-    retire_word[`CEU_RET_DST_WR] = head_dst_write;
-    retire_word[`CEU_RET_DST_PAIR] = head_pair;
-    retire_word[`CEU_RET_WMASK] = head_dst_write ? head_exec : {CHANNELS{1'b0}};
-    retire_word[`CEU_RET_PRED_WR] = head_pred_write;
-    retire_word[`CEU_RET_PREG] = head_instr[`CEU_I_PREG];
+    retire_word[`CEU_RET_SLOT] = done_word[`CEU_ISS_SLOT];
+    retire_word[`CEU_RET_CTX] = done_word[`CEU_ISS_CTX];
+    retire_word[`CEU_RET_SEQ] = done_word[`CEU_ISS_SEQ];
+    retire_word[`CEU_RET_PC] = done_word[`CEU_ISS_PC];
+    retire_word[`CEU_RET_OP] = done_instr[`CEU_I_OP];
+    retire_word[`CEU_RET_EXEC] = done_exec;
+    retire_word[`CEU_RET_DST] = done_instr[`CEU_I_DST];
+    retire_word[`CEU_RET_DST_WR] = done_dst_write;
+    retire_word[`CEU_RET_DST_PAIR] = done_pair;
+    retire_word[`CEU_RET_WMASK] = done_dst_write ? done_exec : {CHANNELS{1'b0}};
+    retire_word[`CEU_RET_PRED_WR] = done_pred_write;
+    retire_word[`CEU_RET_PREG] = done_instr[`CEU_I_PREG];
     retire_word[`CEU_RET_PMASK] = pw_value;
-    retire_word[`CEU_RET_DATA] = data_lo_reg[head_buf];
-    retire_word[`CEU_RET_DATA_HI] = data_hi_reg[head_buf];
+    retire_word[`CEU_RET_DATA] = data_lo_reg[retire_buf_reg];
+    retire_word[`CEU_RET_DATA_HI] = data_hi_reg[retire_buf_reg];
   end
 
-  assign rel_valid = finish & (head_dst_write | head_pred_write);
-  assign rel_slot = head_word[`CEU_ISS_SLOT];
-  assign rel_id = head_word[`CEU_ISS_SB_ID];
-  assign ret_valid = finish;
+  assign rel_valid = retire_reg & (done_dst_write | done_pred_write);
+  assign rel_slot = done_word[`CEU_ISS_SLOT];
+  assign rel_id = done_word[`CEU_ISS_SB_ID];
+  assign ret_valid = retire_reg;
   assign ret_bus = retire_word;
 
 endmodule
