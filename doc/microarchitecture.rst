@@ -439,9 +439,14 @@ pulses ``src_done`` for its warp, in the cycle the last source read returns.
 When several units of one port complete together, the pulses go out one per
 cycle. A unit whose sources are latched starts
 feeding its pipe when the pipe is free and the writeback has a free result
-buffer. It allocates that buffer with ``alloc_valid`` in the cycle of its
-first compressed cycle, passing its ``CEU_ISS_*`` word, and then presents one
-compressed cycle per cycle. The unit is free when its last compressed cycle
+buffer. It allocates that buffer with ``alloc_valid`` in the first cycle in
+which it offers its first compressed cycle, passing its ``CEU_ISS_*`` word,
+and the allocation stands whether or not the pipe takes that cycle then. It
+then presents one compressed cycle per cycle. The collector takes the free
+buffers from ``buf_free`` of the previous cycle, less the buffer it allocated
+in that cycle, so a buffer is allocated at the earliest in the second cycle
+in which ``buf_free`` shows it free. No output of the collector depends on
+``buf_free`` or ``feed_ready`` in the same cycle. The unit is free when its last compressed cycle
 has entered the pipe, so the next instruction can start in the following
 cycle. The tag of each compressed cycle gives the result buffer, the feed
 cycle number and the first and last flags.

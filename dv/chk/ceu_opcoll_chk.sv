@@ -157,7 +157,7 @@ module ceu_opcoll_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) older_wants == '0);
 
       a_grant_with_file :
-      assert property (@(posedge clk) disable iff (!rst_n) (|gets) == rd_gnt[g_bank]);
+      assert property (@(posedge clk) disable iff (!rst_n) (|gets) == (rd_gnt[g_bank] && rd_req[g_bank]));
 
       a_req_matches :
       assert property (@(posedge clk) disable iff (!rst_n) (|wants) == rd_req[g_bank]);
@@ -194,11 +194,17 @@ module ceu_opcoll_chk #(
           feed_tag[`CEU_PTAG_W*g_port+2+:`CEU_PTAG_W-2]
       )));
 
-      // Every instruction allocates exactly one free result buffer, on its first cycle
+      // Every instruction allocates exactly one free result buffer, while its
+      // first cycle is offered and no later than the pipe takes it
       a_alloc_first :
       assert property (@(posedge clk) disable iff (!rst_n)
-          alloc_valid[g_port] == (feed_valid[g_port] && feed_ready[g_port] &&
-                                  feed_tag[`CEU_PTAG_W*g_port+`CEU_PTAG_FIRST]));
+          alloc_valid[g_port] |-> (feed_valid[g_port] &&
+                                   feed_tag[`CEU_PTAG_W*g_port+`CEU_PTAG_FIRST]));
+
+      a_first_allocated :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (feed_valid[g_port] && feed_ready[g_port] && feed_tag[`CEU_PTAG_W*g_port+`CEU_PTAG_FIRST])
+          |-> ((open_allocs[g_port] + 3'(alloc_valid[g_port])) == 3'd1));
 
       a_alloc_free_buffer :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -212,10 +218,17 @@ module ceu_opcoll_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           port_release[g_port] |-> ((open_allocs[g_port] + 3'(alloc_valid[g_port])) == 3'd1));
 
+      // Every compressed cycle carries the buffer its instruction allocated
+      logic [1:0] alloc_buf_reg;
+      always_ff @(posedge clk) begin
+        if (alloc_valid[g_port]) alloc_buf_reg <= alloc_buf[2*g_port+:2];
+      end
+
       a_tag_buffer :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (feed_valid[g_port] && feed_tag[`CEU_PTAG_W*g_port+`CEU_PTAG_FIRST]) |->
-          (feed_tag[`CEU_PTAG_W*g_port+:2] == alloc_buf[2*g_port+:2]));
+          (feed_valid[g_port] && (open_allocs[g_port] + 3'(alloc_valid[g_port])) == 3'd1) |->
+          (feed_tag[`CEU_PTAG_W*g_port+:2] ==
+           (alloc_valid[g_port] ? alloc_buf[2*g_port+:2] : alloc_buf_reg)));
 
       // One source-done per port and cycle
       a_sd_port :

@@ -65,55 +65,72 @@ module ceu_opcoll_feed #(
   end
 
   // Current instruction, of which the feed needs only some fields
-  wire [`CEU_ISS_W-1:0] word = unit_word[`CEU_ISS_W*unit_reg+:`CEU_ISS_W];
+  wire    [   `CEU_ISS_W-1:0] word = unit_word[`CEU_ISS_W*unit_reg+:`CEU_ISS_W];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`CEU_INSTR_W-1:0] instr = word[`CEU_ISS_INSTR];
-  wire [`CEU_INFO_W-1:0] info = word[`CEU_ISS_INFO];
+  wire    [ `CEU_INSTR_W-1:0] instr = word[`CEU_ISS_INSTR];
+  wire    [  `CEU_INFO_W-1:0] info = word[`CEU_ISS_INFO];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [CHANNELS-1:0] psel = word[`CEU_ISS_PSEL];
-  wire [4:0] feed_cycles = unit_feed_cycles[5*unit_reg+:5];
-  wire [CHANNELS*2-1:0] quad_sel = unit_quad_sel[CHANNELS*2*unit_reg+:CHANNELS*2];
-  wire [CHANNELS-1:0] lane_en = unit_lane_en[CHANNELS*unit_reg+:CHANNELS];
-  wire [CHANNELS*4-1:0] chan = unit_chan[CHANNELS*4*unit_reg+:CHANNELS*4];
-  wire narrow = info[`CEU_INFO_ONE_LANE] | info[`CEU_INFO_QUARTER];
-  wire [1:0] cycle = narrow ? step_reg[3:2] : step_reg[1:0];
-  wire [1:0] sub_lane = step_reg[1:0];
-  wire last = ({1'b0, step_reg} + 5'd1) == feed_cycles;
-  wire first = (step_reg == 4'd0);
+  wire    [     CHANNELS-1:0] psel = word[`CEU_ISS_PSEL];
+  wire    [              4:0] feed_cycles = unit_feed_cycles[5*unit_reg+:5];
+  wire    [   CHANNELS*2-1:0] quad_sel = unit_quad_sel[CHANNELS*2*unit_reg+:CHANNELS*2];
+  wire    [     CHANNELS-1:0] lane_en = unit_lane_en[CHANNELS*unit_reg+:CHANNELS];
+  wire    [   CHANNELS*4-1:0] chan = unit_chan[CHANNELS*4*unit_reg+:CHANNELS*4];
+  wire                        narrow = info[`CEU_INFO_ONE_LANE] | info[`CEU_INFO_QUARTER];
+  wire    [              1:0] cycle = narrow ? step_reg[3:2] : step_reg[1:0];
+  wire    [              1:0] sub_lane = step_reg[1:0];
+  wire                        last = ({1'b0, step_reg} + 5'd1) == feed_cycles;
+  wire                        first = (step_reg == 4'd0);
+
+  // Result buffers seen free a cycle ago, less the one taken since, so that
+  // no output depends on the writeback's free flags in the same cycle
+  reg     [`CEU_WQ_DEPTH-1:0] free_reg;
+  reg                         allocated_reg;
 
   // Take the lowest free result buffer on the first cycle
-  reg [1:0] free_index;
-  integer entry;
+  reg     [              1:0] free_index;
+  integer                     entry;
   always @* begin
     free_index = 2'd0;
     for (entry = `CEU_WQ_DEPTH - 1; entry >= 0; entry = entry - 1) begin
-      if (buf_free[entry]) begin
+      if (free_reg[entry]) begin
         free_index = entry[1:0];
       end
     end
   end
 
-  assign feed_valid = busy_reg & (~first | |buf_free);
+  // Allocate the buffer when the first cycle is offered, whether or not the
+  // pipe takes it then
+  assign alloc_valid = busy_reg & first & ~allocated_reg & (|free_reg);
+  assign feed_valid  = busy_reg & (~first | allocated_reg | (|free_reg));
   wire fire = feed_valid & feed_ready;
   wire done = fire & last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg <= 1'b0;
-      unit_reg <= {UNIT_W{1'b0}};
-      step_reg <= 4'd0;
-      buf_reg  <= 2'd0;
+      busy_reg      <= 1'b0;
+      unit_reg      <= {UNIT_W{1'b0}};
+      step_reg      <= 4'd0;
+      buf_reg       <= 2'd0;
+      allocated_reg <= 1'b0;
+      free_reg      <= {`CEU_WQ_DEPTH{1'b0}};
     end else begin
       if (!busy_reg || done) begin
-        busy_reg <= |candidate;
-        unit_reg <= oldest_index;
-        step_reg <= 4'd0;
-      end else if (fire) begin
-        step_reg <= step_reg + 4'd1;
+        busy_reg      <= |candidate;
+        unit_reg      <= oldest_index;
+        step_reg      <= 4'd0;
+        allocated_reg <= 1'b0;
+      end else begin
+        if (fire) begin
+          step_reg <= step_reg + 4'd1;
+        end
+        if (alloc_valid) begin
+          allocated_reg <= 1'b1;
+        end
       end
-      if (fire && first) begin
+      if (alloc_valid) begin
         buf_reg <= free_index;
       end
+      free_reg <= buf_free & ~({{(`CEU_WQ_DEPTH - 1) {1'b0}}, alloc_valid} << free_index);
     end
   end
 
@@ -124,10 +141,9 @@ module ceu_opcoll_feed #(
     end
   endgenerate
 
-  // Allocate the result buffer
-  assign alloc_valid = fire & first;
-  assign alloc_buf   = free_index;
-  assign alloc_bus   = word;
+  // Result buffer word
+  assign alloc_buf = free_index;
+  assign alloc_bus = word;
 
   // Select the lanes of this cycle from every source
   wire [ SOURCES*VEC_W-1:0] src_lo = unit_src_lo[SOURCES*VEC_W*unit_reg+:SOURCES*VEC_W];
@@ -189,7 +205,7 @@ module ceu_opcoll_feed #(
   assign feed_op[`CEU_POP_IMM] = instr[`CEU_I_IMMEN];
   assign feed_op[`CEU_POP_RSVD] = 5'd0;
 
-  assign feed_tag[`CEU_PTAG_BUF] = first ? free_index : buf_reg;
+  assign feed_tag[`CEU_PTAG_BUF] = allocated_reg ? buf_reg : free_index;
   assign feed_tag[`CEU_PTAG_CYCLE] = step_reg;
   assign feed_tag[`CEU_PTAG_FIRST] = first;
   assign feed_tag[`CEU_PTAG_LAST] = last;
