@@ -311,13 +311,19 @@ SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfi
   lsu msg
 LSU_PARTS := agu coal l1 axi slm ret
 SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
-  ceu_fpu_g ceu_fpu_c ceu_g_top ceu_c_top
+  ceu_fpu_g ceu_fpu_c ceu_g_top ceu_c_top $(OPCOLL_PARTS)
+
+# The operand collector is past 40,000 cells, so its collector unit, bank
+# scheduler, pipe feed and compaction instances are laid out one by one, with
+# the collector unit of the FPU port and the bank scheduler of all ten units
+OPCOLL_PARTS := ceu_opcoll_unit ceu_opcoll_bank_sched ceu_opcoll_feed ceu_compact_sched ceu_compact_swz
+OPCOLL_SCHED_UNITS := 10
 
 # The whole design is past 40,000 cells, so it is laid out unit by unit. The
 # load-store unit alone is past 300,000, so its parts are laid out one by one.
-# The operand collector and the L1 are still past 40,000 and run whole.
-PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
-  ceu_fpu_g ceu_fpu_c
+# The L1 is still past 40,000 and runs whole.
+PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu opcoll,$(SYNTH_UNITS))) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
+  ceu_fpu_g ceu_fpu_c $(OPCOLL_PARTS)
 
 # Gate-level tests of the synthesized tops, one per variant
 GATE_TESTS := g c
@@ -336,6 +342,13 @@ synth-ceu_fpu_c:
 
 synth-ceu_c_top:
 	$(call synth_run,ceu_c_top,ceu_c_top,-reset rst_n -f rtl/ceu_c.f)
+
+synth-ceu_opcoll_bank_sched:
+	$(call synth_run,ceu_opcoll_bank_sched,ceu_opcoll_bank_sched,-G UNITS=$(OPCOLL_SCHED_UNITS) -reset rst_n -f rtl/ceu_g.f)
+
+# The compaction instances have neither clock nor reset
+synth-ceu_compact_sched synth-ceu_compact_swz: synth-%:
+	$(call synth_run,$*,$*,-f rtl/ceu_g.f)
 
 synth-%:
 	$(call synth_run,$*,$*,-reset rst_n -f rtl/ceu_g.f)
@@ -370,6 +383,9 @@ equiv-ceu_fpu_g:
 
 equiv-ceu_fpu_c:
 	$(call equiv_run,ceu_fpu_c,ceu_fpu,-G VARIANT=1 -f rtl/ceu_c.f)
+
+equiv-ceu_opcoll_bank_sched:
+	$(call equiv_run,ceu_opcoll_bank_sched,ceu_opcoll_bank_sched,-G UNITS=$(OPCOLL_SCHED_UNITS) -f rtl/ceu_g.f)
 
 equiv-%:
 	$(call equiv_run,$*,$*,-f rtl/ceu_g.f)

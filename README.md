@@ -141,11 +141,13 @@ The whole design is far past 40,000 cells, so `make pnr` lays it out unit by
 unit from one configuration (`syn/pnr/config.mk`) and one set of constraints
 (`syn/ceu.sdc`) on the stock OpenROAD flow. Every unit runs whole, except the
 load-store unit, which runs as its six parts (address generation, coalescer,
-L1, AXI master, SLM and return unit). Five blocks are still past 40,000
-cells after synthesis and run whole at full size, because their sizes are
-fixed by the design's defines: the L1 (161,361 cells), the operand collector
-(141,463), the SLM part (101,558) and the FPU of each variant (41,092 and
-56,842). No block runs at a reduced size.
+L1, AXI master, SLM and return unit), and the operand collector, which runs
+part by part: one collector unit (the FPU port's), the bank scheduler of all
+ten units, one pipe feed, the compaction schedule and one landing swizzle
+(`OPCOLL_PARTS` in the Makefile). Four blocks are still past 40,000 cells
+after synthesis and run whole at full size, because their sizes are fixed by
+the design's defines: the L1 (161,361 cells), the SLM part (101,558) and the
+FPU of each variant (41,092 and 56,842). No block runs at a reduced size.
 
 Every input and output port has a minimum and a maximum delay. A sender's
 maximum output delay and the receiver's maximum input delay add up to one
