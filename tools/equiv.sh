@@ -62,7 +62,13 @@ fi
   echo "mode: replace"
   echo "golden_x: free"
   echo "coarse_cells: true"
-  echo "clock: ['clk']"
+  # A block without a clock takes an empty list (EQUIV_CLOCKS set but empty)
+  clocks="${EQUIV_CLOCKS-clk}"
+  if [ -n "$clocks" ]; then
+    echo "clock: ['$clocks']"
+  else
+    echo "clock: []"
+  fi
   echo "budget_wall_s: ${EQUIV_WALL_S:-1800}"
   echo "threads: ${EQUIV_THREADS:-2}"
   echo "report_json: 'report.json'"
