@@ -384,6 +384,9 @@ equiv-ceu_fpu_g:
 equiv-ceu_fpu_c:
 	$(call equiv_run,ceu_fpu_c,ceu_fpu,-G VARIANT=1 -f rtl/ceu_c.f)
 
+# The compaction instances have no clock for the equivalence checker to name
+equiv-ceu_compact_sched equiv-ceu_compact_swz: export EQUIV_CLOCKS :=
+
 equiv-ceu_opcoll_bank_sched:
 	$(call equiv_run,ceu_opcoll_bank_sched,ceu_opcoll_bank_sched,-G UNITS=$(OPCOLL_SCHED_UNITS) -f rtl/ceu_g.f)
 

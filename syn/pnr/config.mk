@@ -33,10 +33,14 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 
 # Pin-bound units
-# The issue stage has 10,271 port bits and the address unit 8,450, more than
-# the edge of a 40 % core holds, so their cores are sparser.
+# The issue stage has 10,271 port bits, the address unit 8,450 and the
+# collector's pipe feed 14,815, more than the edge of a 40 % core holds, so
+# their cores are sparser.
 ifeq ($(DESIGN_NICKNAME),ceu_issue)
 export CORE_UTILIZATION = 6
+endif
+ifeq ($(DESIGN_NICKNAME),ceu_opcoll_feed)
+export CORE_UTILIZATION = 3
 endif
 ifeq ($(DESIGN_NICKNAME),ceu_lsu_agu)
 export CORE_UTILIZATION = 20
