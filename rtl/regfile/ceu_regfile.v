@@ -97,8 +97,8 @@ module ceu_regfile (
         end else begin
           ahead = 1'b0;
         end
-        if ((other != writer) && candidate_valid[other] && (candidate_bank[other] == candidate_bank[writer]) &&
-            ahead) begin
+        if ((other != writer) && candidate_valid[other] && ahead &&
+            (candidate_bank[other] == candidate_bank[writer])) begin
           win[writer] = 1'b0;
         end
       end
