@@ -24,18 +24,20 @@ Targets not yet met or measured
    * - 333 MHz after place and route
      - ``make pnr`` does not pass. The figures of each block are in the
        README (``make pnr-BLOCK``, ``make equiv-BLOCK``).
-       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt`` and
-       ``ceu_fpu_g`` route with no violation, meet setup and hold at
+       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt``,
+       ``ceu_fpu_g``, ``ceu_wb`` and ``ceu_opcoll_unit`` route with no
+       violation, meet setup and hold at
        both corners and are proved equal to their RTL. ``ceu_ctrl``,
-       ``ceu_issue``, ``ceu_wb``, ``ceu_lsu_agu``, ``ceu_scoreboard``,
+       ``ceu_issue``, ``ceu_lsu_agu``, ``ceu_scoreboard``,
        ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``, ``ceu_dispatch``,
        ``ceu_lsu_axi``, ``ceu_msg`` and ``ceu_fpu_c`` route with no
        violation but miss setup on paths from input to output ports (see
        "Paths from input to output ports"). ``ceu_lsu_ret`` leaves
        router violations (see its row). ``ceu_regfile`` and
        ``ceu_lsu_l1`` miss as described in their own rows.
-       ``ceu_opcoll`` and ``ceu_lsu_slm`` were not laid out for lack of
-       time. Every routed netlist whose proof finished is proved equal
+       ``ceu_lsu_slm`` was not laid out for lack of time. The parts of
+       ``ceu_opcoll`` other than its collector unit miss as described in
+       "Operand collector parts". Every routed netlist whose proof finished is proved equal
        to its RTL.
    * - Paths from input to output ports
      - The port budgets of ``syn/ceu.sdc`` give the sender and the receiver
@@ -45,19 +47,15 @@ Targets not yet met or measured
        synth-BLOCK``), these units have such paths, worst first:
        ``ceu_scoreboard`` ``head_instr`` to ``ready`` (775 ps short),
        ``ceu_msg`` ``ctx_state`` to ``ret_bus`` (347 ps),
-       ``ceu_issue`` ``warp_map`` to ``iss_bus`` (347 ps), ``ceu_regfile``
-       ``wr_bank`` to ``wr_ready`` and ``rd_gnt`` (176 ps), ``ceu_lsu_axi``
+       ``ceu_issue`` ``warp_map`` to ``iss_bus`` (347 ps), ``ceu_lsu_axi``
        ``rd_cmd_tag`` to ``rd_cmd_ready`` (144 ps) and ``rst_n`` to
-       ``m_axi_mem_rready`` (77 ps), ``ceu_opcoll`` ``fpu_buf_free`` to
-       ``fpu_feed_tag`` and ``int_buf_free`` to ``int_alloc_valid`` (121 ps),
-       ``ceu_lsu_slm`` ``ctx_state`` to ``in_ready`` (139 ps), ``ceu_fpu_c``
+       ``m_axi_mem_rready`` (77 ps), ``ceu_lsu_slm`` ``ctx_state`` to ``in_ready`` (139 ps), ``ceu_fpu_c``
        ``in_op`` to ``in_ready`` (98 ps), ``ceu_lsu_l1`` ``rst_n`` to
        ``req_ready`` (94 ps), ``ceu_ctrl`` ``rst_n`` to ``s_apb_prdata``
        and ``s_apb_pslverr`` (89 ps), ``ceu_lsu_ret`` ``rf_wr_ready`` to
        ``ret_valid`` (60 ps), ``ceu_ipu``
        ``in_op`` to ``in_ready`` (93 ps), ``ceu_lsu_agu`` ``slm_ready`` to
-       ``in_ready`` and ``itab_free`` to ``slm_valid`` (64 ps), ``ceu_wb``
-       ``rf_wr_ready`` to ``ret_valid`` (47 ps), ``ceu_ifetch`` ``rst_n`` to
+       ``in_ready`` and ``itab_free`` to ``slm_valid`` (64 ps), ``ceu_ifetch`` ``rst_n`` to
        ``m_axi_ifetch_rready`` (44 ps), ``ceu_dispatch`` ``rst_n`` to
        ``s_dispatch_tready`` (38 ps) and ``ceu_lsu_coal`` ``rst_n`` to
        ``in_ready`` (35 ps). A ready or a response that is gated by
@@ -69,8 +67,12 @@ Targets not yet met or measured
        The same holds at the tops, where ``rst_n`` to ``s_apb_prdata`` is
        156 ps short (``make synth-ceu_g_top``). After
        layout these paths miss by more, for example 573 ps in ``ceu_ctrl``
-       before its response was registered (not laid out since) and 190 ps
-       in ``ceu_wb`` at the slow corner (``make pnr-BLOCK``).
+       before its response was registered (not laid out since)
+       (``make pnr-BLOCK``). The register file, the operand collector and
+       the writeback have no such path any more (``make synth-ceu_regfile``,
+       ``make synth-ceu_opcoll``, ``make synth-ceu_wb``), because the
+       register file's ready and read grant, the collector's buffer
+       allocation and the writeback's retirement come from registers.
        ``ceu_fpu_c`` also misses by 25 ps inside, from ``sub_s3_reg`` to the
        last stage of its FP64 FMA, by the estimate.
    * - Paths over the period in the synthesis of the tops
@@ -107,7 +109,13 @@ Targets not yet met or measured
        buffers added. Both runs were stopped before detailed routing. The
        wider halo spread the macros over more of the die and lengthened the
        clock tree. Input registers in the unit would not help alone, because
-       their clock pins sit behind the same tree. A fix needs either the
+       their clock pins sit behind the same tree. Since writes are staged
+       in the register file, the write data, write enables and write rows
+       of the macros come from its own registers, but each macro's enable
+       and read row still come from the ``rd_req`` and ``rd_row`` ports
+       through one multiplexer (about 1,150 macro pins), so the unit was
+       not laid out again. Registering the read as well would add a cycle
+       to every operand read. A fix needs either the
        register file and the operand collector laid out as one unit, so
        that the macro inputs come from registers on the same tree, or port
        budgets that follow the clock tree of a balanced top level (a virtual
@@ -118,6 +126,32 @@ Targets not yet met or measured
        hold repair ran again after the clock tree without that cap
        (``syn/pnr/post_cts.tcl``). The register file was not laid out again
        with that step, because two attempts had been made.
+   * - Operand collector parts
+     - ``ceu_opcoll`` (141,441 cells) meets the clock by the synthesis
+       estimate with 33 ps to spare and has no path from an input to an
+       output port, but with ideal clocks its issue ports reach the
+       channel maps of the collector units through the compaction schedule
+       187 ps late (``make synth-ceu_opcoll``). It is laid out part by part
+       (``OPCOLL_PARTS``). The collector unit of the FPU port passes. The
+       units of the integer port (no high latches) and of the load-store
+       port (quad sources) are the same module under other parameters and
+       were not laid out. Every other part is
+       cut out of a path that runs between registers of ``ceu_opcoll`` in
+       one cycle, so each has paths from input to output ports that no port
+       budget can meet: the bank scheduler from ``unit_req`` to ``rd_row``
+       and ``unit_grant`` (445 ps short at the slow corner after layout),
+       the pipe feed from the units' operand latches and words to
+       ``feed_a``, ``feed_b``, ``feed_c`` and ``alloc_bus`` (1,449 ps, on a
+       core kept at 3 % so that its 14,815 port bits fit its edge), the
+       compaction schedule from ``exec_mask`` to ``chan`` (845 ps) and the
+       landing swizzle from ``swz_en`` to ``out_data`` (391 ps). The last
+       two hold no register. A fix needs a register at the input or the
+       output of each of these parts, which adds a cycle to operand reads,
+       to the feed or to issue, unless its logic is computed a cycle ahead
+       from the next state of the registers before it. None of this is
+       done.
+       Each laid-out part is proved equal to its RTL (``make
+       pnr-BLOCK``, ``make equiv-BLOCK``).
    * - Return unit router violations
      - ``ceu_lsu_ret`` (37,403 cells, 2 macros, 6,110 port bits) routes with
        271 violations (142 metal spacing, 67 shorts, 48 end-of-line
@@ -204,7 +238,7 @@ Weaknesses
    * - Load-store throughput
      - The two load-store collector units hold each instruction for about
        4.3 cycles, which caps the load-store port at about 0.47 instructions
-       per cycle, for L1 hits as for misses. Unit-stride loads reach 30.2
+       per cycle, for L1 hits as for misses. Unit-stride loads reach 29.9
        bytes per cycle (``mem-bandwidth``), above the 24-byte target. A trial
        with four collector units gave 0.82 per cycle for L1 hits, but the
        architecture provides two.
@@ -218,11 +252,12 @@ Weaknesses
        behaviour, and ``mem-share-light`` is not affected because its light
        context never reaches half its quota and so never takes part.
    * - Load-store fairness margin
-     - ``drr-lsu`` passes with its worst 10,000-cycle window 4.19% off the
+     - ``drr-lsu`` passes with its worst 10,000-cycle window 4.83% off the
        weight share, close to the 5% limit. It was 1.39% under the earlier
-       share hold and 3.70% with the new share rule before the L1 pipelining
-       was merged. A further change of the memory path's timing can push it
-       over the limit.
+       share hold, 3.70% with the new share rule before the L1 pipelining
+       was merged, and 4.19% before the register file staged its writes. A
+       further change of the memory path's timing can push it over the
+       limit.
    * - Global instructions behind a busy L1
      - A global instruction that the L1 cannot take (all miss entries in
        use, or the replay queue full) waits in the address unit, and SLM and
@@ -303,7 +338,7 @@ Weaknesses
        the interface document (``launch-time``), but workgroups of many
        large warps still launch one warp after another.
    * - Thin timing margins
-     - By the synthesis estimate, ``ceu_opcoll`` has 10 ps, ``ceu_simt``
+     - By the synthesis estimate, ``ceu_opcoll`` has 33 ps, ``ceu_simt``
        13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps, ``ceu_arbiter``
        21 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
        50 ps.
@@ -320,20 +355,21 @@ Weaknesses
        From the operand collector to the FPU pipe -308 ps and to the
        integer pipe -278 ps. From decode and the scoreboard to the deficit
        registers of the arbiters -284 ps (INT port), -192 ps (LSU),
-       -187 ps (FPU) and -167 ps (CTRL). From the load-store return unit to
-       the register-bank address -184 ps, and from the integer and FPU
-       writeback buffers to it -130 ps and -4 ps. From dispatch to the
+       -187 ps (FPU) and -167 ps (CTRL). From dispatch to the
        I-cache data address -65 ps. From ``rst_n`` to the L1 write table
        -161 ps and from ``s_apb_paddr`` to ``s_apb_pslverr`` -15 ps.
-       The paths that end at the register banks or the I-cache data RAM end
-       in a net that carries one address bit to 32 macros and that this
-       timing leaves unbuffered, which alone takes about 1.1 ns. Neither
-       the register file nor the I-cache registers that address, because
-       the macro samples it, so a register per group of macros that
-       splits the load without adding a cycle must be loaded from the
-       writer's or the fetch's next-state logic a cycle ahead. This is not
-       done yet. The message unit's writes to the register banks meet the
-       period with 421 ps to spare.
+       The paths that end at the I-cache data RAM end in a net that
+       carries one address bit to 32 macros and that this timing leaves
+       unbuffered, which alone takes about 1.1 ns. The I-cache does not
+       register that address, because the macro samples it, so a register
+       per group of macros must be loaded from the fetch's next-state logic
+       a cycle ahead. This is not done yet. The register file now stages
+       every write and loads the row of each array of eight macros into a
+       register of its own from the same next-state logic, so the paths
+       from the writers end at registers. In ``make synth-ceu_g_top``
+       after that change (843,214 cells, worst slack -572 ps with ideal
+       clocks, inside the FPU) no endpoint of the register file is among
+       the 3,613 that miss.
    * - RAM macro models
      - The models in ``dv/macros/`` are written from the pin lists and
        timing arcs of the PDK's views, which say nothing of a read of the

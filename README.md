@@ -100,11 +100,11 @@ it. The requirements' targets are in the second column.
 | --- | --- | --- | --- |
 | Pipe occupancy under SCC, every one of 65,536 masks | max(1, ceil(n/4)) cycles | exact for every FPU and integer instruction | `occupancy` |
 | Pipe occupancy under BCC, every mask | one cycle per non-empty quad | exact | `occupancy` |
-| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.6% | `benchmark` |
-| Integer pipe busy, same run | at least 85% | 97.6% | `benchmark` |
-| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 3.27% (FPU), 2.40% (INT) | `drr` |
-| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 4.19% | `drr-lsu` |
-| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.17 bytes per cycle | `mem-bandwidth` |
+| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.4% | `benchmark` |
+| Integer pipe busy, same run | at least 85% | 97.4% | `benchmark` |
+| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 2.00% (FPU), 1.12% (INT) | `drr` |
+| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 4.83% | `drr-lsu` |
+| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 29.94 bytes per cycle | `mem-bandwidth` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 23 cycles for 32 registers, 79 for 256 | `launch-time` |
 | RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.3% (4,940 of 4,976) | `make coverage` |
 | RTL branches run, same runs | at least 90% | 98.9% (2,406 of 2,433) | `make coverage` |
@@ -171,7 +171,7 @@ gate-sim`.
 | `ceu_decode` | 19,378 | 0 | 0 | 287 ps | 62 ps | 867 ps | 19 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
 | `ceu_simt` | 25,454 | 0 | 0 | 116 ps | 67 ps | 795 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
 | `ceu_ctrl` | 7,613 | 0 | 0 | -573 ps | 34 ps | -333 ps | 7 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
-| `ceu_wb` | 20,126 | 0 | 0 | -190 ps | 56 ps | -142 ps | 18 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
+| `ceu_wb` | 22,572 | 0 | 0 | 458 ps | 72 ps | 920 ps | 22 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
 | `ceu_fpu_g` | 41,092 | 0 | 0 | 68 ps | 63 ps | 773 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
 | `ceu_lsu_agu` | 16,799 | 0 | 0 | -227 ps | 34 ps | -161 ps | 7 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
 | `ceu_scoreboard` | 26,251 | 0 | 0 | -915 ps | 65 ps | -488 ps | 21 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
@@ -183,19 +183,22 @@ gate-sim`.
 | `ceu_msg` | 37,794 | 0 | 0 | -541 ps | 44 ps | -322 ps | 11 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
 | `ceu_fpu_c` | 56,842 | 0 | 0 | -224 ps | 58 ps | -162 ps | 17 ps | not finished | `make pnr-ceu_fpu_c`, `make equiv-ceu_fpu_c` |
 | `ceu_issue` | 8,789 | 0 | 0 | -531 ps | 62 ps | -310 ps | 23 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
-| `ceu_regfile` | 11,393 | stopped after global routing | not reached | -589 ps (estimate) | -514 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_regfile` |
+| `ceu_regfile` | 29,446 | stopped after global routing | not reached | -589 ps (estimate) | -514 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_regfile` |
 | `ceu_lsu_ret` | 37,403 | not counted | 271 | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
 | `ceu_lsu_l1` | 161,361 | stopped in detailed routing | 1,970 after six passes | -376 ps (estimate) | 20 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_lsu_l1` |
+| `ceu_opcoll_unit` | 14,630 | 0 | 0 | 651 ps | 66 ps | 1,024 ps | 26 ps | proved | `make pnr-ceu_opcoll_unit`, `make equiv-ceu_opcoll_unit` |
+| `ceu_opcoll_bank_sched` | 657 | 0 | 0 | -445 ps | 67 ps | -268 ps | 19 ps | proved | `make pnr-ceu_opcoll_bank_sched`, `make equiv-ceu_opcoll_bank_sched` |
+| `ceu_opcoll_feed` | 7,725 | 0 | 0 | -1,449 ps | 67 ps | -819 ps | 23 ps | proved | `make pnr-ceu_opcoll_feed`, `make equiv-ceu_opcoll_feed` |
+| `ceu_compact_sched` | 440 | 0 | 0 | -845 ps | 71 ps | -460 ps | 24 ps | proved | `make pnr-ceu_compact_sched`, `make equiv-ceu_compact_sched` |
+| `ceu_compact_swz` | 1,940 | 0 | 0 | -391 ps | 78 ps | -244 ps | 27 ps | proved | `make pnr-ceu_compact_swz`, `make equiv-ceu_compact_swz` |
 
 | Top | Gate-level test | Measured by |
 | --- | --- | --- |
 | `ceu_g_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-g` |
 | `ceu_c_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-c` |
 
-`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb`,
+`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`,
 `ceu_fpu_g` and `ceu_scoreboard` were laid out before the second hold repair
 after the clock tree (`syn/pnr/post_cts.tcl`) was added, and met hold at both
-corners without it. Blocks
-that are not in the table (`ceu_opcoll`, `ceu_lsu_slm`) have not been laid
-out yet. The misses and
+corners without it. `ceu_lsu_slm` has not been laid out yet. The misses and
 their causes are in `doc/known_issues.rst`.
