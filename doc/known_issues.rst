@@ -369,7 +369,7 @@ Weaknesses
        from the writers end at registers. In ``make synth-ceu_g_top``
        after that change (843,214 cells, worst slack -572 ps with ideal
        clocks, inside the FPU) no endpoint of the register file is among
-       the 3,613 that miss.
+       the 3,614 that miss.
    * - RAM macro models
      - The models in ``dv/macros/`` are written from the pin lists and
        timing arcs of the PDK's views, which say nothing of a read of the
