@@ -441,9 +441,14 @@ pulses ``src_done`` for its warp, in the cycle the last source read returns.
 When several units of one port complete together, the pulses go out one per
 cycle. A unit whose sources are latched starts
 feeding its pipe when the pipe is free and the writeback has a free result
-buffer. It allocates that buffer with ``alloc_valid`` in the cycle of its
-first compressed cycle, passing its ``CEU_ISS_*`` word, and then presents one
-compressed cycle per cycle. The unit is free when its last compressed cycle
+buffer. It allocates that buffer with ``alloc_valid`` in the first cycle in
+which it offers its first compressed cycle, passing its ``CEU_ISS_*`` word,
+and the allocation stands whether or not the pipe takes that cycle then. It
+then presents one compressed cycle per cycle. The collector takes the free
+buffers from ``buf_free`` of the previous cycle, less the buffer it allocated
+in that cycle, so a buffer is allocated at the earliest in the second cycle
+in which ``buf_free`` shows it free. No output of the collector depends on
+``buf_free`` or ``feed_ready`` in the same cycle. The unit is free when its last compressed cycle
 has entered the pipe, so the next instruction can start in the following
 cycle. The tag of each compressed cycle gives the result buffer, the feed
 cycle number and the first and last flags.
@@ -453,10 +458,36 @@ Register file
 
 ``ceu_regfile`` holds four banks of 512 rows by 512 bits, each a single-port
 RAM with a write enable per channel. Every cycle each bank performs one write
-or one read. A bank takes the write of the lowest-numbered writer that
-requests it (``wr_ready`` is high for that writer), and otherwise grants a
-read request (``rd_gnt``). Read data appear on ``rd_data`` in the cycle after
-the grant, and only in that cycle.
+or one read. Each writer has one stage register, and ``wr_ready`` is high
+while it is empty, whatever the writer offers. A write offered while
+``wr_ready`` is high is accepted, and the bank makes it in the next cycle
+unless another write takes the bank, in which case it waits in the stage
+register. Each bank makes the staged writes first, oldest first, and then
+the newly accepted ones by writer number, so a bank makes its writes in the
+order they were accepted (writes of one cycle by writer number), and each
+within eight cycles of its acceptance.
+
+``rd_gnt`` is high while the bank makes no write in the cycle, and a read
+request on such a bank is performed. Because a bank that holds a staged
+write is written in every cycle until none is left, no read is granted on a
+bank before every write accepted there in an earlier cycle has been made.
+Read data appear on ``rd_data`` in the cycle after the grant, and only in
+that cycle. ``wr_ready`` and ``rd_gnt`` come from registers.
+
+.. list-table:: Register file timing
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event in cycle ``t``
+     - Result
+   * - Write accepted (``wr_valid`` and ``wr_ready``)
+     - Made in one of the cycles ``t + 1`` to ``t + 8``. If it is not made
+       in ``t + 1``, ``wr_ready`` of that writer is low from ``t + 1`` until
+       the cycle after the write is made.
+   * - ``rd_req`` with ``rd_gnt`` high
+     - The row is read, and ``rd_data`` holds it in cycle ``t + 1``.
+   * - ``rd_req`` with ``rd_gnt`` low
+     - Nothing. The request may be made again in a later cycle.
 
 RAM wrappers
 ------------
@@ -490,9 +521,12 @@ Writeback
 placed into its channel by the inverse of the compaction schedule
 (``ceu_compact_inv``). When the last compressed cycle of an instruction has
 landed, its buffer writes the register (two writes for a pair) with the
-execution mask as channel enable. A compare writes its predicate on ``pw_*``
-instead. In the cycle the write is accepted the buffer pulses ``rel_valid``
-and retires the instruction, and the buffer is free in the following cycle.
+execution mask as channel enable. In the cycle after its last write is
+accepted, or after it reaches the head of the completion order if it writes
+no register, the buffer pulses ``rel_valid``, writes a compare's predicate on
+``pw_*`` and retires the instruction, and ``buf_free`` shows it free from
+that cycle. These outputs come from registers and never depend on
+``rf_wr_ready`` in the same cycle.
 
 Retire events
 -------------
