@@ -40,9 +40,9 @@ already applied the immediate and the compaction crossbar. Source modifiers
      - A compressed cycle is presented.
    * - ``in_ready``
      - 1
-     - The pipe accepts the presented operation now. It is low only when the
-       operation's result would meet an earlier result of another latency at
-       the writeback slot. It depends on ``in_op`` but never on ``in_valid``.
+     - The pipe accepts the presented operation now. It comes from a
+       register and is low only while the pipe's input register holds an
+       operation that waits for its writeback slot (see below).
    * - ``in_op``
      - ``CEU_POP_W``
      - Opcode, ``func``, ``neg``, ``abs`` and ``imm_en`` (fields ``CEU_POP_*``).
@@ -75,9 +75,18 @@ already applied the immediate and the compaction crossbar. Source modifiers
      - ``CEU_PTAG_W``
      - ``in_tag`` of the operation.
 
-FP32, FP16x2 and conversion operations take ``CEU_FPU_LAT`` cycles from
-``in_valid`` to ``out_valid``, and FP64 operations ``CEU_FP64_LAT``. Integer
-operations take ``CEU_INT_LAT`` cycles and SFU operations ``CEU_SFU_LAT``.
+Every operation accepted is taken into the pipe's input register and leaves
+it in the next cycle, unless it must wait. FP32, FP16x2 and conversion
+operations take ``CEU_FPU_LAT`` cycles from acceptance to ``out_valid``, and
+FP64 operations ``CEU_FP64_LAT``. Integer operations take ``CEU_INT_LAT``
+cycles and SFU operations ``CEU_SFU_LAT``. Results of different latencies
+never meet at the writeback slot. An FP32 or integer operation whose result
+would land in the same cycle as that of an FP64 or SFU operation that left
+the input register earlier stays in the input register, one cycle for each
+such result, and its latency grows by the cycles it waited. ``in_ready`` is
+low in exactly those cycles, so no other operation is accepted while one
+waits. FP64 and SFU operations never wait, so a stream of them runs at one
+operation per cycle.
 
 The ``abs`` and ``neg`` modifiers act on sources read as floating point:
 both halves for H2F and the FP16x2 operations, bit 31 for F2D, and bit 63
@@ -90,8 +99,9 @@ An FP64 operand of a channel is ``{hi, lo}`` in bits 63:0 of ``in_a``,
 ``out_data``. F2D takes FP32 in lane 0 and returns FP64; D2F takes FP64 and
 returns FP32 in lane 0.
 
-The integer pipe holds ``out_valid`` low during reset and drops results in
-flight. SFU operations take no source modifiers.
+Both pipes drop the results in flight at the first edge in reset, after
+which ``out_valid`` is low and ``in_ready`` high. SFU operations take no
+source modifiers.
 
 S2R reaches the integer pipe with its value already in ``in_a`` (the collector
 fills the source latch with the channel numbers, the slot or the context), and

@@ -19,97 +19,120 @@ module ceu_fpu_chk #(
 
   localparam int SHORT_LAT = `CEU_FPU_LAT;
   localparam int LONG_LAT = `CEU_FP64_LAT;
+  localparam int GAP = LONG_LAT - SHORT_LAT;
   localparam bit HAS_FP64 = (VARIANT == int'(`CEU_VARIANT_C));
+  localparam int ENTRY_W = 1 + 4 + `CEU_PTAG_W;
 
   logic [7:0] opcode;
   logic is_fp64;
-  logic accept_short;
-  logic accept_long;
+  logic accept;
 
   assign opcode = in_op[`CEU_POP_OP];
   assign is_fp64 = HAS_FP64 && (opcode inside {`CEU_OP_DFMA, `CEU_OP_DADD, `CEU_OP_DMUL,
       `CEU_OP_F2D, `CEU_OP_D2F});
-  assign accept_short = in_valid && in_ready && !is_fp64;
-  assign accept_long = in_valid && in_ready && is_fp64;
+  assign accept = in_valid && in_ready;
 
-  // Record accepted operations by age
-  logic [LONG_LAT:1] short_age;
-  logic [LONG_LAT:1] long_age;
+  // Model of the input register: an accepted operation is held there for at
+  // least one cycle, and an FP32 operation stays while its slot is taken
+  logic held_valid;
+  logic held_long;
+  logic [3:0] held_lanes;
+  logic [`CEU_PTAG_W-1:0] held_tag;
+  logic ready_model;
+  logic leave;
+
+  // Operations that left the input register, by age: valid, lanes and tag
+  logic [ENTRY_W-1:0] short_line[1:LONG_LAT];
+  logic [ENTRY_W-1:0] long_line[1:LONG_LAT];
+
+  assign ready_model = !(held_valid && !held_long && long_line[GAP][ENTRY_W-1]);
+  assign leave = held_valid && in_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      short_age <= '0;
-      long_age  <= '0;
+      held_valid <= 1'b0;
+      held_long  <= 1'b0;
+      for (int age = 1; age <= LONG_LAT; age++) begin
+        short_line[age] <= '0;
+        long_line[age]  <= '0;
+      end
     end else begin
-      short_age <= {short_age[LONG_LAT-1:1], accept_short};
-      long_age  <= {long_age[LONG_LAT-1:1], accept_long};
+      if (in_ready) begin
+        held_valid <= in_valid;
+        held_long  <= is_fp64;
+        held_lanes <= in_lane_en;
+        held_tag   <= in_tag;
+      end
+      short_line[1] <= {leave && !held_long, held_lanes, held_tag};
+      long_line[1]  <= {leave && held_long, held_lanes, held_tag};
+      for (int age = 2; age <= LONG_LAT; age++) begin
+        short_line[age] <= short_line[age-1];
+        long_line[age]  <= long_line[age-1];
+      end
     end
   end
 
-  // Results land exactly one latency after acceptance, with their tag
-  property p_short_result;
-    logic [`CEU_PTAG_W-1:0] tag
-    ;
-    logic [3:0] lanes;
-    @(posedge clk) disable iff (!rst_n) (accept_short,
-    tag = in_tag
-    ,
-    lanes = in_lane_en
-    ) |-> ##SHORT_LAT(out_valid && out_tag == tag && out_lane_en == lanes);
-  endproperty
+  logic short_due;
+  logic long_due;
 
-  property p_long_result;
-    logic [`CEU_PTAG_W-1:0] tag
-    ;
-    logic [3:0] lanes;
-    @(posedge clk) disable iff (!rst_n) (accept_long,
-    tag = in_tag
-    ,
-    lanes = in_lane_en
-    ) |-> ##LONG_LAT(out_valid && out_tag == tag && out_lane_en == lanes);
-  endproperty
+  assign short_due = short_line[SHORT_LAT-1][ENTRY_W-1];
+  assign long_due  = long_line[LONG_LAT-1][ENTRY_W-1];
 
-  a_short_result :
-  assert property (p_short_result)
-  else
-    $error("ceu_fpu_chk: FP32 result missing or wrong tag %0d cycles after acceptance", SHORT_LAT);
-
-  a_long_result :
-  assert property (p_long_result)
-  else
-    $error("ceu_fpu_chk: FP64 result missing or wrong tag %0d cycles after acceptance", LONG_LAT);
-
-  // Every result belongs to an accepted operation
-  a_no_orphan :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> (short_age[SHORT_LAT] || long_age[LONG_LAT]))
-  else $error("ceu_fpu_chk: result without an accepted operation");
-
-  // Two results never share a writeback slot
-  a_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(short_age[SHORT_LAT] && long_age[LONG_LAT]))
-  else $error("ceu_fpu_chk: FP32 and FP64 results meet at the writeback slot");
-
-  // Ready follows the operation and the reserved slots, never in_valid
-  logic ready_model;
-
-  assign ready_model = !HAS_FP64 || is_fp64 || !long_age[LONG_LAT-SHORT_LAT];
-
+  // Ready is a register that falls only for a held FP32 operation
   a_ready_model :
   assert property (@(posedge clk) disable iff (!rst_n) in_ready == ready_model)
   else
     $error("ceu_fpu_chk: in_ready is %0b, expected %0b", $sampled(in_ready), $sampled(ready_model));
 
+  // Results land one latency after the operation leaves the input register
+  a_result :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (short_due || long_due))
+  else $error("ceu_fpu_chk: result present %0b, expected %0b", $sampled(out_valid),
+                $sampled(short_due || long_due));
+
+  a_short_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      short_due |-> {out_lane_en, out_tag} == short_line[SHORT_LAT-1][ENTRY_W-2:0])
+  else $error("ceu_fpu_chk: FP32 result with the wrong tag or lanes");
+
+  a_long_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      long_due |-> {out_lane_en, out_tag} == long_line[LONG_LAT-1][ENTRY_W-2:0])
+  else $error("ceu_fpu_chk: FP64 result with the wrong tag or lanes");
+
+  // An operation that is not held takes exactly one latency
+  a_short_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && !is_fp64 ##1 in_ready |-> ##(SHORT_LAT - 1) out_valid && out_tag == $past(
+      in_tag, SHORT_LAT
+  ))
+  else $error("ceu_fpu_chk: FP32 result not %0d cycles after acceptance", SHORT_LAT);
+
+  a_long_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && is_fp64 |-> ##LONG_LAT out_valid && out_tag == $past(
+      in_tag, LONG_LAT
+  ))
+  else $error("ceu_fpu_chk: FP64 result not %0d cycles after acceptance", LONG_LAT);
+
+  // Two results never share a writeback slot
+  a_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) !(short_due && long_due))
+  else $error("ceu_fpu_chk: FP32 and FP64 results meet at the writeback slot");
+
   // FP64 operations use lane 0 only
   a_fp64_one_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) accept_long |-> in_lane_en[3:1] == 3'b000)
+  assert property (@(posedge clk) disable iff (!rst_n) accept && is_fp64 |-> in_lane_en[3:1] == 3'b000)
   else $error("ceu_fpu_chk: FP64 operation with lanes 1 to 3 enabled");
 
   // Control outputs are known out of reset
   a_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown({out_valid, in_ready}))
   else $error("ceu_fpu_chk: out_valid or in_ready unknown");
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !out_valid && in_ready)
+  else $error("ceu_fpu_chk: result or wait after a reset cycle");
 
   a_tag_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(

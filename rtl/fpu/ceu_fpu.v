@@ -23,13 +23,56 @@ module ceu_fpu #(
 
   localparam SHORT_LAT = `CEU_FPU_LAT;
   localparam LONG_LAT = `CEU_FP64_LAT;
+  localparam GAP = LONG_LAT - SHORT_LAT;
   localparam HAS_FP64 = (VARIANT == `CEU_VARIANT_C);
 
   wire [7:0] opcode = in_op[`CEU_POP_OP];
   wire is_fp64 = HAS_FP64 && ((opcode == `CEU_OP_DFMA) || (opcode == `CEU_OP_DADD) ||
       (opcode == `CEU_OP_DMUL) || (opcode == `CEU_OP_F2D) || (opcode == `CEU_OP_D2F));
-  wire accept = in_valid & in_ready;
-  wire accept_short = accept & ~is_fp64;
+
+  // Input register, which holds an FP32 operation while its slot is taken
+
+  reg ready_reg;
+  reg held_valid_reg;
+  reg held_long_reg;
+  reg [3:0] held_lane_en_reg;
+  reg [`CEU_PTAG_W-1:0] held_tag_reg;
+  reg [LONG_LAT-1:1] long_valid_reg;
+
+  wire load = ready_reg;
+  wire advance = held_valid_reg & ready_reg;
+  wire advance_short = advance & ~held_long_reg;
+  wire advance_long = advance & held_long_reg;
+
+  // Bit k is set when an FP64 operation left the input register k cycles ago
+  wire [LONG_LAT-1:0] long_age = {long_valid_reg, advance_long};
+
+  wire held_valid_next = ready_reg ? in_valid : held_valid_reg;
+  wire held_long_next = ready_reg ? is_fp64 : held_long_reg;
+
+  // Wait one cycle for every FP64 result that the FP32 result would meet
+  wire wait_next = held_valid_next & ~held_long_next & long_age[GAP-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg      <= 1'b1;
+      held_valid_reg <= 1'b0;
+      held_long_reg  <= 1'b0;
+    end else begin
+      ready_reg      <= ~wait_next;
+      held_valid_reg <= held_valid_next;
+      held_long_reg  <= held_long_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      held_lane_en_reg <= in_lane_en;
+      held_tag_reg     <= in_tag;
+    end
+  end
+
+  assign in_ready = ready_reg;
 
   // Track four-lane operations
 
@@ -41,14 +84,16 @@ module ceu_fpu #(
   always @(posedge clk) begin
     if (!rst_n) begin
       short_valid_reg <= {(SHORT_LAT - 1) {1'b0}};
+      long_valid_reg  <= {(LONG_LAT - 1) {1'b0}};
     end else begin
-      short_valid_reg <= {short_valid_reg[SHORT_LAT-2:1], accept_short};
+      short_valid_reg <= {short_valid_reg[SHORT_LAT-2:1], advance_short};
+      long_valid_reg  <= {long_valid_reg[LONG_LAT-2:1], advance_long};
     end
   end
 
   always @(posedge clk) begin
-    short_lane_en_reg[1] <= in_lane_en;
-    short_tag_reg[1]     <= in_tag;
+    short_lane_en_reg[1] <= held_lane_en_reg;
+    short_tag_reg[1]     <= held_tag_reg;
     for (stage = 2; stage < SHORT_LAT; stage = stage + 1) begin
       short_lane_en_reg[stage] <= short_lane_en_reg[stage-1];
       short_tag_reg[stage]     <= short_tag_reg[stage-1];
@@ -63,56 +108,30 @@ module ceu_fpu #(
   generate
     for (lane = 0; lane < `CEU_LANES; lane = lane + 1) begin : g_lane
       ceu_fpu_lane u_lane (
-          .clk   (clk),
-          .op    (in_op),
-          .src_a (in_a[32*lane+:32]),
-          .src_b (in_b[32*lane+:32]),
-          .src_c (in_c[32*lane+:32]),
-          .result(short_data[32*lane+:32])
+          .clk     (clk),
+          .load    (load),
+          .in_op   (in_op),
+          .in_a    (in_a[32*lane+:32]),
+          .in_b    (in_b[32*lane+:32]),
+          .in_c    (in_c[32*lane+:32]),
+          .out_data(short_data[32*lane+:32])
       );
     end
   endgenerate
 
-  // Reserve writeback slots and select the result
+  wire short_out = short_valid_reg[SHORT_LAT-1];
+  wire long_out = long_valid_reg[LONG_LAT-1];
 
-  reg out_valid_reg;
-  reg [3:0] out_lane_en_reg;
-  reg [127:0] out_data_reg;
-  reg [`CEU_PTAG_W-1:0] out_tag_reg;
+  // Select the result, which the slot rule keeps to one per cycle
 
   generate
     if (HAS_FP64) begin : g_fp64
-      reg [LONG_LAT-1:1] long_valid_reg;
       reg [3:0] long_lane_en_reg[1:LONG_LAT-1];
       reg [`CEU_PTAG_W-1:0] long_tag_reg[1:LONG_LAT-1];
-      reg [LONG_LAT:1] slot_reg;
-      reg [LONG_LAT:1] slot_next;
-      integer slot;
-      wire accept_long = accept & is_fp64;
-
-      // Bit k of slot_reg marks the writeback slot k cycles ahead as taken
-      always @* begin
-        for (slot = 1; slot < LONG_LAT; slot = slot + 1) begin
-          slot_next[slot] = slot_reg[slot+1] |
-              (accept_short && (slot + 1 == SHORT_LAT)) |
-              (accept_long && (slot + 1 == LONG_LAT));
-        end
-        slot_next[LONG_LAT] = 1'b0;
-      end
 
       always @(posedge clk) begin
-        if (!rst_n) begin
-          slot_reg       <= {LONG_LAT{1'b0}};
-          long_valid_reg <= {(LONG_LAT - 1) {1'b0}};
-        end else begin
-          slot_reg       <= slot_next;
-          long_valid_reg <= {long_valid_reg[LONG_LAT-2:1], accept_long};
-        end
-      end
-
-      always @(posedge clk) begin
-        long_lane_en_reg[1] <= in_lane_en;
-        long_tag_reg[1]     <= in_tag;
+        long_lane_en_reg[1] <= held_lane_en_reg;
+        long_tag_reg[1]     <= held_tag_reg;
         for (stage = 2; stage < LONG_LAT; stage = stage + 1) begin
           long_lane_en_reg[stage] <= long_lane_en_reg[stage-1];
           long_tag_reg[stage]     <= long_tag_reg[stage-1];
@@ -122,54 +141,25 @@ module ceu_fpu #(
       wire [63:0] long_data;
 
       ceu_fpu_dp u_dp (
-          .clk   (clk),
-          .op    (in_op),
-          .src_a (in_a[63:0]),
-          .src_b (in_b[63:0]),
-          .src_c (in_c[63:0]),
-          .result(long_data)
+          .clk     (clk),
+          .load    (load),
+          .in_op   (in_op),
+          .in_a    (in_a[63:0]),
+          .in_b    (in_b[63:0]),
+          .in_c    (in_c[63:0]),
+          .out_data(long_data)
       );
 
-      assign in_ready = is_fp64 ? ~slot_reg[LONG_LAT] : ~slot_reg[SHORT_LAT];
-
-      wire long_last = long_valid_reg[LONG_LAT-1];
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          out_valid_reg <= 1'b0;
-        end else begin
-          out_valid_reg <= short_valid_reg[SHORT_LAT-1] | long_last;
-        end
-      end
-
-      always @(posedge clk) begin
-        out_lane_en_reg <= long_last ? long_lane_en_reg[LONG_LAT-1] :
-            short_lane_en_reg[SHORT_LAT-1];
-        out_data_reg <= long_last ? {64'd0, long_data} : short_data;
-        out_tag_reg <= long_last ? long_tag_reg[LONG_LAT-1] : short_tag_reg[SHORT_LAT-1];
-      end
+      assign out_lane_en = long_out ? long_lane_en_reg[LONG_LAT-1] : short_lane_en_reg[SHORT_LAT-1];
+      assign out_data = long_out ? {64'd0, long_data} : short_data;
+      assign out_tag = long_out ? long_tag_reg[LONG_LAT-1] : short_tag_reg[SHORT_LAT-1];
     end else begin : g_no_fp64
-      assign in_ready = 1'b1;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          out_valid_reg <= 1'b0;
-        end else begin
-          out_valid_reg <= short_valid_reg[SHORT_LAT-1];
-        end
-      end
-
-      always @(posedge clk) begin
-        out_lane_en_reg <= short_lane_en_reg[SHORT_LAT-1];
-        out_data_reg    <= short_data;
-        out_tag_reg     <= short_tag_reg[SHORT_LAT-1];
-      end
+      assign out_lane_en = short_lane_en_reg[SHORT_LAT-1];
+      assign out_data    = short_data;
+      assign out_tag     = short_tag_reg[SHORT_LAT-1];
     end
   endgenerate
 
-  assign out_valid   = out_valid_reg;
-  assign out_lane_en = out_lane_en_reg;
-  assign out_data    = out_data_reg;
-  assign out_tag     = out_tag_reg;
+  assign out_valid = short_out | long_out;
 
 endmodule

@@ -4,33 +4,49 @@
 
 module ceu_fpu_dp (
     input                   clk,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // FP64 operations take no func, and the immediate is never set on them.
-    input  [`CEU_POP_W-1:0] op,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  [          63:0] src_a,
-    input  [          63:0] src_b,
-    input  [          63:0] src_c,
-    output [          63:0] result
+    input                   load,
+    input  [`CEU_POP_W-1:0] in_op,
+    input  [          63:0] in_a,
+    input  [          63:0] in_b,
+    input  [          63:0] in_c,
+    output [          63:0] out_data
 );
 
   localparam FMA_DEPTH = 6;
 
+  // Hold the operation in the input register while the pipe waits
+  /* verilator lint_off UNUSEDSIGNAL */
+  // FP64 operations take no func, and the immediate is never set on them.
+  reg [`CEU_POP_W-1:0] op_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [63:0] src_a_reg;
+  reg [63:0] src_b_reg;
+  reg [63:0] src_c_reg;
+
+  always @(posedge clk) begin
+    if (load) begin
+      op_reg    <= in_op;
+      src_a_reg <= in_a;
+      src_b_reg <= in_b;
+      src_c_reg <= in_c;
+    end
+  end
+
   localparam [63:0] FP64_ONE = 64'h3FF0_0000_0000_0000;
   localparam [63:0] FP64_NEG_ZERO = 64'h8000_0000_0000_0000;
 
-  wire [7:0] opcode = op[`CEU_POP_OP];
-  wire [2:0] neg = op[`CEU_POP_NEG];
-  wire [2:0] abs = op[`CEU_POP_ABS];
+  wire [7:0] opcode = op_reg[`CEU_POP_OP];
+  wire [2:0] neg = op_reg[`CEU_POP_NEG];
+  wire [2:0] abs = op_reg[`CEU_POP_ABS];
 
   // Apply abs, then neg, to the sign of the source format
   wire single_source = (opcode == `CEU_OP_F2D);
-  wire sign_a = single_source ? src_a[31] : src_a[63];
+  wire sign_a = single_source ? src_a_reg[31] : src_a_reg[63];
   wire sign_a_mod = (sign_a & ~abs[0]) ^ neg[0];
-  wire [63:0] a = single_source ? {src_a[63:32], sign_a_mod, src_a[30:0]} :
-      {sign_a_mod, src_a[62:0]};
-  wire [63:0] b = {(src_b[63] & ~abs[1]) ^ neg[1], src_b[62:0]};
-  wire [63:0] c = {(src_c[63] & ~abs[2]) ^ neg[2], src_c[62:0]};
+  wire [63:0] a = single_source ? {src_a_reg[63:32], sign_a_mod, src_a_reg[30:0]} :
+      {sign_a_mod, src_a_reg[62:0]};
+  wire [63:0] b = {(src_b_reg[63] & ~abs[1]) ^ neg[1], src_b_reg[62:0]};
+  wire [63:0] c = {(src_c_reg[63] & ~abs[2]) ^ neg[2], src_c_reg[62:0]};
 
   // Route DADD and DMUL through the fused datapath
   reg [63:0] fma_b;
@@ -113,6 +129,6 @@ module ceu_fpu_dp (
     result_reg <= is_convert_pipe_reg[FMA_DEPTH-1] ? convert_pipe_reg[FMA_DEPTH-1] : fma_result;
   end
 
-  assign result = result_reg;
+  assign out_data = result_reg;
 
 endmodule

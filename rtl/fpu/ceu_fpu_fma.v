@@ -140,29 +140,50 @@ module ceu_fpu_fma #(
   wire signed [XW-1:0] align_s1 = exp_sum_s1 - $signed({3'b000, exp_c}) + ALIGN_BASE;
   wire signed [XW-1:0] top_s1 = exp_sum_s1 + TOP_BASE;
 
-  reg [SLICES*PROD_W-1:0] partial_s2_reg;
-  reg [MAN_W-1:0] man_c_s2_reg;
-  reg signed [XW-1:0] align_s2_reg;
-  reg signed [XW-1:0] top_s2_reg;
-  reg sub_s2_reg;
-  reg prod_sign_s2_reg;
-  reg sign_c_s2_reg;
-  reg zero_c_s2_reg;
-  reg special_s2_reg;
-  reg [FP_W-1:0] special_value_s2_reg;
+  // Register the partial products in the deep pipeline only
+  localparam EARLY_W = SLICES * PROD_W + MAN_W + 2 * XW + 5 + FP_W;
 
-  always @(posedge clk) begin
-    partial_s2_reg       <= partial_s1;
-    man_c_s2_reg         <= man_c;
-    align_s2_reg         <= align_s1;
-    top_s2_reg           <= top_s1;
-    sub_s2_reg           <= prod_sign ^ sign_c;
-    prod_sign_s2_reg     <= prod_sign;
-    sign_c_s2_reg        <= sign_c;
-    zero_c_s2_reg        <= zero_c;
-    special_s2_reg       <= special_s1;
-    special_value_s2_reg <= special_value_s1;
-  end
+  wire [SLICES*PROD_W-1:0] partial_s2;
+  wire [MAN_W-1:0] man_c_s2;
+  wire signed [XW-1:0] align_s2;
+  wire signed [XW-1:0] top_s2;
+  wire sub_s2;
+  wire prod_sign_s2;
+  wire sign_c_s2;
+  wire zero_c_s2;
+  wire special_s2;
+  wire [FP_W-1:0] special_value_s2;
+
+  ceu_fpu_stage #(
+      .WIDTH (EARLY_W),
+      .ENABLE(DEEP)
+  ) u_stage_early (
+      .clk(clk),
+      .d({
+        partial_s1,
+        man_c,
+        align_s1,
+        top_s1,
+        prod_sign ^ sign_c,
+        prod_sign,
+        sign_c,
+        zero_c,
+        special_s1,
+        special_value_s1
+      }),
+      .q({
+        partial_s2,
+        man_c_s2,
+        align_s2,
+        top_s2,
+        sub_s2,
+        prod_sign_s2,
+        sign_c_s2,
+        zero_c_s2,
+        special_s2,
+        special_value_s2
+      })
+  );
 
   // Sum the partial products in pairs
 
@@ -172,24 +193,24 @@ module ceu_fpu_fma #(
   always @* begin
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin
       if (2 * pair + 1 < SLICES) begin
-        pair_sum_s2[pair*PROD_W+:PROD_W] = partial_s2_reg[2*pair*PROD_W+:PROD_W] +
-            partial_s2_reg[(2*pair+1)*PROD_W+:PROD_W];
+        pair_sum_s2[pair*PROD_W+:PROD_W] = partial_s2[2*pair*PROD_W+:PROD_W] +
+            partial_s2[(2*pair+1)*PROD_W+:PROD_W];
       end else begin
-        pair_sum_s2[pair*PROD_W+:PROD_W] = partial_s2_reg[2*pair*PROD_W+:PROD_W];
+        pair_sum_s2[pair*PROD_W+:PROD_W] = partial_s2[2*pair*PROD_W+:PROD_W];
       end
     end
   end
 
   // Clamp the addend shift. A negative shift keeps the addend at the top
   // of the window, and the window exponent then follows the addend.
-  wire align_neg = align_s2_reg[XW-1];
-  wire align_big = align_s2_reg > MAX_ALIGN;
+  wire align_neg = align_s2[XW-1];
+  wire align_big = align_s2 > MAX_ALIGN;
   wire [SH_W-1:0] align_amount = align_neg ? {SH_W{1'b0}} :
-      align_big ? MAX_ALIGN[SH_W-1:0] : align_s2_reg[SH_W-1:0];
-  wire [EXT_W-1:0] addend_ext = {man_c_s2_reg, {(EXT_W - MAN_W) {1'b0}}} >> align_amount;
+      align_big ? MAX_ALIGN[SH_W-1:0] : align_s2[SH_W-1:0];
+  wire [EXT_W-1:0] addend_ext = {man_c_s2, {(EXT_W - MAN_W) {1'b0}}} >> align_amount;
   wire [WIN_W-1:0] addend_win_s2 = addend_ext[EXT_W-1:WIN_W];
   wire addend_sticky_s2 = |addend_ext[WIN_W-1:0];
-  wire signed [XW-1:0] top_adj_s2 = (align_neg & ~zero_c_s2_reg) ? top_s2_reg - align_s2_reg : top_s2_reg;
+  wire signed [XW-1:0] top_adj_s2 = (align_neg & ~zero_c_s2) ? top_s2 - align_s2 : top_s2;
 
   // Split the product sum for the deep pipeline
   localparam MID_W = PAIRS * PROD_W + WIN_W + 1 + XW + 4 + FP_W;
@@ -214,11 +235,11 @@ module ceu_fpu_fma #(
         addend_win_s2,
         addend_sticky_s2,
         top_adj_s2,
-        sub_s2_reg,
-        prod_sign_s2_reg,
-        sign_c_s2_reg,
-        special_s2_reg,
-        special_value_s2_reg
+        sub_s2,
+        prod_sign_s2,
+        sign_c_s2,
+        special_s2,
+        special_value_s2
       }),
       .q({
         pair_sum_mid,
@@ -276,33 +297,40 @@ module ceu_fpu_fma #(
       {{WIN_W{1'b0}}, addend_sticky_s3_reg};
   wire [WIN_W-1:0] diff_cp = addend_win_s3_reg - prod_win;
   wire addend_larger = diff_pc[WIN_W];
-  wire [WIN_W-1:0] magnitude_s3 = ~sub_s3_reg ? sum_add : addend_larger ? diff_cp : diff_pc[WIN_W-1:0];
-  wire sign_s3 = (sub_s3_reg & addend_larger) ? sign_c_s3_reg : prod_sign_s3_reg;
 
-  localparam LATE_W = WIN_W + 3 + XW + FP_W;
+  // Pick the difference after the register. The borrow of diff_pc arrives
+  // last and would otherwise steer every bit of the window in this stage.
+  wire [WIN_W-1:0] magnitude_pick_s3 = sub_s3_reg ? diff_pc[WIN_W-1:0] : sum_add;
+  wire swap_s3 = sub_s3_reg & addend_larger;
 
-  wire [WIN_W-1:0] magnitude_late;
-  wire sticky_late;
-  wire sign_late;
-  wire special_late;
-  wire [XW-1:0] top_adj_late;
-  wire [FP_W-1:0] special_value_late;
+  reg [WIN_W-1:0] magnitude_pick_late_reg;
+  reg [WIN_W-1:0] diff_cp_late_reg;
+  reg swap_late_reg;
+  reg sticky_late_reg;
+  reg prod_sign_late_reg;
+  reg sign_c_late_reg;
+  reg special_late_reg;
+  reg signed [XW-1:0] top_adj_late_reg;
+  reg [FP_W-1:0] special_value_late_reg;
 
-  ceu_fpu_stage #(
-      .WIDTH (LATE_W),
-      .ENABLE(DEEP)
-  ) u_stage_late (
-      .clk(clk),
-      .d({
-        magnitude_s3,
-        addend_sticky_s3_reg,
-        sign_s3,
-        special_s3_reg,
-        top_adj_s3_reg,
-        special_value_s3_reg
-      }),
-      .q({magnitude_late, sticky_late, sign_late, special_late, top_adj_late, special_value_late})
-  );
+  always @(posedge clk) begin
+    magnitude_pick_late_reg <= magnitude_pick_s3;
+    diff_cp_late_reg        <= diff_cp;
+    swap_late_reg           <= swap_s3;
+    sticky_late_reg         <= addend_sticky_s3_reg;
+    prod_sign_late_reg      <= prod_sign_s3_reg;
+    sign_c_late_reg         <= sign_c_s3_reg;
+    special_late_reg        <= special_s3_reg;
+    top_adj_late_reg        <= top_adj_s3_reg;
+    special_value_late_reg  <= special_value_s3_reg;
+  end
+
+  wire [WIN_W-1:0] magnitude_late = swap_late_reg ? diff_cp_late_reg : magnitude_pick_late_reg;
+  wire sign_late = swap_late_reg ? sign_c_late_reg : prod_sign_late_reg;
+  wire sticky_late = sticky_late_reg;
+  wire special_late = special_late_reg;
+  wire signed [XW-1:0] top_adj_late = top_adj_late_reg;
+  wire [FP_W-1:0] special_value_late = special_value_late_reg;
 
   wire [LZ_W-1:0] lead_zeros;
 
@@ -371,7 +399,7 @@ module ceu_fpu_fma #(
 
   ceu_fpu_stage #(
       .WIDTH (ROUND_W),
-      .ENABLE(DEEP)
+      .ENABLE(1)
   ) u_stage_round (
       .clk(clk),
       .d({

@@ -4,14 +4,12 @@
 
 module ceu_fpu_lane (
     input                   clk,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The immediate flag and the reserved bits do not concern the lane.
-    input  [`CEU_POP_W-1:0] op,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  [          31:0] src_a,
-    input  [          31:0] src_b,
-    input  [          31:0] src_c,
-    output [          31:0] result
+    input                   load,
+    input  [`CEU_POP_W-1:0] in_op,
+    input  [          31:0] in_a,
+    input  [          31:0] in_b,
+    input  [          31:0] in_c,
+    output [          31:0] out_data
 );
 
   localparam SEL_W = 2;
@@ -25,19 +23,49 @@ module ceu_fpu_lane (
   localparam [15:0] FP16_ONE = 16'h3C00;
   localparam [15:0] FP16_NEG_ZERO = 16'h8000;
 
-  wire [7:0] opcode = op[`CEU_POP_OP];
+  // Decode the operand format and the routing of FADD and FMUL ahead of the
+  // input register, which leaves the first stage to the multiplier
+  wire [7:0] in_opcode = in_op[`CEU_POP_OP];
+  wire in_half = (in_opcode == `CEU_OP_HADD2) | (in_opcode == `CEU_OP_HMUL2) |
+      (in_opcode == `CEU_OP_HFMA2) | (in_opcode == `CEU_OP_HMIN2) |
+      (in_opcode == `CEU_OP_HMAX2) | (in_opcode == `CEU_OP_H2F);
+  wire in_int_source = (in_opcode == `CEU_OP_I2F) | (in_opcode == `CEU_OP_U2F);
+  wire in_add = (in_opcode == `CEU_OP_FADD) | (in_opcode == `CEU_OP_HADD2);
+  wire in_mul = (in_opcode == `CEU_OP_FMUL) | (in_opcode == `CEU_OP_HMUL2);
+
+  // Hold the operation in the input register while the pipe waits
+  reg half_op_reg;
+  reg int_source_reg;
+  reg add_op_reg;
+  reg mul_op_reg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The immediate flag and the reserved bits do not concern the lane.
+  reg [`CEU_POP_W-1:0] op_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [31:0] src_a_reg;
+  reg [31:0] src_b_reg;
+  reg [31:0] src_c_reg;
+
+  always @(posedge clk) begin
+    if (load) begin
+      op_reg         <= in_op;
+      half_op_reg    <= in_half;
+      int_source_reg <= in_int_source;
+      add_op_reg     <= in_add;
+      mul_op_reg     <= in_mul;
+      src_a_reg      <= in_a;
+      src_b_reg      <= in_b;
+      src_c_reg      <= in_c;
+    end
+  end
+
+  wire [7:0] opcode = op_reg[`CEU_POP_OP];
   /* verilator lint_off UNUSEDSIGNAL */
   // Bit 3 of func is the unsigned flag of integer operations.
-  wire [3:0] func = op[`CEU_POP_FUNC];
+  wire [3:0] func = op_reg[`CEU_POP_FUNC];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] neg = op[`CEU_POP_NEG];
-  wire [2:0] abs = op[`CEU_POP_ABS];
-
-  // Decode the operand format
-  wire half_op = (opcode == `CEU_OP_HADD2) | (opcode == `CEU_OP_HMUL2) |
-      (opcode == `CEU_OP_HFMA2) | (opcode == `CEU_OP_HMIN2) | (opcode == `CEU_OP_HMAX2) |
-      (opcode == `CEU_OP_H2F);
-  wire int_source = (opcode == `CEU_OP_I2F) | (opcode == `CEU_OP_U2F);
+  wire [2:0] neg = op_reg[`CEU_POP_NEG];
+  wire [2:0] abs = op_reg[`CEU_POP_ABS];
 
   // Apply abs, then neg, to the sign bits of each source
   function [31:0] modify;
@@ -57,38 +85,16 @@ module ceu_fpu_lane (
     end
   endfunction
 
-  wire [31:0] a = modify(src_a, abs[0], neg[0], half_op, int_source);
-  wire [31:0] b = modify(src_b, abs[1], neg[1], half_op, 1'b0);
-  wire [31:0] c = modify(src_c, abs[2], neg[2], half_op, 1'b0);
+  wire [31:0] a = modify(src_a_reg, abs[0], neg[0], half_op_reg, int_source_reg);
+  wire [31:0] b = modify(src_b_reg, abs[1], neg[1], half_op_reg, 1'b0);
+  wire [31:0] c = modify(src_c_reg, abs[2], neg[2], half_op_reg, 1'b0);
 
   // Route FADD and FMUL through the fused datapath
-  reg  [31:0] fma_a;
-  reg  [31:0] fma_b;
-  reg  [31:0] fma_c;
-
-  always @* begin
-    fma_a = a;
-    fma_b = b;
-    fma_c = c;
-    case (opcode)
-      `CEU_OP_FADD: begin
-        fma_b = FP32_ONE;
-        fma_c = b;
-      end
-      `CEU_OP_FMUL: begin
-        fma_c = FP32_NEG_ZERO;
-      end
-      `CEU_OP_HADD2: begin
-        fma_b = {FP16_ONE, FP16_ONE};
-        fma_c = b;
-      end
-      `CEU_OP_HMUL2: begin
-        fma_c = {FP16_NEG_ZERO, FP16_NEG_ZERO};
-      end
-      default: begin
-      end
-    endcase
-  end
+  wire [31:0] one = half_op_reg ? {FP16_ONE, FP16_ONE} : FP32_ONE;
+  wire [31:0] neg_zero = half_op_reg ? {FP16_NEG_ZERO, FP16_NEG_ZERO} : FP32_NEG_ZERO;
+  wire [31:0] fma_a = a;
+  wire [31:0] fma_b = add_op_reg ? one : b;
+  wire [31:0] fma_c = add_op_reg ? b : mul_op_reg ? neg_zero : c;
 
   wire [31:0] fma32_result;
 
@@ -212,23 +218,23 @@ module ceu_fpu_lane (
   end
 
   // Select the single-stage results
-  reg [31:0] misc_s1;
-  reg [SEL_W-1:0] sel_s1;
+  reg [31:0] misc_s0;
+  reg [SEL_W-1:0] sel_s0;
 
   always @* begin
-    misc_s1 = 32'd0;
-    sel_s1  = SEL_MISC;
+    misc_s0 = 32'd0;
+    sel_s0  = SEL_MISC;
     case (opcode)
-      `CEU_OP_FADD, `CEU_OP_FMUL, `CEU_OP_FFMA: sel_s1 = SEL_FMA32;
-      `CEU_OP_HADD2, `CEU_OP_HMUL2, `CEU_OP_HFMA2: sel_s1 = SEL_FMA16;
-      `CEU_OP_I2F, `CEU_OP_U2F, `CEU_OP_F2I, `CEU_OP_F2U: sel_s1 = SEL_CVT;
-      `CEU_OP_FMIN: misc_s1 = min32;
-      `CEU_OP_FMAX: misc_s1 = max32;
-      `CEU_OP_FCMP: misc_s1 = {31'd0, condition};
-      `CEU_OP_HMIN2: misc_s1 = min16;
-      `CEU_OP_HMAX2: misc_s1 = max16;
-      `CEU_OP_F2H2: misc_s1 = narrow16;
-      `CEU_OP_H2F: misc_s1 = widen32;
+      `CEU_OP_FADD, `CEU_OP_FMUL, `CEU_OP_FFMA: sel_s0 = SEL_FMA32;
+      `CEU_OP_HADD2, `CEU_OP_HMUL2, `CEU_OP_HFMA2: sel_s0 = SEL_FMA16;
+      `CEU_OP_I2F, `CEU_OP_U2F, `CEU_OP_F2I, `CEU_OP_F2U: sel_s0 = SEL_CVT;
+      `CEU_OP_FMIN: misc_s0 = min32;
+      `CEU_OP_FMAX: misc_s0 = max32;
+      `CEU_OP_FCMP: misc_s0 = {31'd0, condition};
+      `CEU_OP_HMIN2: misc_s0 = min16;
+      `CEU_OP_HMAX2: misc_s0 = max16;
+      `CEU_OP_F2H2: misc_s0 = narrow16;
+      `CEU_OP_H2F: misc_s0 = widen32;
       default: begin
       end
     endcase
@@ -243,25 +249,43 @@ module ceu_fpu_lane (
       .result(cvt_result)
   );
 
-  // Delay the selection and the single-stage results to stage 4
+  // Delay the selection and the single-stage results to stage 4, where the
+  // fused datapath and the conversions end
+  reg [31:0] misc_s1_reg;
   reg [31:0] misc_s2_reg;
   reg [31:0] misc_s3_reg;
   reg [31:0] misc_s4_reg;
+  reg [SEL_W-1:0] sel_s1_reg;
   reg [SEL_W-1:0] sel_s2_reg;
   reg [SEL_W-1:0] sel_s3_reg;
   reg [SEL_W-1:0] sel_s4_reg;
+  reg [31:0] cvt_s4_reg;
 
   always @(posedge clk) begin
-    misc_s2_reg <= misc_s1;
+    misc_s1_reg <= misc_s0;
+    misc_s2_reg <= misc_s1_reg;
     misc_s3_reg <= misc_s2_reg;
     misc_s4_reg <= misc_s3_reg;
-    sel_s2_reg  <= sel_s1;
+    sel_s1_reg  <= sel_s0;
+    sel_s2_reg  <= sel_s1_reg;
     sel_s3_reg  <= sel_s2_reg;
     sel_s4_reg  <= sel_s3_reg;
+    cvt_s4_reg  <= cvt_result;
   end
+
+  // Select and register the result
+  wire [31:0] result;
 
   assign result = (sel_s4_reg == SEL_FMA32) ? fma32_result :
       (sel_s4_reg == SEL_FMA16) ? fma16_result :
-      (sel_s4_reg == SEL_CVT) ? cvt_result : misc_s4_reg;
+      (sel_s4_reg == SEL_CVT) ? cvt_s4_reg : misc_s4_reg;
+
+  reg [31:0] result_reg;
+
+  always @(posedge clk) begin
+    result_reg <= result;
+  end
+
+  assign out_data = result_reg;
 
 endmodule

@@ -219,10 +219,10 @@
 `define CEU_PTAG_LAST       7
 
 // Pipe latencies in cycles from feed to result
-`define CEU_FPU_LAT         4
+`define CEU_FPU_LAT         6
 `define CEU_FP64_LAT        8
 `define CEU_INT_LAT         4
-`define CEU_SFU_LAT         12
+`define CEU_SFU_LAT         13
 
 // ---------------------------------------------------------------------------
 // Decoded instruction summary kept beside each buffered instruction

@@ -29,61 +29,90 @@ module ceu_ipu (
   localparam TAG_W = `CEU_PTAG_W;
   localparam INT_LAT = `CEU_INT_LAT;
   localparam SFU_LAT = `CEU_SFU_LAT;
+  localparam GAP = SFU_LAT - INT_LAT;
 
   wire [7:0] opcode = in_op[`CEU_POP_OP];
   wire op_is_sfu = (opcode >= `CEU_OP_RCP) && (opcode <= `CEU_OP_COS);
 
-  // Writeback slots already claimed, bit j for the cycle j ahead
-  reg [SFU_LAT-1:1] claim_reg;
-  reg [SFU_LAT-1:1] claim_next;
+  // Input register, which holds an integer operation while its slot is taken
 
-  // Result tracking per latency
-  reg [INT_LAT:1] int_valid_reg;
-  reg [SFU_LAT:1] sfu_valid_reg;
-  reg [LANES-1:0] int_lane_reg[1:INT_LAT];
-  reg [TAG_W-1:0] int_tag_reg[1:INT_LAT];
-  reg [LANES-1:0] sfu_lane_reg[1:SFU_LAT];
-  reg [TAG_W-1:0] sfu_tag_reg[1:SFU_LAT];
+  reg ready_reg;
+  reg held_valid_reg;
+  reg held_sfu_reg;
+  reg [7:0] held_opcode_reg;
+  reg [3:0] held_func_reg;
+  reg held_imm_reg;
+  reg [LANES-1:0] held_lane_en_reg;
+  reg [`CEU_QUAD_W-1:0] held_a_reg;
+  reg [`CEU_QUAD_W-1:0] held_b_reg;
+  reg [`CEU_QUAD_W-1:0] held_c_reg;
+  reg [LANES-1:0] held_pred_reg;
+  reg [TAG_W-1:0] held_tag_reg;
 
-  // An integer result four cycles out may only land in a free slot
-  assign in_ready = rst_n & (op_is_sfu | ~claim_reg[INT_LAT]);
+  // Result tracking per latency, bit k for an operation that left k cycles ago
+  reg [INT_LAT-1:1] int_valid_reg;
+  reg [SFU_LAT-1:1] sfu_valid_reg;
+  reg [LANES-1:0] int_lane_reg[1:INT_LAT-1];
+  reg [TAG_W-1:0] int_tag_reg[1:INT_LAT-1];
+  reg [LANES-1:0] sfu_lane_reg[1:SFU_LAT-1];
+  reg [TAG_W-1:0] sfu_tag_reg[1:SFU_LAT-1];
 
-  wire accept = in_valid & in_ready;
-  wire accept_int = accept & ~op_is_sfu;
-  wire accept_sfu = accept & op_is_sfu;
+  wire advance = held_valid_reg & ready_reg;
+  wire advance_int = advance & ~held_sfu_reg;
+  wire advance_sfu = advance & held_sfu_reg;
+  wire [SFU_LAT-1:0] sfu_age = {sfu_valid_reg, advance_sfu};
 
-  // Shift the slot claims
-  always @* begin
-    claim_next = {1'b0, claim_reg[SFU_LAT-1:2]};
-    claim_next[INT_LAT-1] = claim_next[INT_LAT-1] | accept_int;
-    claim_next[SFU_LAT-1] = claim_next[SFU_LAT-1] | accept_sfu;
-  end
+  wire held_valid_next = ready_reg ? in_valid : held_valid_reg;
+  wire held_sfu_next = ready_reg ? op_is_sfu : held_sfu_reg;
+
+  // Wait one cycle for every SFU result that the integer result would meet
+  wire wait_next = held_valid_next & ~held_sfu_next & sfu_age[GAP-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      claim_reg <= {(SFU_LAT - 1) {1'b0}};
-      int_valid_reg <= {INT_LAT{1'b0}};
-      sfu_valid_reg <= {SFU_LAT{1'b0}};
+      ready_reg      <= 1'b1;
+      held_valid_reg <= 1'b0;
+      held_sfu_reg   <= 1'b0;
+      int_valid_reg  <= {(INT_LAT - 1) {1'b0}};
+      sfu_valid_reg  <= {(SFU_LAT - 1) {1'b0}};
     end else begin
-      claim_reg <= claim_next;
-      int_valid_reg <= {int_valid_reg[INT_LAT-1:1], accept_int};
-      sfu_valid_reg <= {sfu_valid_reg[SFU_LAT-1:1], accept_sfu};
+      ready_reg      <= ~wait_next;
+      held_valid_reg <= held_valid_next;
+      held_sfu_reg   <= held_sfu_next;
+      int_valid_reg  <= {int_valid_reg[INT_LAT-2:1], advance_int};
+      sfu_valid_reg  <= {sfu_valid_reg[SFU_LAT-2:1], advance_sfu};
     end
   end
+
+  always @(posedge clk) begin
+    if (ready_reg) begin
+      held_opcode_reg  <= opcode;
+      held_func_reg    <= in_op[`CEU_POP_FUNC];
+      held_imm_reg     <= in_op[`CEU_POP_IMM];
+      held_lane_en_reg <= in_lane_en;
+      held_a_reg       <= in_a;
+      held_b_reg       <= in_b;
+      held_c_reg       <= in_c;
+      held_pred_reg    <= in_pred;
+      held_tag_reg     <= in_tag;
+    end
+  end
+
+  assign in_ready = ready_reg;
 
   // Carry lane enables and tags beside the data
   integer stage;
 
   always @(posedge clk) begin
-    int_lane_reg[1] <= in_lane_en;
-    int_tag_reg[1]  <= in_tag;
-    sfu_lane_reg[1] <= in_lane_en;
-    sfu_tag_reg[1]  <= in_tag;
-    for (stage = 2; stage <= INT_LAT; stage = stage + 1) begin
+    int_lane_reg[1] <= held_lane_en_reg;
+    int_tag_reg[1]  <= held_tag_reg;
+    sfu_lane_reg[1] <= held_lane_en_reg;
+    sfu_tag_reg[1]  <= held_tag_reg;
+    for (stage = 2; stage < INT_LAT; stage = stage + 1) begin
       int_lane_reg[stage] <= int_lane_reg[stage-1];
       int_tag_reg[stage]  <= int_tag_reg[stage-1];
     end
-    for (stage = 2; stage <= SFU_LAT; stage = stage + 1) begin
+    for (stage = 2; stage < SFU_LAT; stage = stage + 1) begin
       sfu_lane_reg[stage] <= sfu_lane_reg[stage-1];
       sfu_tag_reg[stage]  <= sfu_tag_reg[stage-1];
     end
@@ -97,13 +126,13 @@ module ceu_ipu (
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       ceu_ipu_lane u_lane (
           .clk(clk),
-          .in_opcode(opcode),
-          .in_func(in_op[`CEU_POP_FUNC]),
-          .in_imm(in_op[`CEU_POP_IMM]),
-          .in_a(in_a[WORD*lane+:WORD]),
-          .in_b(in_b[WORD*lane+:WORD]),
-          .in_c(in_c[WORD*lane+:WORD]),
-          .in_pred(in_pred[lane]),
+          .in_opcode(held_opcode_reg),
+          .in_func(held_func_reg),
+          .in_imm(held_imm_reg),
+          .in_a(held_a_reg[WORD*lane+:WORD]),
+          .in_b(held_b_reg[WORD*lane+:WORD]),
+          .in_c(held_c_reg[WORD*lane+:WORD]),
+          .in_pred(held_pred_reg[lane]),
           .out_data(int_data[WORD*lane+:WORD])
       );
     end
@@ -114,16 +143,16 @@ module ceu_ipu (
 
   ceu_sfu u_sfu (
       .clk(clk),
-      .in_opcode(opcode),
-      .in_data(in_a[WORD-1:0]),
+      .in_opcode(held_opcode_reg),
+      .in_data(held_a_reg[WORD-1:0]),
       .out_data(sfu_data)
   );
 
   // Merge the two result streams
-  wire int_out = int_valid_reg[INT_LAT];
-  wire sfu_out = sfu_valid_reg[SFU_LAT];
-  wire [LANES-1:0] int_lanes = int_lane_reg[INT_LAT];
-  wire [LANES-1:0] sfu_lanes = sfu_lane_reg[SFU_LAT];
+  wire int_out = int_valid_reg[INT_LAT-1];
+  wire sfu_out = sfu_valid_reg[SFU_LAT-1];
+  wire [LANES-1:0] int_lanes = int_lane_reg[INT_LAT-1];
+  wire [LANES-1:0] sfu_lanes = sfu_lane_reg[SFU_LAT-1];
 
   reg [`CEU_QUAD_W-1:0] merged;
   integer l;
@@ -140,10 +169,9 @@ module ceu_ipu (
     end
   end
 
-  // Present nothing while in reset, the registers clear at the next edge
-  assign out_valid = rst_n & (int_out | sfu_out);
+  assign out_valid = int_out | sfu_out;
   assign out_lane_en = int_out ? int_lanes : (sfu_out ? sfu_lanes : {LANES{1'b0}});
   assign out_data = merged;
-  assign out_tag = int_out ? int_tag_reg[INT_LAT] : sfu_tag_reg[SFU_LAT];
+  assign out_tag = int_out ? int_tag_reg[INT_LAT-1] : sfu_tag_reg[SFU_LAT-1];
 
 endmodule

@@ -23,69 +23,42 @@ module ceu_ipu_lane (
   localparam [1:0] PICK_HIGH = 2'd2;
   localparam [1:0] PICK_MAD = 2'd3;
 
-  // Stage 1 registers
-  reg [     7:0] op1_reg;
-  reg [     3:0] func1_reg;
-  reg            imm1_reg;
-  reg            pred1_reg;
-  reg [WORD-1:0] a1_reg;
-  reg [WORD-1:0] b1_reg;
-  reg [WORD-1:0] c1_reg;
-  reg [WORD-1:0] pp_ll1_reg;
-  reg [WORD-1:0] pp_lh1_reg;
-  reg [WORD-1:0] pp_hl1_reg;
-  reg [WORD-1:0] pp_hh1_reg;
-
   // Stage 2 registers
-  reg [     1:0] pick2_reg;
-  reg [WORD-1:0] alu2_reg;
-  reg [WORD-1:0] c2_reg;
-  reg [WORD-1:0] pp_ll2_reg;
-  reg [WORD-1:0] pp_hh2_reg;
-  reg [  WORD:0] mid2_reg;
-  reg [WORD-1:0] fix2_reg;
+  reg  [     1:0] pick2_reg;
+  reg  [WORD-1:0] alu2_reg;
+  reg  [WORD-1:0] c2_reg;
+  reg  [WORD-1:0] pp_ll2_reg;
+  reg  [WORD-1:0] pp_lh2_reg;
+  reg  [WORD-1:0] pp_hl2_reg;
+  reg  [WORD-1:0] pp_hh2_reg;
+  reg  [WORD-1:0] fix2_reg;
 
   // Stage 3 registers
-  reg [     1:0] pick3_reg;
-  reg [WORD-1:0] alu3_reg;
-  reg [WORD-1:0] c3_reg;
-  reg [WORD-1:0] low3_reg;
-  reg            carry3_reg;
-  reg [WORD-1:0] high3_reg;
-  reg [WORD-1:0] fix3_reg;
+  reg  [     1:0] pick3_reg;
+  reg  [WORD-1:0] alu3_reg;
+  reg  [WORD-1:0] c3_reg;
+  reg  [WORD-1:0] low3_reg;
+  reg             carry3_reg;
+  reg  [WORD-1:0] high3_reg;
+  reg  [WORD-1:0] fix3_reg;
 
   // Stage 4 register
-  reg [WORD-1:0] result4_reg;
-
-  // Form 16x16 partial products
-  always @(posedge clk) begin
-    op1_reg <= in_opcode;
-    func1_reg <= in_func;
-    imm1_reg <= in_imm;
-    pred1_reg <= in_pred;
-    a1_reg <= in_a;
-    b1_reg <= in_b;
-    c1_reg <= in_c;
-    pp_ll1_reg <= in_a[HALF-1:0] * in_b[HALF-1:0];
-    pp_lh1_reg <= in_a[HALF-1:0] * in_b[WORD-1:HALF];
-    pp_hl1_reg <= in_a[WORD-1:HALF] * in_b[HALF-1:0];
-    pp_hh1_reg <= in_a[WORD-1:HALF] * in_b[WORD-1:HALF];
-  end
+  reg  [WORD-1:0] result4_reg;
 
   // Compare both ways once
-  wire unsigned_form = func1_reg[`CEU_FUNC_UNSIGNED];
-  wire [WORD-1:0] a_key = {a1_reg[WORD-1] ^ ~unsigned_form, a1_reg[WORD-2:0]};
-  wire [WORD-1:0] b_key = {b1_reg[WORD-1] ^ ~unsigned_form, b1_reg[WORD-2:0]};
-  wire less = a_key < b_key;
-  wire equal = a1_reg == b1_reg;
-  wire [4:0] shift = b1_reg[4:0];
+  wire            unsigned_form = in_func[`CEU_FUNC_UNSIGNED];
+  wire [WORD-1:0] a_key = {in_a[WORD-1] ^ ~unsigned_form, in_a[WORD-2:0]};
+  wire [WORD-1:0] b_key = {in_b[WORD-1] ^ ~unsigned_form, in_b[WORD-2:0]};
+  wire            less = a_key < b_key;
+  wire            equal = in_a == in_b;
+  wire [     4:0] shift = in_b[4:0];
 
-  reg condition;
-  reg [WORD-1:0] alu_result;
-  reg [1:0] pick;
+  reg             condition;
+  reg  [WORD-1:0] alu_result;
+  reg  [     1:0] pick;
 
   always @* begin
-    case (func1_reg[2:0])
+    case (in_func[2:0])
       `CEU_CMP_EQ: condition = equal;
       `CEU_CMP_NE: condition = ~equal;
       `CEU_CMP_LT: condition = less;
@@ -99,21 +72,21 @@ module ceu_ipu_lane (
   // Compute the single-cycle operations
   always @* begin
     pick = PICK_ALU;
-    case (op1_reg)
-      `CEU_OP_IADD: alu_result = a1_reg + b1_reg;
-      `CEU_OP_ISUB: alu_result = a1_reg - b1_reg;
-      `CEU_OP_AND: alu_result = a1_reg & b1_reg;
-      `CEU_OP_OR: alu_result = a1_reg | b1_reg;
-      `CEU_OP_XOR: alu_result = a1_reg ^ b1_reg;
-      `CEU_OP_SHL: alu_result = a1_reg << shift;
-      `CEU_OP_SHR: alu_result = a1_reg >> shift;
-      `CEU_OP_SAR: alu_result = $signed(a1_reg) >>> shift;
-      `CEU_OP_IMIN: alu_result = less ? a1_reg : b1_reg;
-      `CEU_OP_IMAX: alu_result = less ? b1_reg : a1_reg;
+    case (in_opcode)
+      `CEU_OP_IADD: alu_result = in_a + in_b;
+      `CEU_OP_ISUB: alu_result = in_a - in_b;
+      `CEU_OP_AND: alu_result = in_a & in_b;
+      `CEU_OP_OR: alu_result = in_a | in_b;
+      `CEU_OP_XOR: alu_result = in_a ^ in_b;
+      `CEU_OP_SHL: alu_result = in_a << shift;
+      `CEU_OP_SHR: alu_result = in_a >> shift;
+      `CEU_OP_SAR: alu_result = $signed(in_a) >>> shift;
+      `CEU_OP_IMIN: alu_result = less ? in_a : in_b;
+      `CEU_OP_IMAX: alu_result = less ? in_b : in_a;
       `CEU_OP_ICMP: alu_result = {{(WORD - 1) {1'b0}}, condition};
-      `CEU_OP_SEL: alu_result = pred1_reg ? a1_reg : b1_reg;
-      `CEU_OP_MOV: alu_result = imm1_reg ? b1_reg : a1_reg;
-      `CEU_OP_S2R: alu_result = a1_reg;
+      `CEU_OP_SEL: alu_result = in_pred ? in_a : in_b;
+      `CEU_OP_MOV: alu_result = in_imm ? in_b : in_a;
+      `CEU_OP_S2R: alu_result = in_a;
       `CEU_OP_IMUL: begin
         alu_result = {WORD{1'b0}};
         pick = PICK_LOW;
@@ -130,23 +103,25 @@ module ceu_ipu_lane (
     endcase
   end
 
-  // Sum the cross products and the signed correction
-  wire signed_high = (op1_reg == `CEU_OP_IMULHI) & ~unsigned_form;
-  wire [WORD-1:0] fix_a = (signed_high & a1_reg[WORD-1]) ? b1_reg : {WORD{1'b0}};
-  wire [WORD-1:0] fix_b = (signed_high & b1_reg[WORD-1]) ? a1_reg : {WORD{1'b0}};
+  // Form 16x16 partial products and the signed correction
+  wire signed_high = (in_opcode == `CEU_OP_IMULHI) & ~unsigned_form;
+  wire [WORD-1:0] fix_a = (signed_high & in_a[WORD-1]) ? in_b : {WORD{1'b0}};
+  wire [WORD-1:0] fix_b = (signed_high & in_b[WORD-1]) ? in_a : {WORD{1'b0}};
 
   always @(posedge clk) begin
     pick2_reg <= pick;
     alu2_reg <= alu_result;
-    c2_reg <= c1_reg;
-    pp_ll2_reg <= pp_ll1_reg;
-    pp_hh2_reg <= pp_hh1_reg;
-    mid2_reg <= {1'b0, pp_lh1_reg} + {1'b0, pp_hl1_reg};
+    c2_reg <= in_c;
+    pp_ll2_reg <= in_a[HALF-1:0] * in_b[HALF-1:0];
+    pp_lh2_reg <= in_a[HALF-1:0] * in_b[WORD-1:HALF];
+    pp_hl2_reg <= in_a[WORD-1:HALF] * in_b[HALF-1:0];
+    pp_hh2_reg <= in_a[WORD-1:HALF] * in_b[WORD-1:HALF];
     fix2_reg <= fix_a + fix_b;
   end
 
   // Add the middle terms into both halves
-  wire [WORD:0] low_sum = {1'b0, pp_ll2_reg} + {1'b0, mid2_reg[HALF-1:0], {HALF{1'b0}}};
+  wire [WORD:0] mid_sum = {1'b0, pp_lh2_reg} + {1'b0, pp_hl2_reg};
+  wire [WORD:0] low_sum = {1'b0, pp_ll2_reg} + {1'b0, mid_sum[HALF-1:0], {HALF{1'b0}}};
 
   always @(posedge clk) begin
     pick3_reg <= pick2_reg;
@@ -154,7 +129,7 @@ module ceu_ipu_lane (
     c3_reg <= c2_reg;
     low3_reg <= low_sum[WORD-1:0];
     carry3_reg <= low_sum[WORD];
-    high3_reg <= pp_hh2_reg + {{(HALF - 1) {1'b0}}, mid2_reg[WORD:HALF]};
+    high3_reg <= pp_hh2_reg + {{(HALF - 1) {1'b0}}, mid_sum[WORD:HALF]};
     fix3_reg <= fix2_reg;
   end
 

@@ -122,6 +122,8 @@ module tb;
   bit pending[TAGS];
   int pending_op[TAGS];
   int pending_cycle[TAGS];
+  int pending_wait[TAGS];
+  int last_tag;
   logic [3:0] pending_lanes[TAGS];
   int pending_vec[TAGS][4];
   logic [63:0] pending_result[TAGS][4];
@@ -362,7 +364,7 @@ module tb;
       return;
     end
     op = pending_op[tag];
-    if (cycle - pending_cycle[tag] != (op_long[op] ? LONG_LAT : SHORT_LAT)) begin
+    if (cycle - pending_cycle[tag] != (op_long[op] ? LONG_LAT : SHORT_LAT + pending_wait[tag])) begin
       $error("tb_ceu_fpu: %s tag %0d took %0d cycles", op_name[op], tag,
              cycle - pending_cycle[tag]);
       failed[op]++;
@@ -404,6 +406,8 @@ module tb;
     pending[tag] = 1'b1;
     pending_op[tag] = hold_op;
     pending_cycle[tag] = cycle;
+    pending_wait[tag] = 0;
+    last_tag = tag;
     pending_lanes[tag] = in_lane_en;
     for (int lane = 0; lane < 4; lane++) begin
       pending_vec[tag][lane] = hold_vec[lane];
@@ -432,6 +436,7 @@ module tb;
       end
     end
     pending_count = 0;
+    last_tag = -1;
     if (holding) begin
       for (int lane = 0; lane < 4; lane++) begin
         if (hold_vec[lane] >= 0) retry_vec[hold_op].push_back(hold_vec[lane]);
@@ -473,6 +478,7 @@ module tb;
     remaining = 0;
     tag_counter = '0;
     holding = 1'b0;
+    last_tag = -1;
     load_vectors(dir);
     limit = 4 * remaining + 1000;
     reset_at = remaining / 8;
@@ -503,6 +509,8 @@ module tb;
       end
       #1;
       if ($urandom_range(0, 15) == 0) probe_ready();
+      // A low ready holds the last accepted operation in the pipe
+      if (!in_ready && last_tag >= 0) pending_wait[last_tag]++;
       if (in_valid && in_ready) record_accept();
       else if (in_valid) stalls++;
       @(negedge clk);

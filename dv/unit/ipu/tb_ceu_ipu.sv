@@ -34,6 +34,11 @@ module tb_ceu_ipu;
   longint cycle = 0;
   result_t expected[$];
   longint sfu_accepts[$];
+  // Operation held in the pipe's input register, and whether the last edge was in reset
+  result_t held;
+  bit held_valid = 1'b0;
+  bit held_sfu = 1'b0;
+  bit reset_seen = 1'b0;
   int passed = 0;
   int failed = 0;
   int int_count = 0;
@@ -177,9 +182,10 @@ module tb_ceu_ipu;
     end
   endtask
 
-  // Ready as the writeback slot rule gives it
-  function automatic bit ready_model(input logic [7:0] opcode);
-    if (opcode >= `CEU_OP_RCP && opcode <= `CEU_OP_COS) return 1'b1;
+  // Ready as the writeback slot rule gives it: low while a held integer
+  // operation would meet the result of an SFU operation that left before it
+  function automatic bit ready_model();
+    if (!held_valid || held_sfu) return 1'b1;
     foreach (sfu_accepts[i]) begin
       if (sfu_accepts[i] + `CEU_SFU_LAT == cycle + `CEU_INT_LAT) return 1'b0;
     end
@@ -245,7 +251,7 @@ module tb_ceu_ipu;
     result_t r;
     logic [7:0] opcode = in_op[`CEU_POP_OP];
     bit is_sfu = opcode >= `CEU_OP_RCP && opcode <= `CEU_OP_COS;
-    r.due = cycle + (is_sfu ? `CEU_SFU_LAT : `CEU_INT_LAT);
+    r.due = 0;
     r.lane_en = in_lane_en;
     r.tag = in_tag;
     r.opcode = opcode;
@@ -256,14 +262,20 @@ module tb_ceu_ipu;
                                        in_a[Word*l+:Word], in_b[Word*l+:Word],
                                        in_c[Word*l+:Word], in_pred[l]);
     end
-    if (is_sfu) begin
-      sfu_accepts.push_back(cycle);
-      sfu_count++;
-    end else begin
-      int_count++;
-    end
-    expected.push_back(r);
+    if (is_sfu) sfu_count++;
+    else int_count++;
+    held = r;
+    held_valid = 1'b1;
+    held_sfu = is_sfu;
+  endtask
+
+  // Expect the held operation one latency, less the input register, after it leaves
+  task automatic leave();
+    held.due = cycle + (held_sfu ? `CEU_SFU_LAT : `CEU_INT_LAT) - 1;
+    if (held_sfu) sfu_accepts.push_back(cycle);
+    expected.push_back(held);
     expected.sort() with (item.due);
+    held_valid = 1'b0;
   endtask
 
   // One phase of traffic
@@ -275,7 +287,7 @@ module tb_ceu_ipu;
         draw(sfu_percent);
       end
       #1;
-      if (in_ready !== ready_model(in_op[`CEU_POP_OP])) begin
+      if (in_ready !== ready_model()) begin
         failed++;
         if (failed <= 20) $error("cycle %0d: in_ready %b for op %h", cycle, in_ready, in_op[7:0]);
       end else begin
@@ -289,10 +301,17 @@ module tb_ceu_ipu;
   always @(posedge clk) begin
     if (rst_n) begin
       check_output();
+      if (held_valid && in_ready) leave();
       if (in_valid && in_ready) take();
-    end else if (out_valid) begin
-      failed++;
-      $error("cycle %0d: result during reset", cycle);
+      reset_seen = 1'b0;
+    end else begin
+      // Results stop at the first edge in reset
+      if (out_valid && reset_seen) begin
+        failed++;
+        $error("cycle %0d: result during reset", cycle);
+      end
+      held_valid = 1'b0;
+      reset_seen = 1'b1;
     end
     while (sfu_accepts.size() != 0 && sfu_accepts[0] + 2 * `CEU_SFU_LAT < cycle) begin
       void'(sfu_accepts.pop_front());

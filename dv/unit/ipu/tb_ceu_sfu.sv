@@ -121,10 +121,11 @@ module tb_ceu_sfu;
     in_opcode = `CEU_OP_RCP;
     in_data   = 32'd0;
 
-    // One operation per cycle, each result checked exactly CEU_SFU_LAT cycles later
-    for (int i = 0; i < total + `CEU_SFU_LAT; i++) begin
+    // One operation per cycle, each result checked exactly one cycle less than
+    // CEU_SFU_LAT later, because the pipe's input register is not in the unit
+    for (int i = 0; i < total + `CEU_SFU_LAT - 1; i++) begin
       @(negedge clk);
-      if (i >= `CEU_SFU_LAT) check(pending.pop_front(), out_data);
+      if (i >= `CEU_SFU_LAT - 1) check(pending.pop_front(), out_data);
       if (i < total) begin
         in_opcode = vectors[i].opcode;
         in_data   = vectors[i].x;
