@@ -311,13 +311,14 @@ SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfi
   lsu msg
 LSU_PARTS := agu coal l1 axi slm ret
 SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
-  ceu_fpu_g ceu_fpu_c ceu_g_top ceu_c_top
+  ceu_fpu_g ceu_fpu_c ceu_fpu_lane ceu_fpu_dp ceu_g_top ceu_c_top
 
 # The whole design is past 40,000 cells, so it is laid out unit by unit. The
 # load-store unit alone is past 300,000, so its parts are laid out one by one.
-# The operand collector and the L1 are still past 40,000 and run whole.
+# The operand collector and the L1 are still past 40,000 and run whole. The
+# C variant's FPU is laid out as its FP32 lane and its FP64 datapath.
 PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
-  ceu_fpu_g ceu_fpu_c
+  ceu_fpu_g ceu_fpu_lane ceu_fpu_dp
 
 # Gate-level tests of the synthesized tops, one per variant
 GATE_TESTS := g c
@@ -333,6 +334,12 @@ synth-ceu_fpu_g:
 
 synth-ceu_fpu_c:
 	$(call synth_run,ceu_fpu_c,ceu_fpu,-G VARIANT=1 -f rtl/ceu_c.f)
+
+synth-ceu_fpu_lane:
+	$(call synth_run,ceu_fpu_lane,ceu_fpu_lane,-f rtl/ceu_g.f)
+
+synth-ceu_fpu_dp:
+	$(call synth_run,ceu_fpu_dp,ceu_fpu_dp,-f rtl/ceu_c.f)
 
 synth-ceu_c_top:
 	$(call synth_run,ceu_c_top,ceu_c_top,-reset rst_n -f rtl/ceu_c.f)
@@ -359,6 +366,12 @@ pnr:
 	done; \
 	test $$missing = 0 && ! grep -q '^FAIL' $(BUILD)/pnr/summary.txt
 
+pnr-ceu_fpu_lane: synth-ceu_fpu_lane
+	$(call pnr_run,ceu_fpu_lane,ceu_fpu_lane)
+
+pnr-ceu_fpu_dp: synth-ceu_fpu_dp
+	$(call pnr_run,ceu_fpu_dp,ceu_fpu_dp)
+
 pnr-ceu_fpu_%: synth-ceu_fpu_%
 	$(call pnr_run,ceu_fpu_$*,ceu_fpu)
 
@@ -370,6 +383,12 @@ equiv-ceu_fpu_g:
 
 equiv-ceu_fpu_c:
 	$(call equiv_run,ceu_fpu_c,ceu_fpu,-G VARIANT=1 -f rtl/ceu_c.f)
+
+equiv-ceu_fpu_lane:
+	$(call equiv_run,ceu_fpu_lane,ceu_fpu_lane,-f rtl/ceu_g.f)
+
+equiv-ceu_fpu_dp:
+	$(call equiv_run,ceu_fpu_dp,ceu_fpu_dp,-f rtl/ceu_c.f)
 
 equiv-%:
 	$(call equiv_run,$*,$*,-f rtl/ceu_g.f)
