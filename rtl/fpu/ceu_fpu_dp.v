@@ -14,59 +14,52 @@ module ceu_fpu_dp (
 
   localparam FMA_DEPTH = 6;
 
+  localparam [63:0] FP64_ONE = 64'h3FF0_0000_0000_0000;
+  localparam [63:0] FP64_NEG_ZERO = 64'h8000_0000_0000_0000;
+
+  // Modify and route the sources ahead of the input register, which leaves
+  // the first stage to the multiplier
+  wire [7:0] in_opcode = in_op[`CEU_POP_OP];
+  wire [2:0] in_neg = in_op[`CEU_POP_NEG];
+  wire [2:0] in_abs = in_op[`CEU_POP_ABS];
+
+  // Apply abs, then neg, to the sign of the source format
+  wire single_source = (in_opcode == `CEU_OP_F2D);
+  wire sign_a = single_source ? in_a[31] : in_a[63];
+  wire sign_a_mod = (sign_a & ~in_abs[0]) ^ in_neg[0];
+  wire [63:0] in_a_mod = single_source ? {in_a[63:32], sign_a_mod, in_a[30:0]} :
+      {sign_a_mod, in_a[62:0]};
+  wire [63:0] in_b_mod = {(in_b[63] & ~in_abs[1]) ^ in_neg[1], in_b[62:0]};
+  wire [63:0] in_c_mod = {(in_c[63] & ~in_abs[2]) ^ in_neg[2], in_c[62:0]};
+
+  // Route DADD and DMUL through the fused datapath
+  wire in_add = (in_opcode == `CEU_OP_DADD);
+  wire in_mul = (in_opcode == `CEU_OP_DMUL);
+  wire [63:0] in_fma_b = in_add ? FP64_ONE : in_b_mod;
+  wire [63:0] in_fma_c = in_add ? in_b_mod : in_mul ? FP64_NEG_ZERO : in_c_mod;
+
   // Hold the operation in the input register while the pipe waits
   /* verilator lint_off UNUSEDSIGNAL */
   // FP64 operations take no func, and the immediate is never set on them.
   reg [`CEU_POP_W-1:0] op_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [63:0] src_a_reg;
-  reg [63:0] src_b_reg;
-  reg [63:0] src_c_reg;
+  reg [63:0] a_reg;
+  reg [63:0] fma_b_reg;
+  reg [63:0] fma_c_reg;
 
   always @(posedge clk) begin
     if (load) begin
       op_reg    <= in_op;
-      src_a_reg <= in_a;
-      src_b_reg <= in_b;
-      src_c_reg <= in_c;
+      a_reg     <= in_a_mod;
+      fma_b_reg <= in_fma_b;
+      fma_c_reg <= in_fma_c;
     end
   end
 
-  localparam [63:0] FP64_ONE = 64'h3FF0_0000_0000_0000;
-  localparam [63:0] FP64_NEG_ZERO = 64'h8000_0000_0000_0000;
-
-  wire [7:0] opcode = op_reg[`CEU_POP_OP];
-  wire [2:0] neg = op_reg[`CEU_POP_NEG];
-  wire [2:0] abs = op_reg[`CEU_POP_ABS];
-
-  // Apply abs, then neg, to the sign of the source format
-  wire single_source = (opcode == `CEU_OP_F2D);
-  wire sign_a = single_source ? src_a_reg[31] : src_a_reg[63];
-  wire sign_a_mod = (sign_a & ~abs[0]) ^ neg[0];
-  wire [63:0] a = single_source ? {src_a_reg[63:32], sign_a_mod, src_a_reg[30:0]} :
-      {sign_a_mod, src_a_reg[62:0]};
-  wire [63:0] b = {(src_b_reg[63] & ~abs[1]) ^ neg[1], src_b_reg[62:0]};
-  wire [63:0] c = {(src_c_reg[63] & ~abs[2]) ^ neg[2], src_c_reg[62:0]};
-
-  // Route DADD and DMUL through the fused datapath
-  reg [63:0] fma_b;
-  reg [63:0] fma_c;
-
-  always @* begin
-    fma_b = b;
-    fma_c = c;
-    case (opcode)
-      `CEU_OP_DADD: begin
-        fma_b = FP64_ONE;
-        fma_c = b;
-      end
-      `CEU_OP_DMUL: begin
-        fma_c = FP64_NEG_ZERO;
-      end
-      default: begin
-      end
-    endcase
-  end
+  wire [ 7:0] opcode = op_reg[`CEU_POP_OP];
+  wire [63:0] a = a_reg;
+  wire [63:0] fma_b = fma_b_reg;
+  wire [63:0] fma_c = fma_c_reg;
 
   wire [63:0] fma_result;
 

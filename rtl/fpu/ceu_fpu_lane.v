@@ -23,51 +23,7 @@ module ceu_fpu_lane (
   localparam [15:0] FP16_ONE = 16'h3C00;
   localparam [15:0] FP16_NEG_ZERO = 16'h8000;
 
-  // Decode the operand format and the routing of FADD and FMUL ahead of the
-  // input register, which leaves the first stage to the multiplier
-  wire [7:0] in_opcode = in_op[`CEU_POP_OP];
-  wire in_half = (in_opcode == `CEU_OP_HADD2) | (in_opcode == `CEU_OP_HMUL2) |
-      (in_opcode == `CEU_OP_HFMA2) | (in_opcode == `CEU_OP_HMIN2) |
-      (in_opcode == `CEU_OP_HMAX2) | (in_opcode == `CEU_OP_H2F);
-  wire in_int_source = (in_opcode == `CEU_OP_I2F) | (in_opcode == `CEU_OP_U2F);
-  wire in_add = (in_opcode == `CEU_OP_FADD) | (in_opcode == `CEU_OP_HADD2);
-  wire in_mul = (in_opcode == `CEU_OP_FMUL) | (in_opcode == `CEU_OP_HMUL2);
-
-  // Hold the operation in the input register while the pipe waits
-  reg half_op_reg;
-  reg int_source_reg;
-  reg add_op_reg;
-  reg mul_op_reg;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The immediate flag and the reserved bits do not concern the lane.
-  reg [`CEU_POP_W-1:0] op_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [31:0] src_a_reg;
-  reg [31:0] src_b_reg;
-  reg [31:0] src_c_reg;
-
-  always @(posedge clk) begin
-    if (load) begin
-      op_reg         <= in_op;
-      half_op_reg    <= in_half;
-      int_source_reg <= in_int_source;
-      add_op_reg     <= in_add;
-      mul_op_reg     <= in_mul;
-      src_a_reg      <= in_a;
-      src_b_reg      <= in_b;
-      src_c_reg      <= in_c;
-    end
-  end
-
-  wire [7:0] opcode = op_reg[`CEU_POP_OP];
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Bit 3 of func is the unsigned flag of integer operations.
-  wire [3:0] func = op_reg[`CEU_POP_FUNC];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] neg = op_reg[`CEU_POP_NEG];
-  wire [2:0] abs = op_reg[`CEU_POP_ABS];
-
-  // Apply abs, then neg, to the sign bits of each source
+  // Apply abs, then neg, to the sign bits of a source
   function [31:0] modify;
     input [31:0] value;
     input abs_bit;
@@ -85,16 +41,60 @@ module ceu_fpu_lane (
     end
   endfunction
 
-  wire [31:0] a = modify(src_a_reg, abs[0], neg[0], half_op_reg, int_source_reg);
-  wire [31:0] b = modify(src_b_reg, abs[1], neg[1], half_op_reg, 1'b0);
-  wire [31:0] c = modify(src_c_reg, abs[2], neg[2], half_op_reg, 1'b0);
+  // Modify and route the sources ahead of the input register, which leaves
+  // the first stage to the multiplier
+  wire [7:0] in_opcode = in_op[`CEU_POP_OP];
+  wire [2:0] in_neg = in_op[`CEU_POP_NEG];
+  wire [2:0] in_abs = in_op[`CEU_POP_ABS];
+  wire in_half = (in_opcode == `CEU_OP_HADD2) | (in_opcode == `CEU_OP_HMUL2) |
+      (in_opcode == `CEU_OP_HFMA2) | (in_opcode == `CEU_OP_HMIN2) |
+      (in_opcode == `CEU_OP_HMAX2) | (in_opcode == `CEU_OP_H2F);
+  wire in_int_source = (in_opcode == `CEU_OP_I2F) | (in_opcode == `CEU_OP_U2F);
+  wire in_add = (in_opcode == `CEU_OP_FADD) | (in_opcode == `CEU_OP_HADD2);
+  wire in_mul = (in_opcode == `CEU_OP_FMUL) | (in_opcode == `CEU_OP_HMUL2);
+
+  wire [31:0] in_a_mod = modify(in_a, in_abs[0], in_neg[0], in_half, in_int_source);
+  wire [31:0] in_b_mod = modify(in_b, in_abs[1], in_neg[1], in_half, 1'b0);
+  wire [31:0] in_c_mod = modify(in_c, in_abs[2], in_neg[2], in_half, 1'b0);
 
   // Route FADD and FMUL through the fused datapath
-  wire [31:0] one = half_op_reg ? {FP16_ONE, FP16_ONE} : FP32_ONE;
-  wire [31:0] neg_zero = half_op_reg ? {FP16_NEG_ZERO, FP16_NEG_ZERO} : FP32_NEG_ZERO;
-  wire [31:0] fma_a = a;
-  wire [31:0] fma_b = add_op_reg ? one : b;
-  wire [31:0] fma_c = add_op_reg ? b : mul_op_reg ? neg_zero : c;
+  wire [31:0] in_one = in_half ? {FP16_ONE, FP16_ONE} : FP32_ONE;
+  wire [31:0] in_neg_zero = in_half ? {FP16_NEG_ZERO, FP16_NEG_ZERO} : FP32_NEG_ZERO;
+  wire [31:0] in_fma_b = in_add ? in_one : in_b_mod;
+  wire [31:0] in_fma_c = in_add ? in_b_mod : in_mul ? in_neg_zero : in_c_mod;
+
+  // Hold the operation in the input register while the pipe waits
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The modifiers, the immediate flag and the reserved bits are spent
+  // ahead of the register.
+  reg [`CEU_POP_W-1:0] op_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [31:0] a_reg;
+  reg [31:0] b_reg;
+  reg [31:0] fma_b_reg;
+  reg [31:0] fma_c_reg;
+
+  always @(posedge clk) begin
+    if (load) begin
+      op_reg    <= in_op;
+      a_reg     <= in_a_mod;
+      b_reg     <= in_b_mod;
+      fma_b_reg <= in_fma_b;
+      fma_c_reg <= in_fma_c;
+    end
+  end
+
+  wire [ 7:0] opcode = op_reg[`CEU_POP_OP];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bit 3 of func is the unsigned flag of integer operations.
+  wire [ 3:0] func = op_reg[`CEU_POP_FUNC];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [31:0] a = a_reg;
+  wire [31:0] b = b_reg;
+  wire [31:0] fma_a = a_reg;
+  wire [31:0] fma_b = fma_b_reg;
+  wire [31:0] fma_c = fma_c_reg;
 
   wire [31:0] fma32_result;
 
