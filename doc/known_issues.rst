@@ -24,19 +24,21 @@ Targets not yet met or measured
    * - 333 MHz after place and route
      - ``make pnr`` does not pass. The figures of each block are in the
        README (``make pnr-BLOCK``, ``make equiv-BLOCK``).
-       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt`` and
-       ``ceu_fpu_g`` route with no violation, meet setup and hold at
+       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt``,
+       ``ceu_fpu_g``, ``ceu_ipu``, ``ceu_fpu_lane`` and ``ceu_fpu_dp``
+       route with no violation, meet setup and hold at
        both corners and are proved equal to their RTL. ``ceu_ctrl``,
        ``ceu_issue``, ``ceu_wb``, ``ceu_lsu_agu``, ``ceu_scoreboard``,
-       ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``, ``ceu_dispatch``,
-       ``ceu_lsu_axi``, ``ceu_msg`` and ``ceu_fpu_c`` route with no
+       ``ceu_lsu_coal``, ``ceu_ifetch``, ``ceu_dispatch``,
+       ``ceu_lsu_axi`` and ``ceu_msg`` route with no
        violation but miss setup on paths from input to output ports (see
        "Paths from input to output ports"). ``ceu_lsu_ret`` leaves
        router violations (see its row). ``ceu_regfile`` and
        ``ceu_lsu_l1`` miss as described in their own rows.
        ``ceu_opcoll`` and ``ceu_lsu_slm`` were not laid out for lack of
-       time. Every routed netlist whose proof finished is proved equal
-       to its RTL.
+       time. The registers of the C variant's FPU outside its lane
+       and its FP64 datapath are not laid out (see the README). Every
+       routed netlist whose proof finished is proved equal to its RTL.
    * - Paths from input to output ports
      - The port budgets of ``syn/ceu.sdc`` give the sender and the receiver
        of a connection one period between them, so a path through a unit
@@ -50,12 +52,10 @@ Targets not yet met or measured
        ``rd_cmd_tag`` to ``rd_cmd_ready`` (144 ps) and ``rst_n`` to
        ``m_axi_mem_rready`` (77 ps), ``ceu_opcoll`` ``fpu_buf_free`` to
        ``fpu_feed_tag`` and ``int_buf_free`` to ``int_alloc_valid`` (121 ps),
-       ``ceu_lsu_slm`` ``ctx_state`` to ``in_ready`` (139 ps), ``ceu_fpu_c``
-       ``in_op`` to ``in_ready`` (98 ps), ``ceu_lsu_l1`` ``rst_n`` to
-       ``req_ready`` (94 ps), ``ceu_ctrl`` ``rst_n`` to ``s_apb_prdata``
+       ``ceu_lsu_slm`` ``ctx_state`` to ``in_ready`` (139 ps), ``ceu_lsu_l1``
+       ``rst_n`` to ``req_ready`` (94 ps), ``ceu_ctrl`` ``rst_n`` to ``s_apb_prdata``
        and ``s_apb_pslverr`` (89 ps), ``ceu_lsu_ret`` ``rf_wr_ready`` to
-       ``ret_valid`` (60 ps), ``ceu_ipu``
-       ``in_op`` to ``in_ready`` (93 ps), ``ceu_lsu_agu`` ``slm_ready`` to
+       ``ret_valid`` (60 ps), ``ceu_lsu_agu`` ``slm_ready`` to
        ``in_ready`` and ``itab_free`` to ``slm_valid`` (64 ps), ``ceu_wb``
        ``rf_wr_ready`` to ``ret_valid`` (47 ps), ``ceu_ifetch`` ``rst_n`` to
        ``m_axi_ifetch_rready`` (44 ps), ``ceu_dispatch`` ``rst_n`` to
@@ -71,30 +71,36 @@ Targets not yet met or measured
        layout these paths miss by more, for example 573 ps in ``ceu_ctrl``
        before its response was registered (not laid out since) and 190 ps
        in ``ceu_wb`` at the slow corner (``make pnr-BLOCK``).
-       ``ceu_fpu_c`` also misses by 25 ps inside, from ``sub_s3_reg`` to the
-       last stage of its FP64 FMA, by the estimate.
+       Both ALU pipes now take their inputs into a register and drive
+       ``in_ready`` from a register, so neither has such a path
+       (``make synth-ceu_ipu``, ``make synth-ceu_fpu_c``).
    * - Paths over the period in the synthesis of the tops
-     - ``make synth`` misses the clock at both tops. Since the APB slave
-       registers its response, the layout estimate of ``ceu_g_top`` is set
-       by ``rst_n`` to ``m_axi_mem_wvalid`` (159 ps short) and to
-       ``s_apb_prdata`` (156 ps), and its worst slack with ideal clocks and
-       unbuffered nets is -499 ps (``make synth-ceu_g_top``). Its worst
-       endpoints then fall in these groups: the operand collector's
-       ``u_feed_fpu.unit_reg`` to the FP32 ``partial_s2_reg`` of the FPU
-       lanes (-499 ps), decode's ``head_instr_reg`` to the deficit registers
-       of the CTRL arbiter (-484 ps), paths inside the FPU lanes (-411 ps),
-       ``u_feed_int`` to the integer lanes (-401 ps), and ``rst_n`` to
-       ``s_apb_prdata`` and the other ports gated by reset (-391 to
-       -312 ps). The layout estimate of ``ceu_c_top`` is set by ``rst_n``
-       to ``s_apb_prdata`` (147 ps short), and its worst slack with ideal
-       clocks is -667 ps (``make synth-ceu_c_top``), from the operand
-       collector's ``u_feed_int`` to the integer lanes. Its next groups are
-       the FPU lanes to ``out_data_reg`` (-582 ps), ``u_feed_int`` to the
-       SFU (-411 ps) and ``rst_n`` to ``s_apb_prdata`` and the other ports
-       gated by reset (-398 ps and less). Before the change, the layout
-       estimate of both tops was set by ``s_apb_paddr`` to
-       ``s_apb_pslverr`` (408 ps short in ``ceu_g_top``, 419 ps in
-       ``ceu_c_top``).
+     - ``make synth`` misses the clock at both tops. The layout estimate of
+       ``ceu_g_top`` is set by ``rst_n`` to ``m_axi_ifetch_rready``
+       (179 ps short, ``make synth-ceu_g_top``) and that of ``ceu_c_top``
+       by ``rst_n`` to ``m_axi_mem_wvalid`` (142 ps short, ``make
+       synth-ceu_c_top``). With ideal clocks and unbuffered nets the worst
+       slack of ``ceu_g_top`` is -530 ps, inside SIMT control, and that of
+       ``ceu_c_top`` is -571 ps, inside the FP64 datapath. The next groups
+       are ``rst_n`` to the ports gated by reset (-425 ps and less in
+       ``ceu_g_top``, -395 ps and less in ``ceu_c_top``), the FPU stages
+       below, and decode and the scoreboard to the deficit registers of the
+       arbiters (-355 ps and -344 ps). Since the ALU pipes register their
+       inputs, no failing path of either top runs from another unit into a
+       pipe or out of one. Before, the operand collector's feed missed by
+       up to 667 ps into the integer lanes, 499 ps into the FPU lanes and
+       411 ps into the SFU, and the FPU lanes by 582 ps into
+       ``out_data_reg``. With ideal clocks the stages inside the FPU still
+       miss. In ``ceu_c_top`` the FP64 datapath's partial products miss by
+       571 ps and its add by 418 ps, and the FP32 lanes' multiplier by
+       410 ps and their add by 297 ps. In ``ceu_g_top`` the FP32 lanes
+       miss by 377 ps and 282 ps. The integer lanes miss by 48 ps in
+       ``ceu_c_top`` only. Synthesis builds these multipliers and adders as
+       ripple chains, and they are not restructured by hand. The blocks
+       that hold them meet the clock after layout (see the README). Before
+       the APB slave registered its response, the layout estimate of both
+       tops was set by ``s_apb_paddr`` to ``s_apb_pslverr`` (408 ps short
+       in ``ceu_g_top``, 419 ps in ``ceu_c_top``).
    * - Register file hold at its input ports
      - ``ceu_regfile`` misses hold. Its input ports drive the pins of 128
        macros through the write steering alone, and the clock tree to the
@@ -176,9 +182,13 @@ Checks not yet run
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
      - Each routed netlist is proved equal to its RTL with the macros as
        black boxes (``make equiv-BLOCK``), for the units that were routed:
-       see the README. The proof of ``ceu_fpu_c``, with its FP64 FMA, was
-       still searching after 840 s of its 1,800 s budget when these
-       figures were written, and an undecided proof fails ``make pnr``. A planted gate change in the routed netlist of
+       see the README. The FPU of the C variant is proved part by part, as
+       it is laid out: its FP32 lane and its FP64 datapath. Its registers
+       outside these parts (the input register's state, the wait rule, the
+       tags and the result select) are neither laid out nor proved after
+       layout. The G variant's FPU, which is laid out and proved whole,
+       holds the same registers except those for FP64. An undecided proof
+       fails ``make pnr``. A planted gate change in the routed netlist of
        ``ceu_arbiter`` was found not equivalent. The gate-level test
        (``make gate-sim``) runs the synthesized netlist of each top, not the
        routed one, because the tops are not laid out as a whole. It checks
@@ -310,6 +320,16 @@ Weaknesses
        With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
        in its L1 write table, and ``ceu_lsu_l1`` meets it with an unstable
        margin (see the targets above). For ``ceu_g_top`` see the next row.
+   * - ALU pipe stages with ideal clocks
+     - The pipe blocks meet 3.0 ns after layout and by the synthesis
+       estimate, but with ideal clocks and unbuffered nets some stages
+       still miss (``make synth-BLOCK``). The add of the FMA misses by
+       93 ps in ``ceu_fpu_lane``, 109 ps in ``ceu_fpu_dp``, 166 ps in
+       ``ceu_fpu_g`` and 65 ps in ``ceu_fpu_c``, and the FP32 multiplier
+       by 67 ps in ``ceu_fpu_c``. ``ceu_sfu`` misses by 171 ps from its
+       input port into its first stage and meets the estimate with 1 ps to
+       spare. Inside the integer pipe that input comes from the pipe's
+       input register. ``ceu_ipu`` meets the clock with 22 ps to spare.
    * - Paths between units with ideal clocks
      - ``make synth-ceu_g_top`` meets 3.0 ns by the layout estimate with
        40 ps to spare, but with ideal clocks and unbuffered nets its worst

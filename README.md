@@ -100,8 +100,8 @@ it. The requirements' targets are in the second column.
 | --- | --- | --- | --- |
 | Pipe occupancy under SCC, every one of 65,536 masks | max(1, ceil(n/4)) cycles | exact for every FPU and integer instruction | `occupancy` |
 | Pipe occupancy under BCC, every mask | one cycle per non-empty quad | exact | `occupancy` |
-| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.6% | `benchmark` |
-| Integer pipe busy, same run | at least 85% | 97.6% | `benchmark` |
+| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.8% | `benchmark` |
+| Integer pipe busy, same run | at least 85% | 97.9% | `benchmark` |
 | Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 3.27% (FPU), 2.40% (INT) | `drr` |
 | Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 4.19% | `drr-lsu` |
 | Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.17 bytes per cycle | `mem-bandwidth` |
@@ -141,11 +141,18 @@ The whole design is far past 40,000 cells, so `make pnr` lays it out unit by
 unit from one configuration (`syn/pnr/config.mk`) and one set of constraints
 (`syn/ceu.sdc`) on the stock OpenROAD flow. Every unit runs whole, except the
 load-store unit, which runs as its six parts (address generation, coalescer,
-L1, AXI master, SLM and return unit). Five blocks are still past 40,000
+L1, AXI master, SLM and return unit), and the FPU of the C variant (63,164
+cells), which runs as its FP32 lane (`ceu_fpu_lane`, one of four identical
+instances, shared with the G variant) and its FP64 datapath (`ceu_fpu_dp`).
+Their ports take the same budgets as those of a unit, and each registers its
+inputs and its result. The C variant's FPU also holds a few registers outside
+these parts (the input register's state, the wait rule, the tags and the
+result select), which only the synthesis of the whole FPU times (`make
+synth-ceu_fpu_c`) and no layout covers. Four blocks are still past 40,000
 cells after synthesis and run whole at full size, because their sizes are
 fixed by the design's defines: the L1 (161,361 cells), the operand collector
-(141,463), the SLM part (101,558) and the FPU of each variant (41,092 and
-56,842). No block runs at a reduced size.
+(141,463), the SLM part (101,558) and the FPU of the G variant (45,050). No
+block runs at a reduced size.
 
 Every input and output port has a minimum and a maximum delay. A sender's
 maximum output delay and the receiver's maximum input delay add up to one
@@ -170,16 +177,17 @@ gate-sim`.
 | `ceu_simt` | 25,454 | 0 | 0 | 116 ps | 67 ps | 795 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
 | `ceu_ctrl` | 7,613 | 0 | 0 | -573 ps | 34 ps | -333 ps | 7 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
 | `ceu_wb` | 20,126 | 0 | 0 | -190 ps | 56 ps | -142 ps | 18 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
-| `ceu_fpu_g` | 41,092 | 0 | 0 | 68 ps | 63 ps | 773 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
+| `ceu_fpu_g` | 45,050 | 0 | 0 | 324 ps | 56 ps | 997 ps | 18 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
 | `ceu_lsu_agu` | 16,799 | 0 | 0 | -227 ps | 34 ps | -161 ps | 7 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
 | `ceu_scoreboard` | 26,251 | 0 | 0 | -915 ps | 65 ps | -488 ps | 21 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
-| `ceu_ipu` | 26,700 | 0 | 0 | -242 ps | 53 ps | -172 ps | 16 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
+| `ceu_ipu` | 25,231 | 0 | 0 | 586 ps | 61 ps | 1,079 ps | 16 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
 | `ceu_lsu_coal` | 27,946 | 0 | 0 | -181 ps | 51 ps | -140 ps | 15 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
 | `ceu_ifetch` | 33,030 | 0 | 0 | -183 ps | 29 ps | -140 ps | 5 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
 | `ceu_dispatch` | 34,518 | 0 | 0 | -182 ps | 52 ps | -139 ps | 17 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
 | `ceu_lsu_axi` | 36,069 | 0 | 0 | -281 ps | 57 ps | -188 ps | 19 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
 | `ceu_msg` | 37,794 | 0 | 0 | -541 ps | 44 ps | -322 ps | 11 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
-| `ceu_fpu_c` | 56,842 | 0 | 0 | -224 ps | 58 ps | -162 ps | 17 ps | not finished | `make pnr-ceu_fpu_c`, `make equiv-ceu_fpu_c` |
+| `ceu_fpu_lane` | 11,582 | 0 | 0 | 389 ps | 66 ps | 1,057 ps | 19 ps | proved | `make pnr-ceu_fpu_lane`, `make equiv-ceu_fpu_lane` |
+| `ceu_fpu_dp` | 16,595 | 0 | 0 | 204 ps | 60 ps | 1,123 ps | 18 ps | proved | `make pnr-ceu_fpu_dp`, `make equiv-ceu_fpu_dp` |
 | `ceu_issue` | 8,789 | 0 | 0 | -531 ps | 62 ps | -310 ps | 23 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
 | `ceu_regfile` | 11,393 | stopped after global routing | not reached | -589 ps (estimate) | -514 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_regfile` |
 | `ceu_lsu_ret` | 37,403 | not counted | 271 | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
@@ -190,8 +198,8 @@ gate-sim`.
 | `ceu_g_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-g` |
 | `ceu_c_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-c` |
 
-`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb`,
-`ceu_fpu_g` and `ceu_scoreboard` were laid out before the second hold repair
+`ceu_arbiter`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb` and
+`ceu_scoreboard` were laid out before the second hold repair
 after the clock tree (`syn/pnr/post_cts.tcl`) was added, and met hold at both
 corners without it. Blocks
 that are not in the table (`ceu_opcoll`, `ceu_lsu_slm`) have not been laid
