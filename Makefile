@@ -311,7 +311,7 @@ SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfi
   lsu msg
 LSU_PARTS := agu coal l1 axi slm ret
 SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
-  ceu_fpu_g ceu_fpu_c ceu_g_top ceu_c_top $(OPCOLL_PARTS)
+  ceu_fpu_g ceu_fpu_c ceu_fpu_lane ceu_fpu_dp ceu_g_top ceu_c_top $(OPCOLL_PARTS)
 
 # The operand collector is past 40,000 cells, so its collector unit, bank
 # scheduler, pipe feed and compaction instances are laid out one by one, with
@@ -321,9 +321,9 @@ OPCOLL_SCHED_UNITS := 10
 
 # The whole design is past 40,000 cells, so it is laid out unit by unit. The
 # load-store unit alone is past 300,000, so its parts are laid out one by one.
-# The L1 is still past 40,000 and runs whole.
+# The C variant's FPU is laid out as its FP32 lane and its FP64 datapath.
 PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu opcoll,$(SYNTH_UNITS))) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
-  ceu_fpu_g ceu_fpu_c $(OPCOLL_PARTS)
+  ceu_fpu_g ceu_fpu_lane ceu_fpu_dp $(OPCOLL_PARTS)
 
 # Gate-level tests of the synthesized tops, one per variant
 GATE_TESTS := g c
@@ -339,6 +339,12 @@ synth-ceu_fpu_g:
 
 synth-ceu_fpu_c:
 	$(call synth_run,ceu_fpu_c,ceu_fpu,-G VARIANT=1 -f rtl/ceu_c.f)
+
+synth-ceu_fpu_lane:
+	$(call synth_run,ceu_fpu_lane,ceu_fpu_lane,-f rtl/ceu_g.f)
+
+synth-ceu_fpu_dp:
+	$(call synth_run,ceu_fpu_dp,ceu_fpu_dp,-f rtl/ceu_c.f)
 
 synth-ceu_c_top:
 	$(call synth_run,ceu_c_top,ceu_c_top,-reset rst_n -f rtl/ceu_c.f)
@@ -372,6 +378,12 @@ pnr:
 	done; \
 	test $$missing = 0 && ! grep -q '^FAIL' $(BUILD)/pnr/summary.txt
 
+pnr-ceu_fpu_lane: synth-ceu_fpu_lane
+	$(call pnr_run,ceu_fpu_lane,ceu_fpu_lane)
+
+pnr-ceu_fpu_dp: synth-ceu_fpu_dp
+	$(call pnr_run,ceu_fpu_dp,ceu_fpu_dp)
+
 pnr-ceu_fpu_%: synth-ceu_fpu_%
 	$(call pnr_run,ceu_fpu_$*,ceu_fpu)
 
@@ -389,6 +401,12 @@ equiv-ceu_compact_sched equiv-ceu_compact_swz: export EQUIV_CLOCKS :=
 
 equiv-ceu_opcoll_bank_sched:
 	$(call equiv_run,ceu_opcoll_bank_sched,ceu_opcoll_bank_sched,-G UNITS=$(OPCOLL_SCHED_UNITS) -f rtl/ceu_g.f)
+
+equiv-ceu_fpu_lane:
+	$(call equiv_run,ceu_fpu_lane,ceu_fpu_lane,-f rtl/ceu_g.f)
+
+equiv-ceu_fpu_dp:
+	$(call equiv_run,ceu_fpu_dp,ceu_fpu_dp,-f rtl/ceu_c.f)
 
 equiv-%:
 	$(call equiv_run,$*,$*,-f rtl/ceu_g.f)
