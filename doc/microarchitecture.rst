@@ -236,26 +236,36 @@ Scoreboard
 ----------
 
 ``ceu_scoreboard`` keeps eight pending-write entries per warp. An entry holds a
-destination register (one register, or a pair) or a predicate register. It
-drives ``ready`` for the head of each warp when all of these hold:
+destination register (one register, or a pair) or a predicate register.
+``ready`` and ``idle`` come from registers. At each edge the scoreboard
+applies the cycle's grants, releases, ``src_done``, ``ctrl_done`` and memory
+counts to its entries and waits, and sets ``ready`` for the next cycle when
+all of these hold:
 
-* the head is valid, the warp is live and its context is enabled;
+* the head of this cycle is valid, the warp is live and its context is
+  enabled in this cycle, and the warp is not launched in this cycle;
 * no source register, destination register or predicate that the head reads
-  or writes matches a pending entry;
-* the head writes nothing, or an entry is free;
+  or writes matches an entry that is still pending after the edge;
+* the head writes nothing, or an entry is free after the edge;
 * the warp's previous instruction has latched its sources (``src_done``);
 * no control instruction of the warp is outstanding (``ctrl_done``);
-* for FENCE, the warp's memory counters are zero;
-* the warp was not granted in this cycle.
+* for FENCE, the warp's memory counters are zero after the edge.
 
 A grant allocates the entry ``free_id[slot]`` for the head's destination and
 marks the warp as collecting and, for the control port, as waiting for
-``ctrl_done``. ``rel_valid`` with a slot and an entry ID frees the entry.
+``ctrl_done``, so ``ready`` is low from the cycle after a grant until the
+next head can be judged. ``rel_valid`` with a slot and an entry ID frees the
+entry, and a dependent is requested from the cycle after its release.
+``ready`` is still high in the grant cycle itself, so ``ceu_core`` removes
+a warp from every arbiter's ``req`` in the cycle in which it is granted
+(its ``pop``). A head that arrives
+in an empty instruction buffer is requested from the cycle after it arrives.
+
 ``idle`` is high for a slot with no pending entry, no collecting instruction,
-no outstanding control instruction, no memory operation and no grant in this
-cycle. A grant answers the request of the cycle before, so it can arrive just
-after the warp's context began to drain, and the warp must not be freed
-under it.
+no outstanding control instruction and no memory operation, and with
+``ready`` low in this cycle and in the cycle before. A grant answers the
+request of the cycle before, so it can arrive just after the warp's context
+began to drain, and the warp must not be freed under it.
 
 Arbiter
 -------
