@@ -410,9 +410,17 @@ fault, retires with ``CEU_RET_FAULT`` set and releases its scoreboard entry.
 An instruction with an empty execution mask retires at issue and releases its
 entry. Either of these also pulses ``src_done``. Any other instruction is
 passed to the operand collector on ``iss_valid``/``iss_ready`` as a
-``CEU_ISS_*`` word. The arbiter registers its grant, so ``port_ready`` high in
-a cycle promises that the issue stage can take a grant in the next cycle. A
-register-bounds fault reports the first failing register number in ``ADDR``.
+``CEU_ISS_*`` word. A register-bounds fault reports the first failing
+register number in ``ADDR``.
+
+The issue stage translates the registers of a grant into banks and rows in
+the grant cycle, from the warp's map, and holds up to three granted
+instructions in order. The map of a warp is written before it is launched
+and does not change while it is live. The arbiter registers its grant, so
+``port_ready`` high in a cycle promises that the issue stage can take a
+grant in the next cycle. ``port_ready`` comes from a register and is high
+while at most one instruction is held, so a collector that takes one
+instruction per cycle lets the port grant in every cycle.
 
 SIMT control
 ------------
