@@ -256,9 +256,12 @@ marks the warp as collecting and, for the control port, as waiting for
 ``ctrl_done``, so ``ready`` is low from the cycle after a grant until the
 next head can be judged. ``rel_valid`` with a slot and an entry ID frees the
 entry, and a dependent is requested from the cycle after its release.
-``ready`` is still high in the grant cycle itself, so ``ceu_core`` removes
-a warp from every arbiter's ``req`` in the cycle in which it is granted
-(its ``pop``). A head that arrives
+``ready`` is still high in the grant cycle itself and in the first
+cycle of a drain of the warp's context, so ``ceu_core`` removes a warp from
+every arbiter's ``req`` in the cycle in which it is granted (its ``pop``)
+and while its context is not enabled. The second term matters because a
+faulting instruction releases its entry in the cycle in which its fault is
+reported, one cycle before its context leaves ENABLED. A head that arrives
 in an empty instruction buffer is requested from the cycle after it arrives.
 
 ``idle`` is high for a slot with no pending entry, no collecting instruction,
