@@ -732,8 +732,16 @@ Message path
 ------------
 
 ``ceu_msg`` takes collected SAMPLE and RTWRITE instructions from the LSU
-collectors. It pulses ``src_done`` (``CEU_SD_MSG``) when it has latched the
-sources. SAMPLE writes its response through the message writer
+collectors into an input stage of one instruction, so ``in_ready`` is high
+while the stage is empty. From the stage an instruction moves on to its
+stream as described below, and the unit pulses ``src_done`` (``CEU_SD_MSG``)
+in the cycle after that move. Every report of the unit (``src_done``,
+retirements, releases, faults and ``error_pulse``) is registered and follows
+its event by one cycle. ``ctx_busy`` covers the staged instruction and a
+registered retirement. The unit takes the block's ``rst_n`` and registers it
+itself, so ``s_sampler_rsp_tready`` and the valids of the request and
+render-target streams are low while that register is low.
+SAMPLE writes its response through the message writer
 (``CEU_RFW_MSG``) and reports each write on ``CEU_RET_MSG`` like the LSU,
 releasing its scoreboard entry (``CEU_REL_MSG``) with the last write.
 The whole write request comes from registers, because the tag lookup and
@@ -746,5 +754,6 @@ report on ``CEU_FSRC_MSG`` with ``CEU_FAULT_MSG``. ``sample_room`` and
 ``rt_room`` are high while the SAMPLE and render-target packet buffers are
 empty, and issue grants a message only into an empty buffer with no other
 message of its stream in flight, so a stalled stream never holds a
-load-store collector. An RTWRITE can still wait at the unit's input while a
-sampler response is writing its registers, because both retire on one port.
+load-store collector. An RTWRITE can still wait in the input stage while a
+sampler response is writing its registers, because both retire on one port,
+and the next message then waits at the collector.
