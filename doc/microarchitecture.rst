@@ -421,9 +421,16 @@ the grant cycle, from the warp's map, and holds up to three granted
 instructions in order. The map of a warp is written before it is launched
 and does not change while it is live. The arbiter registers its grant, so
 ``port_ready`` high in a cycle promises that the issue stage can take a
-grant in the next cycle. ``port_ready`` comes from a register and is high
-while at most one instruction is held, so a collector that takes one
-instruction per cycle lets the port grant in every cycle.
+grant in the next cycle. On the FPU and integer ports ``port_ready`` comes
+from a register and is high while at most one instruction is held, so a
+collector that takes one instruction per cycle lets the port grant in every
+cycle. The load-store port's ``port_ready`` is formed in ``ceu_core`` from
+the stage's ``held_count``, the instruction leaving the stage in this cycle
+(taken by the collector or retired at issue) and the grant of this cycle,
+and is high while at most one instruction would stay held. The load-store
+collectors take about one instruction every second cycle, so the port's
+grants follow each take, and a promise one cycle late moved the context
+shares of ``drr-lsu`` past the 5% limit.
 
 SIMT control
 ------------
