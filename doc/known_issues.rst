@@ -24,12 +24,12 @@ Targets not yet met or measured
    * - 333 MHz after place and route
      - ``make pnr`` does not pass. The figures of each block are in the
        README (``make pnr-BLOCK``, ``make equiv-BLOCK``).
-       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt`` and
-       ``ceu_fpu_g`` route with no violation, meet setup and hold at
-       both corners and are proved equal to their RTL. ``ceu_ctrl``,
-       ``ceu_issue``, ``ceu_wb``, ``ceu_lsu_agu``, ``ceu_scoreboard``,
-       ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``, ``ceu_dispatch``,
-       ``ceu_lsu_axi``, ``ceu_msg`` and ``ceu_fpu_c`` route with no
+       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt``,
+       ``ceu_fpu_g``, ``ceu_scoreboard``, ``ceu_issue`` and ``ceu_msg``
+       route with no violation, meet setup and hold at both corners and
+       are proved equal to their RTL. ``ceu_ctrl``, ``ceu_wb``,
+       ``ceu_lsu_agu``, ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``,
+       ``ceu_dispatch``, ``ceu_lsu_axi`` and ``ceu_fpu_c`` route with no
        violation but miss setup on paths from input to output ports (see
        "Paths from input to output ports"). ``ceu_lsu_ret`` leaves
        router violations (see its row). ``ceu_regfile`` and
@@ -43,9 +43,7 @@ Targets not yet met or measured
        from an input port to an output port has no time left and must be
        registered in the RTL. By the synthesis estimate (``make
        synth-BLOCK``), these units have such paths, worst first:
-       ``ceu_scoreboard`` ``head_instr`` to ``ready`` (775 ps short),
-       ``ceu_msg`` ``ctx_state`` to ``ret_bus`` (347 ps),
-       ``ceu_issue`` ``warp_map`` to ``iss_bus`` (347 ps), ``ceu_regfile``
+       ``ceu_regfile``
        ``wr_bank`` to ``wr_ready`` and ``rd_gnt`` (176 ps), ``ceu_lsu_axi``
        ``rd_cmd_tag`` to ``rd_cmd_ready`` (144 ps) and ``rst_n`` to
        ``m_axi_mem_rready`` (77 ps), ``ceu_opcoll`` ``fpu_buf_free`` to
@@ -60,7 +58,14 @@ Targets not yet met or measured
        ``rf_wr_ready`` to ``ret_valid`` (47 ps), ``ceu_ifetch`` ``rst_n`` to
        ``m_axi_ifetch_rready`` (44 ps), ``ceu_dispatch`` ``rst_n`` to
        ``s_dispatch_tready`` (38 ps) and ``ceu_lsu_coal`` ``rst_n`` to
-       ``in_ready`` (35 ps). A ready or a response that is gated by
+       ``in_ready`` (35 ps). ``ceu_scoreboard``, ``ceu_issue`` and
+       ``ceu_msg`` have no such path, because their ready, issued word and
+       reports come from registers. They missed by 775 ps (``head_instr``
+       to ``ready``), 347 ps (``warp_map`` to ``iss_bus``, with
+       ``iss_ready`` to ``port_ready`` behind it) and 347 ps (``ctx_state``
+       to ``ret_bus``, with ``rf_wr_ready`` to ``ret_bus``, ``in_bus`` to
+       ``in_ready`` and ``rst_n`` to ``s_sampler_rsp_tready`` behind it)
+       before that change. A ready or a response that is gated by
        ``rst_n`` needs a registered reset term. The APB slave registers its
        response in the setup phase, so only its reset gating is left. Before
        that change ``ceu_ctrl`` missed by 427 ps, from ``s_apb_paddr`` to
@@ -81,11 +86,24 @@ Targets not yet met or measured
        unbuffered nets is -499 ps (``make synth-ceu_g_top``). Its worst
        endpoints then fall in these groups: the operand collector's
        ``u_feed_fpu.unit_reg`` to the FP32 ``partial_s2_reg`` of the FPU
-       lanes (-499 ps), decode's ``head_instr_reg`` to the deficit registers
-       of the CTRL arbiter (-484 ps), paths inside the FPU lanes (-411 ps),
+       lanes (-499 ps), paths inside the FPU lanes (-411 ps),
        ``u_feed_int`` to the integer lanes (-401 ps), and ``rst_n`` to
        ``s_apb_prdata`` and the other ports gated by reset (-391 to
-       -312 ps). The layout estimate of ``ceu_c_top`` is set by ``rst_n``
+       -312 ps). Decode's ``head_instr_reg`` reached the deficit registers
+       of the CTRL arbiter with -484 ps through the scoreboard's ready.
+       Since that ready is registered, the paths into the deficit registers
+       start at the arbiters' own grant registers and pass the pop mask of
+       ``ceu_core`` and, on the load-store port, the destination holds of
+       ``ceu_arbiter_share``. They still miss with ideal clocks: -266 ps
+       (LSU), -254 ps (CTRL) and -208 ps (FPU) in the run of ``make
+       synth-ceu_g_top`` with every change of the scheduling units, whose
+       worst slack was -526 ps, and -246, -169, -171 and -131 ps (INT) in
+       a run before the load-store port's promise moved into ``ceu_core``.
+       A grant mask registered in each arbiter, loaded with the one-hot
+       pick of its decision, would take the slot compare of the pop off
+       these paths. It was not made, because it changes the arbiter and
+       its proofs (``make formal-arbiter``, ``make formal-share``) would
+       have to run again. The layout estimate of ``ceu_c_top`` is set by ``rst_n``
        to ``s_apb_prdata`` (147 ps short), and its worst slack with ideal
        clocks is -667 ps (``make synth-ceu_c_top``), from the operand
        collector's ``u_feed_int`` to the integer lanes. Its next groups are
@@ -230,10 +248,10 @@ Weaknesses
        collectors. This is the memory path's own limit, which the share rule
        divides by weight, but it is not a destination hold.
    * - RTWRITE and sampler responses
-     - An RTWRITE can wait at the message unit's input, and so hold the
-       load-store collector output, while a sampler response is writing its
-       registers, because both retire on one port. The wait lasts as long as
-       those writes wait for a register bank.
+     - An RTWRITE can wait in the message unit's input stage, and so hold
+       the next message at the load-store collector output, while a sampler
+       response is writing its registers, because both retire on one port.
+       The wait lasts as long as those writes wait for a register bank.
    * - SLM credits
      - Issue counts an SLM credit back when the SLM's instruction stage
        leaves, which ``ceu_lsu`` tracks from the SLM's handshake. This
@@ -250,7 +268,8 @@ Weaknesses
        macros have no byte mask.
    * - Message unit throughput
      - The message unit takes at most one sampler response every 14 cycles
-       and holds one packet per stream. Issue grants a message only into an
+       and holds one packet per stream. Its input stage takes at most one
+       instruction every second cycle. Issue grants a message only into an
        empty packet buffer with no other message of its stream on the way,
        so by reasoning each stream takes at most one message per packet time
        plus the eight or so cycles from grant to the unit. This was not
@@ -297,16 +316,35 @@ Weaknesses
        The top-level ISA model, which also checks every control instruction,
        was written from the specification by a verifier who did not read
        the RTL.
+   * - Registered scoreboard ready
+     - ``ready`` of the scoreboard is judged from the head of the cycle
+       before, so an instruction that arrives in an empty instruction buffer
+       is requested one cycle later than the same check made in its own
+       cycle would allow. ``benchmark`` gives 87.7% FPU and 97.7% integer
+       busy with it. A warp's registered ready is also high in its grant
+       cycle and in the first cycle of a drain, and ``ceu_core`` masks it
+       there with the pop and the context state, so those terms sit between
+       the scoreboard and the arbiters.
+   * - Load-store port promise formed in the core
+     - The load-store issue stage's ``port_ready`` is formed in
+       ``ceu_core`` from its held count, the collector's ``iss_ready`` and
+       the grant, because a registered promise moved ``drr-lsu`` to 5.14%
+       off the weight share (15 windows outside 5%). That makes a path
+       between units, from the operand collector through ``ceu_core`` into
+       the load-store arbiter, which only the timing of the tops covers.
    * - Dispatch places one warp at a time
      - Dispatch builds one warp at a time. Its zero fill now writes one
        register per bank and cycle, and a warp launches within the bound of
        the interface document (``launch-time``), but workgroups of many
        large warps still launch one warp after another.
    * - Thin timing margins
-     - By the synthesis estimate, ``ceu_opcoll`` has 10 ps, ``ceu_simt``
-       13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps, ``ceu_arbiter``
+     - By the synthesis estimate, ``ceu_issue`` has 0 ps, ``ceu_opcoll``
+       10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_arbiter``
        21 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
-       50 ps.
+       50 ps. The worst path of ``ceu_issue`` runs from ``grant_slot``
+       through the map lookup of the grant into its entries, and the block
+       meets the slow corner with 260 ps after layout (``make
+       pnr-ceu_issue``).
        With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
        in its L1 write table, and ``ceu_lsu_l1`` meets it with an unstable
        margin (see the targets above). For ``ceu_g_top`` see the next row.
@@ -320,7 +358,10 @@ Weaknesses
        From the operand collector to the FPU pipe -308 ps and to the
        integer pipe -278 ps. From decode and the scoreboard to the deficit
        registers of the arbiters -284 ps (INT port), -192 ps (LSU),
-       -187 ps (FPU) and -167 ps (CTRL). From the load-store return unit to
+       -187 ps (FPU) and -167 ps (CTRL), before the scoreboard's ready was
+       registered. The paths into those registers now start at the
+       arbiters' grant registers (see "Paths over the period in the
+       synthesis of the tops"). From the load-store return unit to
        the register-bank address -184 ps, and from the integer and FPU
        writeback buffers to it -130 ps and -4 ps. From dispatch to the
        I-cache data address -65 ps. From ``rst_n`` to the L1 write table

@@ -114,7 +114,7 @@ it. The requirements' targets are in the second column.
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 54 rows: 48 killed, 6 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
-| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 5 of the 20 laid-out blocks pass (see below) | `make pnr` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 8 of the 20 laid-out blocks pass (see below) | `make pnr` |
 
 ## Synthesis and layout
 
@@ -141,11 +141,11 @@ The whole design is far past 40,000 cells, so `make pnr` lays it out unit by
 unit from one configuration (`syn/pnr/config.mk`) and one set of constraints
 (`syn/ceu.sdc`) on the stock OpenROAD flow. Every unit runs whole, except the
 load-store unit, which runs as its six parts (address generation, coalescer,
-L1, AXI master, SLM and return unit). Five blocks are still past 40,000
+L1, AXI master, SLM and return unit). Six blocks are still past 40,000
 cells after synthesis and run whole at full size, because their sizes are
 fixed by the design's defines: the L1 (161,361 cells), the operand collector
-(141,463), the SLM part (101,558) and the FPU of each variant (41,092 and
-56,842). No block runs at a reduced size.
+(141,463), the SLM part (101,558), the FPU of each variant (41,092 and
+56,842) and the message unit (45,113). No block runs at a reduced size.
 
 Every input and output port has a minimum and a maximum delay. A sender's
 maximum output delay and the receiver's maximum input delay add up to one
@@ -172,15 +172,15 @@ gate-sim`.
 | `ceu_wb` | 20,126 | 0 | 0 | -190 ps | 56 ps | -142 ps | 18 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
 | `ceu_fpu_g` | 41,092 | 0 | 0 | 68 ps | 63 ps | 773 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
 | `ceu_lsu_agu` | 16,799 | 0 | 0 | -227 ps | 34 ps | -161 ps | 7 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
-| `ceu_scoreboard` | 26,251 | 0 | 0 | -915 ps | 65 ps | -488 ps | 21 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
+| `ceu_scoreboard` | 21,263 | 0 | 0 | 454 ps | 60 ps | 953 ps | 24 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
 | `ceu_ipu` | 26,700 | 0 | 0 | -242 ps | 53 ps | -172 ps | 16 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
 | `ceu_lsu_coal` | 27,946 | 0 | 0 | -181 ps | 51 ps | -140 ps | 15 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
 | `ceu_ifetch` | 33,030 | 0 | 0 | -183 ps | 29 ps | -140 ps | 5 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
 | `ceu_dispatch` | 34,518 | 0 | 0 | -182 ps | 52 ps | -139 ps | 17 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
 | `ceu_lsu_axi` | 36,069 | 0 | 0 | -281 ps | 57 ps | -188 ps | 19 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
-| `ceu_msg` | 37,794 | 0 | 0 | -541 ps | 44 ps | -322 ps | 11 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
+| `ceu_msg` | 45,113 | 0 | 0 | 548 ps | 63 ps | 990 ps | 20 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
 | `ceu_fpu_c` | 56,842 | 0 | 0 | -224 ps | 58 ps | -162 ps | 17 ps | not finished | `make pnr-ceu_fpu_c`, `make equiv-ceu_fpu_c` |
-| `ceu_issue` | 8,789 | 0 | 0 | -531 ps | 62 ps | -310 ps | 23 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
+| `ceu_issue` | 10,227 | 0 | 0 | 260 ps | 54 ps | 855 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
 | `ceu_regfile` | 11,393 | stopped after global routing | not reached | -589 ps (estimate) | -514 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_regfile` |
 | `ceu_lsu_ret` | 37,403 | not counted | 271 | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
 | `ceu_lsu_l1` | 161,361 | stopped in detailed routing | 1,970 after six passes | -376 ps (estimate) | 20 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_lsu_l1` |
@@ -190,10 +190,9 @@ gate-sim`.
 | `ceu_g_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-g` |
 | `ceu_c_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-c` |
 
-`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb`,
-`ceu_fpu_g` and `ceu_scoreboard` were laid out before the second hold repair
-after the clock tree (`syn/pnr/post_cts.tcl`) was added, and met hold at both
-corners without it. Blocks
+`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb` and
+`ceu_fpu_g` were laid out before the second hold repair after the clock tree
+(`syn/pnr/post_cts.tcl`) was added, and met hold at both corners without it. Blocks
 that are not in the table (`ceu_opcoll`, `ceu_lsu_slm`) have not been laid
 out yet. The misses and
 their causes are in `doc/known_issues.rst`.
