@@ -257,9 +257,11 @@ marks the warp as collecting and, for the control port, as waiting for
 next head can be judged. ``rel_valid`` with a slot and an entry ID frees the
 entry, and a dependent is requested from the cycle after its release.
 ``ready`` is still high in the grant cycle itself and in the first
-cycle of a drain of the warp's context, so ``ceu_core`` removes a warp from
-every arbiter's ``req`` in the cycle in which it is granted (its ``pop``)
-and while its context is not enabled. The second term matters because a
+cycle of a drain of the warp's context. The arbiter that granted a warp
+ignores its request in the grant cycle (see below), and ``ceu_core``
+removes a warp from every arbiter's ``req`` while its context is not
+enabled and from the share rule's ``req`` in its grant cycle. The context
+term matters because a
 faulting instruction releases its entry in the cycle in which its fault is
 reported, one cycle before its context leaves ENABLED. A head that arrives
 in an empty instruction buffer is requested from the cycle after it arrives.
@@ -291,7 +293,9 @@ that it is served as soon as a warp is ready. A context with no live warp
 loses its deficit. Each grant is charged its reported pipe cycles, at least
 one: one cycle at the grant and the rest when the charge arrives. Within the
 context the ready warp that was granted least recently on this port wins. The
-grant pulses in the cycle after the decision on ``req`` and ``port_ready``.
+grant pulses in the cycle after the decision on ``req`` and ``port_ready``,
+and in that cycle the arbiter ignores the request of the warp it grants,
+from a register loaded with the one-hot pick of the decision.
 
 The LSU port is work-conserving like the others, and ``ceu_arbiter_share``
 removes a warp from ``req`` only by one of the holds below. Every other ready

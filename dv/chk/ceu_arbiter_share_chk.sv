@@ -279,7 +279,7 @@ endmodule
 bind ceu_core ceu_lsu_port_chk u_lsu_port_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .req        (port_req[`CEU_PORT_LSU*`CEU_WARPS+:`CEU_WARPS]),
+    .req        (port_req[`CEU_PORT_LSU*`CEU_WARPS+:`CEU_WARPS] & ~ibuf_pop),
     .hold       (lsu_hold),
     .port_ready (port_ready[`CEU_PORT_LSU]),
     .grant_valid(grant_valid[`CEU_PORT_LSU]),

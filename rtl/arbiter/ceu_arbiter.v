@@ -45,16 +45,23 @@ module ceu_arbiter #(
   reg        [WARPS*WARPS-1:0] older_reg;
   reg        [WARPS*WARPS-1:0] older_next;
 
+  // Drop the warp granted in this cycle, whose request is still registered
+  // in the scoreboard, with the one-hot of the decision that granted it
+  reg        [      WARPS-1:0] granted_reg;
+  wire       [      WARPS-1:0] open_req;
+
+  assign open_req = req & ~granted_reg;
+
   // Group the requests by context
-  reg        [       CTXS-1:0] ctx_req;
-  reg        [      WARPS-1:0] in_ctx         [0:CTXS-1];
-  reg signed [  DEFICIT_W-1:0] quantum        [0:CTXS-1];
-  reg        [            7:0] weight;
+  reg        [     CTXS-1:0] ctx_req;
+  reg        [    WARPS-1:0] in_ctx  [0:CTXS-1];
+  reg signed [DEFICIT_W-1:0] quantum [0:CTXS-1];
+  reg        [          7:0] weight;
 
   always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
       for (i = 0; i < WARPS; i = i + 1) begin
-        in_ctx[c][i] = req[i] && (warp_ctx[i*CTX_W+:CTX_W] == c[CTX_W-1:0]);
+        in_ctx[c][i] = open_req[i] && (warp_ctx[i*CTX_W+:CTX_W] == c[CTX_W-1:0]);
       end
       ctx_req[c] = |in_ctx[c];
       weight = (cfg_weight[8*c+:8] == 8'd0) ? 8'd1 : cfg_weight[8*c+:8];
@@ -188,6 +195,7 @@ module ceu_arbiter #(
         end
       end
       grant_valid <= 1'b0;
+      granted_reg <= {WARPS{1'b0}};
     end else begin
       for (c = 0; c < CTXS; c = c + 1) begin
         deficit_reg[c] <= deficit_next[c];
@@ -196,6 +204,7 @@ module ceu_arbiter #(
       mover_reg   <= mover_next;
       older_reg   <= older_next;
       grant_valid <= decide;
+      granted_reg <= decide ? pick_onehot[chosen] : {WARPS{1'b0}};
     end
   end
 

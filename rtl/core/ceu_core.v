@@ -541,15 +541,16 @@ module ceu_core #(
 
   // Requests per port
   // The scoreboard's ready is registered, so it is still high in the grant
-  // cycle of its warp and in the first cycle of a drain of its context. The
-  // pop and the context state mask it there. A fault releases the entry of
-  // its instruction in the cycle in which it is reported, so without the mask
-  // a dependent of the faulting instruction could issue.
+  // cycle of its warp and in the first cycle of a drain of its context. Each
+  // arbiter drops the warp it granted, and the context state masks the
+  // drain here. A fault releases the entry of its instruction in the cycle
+  // in which it is reported, so without the mask a dependent of the
+  // faulting instruction could issue.
   generate
     for (port = 0; port < `CEU_PORTS; port = port + 1) begin : g_req
       for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_slot
         assign port_req[port*WARPS+slot] =
-            sb_ready[slot] & ~ibuf_pop[slot] & warp_enabled[slot] & ~sample_held[slot] &
+            sb_ready[slot] & warp_enabled[slot] & ~sample_held[slot] &
             (head_info[slot*`CEU_INFO_W+:`CEU_PORT_W] == port);
       end
     end
@@ -633,7 +634,7 @@ module ceu_core #(
   ) u_share_lsu (
       .clk             (clk),
       .rst_n           (rst_n),
-      .req             (port_req[`CEU_PORT_LSU*WARPS+:WARPS]),
+      .req             (port_req[`CEU_PORT_LSU*WARPS+:WARPS] & ~ibuf_pop),
       .warp_ctx        (warp_ctx),
       .head_kind       (head_kind),
       .cfg_weight      (cfg_weight),
