@@ -171,15 +171,15 @@ module ceu_scoreboard_warp (
   wire ctrl_wait_next = granted_ctrl | (ctrl_wait_reg & ~ctrl_done);
   wire [MEM_CNT_W-1:0] mem_count_next = mem_count_reg + {{MEM_CNT_W - 1{1'b0}}, mem_inc} -
       {{MEM_CNT_W - 1{1'b0}}, mem_dec};
-  // A head without operands matches no entry, which is applied last because
-  // its fault bits arrive late.
+  // A head without operands matches no entry. The term is applied after the
+  // compare to keep it off the compare's select path.
   wire hazard_next = |(conflict & valid_next) & ~no_operands;
   wire full_next = &valid_next;
 
   // Decide ready and idle for the next cycle
   // The head and the context are those of this cycle. A grant in this cycle
   // sets a wait, so the head that follows it is judged once the wait ends,
-  // and the arbiter inputs mask the granted warp in its grant cycle.
+  // and the arbiter that granted the warp ignores it in its grant cycle.
   wire ready_next = head_valid & live & ~launch & ~hazard_next & (~writes | ~full_next) &
       ~collecting_next & ~ctrl_wait_next &
       (~fence | (mem_count_next == {MEM_CNT_W{1'b0}}));
