@@ -91,19 +91,20 @@ Targets not yet met or measured
        ``s_apb_prdata`` and the other ports gated by reset (-391 to
        -312 ps). Decode's ``head_instr_reg`` reached the deficit registers
        of the CTRL arbiter with -484 ps through the scoreboard's ready.
-       Since that ready is registered, the paths into the deficit registers
-       start at the arbiters' own grant registers and pass the pop mask of
-       ``ceu_core`` and, on the load-store port, the destination holds of
-       ``ceu_arbiter_share``. They still miss with ideal clocks: -266 ps
-       (LSU), -254 ps (CTRL) and -208 ps (FPU) in the run of ``make
-       synth-ceu_g_top`` with every change of the scheduling units, whose
-       worst slack was -526 ps, and -246, -169, -171 and -131 ps (INT) in
-       a run before the load-store port's promise moved into ``ceu_core``.
-       A grant mask registered in each arbiter, loaded with the one-hot
-       pick of its decision, would take the slot compare of the pop off
-       these paths. It was not made, because it changes the arbiter and
-       its proofs (``make formal-arbiter``, ``make formal-share``) would
-       have to run again. The layout estimate of ``ceu_c_top`` is set by ``rst_n``
+       Since that ready is registered and each arbiter drops its granted
+       warp by a register of its own, no path from decode or the scoreboard
+       misses, but paths into the deficit registers still miss with ideal
+       clocks. In the last run of ``make synth-ceu_g_top`` (worst slack
+       -488 ps, layout estimate 153 ps short on ``rst_n`` to
+       ``s_apb_prdata``), those of the INT, CTRL and FPU arbiters start at
+       dispatch's ``slot_ctx_reg`` and pass the context mask of
+       ``ceu_core`` and the arbiter's grouping by context (-179, -144 and
+       -84 ps). Those of the LSU arbiter start at its ``grant_slot`` and
+       pass the destination holds of ``ceu_arbiter_share``, whose credit
+       counts take a grant of the cycle before at once (-338 ps, and
+       -252 ps into ``older_reg``). Runs of the same design differ by up to
+       about 80 ps on these paths.
+       The layout estimate of ``ceu_c_top`` is set by ``rst_n``
        to ``s_apb_prdata`` (147 ps short), and its worst slack with ideal
        clocks is -667 ps (``make synth-ceu_c_top``), from the operand
        collector's ``u_feed_int`` to the integer lanes. Its next groups are
@@ -322,9 +323,10 @@ Weaknesses
        is requested one cycle later than the same check made in its own
        cycle would allow. ``benchmark`` gives 87.7% FPU and 97.7% integer
        busy with it. A warp's registered ready is also high in its grant
-       cycle and in the first cycle of a drain, and ``ceu_core`` masks it
-       there with the pop and the context state, so those terms sit between
-       the scoreboard and the arbiters.
+       cycle and in the first cycle of a drain. Its arbiter drops it in the
+       grant cycle by a register, and ``ceu_core`` masks it with the context
+       state, which puts a lookup of the context state between the
+       scoreboard and the arbiters.
    * - Load-store port promise formed in the core
      - The load-store issue stage's ``port_ready`` is formed in
        ``ceu_core`` from its held count, the collector's ``iss_ready`` and
@@ -339,12 +341,15 @@ Weaknesses
        large warps still launch one warp after another.
    * - Thin timing margins
      - By the synthesis estimate, ``ceu_issue`` has 0 ps, ``ceu_opcoll``
-       10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_arbiter``
-       21 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
+       10 ps, ``ceu_arbiter`` 10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi``
+       16 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
        50 ps. The worst path of ``ceu_issue`` runs from ``grant_slot``
        through the map lookup of the grant into its entries, and the block
        meets the slow corner with 260 ps after layout (``make
-       pnr-ceu_issue``).
+       pnr-ceu_issue``). With ideal clocks ``ceu_arbiter`` misses by 87 ps
+       from ``req`` to its deficit registers (``make synth-ceu_arbiter``;
+       93 ps before the registered grant mask), and it meets the slow
+       corner with 126 ps after layout.
        With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
        in its L1 write table, and ``ceu_lsu_l1`` meets it with an unstable
        margin (see the targets above). For ``ceu_g_top`` see the next row.
@@ -359,9 +364,9 @@ Weaknesses
        integer pipe -278 ps. From decode and the scoreboard to the deficit
        registers of the arbiters -284 ps (INT port), -192 ps (LSU),
        -187 ps (FPU) and -167 ps (CTRL), before the scoreboard's ready was
-       registered. The paths into those registers now start at the
-       arbiters' grant registers (see "Paths over the period in the
-       synthesis of the tops"). From the load-store return unit to
+       registered. The paths into those registers now start at dispatch's
+       context registers and at the load-store arbiter's grant (see "Paths
+       over the period in the synthesis of the tops"). From the load-store return unit to
        the register-bank address -184 ps, and from the integer and FPU
        writeback buffers to it -130 ps and -4 ps. From dispatch to the
        I-cache data address -65 ps. From ``rst_n`` to the L1 write table

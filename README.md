@@ -164,7 +164,7 @@ gate-sim`.
 
 | Block | Cells after synthesis | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_arbiter` | 2,680 | 0 | 0 | 161 ps | 36 ps | 806 ps | 20 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
+| `ceu_arbiter` | 2,926 | 0 | 0 | 126 ps | 37 ps | 785 ps | 21 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
 | `ceu_sfu` | 10,438 | 0 | 0 | 81 ps | 65 ps | 767 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
 | `ceu_decode` | 19,378 | 0 | 0 | 287 ps | 62 ps | 867 ps | 19 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
 | `ceu_simt` | 25,454 | 0 | 0 | 116 ps | 67 ps | 795 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
@@ -190,8 +190,8 @@ gate-sim`.
 | `ceu_g_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-g` |
 | `ceu_c_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-c` |
 
-`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb` and
-`ceu_fpu_g` were laid out before the second hold repair after the clock tree
+`ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb` and `ceu_fpu_g`
+were laid out before the second hold repair after the clock tree
 (`syn/pnr/post_cts.tcl`) was added, and met hold at both corners without it. Blocks
 that are not in the table (`ceu_opcoll`, `ceu_lsu_slm`) have not been laid
 out yet. The misses and
