@@ -237,11 +237,14 @@ Weaknesses
        behaviour, and ``mem-share-light`` is not affected because its light
        context never reaches half its quota and so never takes part.
    * - Load-store fairness margin
-     - ``drr-lsu`` passes with its worst 10,000-cycle window 4.19% off the
-       weight share, close to the 5% limit. It was 1.39% under the earlier
-       share hold and 3.70% with the new share rule before the L1 pipelining
-       was merged. A further change of the memory path's timing can push it
-       over the limit.
+     - ``drr-lsu`` passes with its worst 10,000-cycle window 3.58% off the
+       weight share. It was 1.39% under the earlier share hold, 3.70% with
+       the new share rule before the L1 pipelining was merged, and 4.19%
+       before the scoreboard's ready was registered. A registered promise
+       of the load-store issue stage moved it to 5.14% (see "Load-store
+       port promise formed in the core"), so a further change of the
+       memory path's or the issue path's timing can push it over the
+       limit.
    * - Global instructions behind a busy L1
      - A global instruction that the L1 cannot take (all miss entries in
        use, or the replay queue full) waits in the address unit, and SLM and
