@@ -25,12 +25,11 @@ Targets not yet met or measured
      - ``make pnr`` does not pass. The figures of each block are in the
        README (``make pnr-BLOCK``, ``make equiv-BLOCK``).
        ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt``,
-       ``ceu_fpu_g``, ``ceu_ipu``, ``ceu_fpu_lane`` and ``ceu_fpu_dp``
-       route with no violation, meet setup and hold at
-       both corners and are proved equal to their RTL. ``ceu_ctrl``,
-       ``ceu_issue``, ``ceu_wb``, ``ceu_lsu_agu``, ``ceu_scoreboard``,
-       ``ceu_lsu_coal``, ``ceu_ifetch``, ``ceu_dispatch``,
-       ``ceu_lsu_axi`` and ``ceu_msg`` route with no
+       ``ceu_fpu_g``, ``ceu_scoreboard``, ``ceu_issue`` and ``ceu_msg``
+       route with no violation, meet setup and hold at both corners and
+       are proved equal to their RTL. ``ceu_ctrl``, ``ceu_wb``,
+       ``ceu_lsu_agu``, ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``,
+       ``ceu_dispatch``, ``ceu_lsu_axi`` and ``ceu_fpu_c`` route with no
        violation but miss setup on paths from input to output ports (see
        "Paths from input to output ports"). ``ceu_lsu_ret`` leaves
        router violations (see its row). ``ceu_regfile`` and
@@ -45,9 +44,8 @@ Targets not yet met or measured
        from an input port to an output port has no time left and must be
        registered in the RTL. By the synthesis estimate (``make
        synth-BLOCK``), these units have such paths, worst first:
-       ``ceu_scoreboard`` ``head_instr`` to ``ready`` (775 ps short),
-       ``ceu_msg`` ``ctx_state`` to ``ret_bus`` (347 ps),
-       ``ceu_issue`` ``warp_map`` to ``iss_bus`` (347 ps), ``ceu_lsu_axi``
+       ``ceu_regfile``
+       ``wr_bank`` to ``wr_ready`` and ``rd_gnt`` (176 ps), ``ceu_lsu_axi``
        ``rd_cmd_tag`` to ``rd_cmd_ready`` (144 ps) and ``rst_n`` to
        ``m_axi_mem_rready`` (77 ps), ``ceu_opcoll`` ``fpu_buf_free`` to
        ``fpu_feed_tag`` and ``int_buf_free`` to ``int_alloc_valid`` (121 ps),
@@ -59,7 +57,14 @@ Targets not yet met or measured
        ``rf_wr_ready`` to ``ret_valid`` (47 ps), ``ceu_ifetch`` ``rst_n`` to
        ``m_axi_ifetch_rready`` (44 ps), ``ceu_dispatch`` ``rst_n`` to
        ``s_dispatch_tready`` (38 ps) and ``ceu_lsu_coal`` ``rst_n`` to
-       ``in_ready`` (35 ps). A ready or a response that is gated by
+       ``in_ready`` (35 ps). ``ceu_scoreboard``, ``ceu_issue`` and
+       ``ceu_msg`` have no such path, because their ready, issued word and
+       reports come from registers. They missed by 775 ps (``head_instr``
+       to ``ready``), 347 ps (``warp_map`` to ``iss_bus``, with
+       ``iss_ready`` to ``port_ready`` behind it) and 347 ps (``ctx_state``
+       to ``ret_bus``, with ``rf_wr_ready`` to ``ret_bus``, ``in_bus`` to
+       ``in_ready`` and ``rst_n`` to ``s_sampler_rsp_tready`` behind it)
+       before that change. A ready or a response that is gated by
        ``rst_n`` needs a registered reset term. The APB slave registers its
        response in the setup phase, so only its reset gating is left. Before
        that change ``ceu_ctrl`` missed by 427 ps, from ``s_apb_paddr`` to
@@ -74,32 +79,41 @@ Targets not yet met or measured
        ``in_ready`` from a register, so neither has such a path
        (``make synth-ceu_ipu``, ``make synth-ceu_fpu_c``).
    * - Paths over the period in the synthesis of the tops
-     - ``make synth`` misses the clock at both tops. The layout estimate of
-       ``ceu_g_top`` is set by ``rst_n`` to ``m_axi_ifetch_rready``
-       (179 ps short, ``make synth-ceu_g_top``) and that of ``ceu_c_top``
-       by ``rst_n`` to ``m_axi_mem_wvalid`` (142 ps short, ``make
-       synth-ceu_c_top``). With ideal clocks and unbuffered nets the worst
-       slack of ``ceu_g_top`` is -530 ps, inside SIMT control, and that of
-       ``ceu_c_top`` is -571 ps, inside the FP64 datapath. The next groups
-       are ``rst_n`` to the ports gated by reset (-425 ps and less in
-       ``ceu_g_top``, -395 ps and less in ``ceu_c_top``), the FPU stages
-       below, and decode and the scoreboard to the deficit registers of the
-       arbiters (-355 ps and -344 ps). Since the ALU pipes register their
-       inputs, no failing path of either top runs from another unit into a
-       pipe or out of one. Before, the operand collector's feed missed by
-       up to 667 ps into the integer lanes, 499 ps into the FPU lanes and
-       411 ps into the SFU, and the FPU lanes by 582 ps into
-       ``out_data_reg``. With ideal clocks the stages inside the FPU still
-       miss. In ``ceu_c_top`` the FP64 datapath's partial products miss by
-       571 ps and its add by 418 ps, and the FP32 lanes' multiplier by
-       410 ps and their add by 297 ps. In ``ceu_g_top`` the FP32 lanes
-       miss by 377 ps and 282 ps. The integer lanes miss by 48 ps in
-       ``ceu_c_top`` only. Synthesis builds these multipliers and adders as
-       ripple chains, and they are not restructured by hand. The blocks
-       that hold them meet the clock after layout (see the README). Before
-       the APB slave registered its response, the layout estimate of both
-       tops was set by ``s_apb_paddr`` to ``s_apb_pslverr`` (408 ps short
-       in ``ceu_g_top``, 419 ps in ``ceu_c_top``).
+     - ``make synth`` misses the clock at both tops. Since the APB slave
+       registers its response, the layout estimate of ``ceu_g_top`` is set
+       by ``rst_n`` to ``m_axi_mem_wvalid`` (159 ps short) and to
+       ``s_apb_prdata`` (156 ps), and its worst slack with ideal clocks and
+       unbuffered nets is -499 ps (``make synth-ceu_g_top``). Its worst
+       endpoints then fall in these groups: the operand collector's
+       ``u_feed_fpu.unit_reg`` to the FP32 ``partial_s2_reg`` of the FPU
+       lanes (-499 ps), paths inside the FPU lanes (-411 ps),
+       ``u_feed_int`` to the integer lanes (-401 ps), and ``rst_n`` to
+       ``s_apb_prdata`` and the other ports gated by reset (-391 to
+       -312 ps). Decode's ``head_instr_reg`` reached the deficit registers
+       of the CTRL arbiter with -484 ps through the scoreboard's ready.
+       Since that ready is registered and each arbiter drops its granted
+       warp by a register of its own, no path from decode or the scoreboard
+       misses, but paths into the deficit registers still miss with ideal
+       clocks. In the last run of ``make synth-ceu_g_top`` (worst slack
+       -488 ps, layout estimate 153 ps short on ``rst_n`` to
+       ``s_apb_prdata``), those of the INT, CTRL and FPU arbiters start at
+       dispatch's ``slot_ctx_reg`` and pass the context mask of
+       ``ceu_core`` and the arbiter's grouping by context (-179, -144 and
+       -84 ps). Those of the LSU arbiter start at its ``grant_slot`` and
+       pass the destination holds of ``ceu_arbiter_share``, whose credit
+       counts take a grant of the cycle before at once (-338 ps, and
+       -252 ps into ``older_reg``). Runs of the same design differ by up to
+       about 80 ps on these paths.
+       The layout estimate of ``ceu_c_top`` is set by ``rst_n``
+       to ``s_apb_prdata`` (147 ps short), and its worst slack with ideal
+       clocks is -667 ps (``make synth-ceu_c_top``), from the operand
+       collector's ``u_feed_int`` to the integer lanes. Its next groups are
+       the FPU lanes to ``out_data_reg`` (-582 ps), ``u_feed_int`` to the
+       SFU (-411 ps) and ``rst_n`` to ``s_apb_prdata`` and the other ports
+       gated by reset (-398 ps and less). Before the change, the layout
+       estimate of both tops was set by ``s_apb_paddr`` to
+       ``s_apb_pslverr`` (408 ps short in ``ceu_g_top``, 419 ps in
+       ``ceu_c_top``).
    * - Register file hold at its input ports
      - ``ceu_regfile`` misses hold. Its input ports drive the pins of 128
        macros through the write steering alone, and the clock tree to the
@@ -264,11 +278,13 @@ Weaknesses
        behaviour, and ``mem-share-light`` is not affected because its light
        context never reaches half its quota and so never takes part.
    * - Load-store fairness margin
-     - ``drr-lsu`` passes with its worst 10,000-cycle window 4.83% off the
-       weight share, close to the 5% limit. It was 1.39% under the earlier
-       share hold, 3.70% with the new share rule before the L1 pipelining
-       was merged, and 4.19% before the register file staged its writes. A
-       further change of the memory path's timing can push it over the
+     - ``drr-lsu`` passes with its worst 10,000-cycle window 3.58% off the
+       weight share. It was 1.39% under the earlier share hold, 3.70% with
+       the new share rule before the L1 pipelining was merged, and 4.19%
+       before the scoreboard's ready was registered. A registered promise
+       of the load-store issue stage moved it to 5.14% (see "Load-store
+       port promise formed in the core"), so a further change of the
+       memory path's or the issue path's timing can push it over the
        limit.
    * - Global instructions behind a busy L1
      - A global instruction that the L1 cannot take (all miss entries in
@@ -277,10 +293,10 @@ Weaknesses
        collectors. This is the memory path's own limit, which the share rule
        divides by weight, but it is not a destination hold.
    * - RTWRITE and sampler responses
-     - An RTWRITE can wait at the message unit's input, and so hold the
-       load-store collector output, while a sampler response is writing its
-       registers, because both retire on one port. The wait lasts as long as
-       those writes wait for a register bank.
+     - An RTWRITE can wait in the message unit's input stage, and so hold
+       the next message at the load-store collector output, while a sampler
+       response is writing its registers, because both retire on one port.
+       The wait lasts as long as those writes wait for a register bank.
    * - SLM credits
      - Issue counts an SLM credit back when the SLM's instruction stage
        leaves, which ``ceu_lsu`` tracks from the SLM's handshake. This
@@ -297,7 +313,8 @@ Weaknesses
        macros have no byte mask.
    * - Message unit throughput
      - The message unit takes at most one sampler response every 14 cycles
-       and holds one packet per stream. Issue grants a message only into an
+       and holds one packet per stream. Its input stage takes at most one
+       instruction every second cycle. Issue grants a message only into an
        empty packet buffer with no other message of its stream on the way,
        so by reasoning each stream takes at most one message per packet time
        plus the eight or so cycles from grant to the unit. This was not
@@ -344,16 +361,39 @@ Weaknesses
        The top-level ISA model, which also checks every control instruction,
        was written from the specification by a verifier who did not read
        the RTL.
+   * - Registered scoreboard ready
+     - ``ready`` of the scoreboard is judged from the head of the cycle
+       before, so an instruction that arrives in an empty instruction buffer
+       is requested one cycle later than the same check made in its own
+       cycle would allow. ``benchmark`` gives 87.7% FPU and 97.7% integer
+       busy with it. A warp's registered ready is also high in its grant
+       cycle and in the first cycle of a drain. Its arbiter drops it in the
+       grant cycle by a register, and ``ceu_core`` masks it with the context
+       state, which puts a lookup of the context state between the
+       scoreboard and the arbiters.
+   * - Load-store port promise formed in the core
+     - The load-store issue stage's ``port_ready`` is formed in
+       ``ceu_core`` from its held count, the collector's ``iss_ready`` and
+       the grant, because a registered promise moved ``drr-lsu`` to 5.14%
+       off the weight share (15 windows outside 5%). That makes a path
+       between units, from the operand collector through ``ceu_core`` into
+       the load-store arbiter, which only the timing of the tops covers.
    * - Dispatch places one warp at a time
      - Dispatch builds one warp at a time. Its zero fill now writes one
        register per bank and cycle, and a warp launches within the bound of
        the interface document (``launch-time``), but workgroups of many
        large warps still launch one warp after another.
    * - Thin timing margins
-     - By the synthesis estimate, ``ceu_opcoll`` has 33 ps, ``ceu_simt``
-       13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps, ``ceu_arbiter``
-       21 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
-       50 ps.
+     - By the synthesis estimate, ``ceu_issue`` has 0 ps, ``ceu_opcoll``
+       10 ps, ``ceu_arbiter`` 10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi``
+       16 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
+       50 ps. The worst path of ``ceu_issue`` runs from ``grant_slot``
+       through the map lookup of the grant into its entries, and the block
+       meets the slow corner with 260 ps after layout (``make
+       pnr-ceu_issue``). With ideal clocks ``ceu_arbiter`` misses by 87 ps
+       from ``req`` to its deficit registers (``make synth-ceu_arbiter``;
+       93 ps before the registered grant mask), and it meets the slow
+       corner with 126 ps after layout.
        With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
        in its L1 write table, and ``ceu_lsu_l1`` meets it with an unstable
        margin (see the targets above). For ``ceu_g_top`` see the next row.
@@ -377,7 +417,12 @@ Weaknesses
        From the operand collector to the FPU pipe -308 ps and to the
        integer pipe -278 ps. From decode and the scoreboard to the deficit
        registers of the arbiters -284 ps (INT port), -192 ps (LSU),
-       -187 ps (FPU) and -167 ps (CTRL). From dispatch to the
+       -187 ps (FPU) and -167 ps (CTRL), before the scoreboard's ready was
+       registered. The paths into those registers now start at dispatch's
+       context registers and at the load-store arbiter's grant (see "Paths
+       over the period in the synthesis of the tops"). From the load-store return unit to
+       the register-bank address -184 ps, and from the integer and FPU
+       writeback buffers to it -130 ps and -4 ps. From dispatch to the
        I-cache data address -65 ps. From ``rst_n`` to the L1 write table
        -161 ps and from ``s_apb_paddr`` to ``s_apb_pslverr`` -15 ps.
        The paths that end at the I-cache data RAM end in a net that

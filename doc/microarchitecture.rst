@@ -246,26 +246,41 @@ Scoreboard
 ----------
 
 ``ceu_scoreboard`` keeps eight pending-write entries per warp. An entry holds a
-destination register (one register, or a pair) or a predicate register. It
-drives ``ready`` for the head of each warp when all of these hold:
+destination register (one register, or a pair) or a predicate register.
+``ready`` and ``idle`` come from registers. At each edge the scoreboard
+applies the cycle's grants, releases, ``src_done``, ``ctrl_done`` and memory
+counts to its entries and waits, and sets ``ready`` for the next cycle when
+all of these hold:
 
-* the head is valid, the warp is live and its context is enabled;
+* the head of this cycle is valid, the warp is live and its context is
+  enabled in this cycle, and the warp is not launched in this cycle;
 * no source register, destination register or predicate that the head reads
-  or writes matches a pending entry;
-* the head writes nothing, or an entry is free;
+  or writes matches an entry that is still pending after the edge;
+* the head writes nothing, or an entry is free after the edge;
 * the warp's previous instruction has latched its sources (``src_done``);
 * no control instruction of the warp is outstanding (``ctrl_done``);
-* for FENCE, the warp's memory counters are zero;
-* the warp was not granted in this cycle.
+* for FENCE, the warp's memory counters are zero after the edge.
 
 A grant allocates the entry ``free_id[slot]`` for the head's destination and
 marks the warp as collecting and, for the control port, as waiting for
-``ctrl_done``. ``rel_valid`` with a slot and an entry ID frees the entry.
+``ctrl_done``, so ``ready`` is low from the cycle after a grant until the
+next head can be judged. ``rel_valid`` with a slot and an entry ID frees the
+entry, and a dependent is requested from the cycle after its release.
+``ready`` is still high in the grant cycle itself and in the first
+cycle of a drain of the warp's context. The arbiter that granted a warp
+ignores its request in the grant cycle (see below), and ``ceu_core``
+removes a warp from every arbiter's ``req`` while its context is not
+enabled and from the share rule's ``req`` in its grant cycle. The context
+term matters because a
+faulting instruction releases its entry in the cycle in which its fault is
+reported, one cycle before its context leaves ENABLED. A head that arrives
+in an empty instruction buffer is requested from the cycle after it arrives.
+
 ``idle`` is high for a slot with no pending entry, no collecting instruction,
-no outstanding control instruction, no memory operation and no grant in this
-cycle. A grant answers the request of the cycle before, so it can arrive just
-after the warp's context began to drain, and the warp must not be freed
-under it.
+no outstanding control instruction and no memory operation, and with
+``ready`` low in this cycle and in the cycle before. A grant answers the
+request of the cycle before, so it can arrive just after the warp's context
+began to drain, and the warp must not be freed under it.
 
 Arbiter
 -------
@@ -288,7 +303,9 @@ that it is served as soon as a warp is ready. A context with no live warp
 loses its deficit. Each grant is charged its reported pipe cycles, at least
 one: one cycle at the grant and the rest when the charge arrives. Within the
 context the ready warp that was granted least recently on this port wins. The
-grant pulses in the cycle after the decision on ``req`` and ``port_ready``.
+grant pulses in the cycle after the decision on ``req`` and ``port_ready``,
+and in that cycle the arbiter ignores the request of the warp it grants,
+from a register loaded with the one-hot pick of the decision.
 
 The LSU port is work-conserving like the others, and ``ceu_arbiter_share``
 removes a warp from ``req`` only by one of the holds below. Every other ready
@@ -410,9 +427,24 @@ fault, retires with ``CEU_RET_FAULT`` set and releases its scoreboard entry.
 An instruction with an empty execution mask retires at issue and releases its
 entry. Either of these also pulses ``src_done``. Any other instruction is
 passed to the operand collector on ``iss_valid``/``iss_ready`` as a
-``CEU_ISS_*`` word. The arbiter registers its grant, so ``port_ready`` high in
-a cycle promises that the issue stage can take a grant in the next cycle. A
-register-bounds fault reports the first failing register number in ``ADDR``.
+``CEU_ISS_*`` word. A register-bounds fault reports the first failing
+register number in ``ADDR``.
+
+The issue stage translates the registers of a grant into banks and rows in
+the grant cycle, from the warp's map, and holds up to three granted
+instructions in order. The map of a warp is written before it is launched
+and does not change while it is live. The arbiter registers its grant, so
+``port_ready`` high in a cycle promises that the issue stage can take a
+grant in the next cycle. On the FPU and integer ports ``port_ready`` comes
+from a register and is high while at most one instruction is held, so a
+collector that takes one instruction per cycle lets the port grant in every
+cycle. The load-store port's ``port_ready`` is formed in ``ceu_core`` from
+the stage's ``held_count``, the instruction leaving the stage in this cycle
+(taken by the collector or retired at issue) and the grant of this cycle,
+and is high while at most one instruction would stay held. The load-store
+collectors take about one instruction every second cycle, so the port's
+grants follow each take, and a promise one cycle late moved the context
+shares of ``drr-lsu`` past the 5% limit.
 
 SIMT control
 ------------
@@ -759,8 +791,16 @@ Message path
 ------------
 
 ``ceu_msg`` takes collected SAMPLE and RTWRITE instructions from the LSU
-collectors. It pulses ``src_done`` (``CEU_SD_MSG``) when it has latched the
-sources. SAMPLE writes its response through the message writer
+collectors into an input stage of one instruction, so ``in_ready`` is high
+while the stage is empty. From the stage an instruction moves on to its
+stream as described below, and the unit pulses ``src_done`` (``CEU_SD_MSG``)
+in the cycle after that move. Every report of the unit (``src_done``,
+retirements, releases, faults and ``error_pulse``) is registered and follows
+its event by one cycle. ``ctx_busy`` covers the staged instruction and a
+registered retirement. The unit takes the block's ``rst_n`` and registers it
+itself, so ``s_sampler_rsp_tready`` and the valids of the request and
+render-target streams are low while that register is low.
+SAMPLE writes its response through the message writer
 (``CEU_RFW_MSG``) and reports each write on ``CEU_RET_MSG`` like the LSU,
 releasing its scoreboard entry (``CEU_REL_MSG``) with the last write.
 The whole write request comes from registers, because the tag lookup and
@@ -773,5 +813,6 @@ report on ``CEU_FSRC_MSG`` with ``CEU_FAULT_MSG``. ``sample_room`` and
 ``rt_room`` are high while the SAMPLE and render-target packet buffers are
 empty, and issue grants a message only into an empty buffer with no other
 message of its stream in flight, so a stalled stream never holds a
-load-store collector. An RTWRITE can still wait at the unit's input while a
-sampler response is writing its registers, because both retire on one port.
+load-store collector. An RTWRITE can still wait in the input stage while a
+sampler response is writing its registers, because both retire on one port,
+and the next message then waits at the collector.

@@ -536,12 +536,28 @@ module ceu_core #(
     end
   endgenerate
 
+  // Find the warps of enabled contexts
+  wire [WARPS-1:0] warp_enabled;
+
+  generate
+    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_enabled
+      wire [`CEU_CTX_W-1:0] ctx = warp_ctx[slot*`CEU_CTX_W+:`CEU_CTX_W];
+      assign warp_enabled[slot] = warp_valid[slot] & (ctx_state[ctx*2+:2] == `CEU_CTX_ENABLED);
+    end
+  endgenerate
+
   // Requests per port
+  // The scoreboard's ready is registered, so it is still high in the grant
+  // cycle of its warp and in the first cycle of a drain of its context. Each
+  // arbiter drops the warp it granted, and the context state masks the
+  // drain here. A fault releases the entry of its instruction in the cycle
+  // in which it is reported, so without the mask a dependent of the
+  // faulting instruction could issue.
   generate
     for (port = 0; port < `CEU_PORTS; port = port + 1) begin : g_req
       for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_slot
         assign port_req[port*WARPS+slot] =
-            sb_ready[slot] & ~sample_held[slot] &
+            sb_ready[slot] & warp_enabled[slot] & ~sample_held[slot] &
             (head_info[slot*`CEU_INFO_W+:`CEU_PORT_W] == port);
       end
     end
@@ -625,7 +641,7 @@ module ceu_core #(
   ) u_share_lsu (
       .clk             (clk),
       .rst_n           (rst_n_reg),
-      .req             (port_req[`CEU_PORT_LSU*WARPS+:WARPS]),
+      .req             (port_req[`CEU_PORT_LSU*WARPS+:WARPS] & ~ibuf_pop),
       .warp_ctx        (warp_ctx),
       .head_kind       (head_kind),
       .cfg_weight      (cfg_weight),
@@ -686,7 +702,29 @@ module ceu_core #(
   assign charge_cycles[`CEU_PORT_CTRL*5+:5] = 5'd1;
   assign port_ready[`CEU_PORT_CTRL] = 1'b1;
 
+  // Let the load-store port grant while at most one instruction stays held
+  // at its issue stage after this cycle. The issue stage's own registered
+  // promise lags a collector's free by a cycle, which moved the load-store
+  // shares of the memory-bound weights test past their limit, so this port
+  // follows the collector in the same cycle.
+  wire [1:0] lsu_held_count;
+  // The stage's own registered promise is left unread on this port
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lsu_issue_promise;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire lsu_issue_leave = ret_valid[`CEU_RET_LSU_ISS] | (lsu_iss_valid & lsu_iss_ready);
+  wire [1:0] lsu_held_after = lsu_held_count - {1'b0, lsu_issue_leave} +
+      {1'b0, grant_valid[`CEU_PORT_LSU]};
+
+  assign port_ready[`CEU_PORT_LSU] = lsu_held_after <= 2'd1;
+
   // Issue stages
+  // Only the load-store port reads the held count of its stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] fpu_held_count;
+  wire [1:0] int_held_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ceu_issue #(
       .PORT(`CEU_PORT_FPU)
   ) u_issue_fpu (
@@ -695,6 +733,7 @@ module ceu_core #(
       .grant_valid    (grant_valid[`CEU_PORT_FPU]),
       .grant_slot     (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_FPU]),
+      .held_count     (fpu_held_count),
       .head_instr     (head_instr),
       .head_pc        (head_pc),
       .head_info      (head_info),
@@ -730,6 +769,7 @@ module ceu_core #(
       .grant_valid    (grant_valid[`CEU_PORT_INT]),
       .grant_slot     (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_INT]),
+      .held_count     (int_held_count),
       .head_instr     (head_instr),
       .head_pc        (head_pc),
       .head_info      (head_info),
@@ -764,7 +804,8 @@ module ceu_core #(
       .rst_n          (rst_n_reg),
       .grant_valid    (grant_valid[`CEU_PORT_LSU]),
       .grant_slot     (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .port_ready     (port_ready[`CEU_PORT_LSU]),
+      .port_ready     (lsu_issue_promise),
+      .held_count     (lsu_held_count),
       .head_instr     (head_instr),
       .head_pc        (head_pc),
       .head_info      (head_info),
