@@ -49,15 +49,15 @@ Properties
        one. The recorded-owner invariant fails at step 3.
      - ``a_one_entry_per_region``
    * - Every instruction-table entry retires once per allocation, only
-       after the piece that covers its last channel, and within eight cycles
+       after the piece that covers its last channel, and within six cycles
        with the register file ready after that piece was taken. No channel
        is written twice to either register of a pair, and an entry that
        retires without a fault has written every channel of its execution
        mask.
      - ``ceu_lsu_ret``, full size (128 entries), one entry followed
      - k-induction, depth 3
-     - Every piece that reaches stage 2 frees its entry, not only the last.
-       The entry retires early at step 4.
+     - Every piece that is reported frees its entry, not only the last.
+       The entry retires early at step 5.
      - ``a_retire_one``, ``a_retire_complete``, ``a_retire_bound``,
        ``a_write_once``, ``a_retire_written``
    * - At most one write runs per context and line, and a write runs only
@@ -130,11 +130,11 @@ assertions in the bound checker.
        a line is added only to the matching entry.
      - ``a_alloc_on_miss``, ``a_add_on_match``
    * - return unit
-     - The address unit allocates the entry the table offers. Pieces of an
+     - The address unit allocates only a free entry. Pieces of an
        entry come only while it is allocated, name only channels of its
        execution mask that no earlier piece named, and stop after the piece
        that completes it.
-     - ``a_alloc_offered``, ``a_piece_live``, ``a_piece_pending``,
+     - ``a_alloc_free``, ``a_alloc_offered``, ``a_piece_live``, ``a_piece_pending``,
        ``a_piece_after_last``
    * - write table
      - Only a free entry is reserved. The lookup stage decides only a

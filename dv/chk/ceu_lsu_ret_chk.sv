@@ -131,7 +131,7 @@ module ceu_lsu_ret_chk (
         if ((pending_of[piece_itab] & ~piece_mask) == '0) complete_of[piece_itab] <= 1'b1;
       end
       if (ret_write && ret_matches == 1)
-        written_of[ret_entry] <= written_of[ret_entry] | rf_wr_mask;
+        written_of[ret_entry] <= written_of[ret_entry] | ret_bus[`CEU_RET_WMASK];
       for (int ctx = 0; ctx < CTXS; ctx++) begin
         if (s1_advance && s1_err && ctx_of[s1_itab] == 2'(ctx)) err_seen[ctx] <= 1'b1;
         else if (ctx_state[2*ctx+:2] inside {`CEU_CTX_HALTED, `CEU_CTX_DISABLED})
@@ -144,12 +144,21 @@ module ceu_lsu_ret_chk (
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) itab_alloc_valid |-> !busy[itab_alloc_id]);
 
+  // The address unit takes the entry offered in the cycle before
+  logic offered;
+  logic [`CEU_ITAB_W-1:0] offered_id;
+
+  always_ff @(posedge clk) begin
+    offered <= rst_n && itab_free;
+    offered_id <= itab_free_id;
+  end
+
   a_alloc_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      itab_alloc_valid |-> itab_free && itab_alloc_id == itab_free_id);
+      itab_alloc_valid |-> offered && itab_alloc_id == offered_id);
 
   a_free_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) itab_free == (rst_n && busy != '1));
+  assert property (@(posedge clk) disable iff (!rst_n) itab_free == (busy != '1));
 
   a_free_id :
   assert property (@(posedge clk) disable iff (!rst_n) itab_free |-> !busy[itab_free_id]);
@@ -188,14 +197,14 @@ module ceu_lsu_ret_chk (
   // has written every channel of its execution mask
   a_write_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ret_write |-> (rf_wr_mask & written_of[ret_entry]) == '0);
+      ret_write |-> (ret_bus[`CEU_RET_WMASK] & written_of[ret_entry]) == '0);
 
   a_retire_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       ret_done && dst_of[ret_entry] && !ret_bus[`CEU_RET_FAULT] |->
-      (written_of[ret_entry] | (ret_write ? rf_wr_mask : '0)) == exec_of[ret_entry]);
+      (written_of[ret_entry] | (ret_write ? ret_bus[`CEU_RET_WMASK] : '0)) == exec_of[ret_entry]);
 
-  // An entry retires within eight cycles with the register file ready,
+  // An entry retires within six cycles with the register file ready,
   // counted from the cycle after its last piece was taken
   logic [3:0] ready_wait_of[ENTRIES];
   logic retire_late;
@@ -211,7 +220,7 @@ module ceu_lsu_ret_chk (
   always_comb begin
     retire_late = 1'b0;
     for (int entry = 0; entry < ENTRIES; entry++)
-    if (ready_wait_of[entry] > 4'd8) retire_late = 1'b1;
+    if (ready_wait_of[entry] > 4'd6) retire_late = 1'b1;
   end
 
   a_retire_bound :
@@ -225,25 +234,41 @@ module ceu_lsu_ret_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rel_valid |-> ret_done && rel_slot == ret_bus[`CEU_RET_SLOT]);
 
-  // Writes: each one reported, inside the execution mask, to the entry's registers
+  // Writes: each one reported in the next cycle, inside the execution mask,
+  // to the entry's registers
+  logic wrote_last;
+  logic wrote_low;
+  logic [`CEU_CHANNELS-1:0] wrote_mask;
+  logic [`CEU_PHYS_W-1:0] wrote_target;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wrote_last <= 1'b0;
+      wrote_low  <= 1'b0;
+    end else begin
+      wrote_last <= rf_wr_valid && rf_wr_ready && last_write;
+      wrote_low  <= rf_wr_valid && rf_wr_ready && !last_write;
+    end
+    wrote_mask   <= rf_wr_mask;
+    wrote_target <= {rf_wr_bank, rf_wr_row};
+  end
+
   a_write_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rf_wr_valid && rf_wr_ready && last_write) == ret_write);
+  assert property (@(posedge clk) disable iff (!rst_n) wrote_last == ret_write);
 
   // The low write of a pair is reported with the high one
   a_pair_low_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rf_wr_valid && rf_wr_ready && !last_write |-> !ret_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) wrote_low |-> !ret_valid);
 
   a_write_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ret_write |-> rf_wr_mask != '0 && rf_wr_mask == ret_bus[`CEU_RET_WMASK] &&
-                    (rf_wr_mask & ~exec_of[ret_entry]) == '0);
+      ret_write |-> wrote_mask != '0 && wrote_mask == ret_bus[`CEU_RET_WMASK] &&
+                    (wrote_mask & ~exec_of[ret_entry]) == '0);
 
   a_write_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ret_write |-> {rf_wr_bank, rf_wr_row} == pa_of[ret_entry] ||
-                    (pair_of[ret_entry] && {rf_wr_bank, rf_wr_row} == pb_of[ret_entry]));
+      ret_write |-> wrote_target == pa_of[ret_entry] ||
+                    (pair_of[ret_entry] && wrote_target == pb_of[ret_entry]));
 
   // A hold starts only in a cycle out of reset. After a reset of one cycle
   // the attempt begun in the reset cycle is not disabled, and it would see

@@ -5,6 +5,7 @@
 module ceu_lsu_ret_formal (
     input logic                       clk,
     input logic                       itab_alloc_valid,
+    input logic [    `CEU_ITAB_W-1:0] itab_alloc_id,
     input logic [     `CEU_ISS_W-1:0] itab_alloc_bus,
     input logic [`CEU_CONTEXTS*2-1:0] ctx_state,
     input logic                       l1_piece_valid,
@@ -51,7 +52,7 @@ module ceu_lsu_ret_formal (
       .itab_free       (itab_free),
       .itab_free_id    (itab_free_id),
       .itab_alloc_valid(itab_alloc_valid),
-      .itab_alloc_id   (itab_free_id),
+      .itab_alloc_id   (itab_alloc_id),
       .itab_alloc_bus  (itab_alloc_bus),
       .ctx_state       (ctx_state),
       .l1_piece_valid  (l1_piece_valid),
@@ -81,8 +82,9 @@ module ceu_lsu_ret_formal (
       .ctx_busy        (ctx_busy)
   );
 
-  // Allocate the free entry the table offers, as the address unit does
-  always_comb assume (!itab_alloc_valid || itab_free);
+  // Allocate any free entry. The address unit takes the entry the table
+  // offered in the cycle before, which is still free.
+  always_comb assume (!itab_alloc_valid || !dut.busy_reg[itab_alloc_id]);
 
   // One entry, chosen freely and then fixed, is followed
   logic [ItabW-1:0] track;
@@ -118,10 +120,10 @@ module ceu_lsu_ret_formal (
   logic [Channels-1:0] written_hi;
   logic [Channels-1:0] reported;
 
-  wire                 alloc_here = itab_alloc_valid && itab_free_id == track;
+  wire                 alloc_here = itab_alloc_valid && itab_alloc_id == track;
   wire                 take_here = piece_take && piece_itab == track;
   wire                 complete = live && any_piece && sent == exec;
-  wire                 retire_here = dut.retire && dut.s2_itab_reg == track;
+  wire                 retire_here = dut.retire && dut.report_itab_reg == track;
   wire                 write_here = rf_wr_valid && rf_wr_ready && dut.s2_itab_reg == track;
   wire                 report_here = write_here && dut.last_write;
 
@@ -160,21 +162,20 @@ module ceu_lsu_ret_formal (
   end
 
   // Pieces of the followed entry inside the unit
-  wire [ItabW-1:0] skid_itab = dut.skid_piece_reg[6:0];
-  wire [Channels-1:0] skid_mask = dut.skid_piece_reg[22:7];
   wire [ItabW-1:0] s1_itab = dut.s1_piece_reg[6:0];
   wire [Channels-1:0] s1_mask = dut.s1_piece_reg[22:7];
-  wire skid_here = dut.skid_valid_reg && skid_itab == track;
   wire s1_here = dut.s1_valid_reg && s1_itab == track;
   wire s2_here = dut.s2_valid_reg && dut.s2_itab_reg == track;
-  wire [Channels-1:0] in_unit = (skid_here ? skid_mask : '0) | (s1_here ? s1_mask : '0);
+  wire report_final_here = dut.report_valid_reg && dut.report_final_reg &&
+      dut.report_itab_reg == track;
+  wire [Channels-1:0] in_unit = s1_here ? s1_mask : '0;
   wire [Channels-1:0] pending = dut.pending_reg[track];
 
   // Properties: retirement only once and only after the last piece, no
   // channel written twice, and every channel written when nothing failed
   always_comb begin
     if (rst_n) begin
-      if (retire_here) assert (live && complete && !skid_here && !s1_here);
+      if (retire_here) assert (live && complete && !s1_here);
       if (write_here && !dut.s2_second_reg) assert ((rf_wr_mask & written_lo) == '0);
       if (write_here && dut.s2_second_reg) assert ((rf_wr_mask & written_hi) == '0);
       if (retire_here && dst_wr && !ret_bus[`CEU_RET_FAULT])
@@ -183,7 +184,8 @@ module ceu_lsu_ret_formal (
   end
 
   // Count the cycles with the register file ready, from the cycle after the
-  // last piece of the followed entry was taken until it retires
+  // last piece of the followed entry was taken until it retires from the
+  // report register
   logic [3:0] ready_wait;
 
   always_ff @(posedge clk) begin
@@ -193,27 +195,28 @@ module ceu_lsu_ret_formal (
 
   // Work left before the followed entry retires, in cycles with the register
   // file ready. Its last piece is the youngest of its pieces in the unit, and
-  // it needs its moves to stage 2, two writes for a piece ahead of it in
-  // stage 1, the writes left in stage 2, and two writes of its own.
+  // it needs its move to stage 2, the writes left in stage 2, two writes of
+  // its own, and the move to the report register.
   wire [1:0] s2_writes_left = (dut.s2_valid_reg && dut.s2_write_reg) ?
       ((dut.s2_pair && !dut.s2_second_reg) ? 2'd2 : 2'd1) : 2'd0;
-  wire [3:0] work_left = skid_here ? 4'd4 + (dut.s1_valid_reg ? 4'd2 : 4'd0) + 4'(s2_writes_left) :
-      s1_here ? 4'd3 + 4'(s2_writes_left) : 4'(s2_writes_left);
+  wire [3:0] work_left = s1_here ? 4'd4 + 4'(s2_writes_left) :
+      s2_here ? 4'd1 + 4'(s2_writes_left) : 4'd0;
 
-  // The entry retires within eight such cycles
-  always_comb if (rst_n) assert (ready_wait <= 4'd8);
+  // The entry retires within six such cycles
+  always_comb if (rst_n) assert (ready_wait <= 4'd6);
 
   // Invariants that make the properties inductive
   always_comb begin
     if (rst_n) begin
       assert (dut.busy_reg[track] == live);
-      assert (!(skid_here || s1_here || s2_here) || live);
+      assert (!(s1_here || s2_here) || live);
       assert (!live || pending == ((exec & ~sent) | in_unit));
-      assert (!(skid_here && s1_here) || (skid_mask & s1_mask) == '0);
       assert ((in_unit & ~sent) == '0);
       assert (!live || ((written_lo | written_hi | reported) & ~(exec & ~pending)) == '0);
-      assert (!complete || skid_here || s1_here || (s2_here && dut.s2_final_reg));
-      assert (!(s2_here && dut.s2_final_reg) || (complete && !skid_here && !s1_here));
+      assert (!complete || s1_here || (s2_here && dut.s2_final_reg) || report_final_here);
+      assert (!report_final_here || (complete && !s1_here && !s2_here));
+      assert (!report_final_here || dut.report_fault_reg == dut.err_reg[track]);
+      assert (!(s2_here && dut.s2_final_reg) || (complete && !s1_here));
       assert (!(s2_here && dut.s2_write_reg) || (dut.s2_mask_reg & ~(exec & ~pending)) == '0);
       assert (!(s2_here && dut.s2_write_reg && !dut.s2_second_reg) ||
               (dut.s2_mask_reg & (written_lo | written_hi | reported)) == '0);
@@ -223,18 +226,17 @@ module ceu_lsu_ret_formal (
       assert (!live || (written_hi & ~written_lo) == '0);
       assert (!live || (sent & ~exec) == '0);
       assert (!(dut.s2_valid_reg && dut.s2_write_reg) || dut.s2_mask_reg != '0);
-      assert (any_piece || (sent == '0 && !skid_here && !s1_here && !s2_here));
-      assert (!(complete && skid_here) || skid_mask != '0 || (exec == '0 && !s1_here && !s2_here));
-      assert (!(complete && s1_here && !skid_here) || s1_mask != '0 || (exec == '0 && !s2_here));
+      assert (any_piece || (sent == '0 && !s1_here && !s2_here));
+      assert (!(complete && s1_here) || s1_mask != '0 || (exec == '0 && !s2_here));
       assert (!live || dut.u_table.g_flops.mem[track][dut.T_DST_WR] == dst_wr);
       assert (!s1_here || dut.entry_dst_wr == dst_wr);
-      assert (!s2_here || dut.s2_dst_wr == dst_wr);
+      assert (!s2_here || dut.s2_entry_reg[dut.T_DST_WR] == dst_wr);
       assert (!(s2_here && dut.s2_final_reg) || dut.s2_fault_reg == dut.err_reg[track]);
       assert (!live || !dst_wr || dut.err_reg[track] ||
               (exec & ~pending) == (reported | ((s2_here && dut.s2_write_reg) ? dut.s2_mask_reg : '0)));
       assert (!dut.s2_second_reg || (dut.s2_valid_reg && dut.s2_write_reg && dut.s2_pair));
       assert (!(s2_here && dut.s2_second_reg) || (dut.s2_mask_reg & ~written_lo) == '0);
-      assert (!complete || 5'(ready_wait) + 5'(work_left) <= 5'd8);
+      assert (!complete || 5'(ready_wait) + 5'(work_left) <= 5'd6);
     end
   end
 

@@ -1,2 +1,2 @@
-# Free an entry on every piece that reaches stage 2, not only the last
-s/assign retire = ret_valid \& ~part;/assign retire = ret_valid;/
+# Free an entry on every piece that is reported, not only the last
+s/assign retire = report_valid_reg \& ~part;/assign retire = report_valid_reg;/

@@ -56,7 +56,7 @@ module ceu_lsu_ret (
   localparam GROUP_W = 4;
   localparam MEMBER_W = 3;
 
-  // Piece fields kept in the skid and stage 1 registers
+  // Piece fields kept in the stage 1 register
   localparam P_ITAB = 0;
   localparam P_MASK = P_ITAB + ITAB_W;
   localparam P_RAW = P_MASK + CHANNELS;
@@ -85,51 +85,55 @@ module ceu_lsu_ret (
   localparam TABLE_W = T_PB + PHYS_W;
 
   // Entry state
-  reg     [     ENTRIES-1:0] busy_reg;
-  reg     [    CHANNELS-1:0] pending_reg  [0:ENTRIES-1];
-  reg     [     ENTRIES-1:0] err_reg;
-  reg     [`CEU_FAULT_W-1:0] code_reg     [0:ENTRIES-1];
-  reg     [     COUNT_W-1:0] ctx_count_reg[   0:CTXS-1];
-  reg     [        CTXS-1:0] ctx_drop_reg;
+  reg     [        ENTRIES-1:0] busy_reg;
+  reg     [       CHANNELS-1:0] pending_reg  [0:ENTRIES-1];
+  reg     [        ENTRIES-1:0] err_reg;
+  reg     [   `CEU_FAULT_W-1:0] code_reg     [0:ENTRIES-1];
+  reg     [        COUNT_W-1:0] ctx_count_reg[   0:CTXS-1];
+  reg     [           CTXS-1:0] ctx_drop_reg;
 
-  // Pick the lowest free entry, eight entries per group
-  reg     [      GROUPS-1:0] group_free;
-  reg     [     GROUP_W-1:0] group_pick;
-  reg     [    MEMBER_W-1:0] member_pick;
-  reg     [       GROUP-1:0] group_busy;
-  integer                    group;
-  integer                    member;
+  // Pick the lowest free entry, eight entries per group. Every group picks
+  // its own member beside the group pick, and the first free group selects
+  // one of them, to keep the two picks off one chain.
+  reg     [         GROUPS-1:0] group_free;
+  reg     [         GROUPS-1:0] group_first;
+  reg     [GROUPS*MEMBER_W-1:0] member_of;
+  reg     [         GROUPS-1:0] group_seen;
+  integer                       group;
+  integer                       member;
 
   always @* begin
     for (group = 0; group < GROUPS; group = group + 1) begin
       group_free[group] = ~&busy_reg[GROUP*group+:GROUP];
-    end
-    group_pick = {GROUP_W{1'b0}};
-    for (group = GROUPS - 1; group >= 0; group = group - 1) begin
-      if (group_free[group]) begin
-        group_pick = group[GROUP_W-1:0];
+      member_of[MEMBER_W*group+:MEMBER_W] = {MEMBER_W{1'b0}};
+      for (member = GROUP - 1; member >= 0; member = member - 1) begin
+        if (!busy_reg[GROUP*group+member]) begin
+          member_of[MEMBER_W*group+:MEMBER_W] = member[MEMBER_W-1:0];
+        end
       end
     end
-    group_busy  = busy_reg[GROUP*group_pick+:GROUP];
-    member_pick = {MEMBER_W{1'b0}};
-    for (member = GROUP - 1; member >= 0; member = member - 1) begin
-      if (!group_busy[member]) begin
-        member_pick = member[MEMBER_W-1:0];
-      end
+    group_seen[0] = 1'b0;
+    for (group = 1; group < GROUPS; group = group + 1) begin
+      group_seen[group] = group_seen[group-1] | group_free[group-1];
     end
-    itab_free_id = {group_pick, member_pick};
+    group_first  = group_free & ~group_seen;
+    itab_free_id = {ITAB_W{1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      itab_free_id = itab_free_id | ({ITAB_W{group_first[group]}} &
+          {group[GROUP_W-1:0], member_of[MEMBER_W*group+:MEMBER_W]});
+    end
   end
 
-  assign itab_free = rst_n & ~&busy_reg;
+  assign itab_free = ~&busy_reg;
 
   // Stage 0: take one piece from the source granted last cycle. Valids hold
-  // until taken, so the grant is decided a cycle ahead and the ready outputs
-  // depend on flops only. The skid register catches a piece that stage 1
-  // cannot take.
-  reg           skid_valid_reg;
+  // until taken, so the grant is decided a cycle ahead. A piece is taken
+  // while stage 1 or stage 2 is empty, because stage 1 then moves on in the
+  // same cycle, so the ready outputs depend on flops only.
   reg           s1_valid_reg;
+  reg           s2_valid_reg;
   wire          s1_advance;
-  wire          s0_take = rst_n & ~skid_valid_reg;
+  wire          s0_take = ~s1_valid_reg | ~s2_valid_reg;
   wire    [3:0] source_valid = {1'b0, drop_piece_valid, slm_piece_valid, l1_piece_valid};
   reg     [1:0] grant_reg;
   reg     [1:0] grant_next;
@@ -185,35 +189,22 @@ module ceu_lsu_ret (
   assign slm_piece_ready  = s0_take & (grant_reg == 2'd1);
   assign drop_piece_ready = s0_take & (grant_reg == 2'd2);
 
-  // Load stage 1 from the skid first, else from the picked source
-  reg [PIECE_W-1:0] skid_piece_reg;
+  // Load stage 1 from the picked source
   reg [PIECE_W-1:0] s1_piece_reg;
   wire s1_room = ~s1_valid_reg | s1_advance;
-  wire s1_load = s1_room & (skid_valid_reg | accept);
-  wire [PIECE_W-1:0] load_piece = skid_valid_reg ? skid_piece_reg : pick_piece;
+  wire s1_load = s1_room & accept;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      skid_valid_reg <= 1'b0;
-      s1_valid_reg   <= 1'b0;
-    end else begin
-      if (skid_valid_reg) begin
-        skid_valid_reg <= ~s1_room;
-      end else begin
-        skid_valid_reg <= accept & ~s1_room;
-      end
-      if (s1_room) begin
-        s1_valid_reg <= skid_valid_reg | accept;
-      end
+      s1_valid_reg <= 1'b0;
+    end else if (s1_room) begin
+      s1_valid_reg <= accept;
     end
   end
 
   always @(posedge clk) begin
-    if (accept && !s1_room) begin
-      skid_piece_reg <= pick_piece;
-    end
     if (s1_load) begin
-      s1_piece_reg <= load_piece;
+      s1_piece_reg <= pick_piece;
     end
   end
 
@@ -262,7 +253,7 @@ module ceu_lsu_ret (
       .wr_addr(itab_alloc_id),
       .wr_data(alloc_word),
       .rd_en  (s1_load | s1_hold),
-      .rd_addr(s1_hold ? s1_itab : load_piece[P_ITAB+:ITAB_W]),
+      .rd_addr(s1_hold ? s1_itab : pick_piece[P_ITAB+:ITAB_W]),
       .rd_data(entry_word)
   );
 
@@ -297,7 +288,6 @@ module ceu_lsu_ret (
       s1_err ? s1_code : `CEU_FAULT_KILL;
 
   // Stage 2 holds one piece's register writes and its retire event
-  reg s2_valid_reg;
   wire s2_done;
   wire s2_take = ~s2_valid_reg | s2_done;
   assign s1_advance = s1_valid_reg & (~s1_send | s2_take);
@@ -307,6 +297,7 @@ module ceu_lsu_ret (
   integer entry;
   wire retire;
   reg [ITAB_W-1:0] s2_itab_reg;
+  reg [ITAB_W-1:0] report_itab_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -321,7 +312,7 @@ module ceu_lsu_ret (
         err_reg[s1_itab] <= err_next;
       end
       if (retire) begin
-        busy_reg[s2_itab_reg] <= 1'b0;
+        busy_reg[report_itab_reg] <= 1'b0;
       end
       if (itab_alloc_valid) begin
         busy_reg[itab_alloc_id] <= 1'b1;
@@ -383,11 +374,7 @@ module ceu_lsu_ret (
   end
 
   // Register writes, low register first
-  wire [`CEU_SEQ_W-1:0] s2_seq = s2_entry_reg[T_SEQ+:`CEU_SEQ_W];
-  wire [SLOT_W-1:0] s2_slot = s2_entry_reg[T_SLOT+:SLOT_W];
-  wire [`CEU_CTX_W-1:0] s2_ctx = s2_entry_reg[T_CTX+:`CEU_CTX_W];
   wire s2_pair = s2_entry_reg[T_PAIR];
-  wire s2_dst_wr = s2_entry_reg[T_DST_WR];
   wire [PHYS_W-1:0] s2_phys = s2_second_reg ? s2_entry_reg[T_PB+:PHYS_W] :
       s2_entry_reg[T_PA+:PHYS_W];
   wire write_fire = rf_wr_valid & rf_wr_ready;
@@ -401,37 +388,75 @@ module ceu_lsu_ret (
 
   assign s2_done = s2_valid_reg & (~s2_write_reg | (write_fire & last_write));
 
-  // Report each piece once its writes are made, a pair's two writes as one
-  // event; the piece that completes the entry retires it
-  wire part = ~s2_final_reg;
-  assign ret_valid = s2_valid_reg & (~s2_write_reg | (write_fire & last_write));
-  assign retire = ret_valid & ~part;
+  // Report each piece in the cycle after its writes are made, a pair's two
+  // writes as one event. The report comes from registers so that no output
+  // depends on rf_wr_ready, and the piece that completes the entry retires it
+  // there.
+  wire report = s2_done;
+  reg report_valid_reg;
+  reg report_write_reg;
+  reg report_final_reg;
+  reg report_fault_reg;
+  reg [`CEU_FAULT_W-1:0] report_code_reg;
+  reg [TABLE_W-1:0] report_entry_reg;
+  reg [CHANNELS-1:0] report_mask_reg;
+  reg [VEC_W-1:0] report_lo_reg;
+  reg [VEC_W-1:0] report_hi_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_valid_reg <= 1'b0;
+    end else begin
+      report_valid_reg <= report;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (report) begin
+      report_write_reg <= s2_write_reg;
+      report_final_reg <= s2_final_reg;
+      report_fault_reg <= s2_fault_reg;
+      report_code_reg  <= s2_code_reg;
+      report_itab_reg  <= s2_itab_reg;
+      report_entry_reg <= s2_entry_reg;
+      report_mask_reg  <= s2_mask_reg;
+      report_lo_reg    <= s2_lo_reg;
+      report_hi_reg    <= s2_hi_reg;
+    end
+  end
+
+  wire [`CEU_SEQ_W-1:0] report_seq = report_entry_reg[T_SEQ+:`CEU_SEQ_W];
+  wire [SLOT_W-1:0] report_slot = report_entry_reg[T_SLOT+:SLOT_W];
+  wire [`CEU_CTX_W-1:0] report_ctx = report_entry_reg[T_CTX+:`CEU_CTX_W];
+  wire part = ~report_final_reg;
+  assign ret_valid = report_valid_reg;
+  assign retire = report_valid_reg & ~part;
 
   always @* begin
     ret_bus = {`CEU_RET_W{1'b0}};
-    ret_bus[`CEU_RET_SLOT] = s2_slot;
-    ret_bus[`CEU_RET_CTX] = s2_ctx;
-    ret_bus[`CEU_RET_SEQ] = s2_seq;
-    ret_bus[`CEU_RET_PC] = s2_entry_reg[T_PC+:`CEU_PC_W];
-    ret_bus[`CEU_RET_OP] = s2_entry_reg[T_OP+:8];
-    ret_bus[`CEU_RET_EXEC] = s2_entry_reg[T_EXEC+:CHANNELS];
-    ret_bus[`CEU_RET_DST] = s2_entry_reg[T_DST+:`CEU_REG_W];
-    ret_bus[`CEU_RET_DST_WR] = s2_write_reg;
-    ret_bus[`CEU_RET_DST_PAIR] = s2_pair;
-    ret_bus[`CEU_RET_WMASK] = s2_write_reg ? s2_mask_reg : {CHANNELS{1'b0}};
-    ret_bus[`CEU_RET_FAULT] = s2_fault_reg & ~part;
-    ret_bus[`CEU_RET_CODE] = (s2_fault_reg & ~part) ? s2_code_reg : `CEU_FAULT_NONE;
+    ret_bus[`CEU_RET_SLOT] = report_slot;
+    ret_bus[`CEU_RET_CTX] = report_ctx;
+    ret_bus[`CEU_RET_SEQ] = report_seq;
+    ret_bus[`CEU_RET_PC] = report_entry_reg[T_PC+:`CEU_PC_W];
+    ret_bus[`CEU_RET_OP] = report_entry_reg[T_OP+:8];
+    ret_bus[`CEU_RET_EXEC] = report_entry_reg[T_EXEC+:CHANNELS];
+    ret_bus[`CEU_RET_DST] = report_entry_reg[T_DST+:`CEU_REG_W];
+    ret_bus[`CEU_RET_DST_WR] = report_write_reg;
+    ret_bus[`CEU_RET_DST_PAIR] = report_entry_reg[T_PAIR];
+    ret_bus[`CEU_RET_WMASK] = report_write_reg ? report_mask_reg : {CHANNELS{1'b0}};
+    ret_bus[`CEU_RET_FAULT] = report_fault_reg & ~part;
+    ret_bus[`CEU_RET_CODE] = (report_fault_reg & ~part) ? report_code_reg : `CEU_FAULT_NONE;
     ret_bus[`CEU_RET_PART] = part;
-    ret_bus[`CEU_RET_DATA] = s2_lo_reg;
-    ret_bus[`CEU_RET_DATA_HI] = s2_hi_reg;
+    ret_bus[`CEU_RET_DATA] = report_lo_reg;
+    ret_bus[`CEU_RET_DATA_HI] = report_hi_reg;
   end
 
   // Retirement frees the entry, the scoreboard entry and one memory count
-  assign rel_valid     = retire & s2_dst_wr;
-  assign rel_slot      = s2_slot;
-  assign rel_id        = s2_entry_reg[T_SB_ID+:`CEU_SB_ID_W];
+  assign rel_valid     = retire & report_entry_reg[T_DST_WR];
+  assign rel_slot      = report_slot;
+  assign rel_id        = report_entry_reg[T_SB_ID+:`CEU_SB_ID_W];
   assign mem_dec_valid = retire;
-  assign mem_dec_slot  = s2_slot;
+  assign mem_dec_slot  = report_slot;
 
   // Count entries per context
   genvar ctx_index;
@@ -439,7 +464,7 @@ module ceu_lsu_ret (
   generate
     for (ctx_index = 0; ctx_index < CTXS; ctx_index = ctx_index + 1) begin : g_ctx
       wire alloc_here = itab_alloc_valid & (itab_alloc_bus[`CEU_ISS_CTX] == ctx_index);
-      wire retire_here = retire & (s2_ctx == ctx_index);
+      wire retire_here = retire & (report_ctx == ctx_index);
       wire [1:0] state = ctx_state[2*ctx_index+:2];
       wire stopped = (state == `CEU_CTX_HALTED) | (state == `CEU_CTX_DISABLED);
 
