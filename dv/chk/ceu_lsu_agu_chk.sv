@@ -88,10 +88,21 @@ module ceu_lsu_agu_chk (
   a_held_bound :
   assert property (@(posedge clk) disable iff (!rst_n) held <= 2'd2);
 
-  // A table entry is taken only when free, once per instruction, with its count and source-done
+  // A table entry is taken only when it was offered in the cycle before and
+  // not taken then, once per instruction, with its count and source-done
+  logic offered;
+  logic taken;
+  logic [`CEU_ITAB_W-1:0] offered_id;
+
+  always_ff @(posedge clk) begin
+    offered <= rst_n && itab_free;
+    taken <= rst_n && itab_alloc_valid;
+    offered_id <= itab_free_id;
+  end
+
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      itab_alloc_valid |-> itab_free && (itab_alloc_id == itab_free_id));
+      itab_alloc_valid |-> offered && !taken && (itab_alloc_id == offered_id));
 
   a_alloc_inc :
   assert property (@(posedge clk) disable iff (!rst_n)

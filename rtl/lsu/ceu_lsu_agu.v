@@ -66,8 +66,11 @@ module ceu_lsu_agu (
   reg [ROOM_W-1:0] s1_room_reg;
 
   wire s1_move;
+  reg s2_valid_reg;
   wire s1_load = in_valid & in_ready;
-  assign in_ready = rst_n & (~s1_valid_reg | s1_move);
+  // Take an instruction while either stage is empty. The ready then comes
+  // from registers, and stage 1 always moves on when stage 2 is empty.
+  assign in_ready = ~s1_valid_reg | ~s2_valid_reg;
 
   // Look up the window and take the access size from it once per instruction
   wire [WINDOW_W-1:0] in_base = cfg_slm_base[WINDOW_W*in_ctx+:WINDOW_W];
@@ -215,7 +218,6 @@ module ceu_lsu_agu (
     s1_li[`CEU_LI_DATA1] = s1_data1_reg;
   end
 
-  reg s2_valid_reg;
   reg s2_fault_reg;
   reg [`CEU_FAULT_W-1:0] s2_code_reg;
   reg [WORD-1:0] s2_fault_addr_reg;
@@ -225,6 +227,7 @@ module ceu_lsu_agu (
   reg [`CEU_ITAB_W-1:0] s2_itab_reg;
 
   wire s2_leave;
+  wire s2_alloc;
   assign s1_move = s1_valid_reg & (~s2_valid_reg | s2_leave);
 
   always @(posedge clk) begin
@@ -247,11 +250,33 @@ module ceu_lsu_agu (
     end
   end
 
+  // Keep the table's offer of a free entry for a cycle. Only this unit
+  // allocates, so the entry is still free unless it was taken in the cycle
+  // of the offer.
+  reg entry_free_reg;
+  reg entry_taken_reg;
+  reg [`CEU_ITAB_W-1:0] entry_id_reg;
+  wire entry_ready = entry_free_reg & ~entry_taken_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_free_reg  <= 1'b0;
+      entry_taken_reg <= 1'b0;
+    end else begin
+      entry_free_reg  <= itab_free;
+      entry_taken_reg <= s2_alloc;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_id_reg <= itab_free_id;
+  end
+
   // Take a table entry once, then offer the word until the next unit takes it
   wire s2_pass = s2_valid_reg & ~s2_fault_reg;
   wire s2_slm = s2_li_reg[`CEU_LI_SPACE];
-  wire s2_alloc = s2_pass & ~s2_alloc_reg & itab_free;
-  wire s2_offer = s2_pass & (s2_alloc_reg | itab_free);
+  assign s2_alloc = s2_pass & ~s2_alloc_reg & entry_ready;
+  wire s2_offer = s2_pass & (s2_alloc_reg | entry_ready);
   wire s2_taken = (glb_valid & glb_ready) | (slm_valid & slm_ready);
   wire s2_drop = s2_valid_reg & s2_fault_reg;
   assign s2_leave = s2_drop | s2_taken;
@@ -268,11 +293,11 @@ module ceu_lsu_agu (
 
   always @(posedge clk) begin
     if (s2_alloc) begin
-      s2_itab_reg <= itab_free_id;
+      s2_itab_reg <= entry_id_reg;
     end
   end
 
-  wire [`CEU_ITAB_W-1:0] s2_itab = s2_alloc_reg ? s2_itab_reg : itab_free_id;
+  wire [`CEU_ITAB_W-1:0] s2_itab = s2_alloc_reg ? s2_itab_reg : entry_id_reg;
   reg [LI_W-1:0] out_word;
   always @* begin
     out_word = s2_li_reg;
@@ -285,7 +310,7 @@ module ceu_lsu_agu (
   assign slm_bus = out_word;
 
   assign itab_alloc_valid = s2_alloc;
-  assign itab_alloc_id = itab_free_id;
+  assign itab_alloc_id = entry_id_reg;
   assign itab_alloc_bus = s2_iss_reg;
 
   // Memory count, source-done, and the precise fault of a failing instruction

@@ -658,7 +658,7 @@ module tb;
     @(negedge clk);
     reset_state();
     repeat (2) @(negedge clk);
-    if (in_ready || req_valid || drop_valid || glb_valid || slm_valid || ret_valid)
+    if (req_valid || drop_valid || glb_valid || slm_valid || ret_valid)
       error("a port is active during reset");
     for (int i = 0; i < ResetCount; i++) stimulus.push_back(make(1'b0));
     current = stimulus.pop_front();
