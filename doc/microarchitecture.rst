@@ -345,8 +345,8 @@ destination is decoded from its opcode and ``space`` bit.
      - never. The L1 and the instruction table are shared by the share rule.
    * - SLM (LD, ST, ATOM with ``space`` 1)
      - three SLM instructions are between grant and the cycle after they
-       leave the SLM's instruction stage: the two entries of the SLM queue in
-       ``ceu_lsu`` and the stage itself. An instruction that retires at issue or faults
+       leave the SLM's input: the two entries of the SLM queue in
+       ``ceu_lsu`` and the SLM's input. An instruction that retires at issue or faults
        in the address unit gives its credit back.
    * - Sampler (SAMPLE)
      - a SAMPLE is between grant and the message unit, or the unit's SAMPLE
@@ -573,7 +573,11 @@ instruction takes an entry of the instruction table in ``ceu_lsu_ret``
 (``itab_alloc_*``, the ``CEU_ISS_*`` word and the entry number), increments
 the warp's memory counter (``mem_inc``), and is passed as a ``CEU_LI_*``
 word to the coalescer (global) or, through the two-entry SLM queue of
-``ceu_lsu``, to ``ceu_lsu_slm``. For SLM, ``CEU_LI_ADDR`` holds each
+``ceu_lsu``, to ``ceu_lsu_slm``. The address unit registers the table's
+offer (``itab_free``, ``itab_free_id``) and allocates the offered entry in
+the next cycle, unless it allocated in the cycle of the offer, so it takes
+at most one entry every second cycle. It takes a new instruction while
+either of its two stages is empty. For SLM, ``CEU_LI_ADDR`` holds each
 channel's SLM byte address, base plus offset. Because issue grants an SLM
 instruction only when the queue or the SLM's instruction stage has room for
 it, the address unit never waits for the SLM, and a slow SLM instruction
@@ -675,7 +679,8 @@ piece is pushed then or the piece queue is full.
 ``ceu_lsu_ret`` writes each piece of a load or atomic into the destination
 through the LSU register-file writer (``CEU_RFW_LSU``), with the piece's
 channels as write enable, two writes for a pair (the low register first).
-Each piece is reported on ``CEU_RET_LSU_WB`` once its writes are made, a
+It takes a piece while either of its two stages is empty. Each piece is
+reported on ``CEU_RET_LSU_WB`` in the cycle after its writes are made, a
 pair's two writes as one event with ``CEU_RET_DST_PAIR`` set and both words
 in ``DATA`` and ``DATA_HI``. Every event but the last of an instruction has
 ``CEU_RET_PART`` set, and the last one is its retirement. A store retires when its
@@ -699,11 +704,12 @@ window, every bank at once, and holds ``slm_zero_busy`` until done.
 
 ``ceu_lsu`` joins these units. Its ``lsu_inval_busy`` and ``lsu_ctx_busy``
 outputs go to ``ceu_ctrl``. It pulses ``slm_leave`` in the cycle after an
-instruction leaves the SLM's instruction stage, which returns an SLM credit
-to issue. It
-tracks that stage from the SLM's handshake, because ``ceu_lsu_slm`` takes a
-new instruction when its stage is empty or its instruction leaves in that
-cycle.
+instruction leaves the SLM's input, which returns an SLM credit to issue.
+It tracks that input from the SLM's handshake, because ``ceu_lsu_slm`` keeps
+``in_ready`` high, once it has raised it, until it takes an instruction.
+``ceu_lsu_slm`` holds an instruction it takes in an arrival register for at
+least a cycle before its instruction stage, and takes one while the arrival
+register or the stage is empty.
 
 Message path
 ------------

@@ -62,8 +62,10 @@ module ceu_lsu_slm_chk (
   end
 
   // Handshakes
-  a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !in_ready);
+  // The load-store unit tracks the instruction stage from the handshake, so
+  // a ready once shown must stay until an instruction is taken
+  a_ready_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready && !in_valid |=> in_ready);
   // A hold starts only in a cycle out of reset. After a reset of one cycle
   // the attempt begun in the reset cycle is not disabled, and it would see
   // the reset values.

@@ -113,6 +113,65 @@ module ceu_lsu_slm (
   endgenerate
 
   // ---------------------------------------------------------------------
+  // Arrival register
+  // ---------------------------------------------------------------------
+
+  // Hold the accepted instruction with its pair compares for a cycle, so
+  // that the first pass is planned from registers and the ready output
+  // comes from registers.
+  reg arrival_valid_reg;
+  reg [ITAB_W-1:0] arrival_itab_reg;
+  reg [CTX_W-1:0] arrival_ctx_reg;
+  reg [1:0] arrival_op_reg;
+  reg [2:0] arrival_size_reg;
+  reg [3:0] arrival_func_reg;
+  reg [CHANS-1:0] arrival_exec_reg;
+  reg [CHANS*BANK_W-1:0] arrival_bank_reg;
+  reg [CHANS*ROW_W-1:0] arrival_row_reg;
+  reg [CHANS*2-1:0] arrival_offset_reg;
+  reg [CHANS*CHANS-1:0] arrival_conflict_reg;
+  reg [CHANS*CHANS-1:0] arrival_same_bank_reg;
+  reg [VEC_W-1:0] arrival_data0_reg;
+  reg [VEC_W-1:0] arrival_data1_reg;
+
+  wire in_accept = in_valid && in_ready;
+  wire cur_leaving;
+  wire arrival_move = arrival_valid_reg && (!cur_valid_reg || cur_leaving);
+
+  // Take an instruction while either register is empty. An arrival never
+  // waits while the instruction stage is empty, so a ready once shown stays
+  // until an instruction is taken.
+  assign in_ready = !arrival_valid_reg || !cur_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_valid_reg <= 1'b0;
+    end else if (in_accept) begin
+      arrival_valid_reg <= 1'b1;
+    end else if (arrival_move) begin
+      arrival_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_accept) begin
+      arrival_itab_reg <= in_bus[`CEU_LI_ITAB];
+      arrival_ctx_reg <= in_bus[`CEU_LI_CTX];
+      arrival_op_reg <= in_op;
+      arrival_size_reg <= in_size;
+      arrival_func_reg <= in_bus[`CEU_LI_FUNC];
+      arrival_exec_reg <= in_bus[`CEU_LI_EXEC];
+      arrival_bank_reg <= in_bank;
+      arrival_row_reg <= in_row;
+      arrival_offset_reg <= in_offset;
+      arrival_conflict_reg <= in_conflict;
+      arrival_same_bank_reg <= in_same_bank;
+      arrival_data0_reg <= in_bus[`CEU_LI_DATA0];
+      arrival_data1_reg <= in_bus[`CEU_LI_DATA1];
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Pick the channels of this pass
   // ---------------------------------------------------------------------
 
@@ -185,11 +244,11 @@ module ceu_lsu_slm (
     end
   endfunction
 
-  // Plan the next pass a cycle ahead, from the instruction being accepted
-  // or from the channels this pass leaves. The bank merge, the write
+  // Plan the next pass a cycle ahead, from the arriving instruction or from
+  // the channels this pass leaves. The bank merge, the write
   // enables and the atomic chains then start from registers, because the
   // planning alone fills most of the period.
-  wire in_atomic = (in_op == `CEU_MOP_ATOM);
+  wire arrival_atomic = (arrival_op_reg == `CEU_MOP_ATOM);
   wire cur_atomic = (cur_op_reg == `CEU_MOP_ATOM);
   wire [PLAN_W-1:0] plan_first;
   wire [PLAN_W-1:0] plan_after;
@@ -201,7 +260,11 @@ module ceu_lsu_slm (
   reg [SLOTS*ROW_W-1:0] slot_row;
 
   assign plan_first = pass_plan(
-      in_bus[`CEU_LI_EXEC], in_conflict, in_same_bank, in_bank, in_atomic
+      arrival_exec_reg,
+      arrival_conflict_reg,
+      arrival_same_bank_reg,
+      arrival_bank_reg,
+      arrival_atomic
   );
   assign plan_after = pass_plan(
       cur_remaining_reg & ~served_reg, cur_conflict_reg, cur_same_bank_reg, cur_bank_reg, cur_atomic
@@ -298,21 +361,17 @@ module ceu_lsu_slm (
   wire slot_free = banks_free && !zero_active_reg && !(|zero_pending_reg);
   wire issue = cur_valid_reg && slot_free && credit;
   wire last_pass = kill_now || ((cur_remaining_reg & ~served_reg) == {CHANS{1'b0}});
-  wire cur_leaving = issue && last_pass;
+  assign cur_leaving = issue && last_pass;
   wire partial = !(&bank_full);
   wire [           2:0] pass_kind = kill_now ? KIND_KILL :
       (cur_op_reg == `CEU_MOP_LD) ? KIND_LOAD :
       ((cur_op_reg == `CEU_MOP_ATOM) && (served_reg != {CHANS{1'b0}})) ? KIND_ATOM :
       (partial && (cur_op_reg != `CEU_MOP_ATOM)) ? KIND_PARTIAL : KIND_STORE;
-  wire in_accept = in_valid && in_ready;
-
-  assign in_ready = rst_n && (!cur_valid_reg || cur_leaving);
-
   // Load a new instruction, and retire channels as passes issue
   always @(posedge clk) begin
     if (!rst_n) begin
       cur_valid_reg <= 1'b0;
-    end else if (in_accept) begin
+    end else if (arrival_move) begin
       cur_valid_reg <= 1'b1;
     end else if (cur_leaving) begin
       cur_valid_reg <= 1'b0;
@@ -320,21 +379,21 @@ module ceu_lsu_slm (
   end
 
   always @(posedge clk) begin
-    if (in_accept) begin
+    if (arrival_move) begin
       cur_started_reg <= 1'b0;
-      cur_itab_reg <= in_bus[`CEU_LI_ITAB];
-      cur_ctx_reg <= in_bus[`CEU_LI_CTX];
-      cur_op_reg <= in_op;
-      cur_size_reg <= in_size;
-      cur_func_reg <= in_bus[`CEU_LI_FUNC];
-      cur_remaining_reg <= in_bus[`CEU_LI_EXEC];
-      cur_bank_reg <= in_bank;
-      cur_row_reg <= in_row;
-      cur_offset_reg <= in_offset;
-      cur_conflict_reg <= in_conflict;
-      cur_same_bank_reg <= in_same_bank;
-      cur_data0_reg <= in_bus[`CEU_LI_DATA0];
-      cur_data1_reg <= in_bus[`CEU_LI_DATA1];
+      cur_itab_reg <= arrival_itab_reg;
+      cur_ctx_reg <= arrival_ctx_reg;
+      cur_op_reg <= arrival_op_reg;
+      cur_size_reg <= arrival_size_reg;
+      cur_func_reg <= arrival_func_reg;
+      cur_remaining_reg <= arrival_exec_reg;
+      cur_bank_reg <= arrival_bank_reg;
+      cur_row_reg <= arrival_row_reg;
+      cur_offset_reg <= arrival_offset_reg;
+      cur_conflict_reg <= arrival_conflict_reg;
+      cur_same_bank_reg <= arrival_same_bank_reg;
+      cur_data0_reg <= arrival_data0_reg;
+      cur_data1_reg <= arrival_data1_reg;
     end else if (issue) begin
       cur_started_reg   <= 1'b1;
       cur_remaining_reg <= cur_remaining_reg & ~served_reg;
@@ -342,7 +401,7 @@ module ceu_lsu_slm (
   end
 
   always @(posedge clk) begin
-    if (in_accept) begin
+    if (arrival_move) begin
       {slot_chain_reg, slot_chan_reg, slot_used_reg, served_reg} <= plan_first;
     end else if (issue) begin
       {slot_chain_reg, slot_chan_reg, slot_used_reg, served_reg} <= plan_after;

@@ -469,7 +469,7 @@ module tb_ceu_lsu_slm;
     rst_n <= 1'b0;
     in_valid <= 1'b0;
     repeat (3) @(posedge clk);
-    check(!in_ready && !piece_valid, "ports active in reset");
+    check(!piece_valid, "piece offered in reset");
     sent.delete();
     current_open = 0;
     rst_n <= 1'b1;
