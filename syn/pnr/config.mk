@@ -41,6 +41,11 @@ endif
 ifeq ($(DESIGN_NICKNAME),ceu_lsu_agu)
 export CORE_UTILIZATION = 20
 endif
+# The return unit left router faults (spacing, shorts, end of line) in a
+# 40 % core, so its core is as sparse as the address unit's
+ifeq ($(DESIGN_NICKNAME),ceu_lsu_ret)
+export CORE_UTILIZATION = 20
+endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
