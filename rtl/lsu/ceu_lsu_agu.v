@@ -53,7 +53,6 @@ module ceu_lsu_agu (
   wire [`CEU_INSTR_W-1:0] in_instr = in_bus[`CEU_ISS_INSTR];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`CEU_CTX_W-1:0] in_ctx = in_bus[`CEU_ISS_CTX];
-  wire [2:0] in_size = in_instr[`CEU_I_SIZE];
   wire in_atom = (in_instr[`CEU_I_OP] == `CEU_OP_ATOM);
 
   reg s1_valid_reg;
@@ -63,7 +62,7 @@ module ceu_lsu_agu (
   reg [VEC_W-1:0] s1_data0_reg;
   reg [VEC_W-1:0] s1_data1_reg;
   reg [WINDOW_W-1:0] s1_base_reg;
-  reg [ROOM_W-1:0] s1_room_reg;
+  reg [ROOM_W-1:0] s1_span_reg;
 
   wire s1_move;
   reg s2_valid_reg;
@@ -72,19 +71,19 @@ module ceu_lsu_agu (
   // from registers, and stage 1 always moves on when stage 2 is empty.
   assign in_ready = ~s1_valid_reg | ~s2_valid_reg;
 
-  // Look up the window and take the access size from it once per instruction
-  wire [WINDOW_W-1:0] in_base = cfg_slm_base[WINDOW_W*in_ctx+:WINDOW_W];
-  wire [WINDOW_W-1:0] in_limit = cfg_slm_limit[WINDOW_W*in_ctx+:WINDOW_W];
-  reg [3:0] in_bytes;
+  // Look up the window. Its span is formed for every context before the
+  // context select, and the access size is taken off in the next stage, so
+  // that the select is the only logic behind in_bus here.
+  reg [`CEU_CONTEXTS*ROOM_W-1:0] span_of;
+  integer window;
   always @* begin
-    case (in_size)
-      `CEU_SIZE_U8, `CEU_SIZE_S8: in_bytes = 4'd1;
-      `CEU_SIZE_U16, `CEU_SIZE_S16: in_bytes = 4'd2;
-      `CEU_SIZE_B32: in_bytes = 4'd4;
-      default: in_bytes = 4'd8;
-    endcase
+    for (window = 0; window < `CEU_CONTEXTS; window = window + 1) begin
+      span_of[ROOM_W*window+:ROOM_W] = {1'b0, cfg_slm_limit[WINDOW_W*window+:WINDOW_W]} -
+          {1'b0, cfg_slm_base[WINDOW_W*window+:WINDOW_W]};
+    end
   end
-  wire [ROOM_W-1:0] in_room = {1'b0, in_limit} - {1'b0, in_base} - {{(ROOM_W - 4) {1'b0}}, in_bytes};
+  wire [WINDOW_W-1:0] in_base = cfg_slm_base[WINDOW_W*in_ctx+:WINDOW_W];
+  wire [ROOM_W-1:0] in_span = span_of[ROOM_W*in_ctx+:ROOM_W];
 
   // Add the offset to the low bits of every channel here and the high bits in the next
   // stage, because a whole 32-bit add behind the collector's mux does not fit one cycle
@@ -124,7 +123,7 @@ module ceu_lsu_agu (
       s1_data1_reg <= in_atom ? in_src[VEC_W*`CEU_LSRC_SRC2_LO+:VEC_W] :
           in_src[VEC_W*`CEU_LSRC_SRC1_HI+:VEC_W];
       s1_base_reg <= in_base;
-      s1_room_reg <= in_room;
+      s1_span_reg <= in_span;
     end
   end
 
@@ -140,7 +139,17 @@ module ceu_lsu_agu (
   wire s1_half = (s1_size == `CEU_SIZE_U16) || (s1_size == `CEU_SIZE_S16);
   wire s1_word = (s1_size == `CEU_SIZE_B32);
   wire s1_double = (s1_size == `CEU_SIZE_B64);
-  wire s1_room_empty = s1_room_reg[ROOM_W-1];
+  reg [3:0] s1_bytes;
+  always @* begin
+    case (s1_size)
+      `CEU_SIZE_U8, `CEU_SIZE_S8: s1_bytes = 4'd1;
+      `CEU_SIZE_U16, `CEU_SIZE_S16: s1_bytes = 4'd2;
+      `CEU_SIZE_B32: s1_bytes = 4'd4;
+      default: s1_bytes = 4'd8;
+    endcase
+  end
+  wire [ROOM_W-1:0] s1_room = s1_span_reg - {{(ROOM_W - 4) {1'b0}}, s1_bytes};
+  wire s1_room_empty = s1_room[ROOM_W-1];
 
   // Finish the high bits of every address
   /* verilator lint_off UNUSEDSIGNAL */
@@ -172,7 +181,7 @@ module ceu_lsu_agu (
            (s1_double & addr[2]));
       outside[check] = s1_exec[check] & s1_slm &
           ((|addr[WORD-1:WINDOW_W]) | s1_room_empty |
-           (addr[WINDOW_W-1:0] > s1_room_reg[WINDOW_W-1:0]));
+           (addr[WINDOW_W-1:0] > s1_room[WINDOW_W-1:0]));
       slm_addr = s1_base_reg + addr[WINDOW_W-1:0];
       li_addr[WORD*check+:WORD] = s1_slm ? {{(WORD - WINDOW_W) {1'b0}}, slm_addr} : addr;
     end
