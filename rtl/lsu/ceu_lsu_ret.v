@@ -328,8 +328,8 @@ module ceu_lsu_ret (
     end
   end
 
-  // Stage 2 register. Its payload loads whenever stage 2 can take a piece,
-  // which keeps the stage 1 decision off the enable of the wide data flops.
+  // Stage 2 register. Its control loads whenever stage 2 can take a piece,
+  // which keeps the stage 1 decision off its enable.
   wire s2_fill = s2_take & s1_valid_reg;
   reg s2_second_reg;
   reg s2_write_reg;
@@ -338,8 +338,6 @@ module ceu_lsu_ret (
   reg [`CEU_FAULT_W-1:0] s2_code_reg;
   reg [TABLE_W-1:0] s2_entry_reg;
   reg [CHANNELS-1:0] s2_mask_reg;
-  reg [VEC_W-1:0] s2_lo_reg;
-  reg [VEC_W-1:0] s2_hi_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -368,8 +366,35 @@ module ceu_lsu_ret (
       s2_code_reg  <= code_next;
       s2_entry_reg <= entry_word;
       s2_mask_reg  <= s1_mask;
-      s2_lo_reg    <= s1_raw ? raw_lo : s1_data_lo;
-      s2_hi_reg    <= s1_raw ? raw_hi : s1_data_hi;
+    end
+  end
+
+  // Piece data sits in two buffers. Stage 1 writes its data into the one
+  // that stage 2 does not use in every cycle, so no enable of the wide data
+  // flops depends on rf_wr_ready. A buffer that stage 2 leaves is kept for
+  // the next cycle, in which its report reads it.
+  reg s2_buffer_reg;
+  reg [VEC_W-1:0] data_lo_reg[0:1];
+  reg [VEC_W-1:0] data_hi_reg[0:1];
+  wire [VEC_W-1:0] piece_lo = s1_raw ? raw_lo : s1_data_lo;
+  wire [VEC_W-1:0] piece_hi = s1_raw ? raw_hi : s1_data_hi;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_buffer_reg <= 1'b0;
+    end else if (s1_move) begin
+      s2_buffer_reg <= ~s2_buffer_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg && s2_buffer_reg) begin
+      data_lo_reg[0] <= piece_lo;
+      data_hi_reg[0] <= piece_hi;
+    end
+    if (s1_valid_reg && !s2_buffer_reg) begin
+      data_lo_reg[1] <= piece_lo;
+      data_hi_reg[1] <= piece_hi;
     end
   end
 
@@ -383,7 +408,7 @@ module ceu_lsu_ret (
   assign rf_wr_valid = s2_valid_reg & s2_write_reg;
   assign rf_wr_bank = s2_phys[ROW_W+:2];
   assign rf_wr_row = s2_phys[ROW_W-1:0];
-  assign rf_wr_data = s2_second_reg ? s2_hi_reg : s2_lo_reg;
+  assign rf_wr_data = s2_second_reg ? data_hi_reg[s2_buffer_reg] : data_lo_reg[s2_buffer_reg];
   assign rf_wr_mask = s2_mask_reg;
 
   assign s2_done = s2_valid_reg & (~s2_write_reg | (write_fire & last_write));
@@ -400,8 +425,7 @@ module ceu_lsu_ret (
   reg [`CEU_FAULT_W-1:0] report_code_reg;
   reg [TABLE_W-1:0] report_entry_reg;
   reg [CHANNELS-1:0] report_mask_reg;
-  reg [VEC_W-1:0] report_lo_reg;
-  reg [VEC_W-1:0] report_hi_reg;
+  reg report_buffer_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -413,15 +437,14 @@ module ceu_lsu_ret (
 
   always @(posedge clk) begin
     if (report) begin
-      report_write_reg <= s2_write_reg;
-      report_final_reg <= s2_final_reg;
-      report_fault_reg <= s2_fault_reg;
-      report_code_reg  <= s2_code_reg;
-      report_itab_reg  <= s2_itab_reg;
-      report_entry_reg <= s2_entry_reg;
-      report_mask_reg  <= s2_mask_reg;
-      report_lo_reg    <= s2_lo_reg;
-      report_hi_reg    <= s2_hi_reg;
+      report_write_reg  <= s2_write_reg;
+      report_final_reg  <= s2_final_reg;
+      report_fault_reg  <= s2_fault_reg;
+      report_code_reg   <= s2_code_reg;
+      report_itab_reg   <= s2_itab_reg;
+      report_entry_reg  <= s2_entry_reg;
+      report_mask_reg   <= s2_mask_reg;
+      report_buffer_reg <= s2_buffer_reg;
     end
   end
 
@@ -447,8 +470,8 @@ module ceu_lsu_ret (
     ret_bus[`CEU_RET_FAULT] = report_fault_reg & ~part;
     ret_bus[`CEU_RET_CODE] = (report_fault_reg & ~part) ? report_code_reg : `CEU_FAULT_NONE;
     ret_bus[`CEU_RET_PART] = part;
-    ret_bus[`CEU_RET_DATA] = report_lo_reg;
-    ret_bus[`CEU_RET_DATA_HI] = report_hi_reg;
+    ret_bus[`CEU_RET_DATA] = data_lo_reg[report_buffer_reg];
+    ret_bus[`CEU_RET_DATA_HI] = data_hi_reg[report_buffer_reg];
   end
 
   // Retirement frees the entry, the scoreboard entry and one memory count
