@@ -179,20 +179,35 @@ module ceu_lsu_slm (
 
   wire is_b64 = (cur_size_reg == `CEU_SIZE_B64);
 
-  // Plan a pass over the remaining channels. A channel is eligible when
-  // no earlier remaining channel holds its bank at another row. The first
-  // remaining channel of a bank leads it, the first four leaders start
-  // atomic chains, and each chain takes the eligible channels of its
-  // leader's bank. The plan is packed as {chains, leaders, slots used,
-  // served}.
-  function [PLAN_W-1:0] pass_plan;
+  // Find the channels of a pass over the remaining channels, packed as
+  // {leaders, eligible}. A channel is eligible when no earlier remaining
+  // channel holds its bank at another row. The first remaining channel of a
+  // bank leads it.
+  function [2*CHANS-1:0] pass_channels;
     input [CHANS-1:0] remaining;
     input [CHANS*CHANS-1:0] conflict;
     input [CHANS*CHANS-1:0] same_bank;
-    input [CHANS*BANK_W-1:0] bank;
-    input atomic;
     reg [CHANS-1:0] free;
     reg [CHANS-1:0] lead;
+    integer m;
+    begin
+      for (m = 0; m < CHANS; m = m + 1) begin
+        free[m] = remaining[m] && !(|(remaining & conflict[m*CHANS+:CHANS]));
+        lead[m] = remaining[m] && !(|(remaining & same_bank[m*CHANS+:CHANS]));
+      end
+      pass_channels = {lead, free};
+    end
+  endfunction
+
+  // Plan a pass from its eligible channels and leaders. The first four
+  // leaders start atomic chains, and each chain takes the eligible channels
+  // of its leader's bank. The plan is packed as {chains, leaders, slots
+  // used, served}.
+  function [PLAN_W-1:0] pass_plan;
+    input [CHANS-1:0] free;
+    input [CHANS-1:0] lead;
+    input [CHANS*BANK_W-1:0] bank;
+    input atomic;
     reg [CHANS*CHANS-1:0] lead_chain;
     reg [CHANS-1:0] chained;
     reg [SLOTS-1:0] used;
@@ -204,11 +219,6 @@ module ceu_lsu_slm (
     integer n;
     integer slot;
     begin
-      for (m = 0; m < CHANS; m = m + 1) begin
-        free[m] = remaining[m] && !(|(remaining & conflict[m*CHANS+:CHANS]));
-        lead[m] = remaining[m] && !(|(remaining & same_bank[m*CHANS+:CHANS]));
-      end
-
       // Channels each leader would chain
       for (m = 0; m < CHANS; m = m + 1) begin
         for (n = 0; n < CHANS; n = n + 1) begin
@@ -244,6 +254,18 @@ module ceu_lsu_slm (
     end
   endfunction
 
+  // Find the channels of the first pass as an instruction arrives, which
+  // leaves the arrival register the slot assignment alone
+  reg  [  CHANS-1:0] arrival_free_reg;
+  reg  [  CHANS-1:0] arrival_lead_reg;
+  wire [2*CHANS-1:0] in_channels = pass_channels(in_bus[`CEU_LI_EXEC], in_conflict, in_same_bank);
+
+  always @(posedge clk) begin
+    if (in_accept) begin
+      {arrival_lead_reg, arrival_free_reg} <= in_channels;
+    end
+  end
+
   // Plan the next pass a cycle ahead, from the arriving instruction or from
   // the channels this pass leaves. The bank merge, the write
   // enables and the atomic chains then start from registers, because the
@@ -259,15 +281,15 @@ module ceu_lsu_slm (
   reg [SLOTS*BANK_W-1:0] slot_bank;
   reg [SLOTS*ROW_W-1:0] slot_row;
 
+  wire [2*CHANS-1:0] after_channels = pass_channels(
+      cur_remaining_reg & ~served_reg, cur_conflict_reg, cur_same_bank_reg
+  );
+
   assign plan_first = pass_plan(
-      arrival_exec_reg,
-      arrival_conflict_reg,
-      arrival_same_bank_reg,
-      arrival_bank_reg,
-      arrival_atomic
+      arrival_free_reg, arrival_lead_reg, arrival_bank_reg, arrival_atomic
   );
   assign plan_after = pass_plan(
-      cur_remaining_reg & ~served_reg, cur_conflict_reg, cur_same_bank_reg, cur_bank_reg, cur_atomic
+      after_channels[0+:CHANS], after_channels[CHANS+:CHANS], cur_bank_reg, cur_atomic
   );
 
   // Look up each chain leader's word
