@@ -579,8 +579,8 @@ the next cycle, unless it allocated in the cycle of the offer, so it takes
 at most one entry every second cycle. It takes a new instruction while
 either of its two stages is empty. For SLM, ``CEU_LI_ADDR`` holds each
 channel's SLM byte address, base plus offset. Because issue grants an SLM
-instruction only when the queue or the SLM's instruction stage has room for
-it, the address unit never waits for the SLM, and a slow SLM instruction
+instruction only when the queue or the SLM's input has room for it, the
+address unit never waits for the SLM, and a slow SLM instruction
 never holds a global one.
 
 ``ceu_lsu_coal`` turns a global instruction into line requests
