@@ -24,15 +24,15 @@ Targets not yet met or measured
    * - 333 MHz after place and route
      - ``make pnr`` does not pass. The figures of each block are in the
        README (``make pnr-BLOCK``, ``make equiv-BLOCK``).
-       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt`` and
-       ``ceu_fpu_g`` route with no violation, meet setup and hold at
-       both corners and are proved equal to their RTL. ``ceu_ctrl``,
-       ``ceu_issue``, ``ceu_wb``, ``ceu_lsu_agu``, ``ceu_scoreboard``,
+       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt``,
+       ``ceu_fpu_g``, ``ceu_lsu_agu`` and ``ceu_lsu_ret`` route with no
+       violation, meet setup and hold at both corners and are proved equal
+       to their RTL. ``ceu_ctrl``,
+       ``ceu_issue``, ``ceu_wb``, ``ceu_scoreboard``,
        ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``, ``ceu_dispatch``,
        ``ceu_lsu_axi``, ``ceu_msg`` and ``ceu_fpu_c`` route with no
        violation but miss setup on paths from input to output ports (see
-       "Paths from input to output ports"). ``ceu_lsu_ret`` leaves
-       router violations (see its row). ``ceu_regfile`` and
+       "Paths from input to output ports"). ``ceu_regfile`` and
        ``ceu_lsu_l1`` miss as described in their own rows.
        ``ceu_opcoll`` and ``ceu_lsu_slm`` were not laid out for lack of
        time. Every routed netlist whose proof finished is proved equal
@@ -50,17 +50,18 @@ Targets not yet met or measured
        ``rd_cmd_tag`` to ``rd_cmd_ready`` (144 ps) and ``rst_n`` to
        ``m_axi_mem_rready`` (77 ps), ``ceu_opcoll`` ``fpu_buf_free`` to
        ``fpu_feed_tag`` and ``int_buf_free`` to ``int_alloc_valid`` (121 ps),
-       ``ceu_lsu_slm`` ``ctx_state`` to ``in_ready`` (139 ps), ``ceu_fpu_c``
-       ``in_op`` to ``in_ready`` (98 ps), ``ceu_lsu_l1`` ``rst_n`` to
+       ``ceu_fpu_c`` ``in_op`` to ``in_ready`` (98 ps), ``ceu_lsu_l1`` ``rst_n`` to
        ``req_ready`` (94 ps), ``ceu_ctrl`` ``rst_n`` to ``s_apb_prdata``
-       and ``s_apb_pslverr`` (89 ps), ``ceu_lsu_ret`` ``rf_wr_ready`` to
-       ``ret_valid`` (60 ps), ``ceu_ipu``
-       ``in_op`` to ``in_ready`` (93 ps), ``ceu_lsu_agu`` ``slm_ready`` to
-       ``in_ready`` and ``itab_free`` to ``slm_valid`` (64 ps), ``ceu_wb``
+       and ``s_apb_pslverr`` (89 ps), ``ceu_ipu``
+       ``in_op`` to ``in_ready`` (93 ps), ``ceu_wb``
        ``rf_wr_ready`` to ``ret_valid`` (47 ps), ``ceu_ifetch`` ``rst_n`` to
        ``m_axi_ifetch_rready`` (44 ps), ``ceu_dispatch`` ``rst_n`` to
        ``s_dispatch_tready`` (38 ps) and ``ceu_lsu_coal`` ``rst_n`` to
-       ``in_ready`` (35 ps). A ready or a response that is gated by
+       ``in_ready`` (35 ps). ``ceu_lsu_agu``, ``ceu_lsu_slm`` and
+       ``ceu_lsu_ret`` had such paths too. Their readies, hand-offs and
+       retire reports now come from registers, and each meets the estimate
+       (``make synth-BLOCK``), which no such path can. A ready or a
+       response that is gated by
        ``rst_n`` needs a registered reset term. The APB slave registers its
        response in the setup phase, so only its reset gating is left. Before
        that change ``ceu_ctrl`` missed by 427 ps, from ``s_apb_paddr`` to
@@ -118,12 +119,6 @@ Targets not yet met or measured
        hold repair ran again after the clock tree without that cap
        (``syn/pnr/post_cts.tcl``). The register file was not laid out again
        with that step, because two attempts had been made.
-   * - Return unit router violations
-     - ``ceu_lsu_ret`` (37,403 cells, 2 macros, 6,110 port bits) routes with
-       271 violations (142 metal spacing, 67 shorts, 48 end-of-line
-       keep-outs), so extraction refuses the layout and it is not timed
-       (``make pnr-ceu_lsu_ret``). One layout was tried. Its routed netlist
-       is proved equal to its RTL.
    * - L1 router violations
      - ``ceu_lsu_l1`` (161,361 cells, 53 macros) still leaves router
        violations. With the 8 um macro halo, hold repair met hold after
@@ -154,15 +149,6 @@ Targets not yet met or measured
        are all in the L1, at the state and ordering registers of its write
        table (see the row above). No endpoint of ``ceu_lsu_slm`` is among
        the 200 worst, which reach 51 ps to spare.
-   * - ``ceu_lsu_slm`` at 3.0 ns with ideal clocks
-     - ``make synth-ceu_lsu_slm`` gives a worst slack of -308 ps with ideal
-       clocks (37 ps to spare by the estimate). Every endpoint that misses
-       (77 of them) is a register of the next pass's plan, loaded from the
-       ``in_bus`` port, which the constraints give 30% of the period as
-       input delay. Inside ``ceu_lsu`` that port is driven by the head
-       register of the SLM queue, and those paths meet (see the row above).
-       The worst path that starts at a register of the unit has 117 ps to
-       spare.
 
 Checks not yet run
 ------------------
@@ -235,12 +221,23 @@ Weaknesses
        registers, because both retire on one port. The wait lasts as long as
        those writes wait for a register bank.
    * - SLM credits
-     - Issue counts an SLM credit back when the SLM's instruction stage
-       leaves, which ``ceu_lsu`` tracks from the SLM's handshake. This
-       relies on the SLM taking a new instruction when its stage is empty or
-       its instruction leaves in that cycle. The port checker's
-       ``a_slm_never_waits`` fails if the address unit ever waits for the
-       SLM queue.
+     - Issue counts an SLM credit back when an instruction leaves the SLM's
+       input, which ``ceu_lsu`` tracks from the SLM's handshake. This relies
+       on the SLM keeping ``in_ready`` high, once raised, until it takes an
+       instruction, which the SLM checker's ``a_ready_kept`` asserts. The
+       port checker's ``a_slm_never_waits`` fails if the address unit ever
+       waits for the SLM queue.
+   * - Address unit and return unit rates
+     - The address unit allocates the table entry that was offered in the
+       cycle before, so it passes at most one instruction every second
+       cycle, and ``unit-lsu-front`` measures 0.499 unit-stride loads per
+       cycle. The return unit takes a piece only while one of its two stages
+       is empty, so by reasoning it takes at most two pieces of one write in
+       three cycles. For instructions of one piece both rates are above the
+       load-store port's limit of about 0.47 instructions per cycle (see
+       "Load-store throughput"), and ``mem-bandwidth`` measures 30.07 bytes
+       per cycle, where it measured 30.17 before the two units took their
+       outputs from registers.
    * - SLM zeroing holds every context
      - While an ENABLE zeroes a context's window, SLM instructions of every
        context wait, not only those of the context being enabled.
@@ -305,7 +302,7 @@ Weaknesses
    * - Thin timing margins
      - By the synthesis estimate, ``ceu_opcoll`` has 10 ps, ``ceu_simt``
        13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps, ``ceu_arbiter``
-       21 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
+       21 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
        50 ps.
        With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
        in its L1 write table, and ``ceu_lsu_l1`` meets it with an unstable
