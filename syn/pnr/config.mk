@@ -46,6 +46,11 @@ endif
 ifeq ($(DESIGN_NICKNAME),ceu_lsu_ret)
 export CORE_UTILIZATION = 20
 endif
+# The SLM's 64 bank macros with their halos take about 90,000 um2, more
+# than a 40 % core of its area holds
+ifeq ($(DESIGN_NICKNAME),ceu_lsu_slm)
+export CORE_UTILIZATION = 25
+endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
