@@ -25,18 +25,17 @@ Targets not yet met or measured
      - ``make pnr`` does not pass. The figures of each block are in the
        README (``make pnr-BLOCK``, ``make equiv-BLOCK``).
        ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt``,
-       ``ceu_fpu_g``, ``ceu_lsu_agu`` and ``ceu_lsu_ret`` route with no
-       violation, meet setup and hold at both corners and are proved equal
-       to their RTL. ``ceu_ctrl``,
+       ``ceu_fpu_g``, ``ceu_lsu_agu``, ``ceu_lsu_ret`` and ``ceu_lsu_slm``
+       route with no violation, meet setup and hold at both corners and are
+       proved equal to their RTL. ``ceu_ctrl``,
        ``ceu_issue``, ``ceu_wb``, ``ceu_scoreboard``,
        ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``, ``ceu_dispatch``,
        ``ceu_lsu_axi``, ``ceu_msg`` and ``ceu_fpu_c`` route with no
        violation but miss setup on paths from input to output ports (see
        "Paths from input to output ports"). ``ceu_regfile`` and
        ``ceu_lsu_l1`` miss as described in their own rows.
-       ``ceu_opcoll`` and ``ceu_lsu_slm`` were not laid out for lack of
-       time. Every routed netlist whose proof finished is proved equal
-       to its RTL.
+       ``ceu_opcoll`` was not laid out for lack of time. Every routed
+       netlist whose proof finished is proved equal to its RTL.
    * - Paths from input to output ports
      - The port budgets of ``syn/ceu.sdc`` give the sender and the receiver
        of a connection one period between them, so a path through a unit

@@ -114,7 +114,7 @@ it. The requirements' targets are in the second column.
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 54 rows: 48 killed, 6 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
-| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 7 of the 20 laid-out blocks pass (see below) | `make pnr` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 8 of the 21 laid-out blocks pass (see below) | `make pnr` |
 
 ## Synthesis and layout
 
@@ -144,8 +144,10 @@ load-store unit, which runs as its six parts (address generation, coalescer,
 L1, AXI master, SLM and return unit). Five blocks are still past 40,000
 cells after synthesis and run whole at full size, because their sizes are
 fixed by the design's defines: the L1 (161,361 cells), the operand collector
-(141,463), the SLM part (101,558) and the FPU of each variant (41,092 and
-56,842). No block runs at a reduced size.
+(141,463), the SLM part (99,205) and the FPU of each variant (41,092 and
+56,842). The SLM part is laid out whole, with its 32 banks of two RAM macros
+each and its atomic unit, in a sparser core than the other blocks. No block
+runs at a reduced size.
 
 Every input and output port has a minimum and a maximum delay. A sender's
 maximum output delay and the receiver's maximum input delay add up to one
@@ -183,6 +185,7 @@ gate-sim`.
 | `ceu_issue` | 8,789 | 0 | 0 | -531 ps | 62 ps | -310 ps | 23 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
 | `ceu_regfile` | 11,393 | stopped after global routing | not reached | -589 ps (estimate) | -514 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_regfile` |
 | `ceu_lsu_ret` | 38,162 | 0 | 0 | 304 ps | 34 ps | 869 ps | 19 ps | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
+| `ceu_lsu_slm` | 99,205 | 0 | 0 | 202 ps | 66 ps | 835 ps | 18 ps | proved | `make pnr-ceu_lsu_slm`, `make equiv-ceu_lsu_slm` |
 | `ceu_lsu_l1` | 161,361 | stopped in detailed routing | 1,970 after six passes | -376 ps (estimate) | 20 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_lsu_l1` |
 
 | Top | Gate-level test | Measured by |
@@ -193,7 +196,6 @@ gate-sim`.
 `ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb`,
 `ceu_fpu_g` and `ceu_scoreboard` were laid out before the second hold repair
 after the clock tree (`syn/pnr/post_cts.tcl`) was added, and met hold at both
-corners without it. Blocks
-that are not in the table (`ceu_opcoll`, `ceu_lsu_slm`) have not been laid
-out yet. The misses and
+corners without it. The operand collector (`ceu_opcoll`), which is not in
+the table, has not been laid out yet. The misses and
 their causes are in `doc/known_issues.rst`.
