@@ -189,7 +189,7 @@ Weaknesses
    * - Load-store throughput
      - The two load-store collector units hold each instruction for about
        4.3 cycles, which caps the load-store port at about 0.47 instructions
-       per cycle, for L1 hits as for misses. Unit-stride loads reach 30.2
+       per cycle, for L1 hits as for misses. Unit-stride loads reach 30.1
        bytes per cycle (``mem-bandwidth``), above the 24-byte target. A trial
        with four collector units gave 0.82 per cycle for L1 hits, but the
        architecture provides two.
@@ -203,10 +203,11 @@ Weaknesses
        behaviour, and ``mem-share-light`` is not affected because its light
        context never reaches half its quota and so never takes part.
    * - Load-store fairness margin
-     - ``drr-lsu`` passes with its worst 10,000-cycle window 4.19% off the
+     - ``drr-lsu`` passes with its worst 10,000-cycle window 4.33% off the
        weight share, close to the 5% limit. It was 1.39% under the earlier
-       share hold and 3.70% with the new share rule before the L1 pipelining
-       was merged. A further change of the memory path's timing can push it
+       share hold, 3.70% with the new share rule before the L1 pipelining
+       was merged, and 4.19% before the address and return units took their
+       outputs from registers. A further change of the memory path's timing can push it
        over the limit.
    * - Global instructions behind a busy L1
      - A global instruction that the L1 cannot take (all miss entries in

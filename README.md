@@ -103,8 +103,8 @@ it. The requirements' targets are in the second column.
 | FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.6% | `benchmark` |
 | Integer pipe busy, same run | at least 85% | 97.6% | `benchmark` |
 | Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 3.27% (FPU), 2.40% (INT) | `drr` |
-| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 4.19% | `drr-lsu` |
-| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.17 bytes per cycle | `mem-bandwidth` |
+| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 4.33% | `drr-lsu` |
+| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.07 bytes per cycle | `mem-bandwidth` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 23 cycles for 32 registers, 79 for 256 | `launch-time` |
 | RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.3% (4,940 of 4,976) | `make coverage` |
 | RTL branches run, same runs | at least 90% | 98.9% (2,406 of 2,433) | `make coverage` |
