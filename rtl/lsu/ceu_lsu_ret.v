@@ -369,8 +369,8 @@ module ceu_lsu_ret (
     end
   end
 
-  // Piece data sits in two buffers. Stage 1 writes its data into the one
-  // that stage 2 does not use in every cycle, so no enable of the wide data
+  // Keep piece data in two buffers. Stage 1 writes its data in every cycle
+  // into the one that stage 2 does not use, so no enable of the wide data
   // flops depends on rf_wr_ready. A buffer that stage 2 leaves is kept for
   // the next cycle, in which its report reads it.
   reg s2_buffer_reg;
