@@ -25,19 +25,17 @@ Targets not yet met or measured
      - ``make pnr`` does not pass. The figures of each block are in the
        README (``make pnr-BLOCK``, ``make equiv-BLOCK``).
        ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt``,
-       ``ceu_fpu_g``, ``ceu_scoreboard``, ``ceu_issue`` and ``ceu_msg``
-       route with no violation, meet setup and hold at both corners and
-       are proved equal to their RTL. ``ceu_ctrl``, ``ceu_wb``,
-       ``ceu_lsu_agu``, ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``,
-       ``ceu_dispatch``, ``ceu_lsu_axi`` and ``ceu_fpu_c`` route with no
+       ``ceu_fpu_g``, ``ceu_lsu_agu``, ``ceu_lsu_ret`` and ``ceu_lsu_slm``
+       route with no violation, meet setup and hold at both corners and are
+       proved equal to their RTL. ``ceu_ctrl``,
+       ``ceu_issue``, ``ceu_wb``, ``ceu_scoreboard``,
+       ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``, ``ceu_dispatch``,
+       ``ceu_lsu_axi``, ``ceu_msg`` and ``ceu_fpu_c`` route with no
        violation but miss setup on paths from input to output ports (see
-       "Paths from input to output ports"). ``ceu_lsu_ret`` leaves
-       router violations (see its row). ``ceu_regfile`` and
+       "Paths from input to output ports"). ``ceu_regfile`` and
        ``ceu_lsu_l1`` miss as described in their own rows.
-       ``ceu_opcoll`` and ``ceu_lsu_slm`` were not laid out for lack of
-       time. The registers of the C variant's FPU outside its lane
-       and its FP64 datapath are not laid out (see the README). Every
-       routed netlist whose proof finished is proved equal to its RTL.
+       ``ceu_opcoll`` was not laid out for lack of time. Every routed
+       netlist whose proof finished is proved equal to its RTL.
    * - Paths from input to output ports
      - The port budgets of ``syn/ceu.sdc`` give the sender and the receiver
        of a connection one period between them, so a path through a unit
@@ -49,22 +47,18 @@ Targets not yet met or measured
        ``rd_cmd_tag`` to ``rd_cmd_ready`` (144 ps) and ``rst_n`` to
        ``m_axi_mem_rready`` (77 ps), ``ceu_opcoll`` ``fpu_buf_free`` to
        ``fpu_feed_tag`` and ``int_buf_free`` to ``int_alloc_valid`` (121 ps),
-       ``ceu_lsu_slm`` ``ctx_state`` to ``in_ready`` (139 ps), ``ceu_lsu_l1``
-       ``rst_n`` to ``req_ready`` (94 ps), ``ceu_ctrl`` ``rst_n`` to ``s_apb_prdata``
-       and ``s_apb_pslverr`` (89 ps), ``ceu_lsu_ret`` ``rf_wr_ready`` to
-       ``ret_valid`` (60 ps), ``ceu_lsu_agu`` ``slm_ready`` to
-       ``in_ready`` and ``itab_free`` to ``slm_valid`` (64 ps), ``ceu_wb``
+       ``ceu_fpu_c`` ``in_op`` to ``in_ready`` (98 ps), ``ceu_lsu_l1`` ``rst_n`` to
+       ``req_ready`` (94 ps), ``ceu_ctrl`` ``rst_n`` to ``s_apb_prdata``
+       and ``s_apb_pslverr`` (89 ps), ``ceu_ipu``
+       ``in_op`` to ``in_ready`` (93 ps), ``ceu_wb``
        ``rf_wr_ready`` to ``ret_valid`` (47 ps), ``ceu_ifetch`` ``rst_n`` to
        ``m_axi_ifetch_rready`` (44 ps), ``ceu_dispatch`` ``rst_n`` to
        ``s_dispatch_tready`` (38 ps) and ``ceu_lsu_coal`` ``rst_n`` to
-       ``in_ready`` (35 ps). ``ceu_scoreboard``, ``ceu_issue`` and
-       ``ceu_msg`` have no such path, because their ready, issued word and
-       reports come from registers. They missed by 775 ps (``head_instr``
-       to ``ready``), 347 ps (``warp_map`` to ``iss_bus``, with
-       ``iss_ready`` to ``port_ready`` behind it) and 347 ps (``ctx_state``
-       to ``ret_bus``, with ``rf_wr_ready`` to ``ret_bus``, ``in_bus`` to
-       ``in_ready`` and ``rst_n`` to ``s_sampler_rsp_tready`` behind it)
-       before that change. A ready or a response that is gated by
+       ``in_ready`` (35 ps). ``ceu_lsu_agu``, ``ceu_lsu_slm`` and
+       ``ceu_lsu_ret`` had such paths too. Their readies, hand-offs and
+       retire reports now come from registers, and each meets the estimate
+       (``make synth-BLOCK``), which no such path can. A ready or a
+       response that is gated by
        ``rst_n`` needs a registered reset term. The APB slave registers its
        response in the setup phase, so only its reset gating is left. Before
        that change ``ceu_ctrl`` missed by 427 ps, from ``s_apb_paddr`` to
@@ -143,38 +137,6 @@ Targets not yet met or measured
        hold repair ran again after the clock tree without that cap
        (``syn/pnr/post_cts.tcl``). The register file was not laid out again
        with that step, because two attempts had been made.
-   * - Operand collector parts
-     - ``ceu_opcoll`` (141,441 cells) meets the clock by the synthesis
-       estimate with 33 ps to spare and has no path from an input to an
-       output port, but with ideal clocks its issue ports reach the
-       channel maps of the collector units through the compaction schedule
-       187 ps late (``make synth-ceu_opcoll``). It is laid out part by part
-       (``OPCOLL_PARTS``). The collector unit of the FPU port passes. The
-       units of the integer port (no high latches) and of the load-store
-       port (quad sources) are the same module under other parameters and
-       were not laid out. Every other part is
-       cut out of a path that runs between registers of ``ceu_opcoll`` in
-       one cycle, so each has paths from input to output ports that no port
-       budget can meet: the bank scheduler from ``unit_req`` to ``rd_row``
-       and ``unit_grant`` (445 ps short at the slow corner after layout),
-       the pipe feed from the units' operand latches and words to
-       ``feed_a``, ``feed_b``, ``feed_c`` and ``alloc_bus`` (1,449 ps, on a
-       core kept at 3 % so that its 14,815 port bits fit its edge), the
-       compaction schedule from ``exec_mask`` to ``chan`` (845 ps) and the
-       landing swizzle from ``swz_en`` to ``out_data`` (391 ps). The last
-       two hold no register. A fix needs a register at the input or the
-       output of each of these parts, which adds a cycle to operand reads,
-       to the feed or to issue, unless its logic is computed a cycle ahead
-       from the next state of the registers before it. None of this is
-       done.
-       Each laid-out part is proved equal to its RTL (``make
-       pnr-BLOCK``, ``make equiv-BLOCK``).
-   * - Return unit router violations
-     - ``ceu_lsu_ret`` (37,403 cells, 2 macros, 6,110 port bits) routes with
-       271 violations (142 metal spacing, 67 shorts, 48 end-of-line
-       keep-outs), so extraction refuses the layout and it is not timed
-       (``make pnr-ceu_lsu_ret``). One layout was tried. Its routed netlist
-       is proved equal to its RTL.
    * - L1 router violations
      - ``ceu_lsu_l1`` (161,361 cells, 53 macros) still leaves router
        violations. With the 8 um macro halo, hold repair met hold after
@@ -205,15 +167,6 @@ Targets not yet met or measured
        are all in the L1, at the state and ordering registers of its write
        table (see the row above). No endpoint of ``ceu_lsu_slm`` is among
        the 200 worst, which reach 51 ps to spare.
-   * - ``ceu_lsu_slm`` at 3.0 ns with ideal clocks
-     - ``make synth-ceu_lsu_slm`` gives a worst slack of -308 ps with ideal
-       clocks (37 ps to spare by the estimate). Every endpoint that misses
-       (77 of them) is a register of the next pass's plan, loaded from the
-       ``in_bus`` port, which the constraints give 30% of the period as
-       input delay. Inside ``ceu_lsu`` that port is driven by the head
-       register of the SLM queue, and those paths meet (see the row above).
-       The worst path that starts at a register of the unit has 117 ps to
-       spare.
 
 Checks not yet run
 ------------------
@@ -264,7 +217,7 @@ Weaknesses
    * - Load-store throughput
      - The two load-store collector units hold each instruction for about
        4.3 cycles, which caps the load-store port at about 0.47 instructions
-       per cycle, for L1 hits as for misses. Unit-stride loads reach 29.9
+       per cycle, for L1 hits as for misses. Unit-stride loads reach 30.1
        bytes per cycle (``mem-bandwidth``), above the 24-byte target. A trial
        with four collector units gave 0.82 per cycle for L1 hits, but the
        architecture provides two.
@@ -278,14 +231,12 @@ Weaknesses
        behaviour, and ``mem-share-light`` is not affected because its light
        context never reaches half its quota and so never takes part.
    * - Load-store fairness margin
-     - ``drr-lsu`` passes with its worst 10,000-cycle window 3.58% off the
-       weight share. It was 1.39% under the earlier share hold, 3.70% with
-       the new share rule before the L1 pipelining was merged, and 4.19%
-       before the scoreboard's ready was registered. A registered promise
-       of the load-store issue stage moved it to 5.14% (see "Load-store
-       port promise formed in the core"), so a further change of the
-       memory path's or the issue path's timing can push it over the
-       limit.
+     - ``drr-lsu`` passes with its worst 10,000-cycle window 4.33% off the
+       weight share, close to the 5% limit. It was 1.39% under the earlier
+       share hold, 3.70% with the new share rule before the L1 pipelining
+       was merged, and 4.19% before the address and return units took their
+       outputs from registers. A further change of the memory path's timing can push it
+       over the limit.
    * - Global instructions behind a busy L1
      - A global instruction that the L1 cannot take (all miss entries in
        use, or the replay queue full) waits in the address unit, and SLM and
@@ -298,12 +249,23 @@ Weaknesses
        response is writing its registers, because both retire on one port.
        The wait lasts as long as those writes wait for a register bank.
    * - SLM credits
-     - Issue counts an SLM credit back when the SLM's instruction stage
-       leaves, which ``ceu_lsu`` tracks from the SLM's handshake. This
-       relies on the SLM taking a new instruction when its stage is empty or
-       its instruction leaves in that cycle. The port checker's
-       ``a_slm_never_waits`` fails if the address unit ever waits for the
-       SLM queue.
+     - Issue counts an SLM credit back when an instruction leaves the SLM's
+       input, which ``ceu_lsu`` tracks from the SLM's handshake. This relies
+       on the SLM keeping ``in_ready`` high, once raised, until it takes an
+       instruction, which the SLM checker's ``a_ready_kept`` asserts. The
+       port checker's ``a_slm_never_waits`` fails if the address unit ever
+       waits for the SLM queue.
+   * - Address unit and return unit rates
+     - The address unit allocates the table entry that was offered in the
+       cycle before, so it passes at most one instruction every second
+       cycle, and ``unit-lsu-front`` measures 0.499 unit-stride loads per
+       cycle. The return unit takes a piece only while one of its two stages
+       is empty, so by reasoning it takes at most two pieces of one write in
+       three cycles. For instructions of one piece both rates are above the
+       load-store port's limit of about 0.47 instructions per cycle (see
+       "Load-store throughput"), and ``mem-bandwidth`` measures 30.07 bytes
+       per cycle, where it measured 30.17 before the two units took their
+       outputs from registers.
    * - SLM zeroing holds every context
      - While an ENABLE zeroes a context's window, SLM instructions of every
        context wait, not only those of the context being enabled.
@@ -384,16 +346,10 @@ Weaknesses
        the interface document (``launch-time``), but workgroups of many
        large warps still launch one warp after another.
    * - Thin timing margins
-     - By the synthesis estimate, ``ceu_issue`` has 0 ps, ``ceu_opcoll``
-       10 ps, ``ceu_arbiter`` 10 ps, ``ceu_simt`` 13 ps, ``ceu_lsu_axi``
-       16 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
-       50 ps. The worst path of ``ceu_issue`` runs from ``grant_slot``
-       through the map lookup of the grant into its entries, and the block
-       meets the slow corner with 260 ps after layout (``make
-       pnr-ceu_issue``). With ideal clocks ``ceu_arbiter`` misses by 87 ps
-       from ``req`` to its deficit registers (``make synth-ceu_arbiter``;
-       93 ps before the registered grant mask), and it meets the slow
-       corner with 126 ps after layout.
+     - By the synthesis estimate, ``ceu_opcoll`` has 10 ps, ``ceu_simt``
+       13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps, ``ceu_arbiter``
+       21 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
+       50 ps.
        With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
        in its L1 write table, and ``ceu_lsu_l1`` meets it with an unstable
        margin (see the targets above). For ``ceu_g_top`` see the next row.

@@ -53,7 +53,6 @@ module ceu_lsu_agu (
   wire [`CEU_INSTR_W-1:0] in_instr = in_bus[`CEU_ISS_INSTR];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`CEU_CTX_W-1:0] in_ctx = in_bus[`CEU_ISS_CTX];
-  wire [2:0] in_size = in_instr[`CEU_I_SIZE];
   wire in_atom = (in_instr[`CEU_I_OP] == `CEU_OP_ATOM);
 
   reg s1_valid_reg;
@@ -63,25 +62,28 @@ module ceu_lsu_agu (
   reg [VEC_W-1:0] s1_data0_reg;
   reg [VEC_W-1:0] s1_data1_reg;
   reg [WINDOW_W-1:0] s1_base_reg;
-  reg [ROOM_W-1:0] s1_room_reg;
+  reg [ROOM_W-1:0] s1_span_reg;
 
   wire s1_move;
+  reg s2_valid_reg;
   wire s1_load = in_valid & in_ready;
-  assign in_ready = rst_n & (~s1_valid_reg | s1_move);
+  // Take an instruction while either stage is empty. The ready then comes
+  // from registers, and stage 1 always moves on when stage 2 is empty.
+  assign in_ready = ~s1_valid_reg | ~s2_valid_reg;
 
-  // Look up the window and take the access size from it once per instruction
-  wire [WINDOW_W-1:0] in_base = cfg_slm_base[WINDOW_W*in_ctx+:WINDOW_W];
-  wire [WINDOW_W-1:0] in_limit = cfg_slm_limit[WINDOW_W*in_ctx+:WINDOW_W];
-  reg [3:0] in_bytes;
+  // Look up the window. Its span is formed for every context before the
+  // context select, and the access size is taken off in the next stage, so
+  // that the select is the only logic behind in_bus here.
+  reg [`CEU_CONTEXTS*ROOM_W-1:0] span_of;
+  integer window;
   always @* begin
-    case (in_size)
-      `CEU_SIZE_U8, `CEU_SIZE_S8: in_bytes = 4'd1;
-      `CEU_SIZE_U16, `CEU_SIZE_S16: in_bytes = 4'd2;
-      `CEU_SIZE_B32: in_bytes = 4'd4;
-      default: in_bytes = 4'd8;
-    endcase
+    for (window = 0; window < `CEU_CONTEXTS; window = window + 1) begin
+      span_of[ROOM_W*window+:ROOM_W] = {1'b0, cfg_slm_limit[WINDOW_W*window+:WINDOW_W]} -
+          {1'b0, cfg_slm_base[WINDOW_W*window+:WINDOW_W]};
+    end
   end
-  wire [ROOM_W-1:0] in_room = {1'b0, in_limit} - {1'b0, in_base} - {{(ROOM_W - 4) {1'b0}}, in_bytes};
+  wire [WINDOW_W-1:0] in_base = cfg_slm_base[WINDOW_W*in_ctx+:WINDOW_W];
+  wire [ROOM_W-1:0] in_span = span_of[ROOM_W*in_ctx+:ROOM_W];
 
   // Add the offset to the low bits of every channel here and the high bits in the next
   // stage, because a whole 32-bit add behind the collector's mux does not fit one cycle
@@ -121,7 +123,7 @@ module ceu_lsu_agu (
       s1_data1_reg <= in_atom ? in_src[VEC_W*`CEU_LSRC_SRC2_LO+:VEC_W] :
           in_src[VEC_W*`CEU_LSRC_SRC1_HI+:VEC_W];
       s1_base_reg <= in_base;
-      s1_room_reg <= in_room;
+      s1_span_reg <= in_span;
     end
   end
 
@@ -137,7 +139,17 @@ module ceu_lsu_agu (
   wire s1_half = (s1_size == `CEU_SIZE_U16) || (s1_size == `CEU_SIZE_S16);
   wire s1_word = (s1_size == `CEU_SIZE_B32);
   wire s1_double = (s1_size == `CEU_SIZE_B64);
-  wire s1_room_empty = s1_room_reg[ROOM_W-1];
+  reg [3:0] s1_bytes;
+  always @* begin
+    case (s1_size)
+      `CEU_SIZE_U8, `CEU_SIZE_S8: s1_bytes = 4'd1;
+      `CEU_SIZE_U16, `CEU_SIZE_S16: s1_bytes = 4'd2;
+      `CEU_SIZE_B32: s1_bytes = 4'd4;
+      default: s1_bytes = 4'd8;
+    endcase
+  end
+  wire [ROOM_W-1:0] s1_room = s1_span_reg - {{(ROOM_W - 4) {1'b0}}, s1_bytes};
+  wire s1_room_empty = s1_room[ROOM_W-1];
 
   // Finish the high bits of every address
   /* verilator lint_off UNUSEDSIGNAL */
@@ -169,7 +181,7 @@ module ceu_lsu_agu (
            (s1_double & addr[2]));
       outside[check] = s1_exec[check] & s1_slm &
           ((|addr[WORD-1:WINDOW_W]) | s1_room_empty |
-           (addr[WINDOW_W-1:0] > s1_room_reg[WINDOW_W-1:0]));
+           (addr[WINDOW_W-1:0] > s1_room[WINDOW_W-1:0]));
       slm_addr = s1_base_reg + addr[WINDOW_W-1:0];
       li_addr[WORD*check+:WORD] = s1_slm ? {{(WORD - WINDOW_W) {1'b0}}, slm_addr} : addr;
     end
@@ -215,7 +227,6 @@ module ceu_lsu_agu (
     s1_li[`CEU_LI_DATA1] = s1_data1_reg;
   end
 
-  reg s2_valid_reg;
   reg s2_fault_reg;
   reg [`CEU_FAULT_W-1:0] s2_code_reg;
   reg [WORD-1:0] s2_fault_addr_reg;
@@ -225,6 +236,7 @@ module ceu_lsu_agu (
   reg [`CEU_ITAB_W-1:0] s2_itab_reg;
 
   wire s2_leave;
+  wire s2_alloc;
   assign s1_move = s1_valid_reg & (~s2_valid_reg | s2_leave);
 
   always @(posedge clk) begin
@@ -247,11 +259,33 @@ module ceu_lsu_agu (
     end
   end
 
+  // Keep the table's offer of a free entry for a cycle. Only this unit
+  // allocates, so the entry is still free unless it was taken in the cycle
+  // of the offer.
+  reg entry_free_reg;
+  reg entry_taken_reg;
+  reg [`CEU_ITAB_W-1:0] entry_id_reg;
+  wire entry_ready = entry_free_reg & ~entry_taken_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_free_reg  <= 1'b0;
+      entry_taken_reg <= 1'b0;
+    end else begin
+      entry_free_reg  <= itab_free;
+      entry_taken_reg <= s2_alloc;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_id_reg <= itab_free_id;
+  end
+
   // Take a table entry once, then offer the word until the next unit takes it
   wire s2_pass = s2_valid_reg & ~s2_fault_reg;
   wire s2_slm = s2_li_reg[`CEU_LI_SPACE];
-  wire s2_alloc = s2_pass & ~s2_alloc_reg & itab_free;
-  wire s2_offer = s2_pass & (s2_alloc_reg | itab_free);
+  assign s2_alloc = s2_pass & ~s2_alloc_reg & entry_ready;
+  wire s2_offer = s2_pass & (s2_alloc_reg | entry_ready);
   wire s2_taken = (glb_valid & glb_ready) | (slm_valid & slm_ready);
   wire s2_drop = s2_valid_reg & s2_fault_reg;
   assign s2_leave = s2_drop | s2_taken;
@@ -268,11 +302,11 @@ module ceu_lsu_agu (
 
   always @(posedge clk) begin
     if (s2_alloc) begin
-      s2_itab_reg <= itab_free_id;
+      s2_itab_reg <= entry_id_reg;
     end
   end
 
-  wire [`CEU_ITAB_W-1:0] s2_itab = s2_alloc_reg ? s2_itab_reg : itab_free_id;
+  wire [`CEU_ITAB_W-1:0] s2_itab = s2_alloc_reg ? s2_itab_reg : entry_id_reg;
   reg [LI_W-1:0] out_word;
   always @* begin
     out_word = s2_li_reg;
@@ -285,7 +319,7 @@ module ceu_lsu_agu (
   assign slm_bus = out_word;
 
   assign itab_alloc_valid = s2_alloc;
-  assign itab_alloc_id = itab_free_id;
+  assign itab_alloc_id = entry_id_reg;
   assign itab_alloc_bus = s2_iss_reg;
 
   // Memory count, source-done, and the precise fault of a failing instruction

@@ -100,12 +100,12 @@ it. The requirements' targets are in the second column.
 | --- | --- | --- | --- |
 | Pipe occupancy under SCC, every one of 65,536 masks | max(1, ceil(n/4)) cycles | exact for every FPU and integer instruction | `occupancy` |
 | Pipe occupancy under BCC, every mask | one cycle per non-empty quad | exact | `occupancy` |
-| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.7% | `benchmark` |
-| Integer pipe busy, same run | at least 85% | 97.7% | `benchmark` |
-| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 3.36% (FPU), 2.72% (INT) | `drr` |
-| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 3.58% | `drr-lsu` |
-| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.01 bytes per cycle | `mem-bandwidth` |
-| Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 24 cycles for 32 registers, 80 for 256 | `launch-time` |
+| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.6% | `benchmark` |
+| Integer pipe busy, same run | at least 85% | 97.6% | `benchmark` |
+| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 3.27% (FPU), 2.40% (INT) | `drr` |
+| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 4.33% | `drr-lsu` |
+| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.07 bytes per cycle | `mem-bandwidth` |
+| Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 23 cycles for 32 registers, 79 for 256 | `launch-time` |
 | RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.3% (4,940 of 4,976) | `make coverage` |
 | RTL branches run, same runs | at least 90% | 98.9% (2,406 of 2,433) | `make coverage` |
 | Bins of the test plan's cover points | every bin hit | 196 of 196, in 42 cover points | `make coverage` |
@@ -114,7 +114,7 @@ it. The requirements' targets are in the second column.
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 54 rows: 48 killed, 6 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
-| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 8 of the 20 laid-out blocks pass (see below) | `make pnr` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 8 of the 21 laid-out blocks pass (see below) | `make pnr` |
 
 ## Synthesis and layout
 
@@ -144,8 +144,10 @@ load-store unit, which runs as its six parts (address generation, coalescer,
 L1, AXI master, SLM and return unit). Six blocks are still past 40,000
 cells after synthesis and run whole at full size, because their sizes are
 fixed by the design's defines: the L1 (161,361 cells), the operand collector
-(141,463), the SLM part (101,558), the FPU of each variant (41,092 and
-56,842) and the message unit (45,113). No block runs at a reduced size.
+(141,463), the SLM part (99,205) and the FPU of each variant (41,092 and
+56,842). The SLM part is laid out whole, with its 32 banks of two RAM macros
+each and its atomic unit, in a sparser core than the other blocks. No block
+runs at a reduced size.
 
 Every input and output port has a minimum and a maximum delay. A sender's
 maximum output delay and the receiver's maximum input delay add up to one
@@ -170,9 +172,9 @@ gate-sim`.
 | `ceu_simt` | 25,454 | 0 | 0 | 116 ps | 67 ps | 795 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
 | `ceu_ctrl` | 7,613 | 0 | 0 | -573 ps | 34 ps | -333 ps | 7 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
 | `ceu_wb` | 20,126 | 0 | 0 | -190 ps | 56 ps | -142 ps | 18 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
-| `ceu_fpu_g` | 45,050 | 0 | 0 | 324 ps | 56 ps | 997 ps | 18 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
-| `ceu_lsu_agu` | 16,799 | 0 | 0 | -227 ps | 34 ps | -161 ps | 7 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
-| `ceu_scoreboard` | 21,263 | 0 | 0 | 454 ps | 60 ps | 953 ps | 24 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
+| `ceu_fpu_g` | 41,092 | 0 | 0 | 68 ps | 63 ps | 773 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
+| `ceu_lsu_agu` | 16,735 | 0 | 0 | 102 ps | 67 ps | 785 ps | 19 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
+| `ceu_scoreboard` | 26,251 | 0 | 0 | -915 ps | 65 ps | -488 ps | 21 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
 | `ceu_ipu` | 26,700 | 0 | 0 | -242 ps | 53 ps | -172 ps | 16 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
 | `ceu_lsu_coal` | 27,946 | 0 | 0 | -181 ps | 51 ps | -140 ps | 15 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
 | `ceu_ifetch` | 33,030 | 0 | 0 | -183 ps | 29 ps | -140 ps | 5 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
@@ -182,7 +184,8 @@ gate-sim`.
 | `ceu_fpu_c` | 56,842 | 0 | 0 | -224 ps | 58 ps | -162 ps | 17 ps | not finished | `make pnr-ceu_fpu_c`, `make equiv-ceu_fpu_c` |
 | `ceu_issue` | 10,227 | 0 | 0 | 260 ps | 54 ps | 855 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
 | `ceu_regfile` | 11,393 | stopped after global routing | not reached | -589 ps (estimate) | -514 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_regfile` |
-| `ceu_lsu_ret` | 37,403 | not counted | 271 | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
+| `ceu_lsu_ret` | 38,162 | 0 | 0 | 304 ps | 34 ps | 869 ps | 19 ps | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
+| `ceu_lsu_slm` | 99,205 | 0 | 0 | 202 ps | 66 ps | 835 ps | 18 ps | proved | `make pnr-ceu_lsu_slm`, `make equiv-ceu_lsu_slm` |
 | `ceu_lsu_l1` | 161,361 | stopped in detailed routing | 1,970 after six passes | -376 ps (estimate) | 20 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_lsu_l1` |
 | `ceu_opcoll_unit` | 14,630 | 0 | 0 | 651 ps | 66 ps | 1,024 ps | 26 ps | proved | `make pnr-ceu_opcoll_unit`, `make equiv-ceu_opcoll_unit` |
 | `ceu_opcoll_bank_sched` | 657 | 0 | 0 | -445 ps | 67 ps | -268 ps | 19 ps | proved | `make pnr-ceu_opcoll_bank_sched`, `make equiv-ceu_opcoll_bank_sched` |
@@ -195,9 +198,9 @@ gate-sim`.
 | `ceu_g_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-g` |
 | `ceu_c_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-c` |
 
-`ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb` and `ceu_fpu_g`
-were laid out before the second hold repair after the clock tree
-(`syn/pnr/post_cts.tcl`) was added, and met hold at both corners without it. Blocks
-that are not in the table (`ceu_opcoll`, `ceu_lsu_slm`) have not been laid
-out yet. The misses and
+`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb`,
+`ceu_fpu_g` and `ceu_scoreboard` were laid out before the second hold repair
+after the clock tree (`syn/pnr/post_cts.tcl`) was added, and met hold at both
+corners without it. The operand collector (`ceu_opcoll`), which is not in
+the table, has not been laid out yet. The misses and
 their causes are in `doc/known_issues.rst`.
