@@ -331,6 +331,9 @@ module ceu_lsu_wtab_formal (
       for (int e = 0; e < Writes; e++) begin
         assert (!in_pipe[e] || (first_pass[e] ? state[e] == S_RES : (state[e] == S_START || state[e] == S_XPASS)));
         assert (!store_out[e] || state[e] == S_SENT);
+        assert (!dut.wrsp_entry_reg[e] || (dut.atom_reg[e] ?
+                (state[e] == S_XWR && dut.has_seq_reg[e] && !xwr_out[dut.seq_reg[e]]) :
+                (state[e] == S_SENT && !store_out[e])));
         assert (!dut.has_seq_reg[e] || (dut.seq_busy_reg[dut.seq_reg[e]] && dut.seq_entry_reg[dut.seq_reg[e]] == 5'(e)));
         assert (!dut.has_seq_reg[e] || entry_used[e]);
         assert (!entry_used[e] || atom_of[e] == dut.atom_reg[e]);
@@ -338,6 +341,7 @@ module ceu_lsu_wtab_formal (
         assert (!(state[e] >= S_XRD && state[e] <= S_XUPD) || dut.atom_reg[e]);
         assert (!(state[e] == S_START || state[e] == S_SENT) || !dut.atom_reg[e]);
       end
+      assert ((dut.wrsp_entry_reg & (dut.wrsp_entry_reg - 1)) == 0);
       assert (!dut.calc_go_reg || (state[dut.calc_go_index_reg] == S_XCALC &&
                                    dut.calc_reg[dut.calc_go_index_reg] &&
                                    dut.has_seq_reg[dut.calc_go_index_reg] &&

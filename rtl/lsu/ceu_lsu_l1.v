@@ -679,12 +679,14 @@ module ceu_lsu_l1 (
 
   wire done_take;
 
+  // The write table registers each entry's drain state itself, so it takes
+  // the context states a cycle ahead of the stages and sees a drain with them
   ceu_lsu_wtab #(
       .PAY_W(WRITE_PAY_W)
   ) u_wtab (
       .clk(clk),
       .rst_n(rst_n),
-      .ctx_state(ctx_state_reg),
+      .ctx_state(ctx_state),
       .cfg_retry_limit(cfg_retry_limit),
       .free_valid(wtab_free_valid),
       .free_index(wtab_free_index),

@@ -189,6 +189,20 @@ module ceu_lsu_wtab #(
     end
   end
 
+  // Keep each entry's drain state in a register of its own, loaded with its
+  // context, so that the context states reach the state logic through one
+  // flop per entry instead of a wide net. The entry sees a drain one cycle
+  // after ctx_state shows it.
+  reg  [WRITES-1:0] drain_reg;
+  wire [  CTXS-1:0] ctx_draining;
+
+  genvar ctx_index;
+  generate
+    for (ctx_index = 0; ctx_index < CTXS; ctx_index = ctx_index + 1) begin : g_context
+      assign ctx_draining[ctx_index] = (ctx_state[2*ctx_index+:2] == `CEU_CTX_DRAINING);
+    end
+  endgenerate
+
   // Classify every entry
   genvar entry;
   generate
@@ -197,7 +211,7 @@ module ceu_lsu_wtab #(
       assign used_vec[entry] = (state != S_FREE);
       assign open_vec[entry] = (state >= S_HELD) && (state <= S_XUPD);
       assign started_vec[entry] = (state >= S_START) && (state <= S_XUPD);
-      assign drain_vec[entry] = (ctx_state[2*ctx_reg[entry]+:2] == `CEU_CTX_DRAINING);
+      assign drain_vec[entry] = drain_reg[entry];
       assign this_vec[entry] = open_vec[entry] && (ctx_reg[entry] == look_ctx) &&
                                (line_reg[entry] == look_line);
       assign other_vec[entry] = open_vec[entry] && (ctx_reg[entry] == look_ctx) &&
@@ -297,8 +311,26 @@ module ceu_lsu_wtab #(
   wire [INDEX_W-1:0] excl_rsp_at = seq_entry_reg[excl_rsp_seq];
   wire wrsp_excl = wrsp_tag[`CEU_AXI_TAG_W-1];
   wire [INDEX_W-1:0] wrsp_at = wrsp_excl ? seq_entry_reg[wrsp_tag[1:0]] : wrsp_tag[INDEX_W-1:0];
+  wire wrsp_retry_ok = (tries_reg[wrsp_at] <= {1'b0, cfg_retry_limit});
   wire [INDEX_W-1:0] calc_done_at = seq_entry_reg[calc_done_seq];
-  wire retry_ok = (tries_reg[wrsp_at] <= {1'b0, cfg_retry_limit});
+
+  // Register each write response with its entry and retry check before it is
+  // applied, so that the response port reaches no entry register in the cycle
+  // it is sampled. The entry's sequence and tries cannot change meanwhile,
+  // because the entry waits for this response.
+  reg [WRITES-1:0] wrsp_entry_reg;
+  reg [1:0] wrsp_resp_reg;
+  reg wrsp_retry_ok_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wrsp_entry_reg <= {WRITES{1'b0}};
+    end else begin
+      wrsp_entry_reg <= wrsp_valid ? ({{(WRITES - 1) {1'b0}}, 1'b1} << wrsp_at) : {WRITES{1'b0}};
+    end
+    wrsp_resp_reg     <= wrsp_resp;
+    wrsp_retry_ok_reg <= wrsp_retry_ok;
+  end
 
   // Entry updates
   integer e;
@@ -317,6 +349,7 @@ module ceu_lsu_wtab #(
         code_reg[e]  <= `CEU_FAULT_NONE;
       end
       atom_reg    <= {WRITES{1'b0}};
+      drain_reg   <= {WRITES{1'b0}};
       blocked_reg <= {WRITES{1'b0}};
       has_seq_reg <= {WRITES{1'b0}};
       hit_reg     <= {WRITES{1'b0}};
@@ -334,10 +367,13 @@ module ceu_lsu_wtab #(
           hit_reg[e] <= 1'b0;
         end
 
+        drain_reg[e] <= ctx_draining[ctx_reg[e]];
+
         // Load the free entry in every cycle and reserve it at acceptance
         // below. The fields of a free entry are unused, so only its state
         // waits for the accept, which keeps the request port off the fields.
         if (free_pick[INDEX_W] && (free_pick[INDEX_W-1:0] == e[INDEX_W-1:0])) begin
+          drain_reg[e]   <= ctx_draining[accept_ctx];
           atom_reg[e]    <= accept_atom;
           ctx_reg[e]     <= accept_ctx;
           line_reg[e]    <= accept_line;
@@ -430,16 +466,16 @@ module ceu_lsu_wtab #(
         end
 
         // Write response
-        if (wrsp_valid && (wrsp_at == e[INDEX_W-1:0])) begin
+        if (wrsp_entry_reg[e]) begin
           if (!atom_reg[e]) begin
             state_reg[e] <= S_DONE;
-            err_reg[e]   <= wrsp_resp[1];
-            code_reg[e]  <= wrsp_resp[1] ? `CEU_FAULT_DATA : `CEU_FAULT_NONE;
-          end else if (wrsp_resp == `CEU_RESP_EXOKAY) begin
+            err_reg[e]   <= wrsp_resp_reg[1];
+            code_reg[e]  <= wrsp_resp_reg[1] ? `CEU_FAULT_DATA : `CEU_FAULT_NONE;
+          end else if (wrsp_resp_reg == `CEU_RESP_EXOKAY) begin
             state_reg[e] <= (hit_reg[e] && !evict_vec[e]) ? S_XUPD : S_DONE;
             err_reg[e]   <= drain_vec[e];
             code_reg[e]  <= drain_vec[e] ? `CEU_FAULT_KILL : `CEU_FAULT_NONE;
-          end else if (wrsp_resp[1]) begin
+          end else if (wrsp_resp_reg[1]) begin
             state_reg[e] <= S_DONE;
             err_reg[e]   <= 1'b1;
             code_reg[e]  <= `CEU_FAULT_DATA;
@@ -447,7 +483,7 @@ module ceu_lsu_wtab #(
             state_reg[e] <= S_DONE;
             err_reg[e]   <= 1'b1;
             code_reg[e]  <= `CEU_FAULT_KILL;
-          end else if (retry_ok) begin
+          end else if (wrsp_retry_ok_reg) begin
             state_reg[e] <= S_HELD;
           end else begin
             state_reg[e] <= S_DONE;
