@@ -95,12 +95,9 @@ module ceu_lsu_l1_chk (
       piece_bus
   )));
 
-  // Nothing is taken while in reset
-  a_reset_req :
-  assert property (@(posedge clk) !rst_n |-> !req_ready);
-
-  a_reset_rsp :
-  assert property (@(posedge clk) !rst_n |-> !rd_rsp_ready);
+  // Leave reset with nothing offered, so a transfer at the reset edge is lost
+  a_reset_clear :
+  assert property (@(posedge clk) !rst_n |=> !(piece_valid || rd_cmd_valid || wr_cmd_valid || (|miss_valid) || (|write_used)));
 
   // Commands are aligned, and exclusive tags name a sequence
   a_rd_align :

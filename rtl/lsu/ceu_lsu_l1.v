@@ -301,7 +301,7 @@ module ceu_lsu_l1 (
   // Take a line only when the fill buffer has room for it and the lines
   // before it in the two stages
   wire [2:0] fill_ahead = fill_count + {2'b00, rsp_valid_reg} + {2'b00, fill_valid_reg};
-  assign rd_rsp_ready = rst_n && !wtab_update_valid && (fill_ahead <= 3'd3);
+  assign rd_rsp_ready = !wtab_update_valid && (fill_ahead <= 3'd3);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -30,7 +30,7 @@ module ceu_lsu_l1_input (
   wire            push = req_valid && req_ready;
   wire            pop = head_take && head_valid_reg;
 
-  assign req_ready = rst_n && !spare_valid_reg;
+  assign req_ready = !spare_valid_reg;
 
   // Advance the head and the spare
   always @(posedge clk) begin
