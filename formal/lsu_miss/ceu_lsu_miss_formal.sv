@@ -4,9 +4,9 @@
 
 module ceu_lsu_miss_formal (
     input logic                        clk,
-    input logic [      `CEU_CTX_W-1:0] look_ctx,
-    input logic [`CEU_LINE_ADDR_W-2:0] look_region,
-    input logic                        look_half,
+    input logic [      `CEU_CTX_W-1:0] read_ctx,
+    input logic [`CEU_LINE_ADDR_W-2:0] read_region,
+    input logic                        read_half,
     input logic                        alloc_valid,
     input logic                        alloc_pair,
     input logic                        add_valid,
@@ -58,9 +58,9 @@ module ceu_lsu_miss_formal (
   ) dut (
       .clk                (clk),
       .rst_n              (rst_n),
-      .look_ctx           (look_ctx),
-      .look_region        (look_region),
-      .look_half          (look_half),
+      .read_ctx           (read_ctx),
+      .read_region        (read_region),
+      .read_half          (read_half),
       .look_match         (look_match),
       .look_entry         (look_entry),
       .look_out           (look_out),
@@ -98,6 +98,10 @@ module ceu_lsu_miss_formal (
       .slot_valid         (slot_valid),
       .ctx_busy           (ctx_busy)
   );
+
+  // The table compares the key it registered from the tag stage
+  wire [      `CEU_CTX_W-1:0] look_ctx = dut.look_ctx_reg;
+  wire [`CEU_LINE_ADDR_W-2:0] look_region = dut.look_region_reg;
 
   // Allocate only on a miss of every entry, and add a line only to the match,
   // as the L1 lookup stage does

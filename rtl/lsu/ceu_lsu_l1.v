@@ -104,7 +104,6 @@ module ceu_lsu_l1 (
   // Token fields of each stage
   wire [1:0] tag_kind = tag_token_reg[K_KIND+:2];
   wire [SLOT_W-1:0] tag_slot = tag_token_reg[K_SLOT+:SLOT_W];
-  wire [6:0] tag_set = tag_token_reg[K_LINE+:7];
   wire [4:0] tag_entry = tag_token_reg[K_ENTRY+:5];
 
   wire [1:0] look_kind = look_token_reg[K_KIND+:2];
@@ -150,7 +149,6 @@ module ceu_lsu_l1 (
   wire [LINE_W-1:0] array_data;
   wire array_other_hit;
   wire [1:0] array_install_way;
-  wire array_update_line_valid;
 
   wire miss_match;
   wire [ENTRY_W-1:0] miss_entry;
@@ -285,7 +283,6 @@ module ceu_lsu_l1 (
   reg [ADDR_W-1:0] fill_line_reg;
   reg [CTX_W-1:0] fill_ctx_reg;
   reg [LINE_W-1:0] fill_data_reg;
-  reg [ADDR_W-1:0] install_line_reg;
   reg fill_install_reg;
 
   wire fill_now = fill_valid_reg;
@@ -330,15 +327,6 @@ module ceu_lsu_l1 (
         fill_line_reg  <= {miss_lead_region, rsp_half};
         fill_ctx_reg   <= miss_lead_ctx;
       end
-    end
-  end
-
-  // Give the arrays their own copy of the line, loaded only for a line that
-  // can install, because the victim pick behind it is the longest path of
-  // the fill cycle and the shared copy drives every write table compare
-  always @(posedge clk) begin
-    if (rsp_fill && !rsp_resp_reg[1]) begin
-      install_line_reg <= {miss_lead_region, rsp_half};
     end
   end
 
@@ -574,9 +562,8 @@ module ceu_lsu_l1 (
       .clk              (clk),
       .rst_n            (rst_n),
       .read_valid       (tag_valid_reg),
-      .read_set         (tag_set),
-      .look_line        (look_line),
-      .look_ctx         (look_ctx),
+      .read_line        (tag_token_reg[K_LINE+:ADDR_W]),
+      .read_ctx         (tag_token_reg[K_CTX+:CTX_W]),
       .look_hit         (array_hit),
       .look_way         (array_way),
       .look_data_ok     (array_data_ok),
@@ -590,15 +577,15 @@ module ceu_lsu_l1 (
       .store_way        (array_way),
       .store_data       (merged),
       .store_slices     (merged_slices),
-      .update_valid     (update_now && array_update_line_valid),
+      .update_valid     (update_now),
       .update_set       (wtab_update_set),
       .update_way       (wtab_update_way),
       .update_data      (atom_update_data),
       .update_slices    (atom_update_slices),
       .update_ctx       (wtab_update_ctx),
-      .update_line_valid(array_update_line_valid),
+      .install_load     (rsp_fill && !rsp_resp_reg[1]),
+      .install_load_line({miss_lead_region, rsp_half}),
       .install_valid    (install_now),
-      .install_line     (install_line_reg),
       .install_ctx      (fill_ctx),
       .install_data     (fill_data_reg),
       .install_way      (array_install_way),
@@ -610,9 +597,9 @@ module ceu_lsu_l1 (
   ) u_miss (
       .clk                (clk),
       .rst_n              (rst_n),
-      .look_ctx           (look_ctx),
-      .look_region        (look_line[ADDR_W-1:1]),
-      .look_half          (look_half),
+      .read_ctx           (tag_token_reg[K_CTX+:CTX_W]),
+      .read_region        (tag_token_reg[K_LINE+1+:ADDR_W-1]),
+      .read_half          (tag_token_reg[K_LINE]),
       .look_match         (miss_match),
       .look_entry         (miss_entry),
       .look_out           (miss_out),

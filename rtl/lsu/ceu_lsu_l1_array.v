@@ -5,12 +5,10 @@
 module ceu_lsu_l1_array (
     input  wire                        clk,
     input  wire                        rst_n,
-    // Tag stage read
+    // Tag stage read, compared in the lookup stage
     input  wire                        read_valid,
-    input  wire [                 6:0] read_set,
-    // Lookup stage compare
-    input  wire [`CEU_LINE_ADDR_W-1:0] look_line,
-    input  wire [      `CEU_CTX_W-1:0] look_ctx,
+    input  wire [`CEU_LINE_ADDR_W-1:0] read_line,
+    input  wire [      `CEU_CTX_W-1:0] read_ctx,
     output wire                        look_hit,
     output wire [                 1:0] look_way,
     output wire                        look_data_ok,
@@ -33,10 +31,10 @@ module ceu_lsu_l1_array (
     input  wire [     `CEU_LINE_W-1:0] update_data,
     input  wire [                 7:0] update_slices,
     input  wire [      `CEU_CTX_W-1:0] update_ctx,
-    output wire                        update_line_valid,
-    // Fill install
+    // Fill line, loaded a cycle ahead of its install
+    input  wire                        install_load,
+    input  wire [`CEU_LINE_ADDR_W-1:0] install_load_line,
     input  wire                        install_valid,
-    input  wire [`CEU_LINE_ADDR_W-1:0] install_line,
     input  wire [      `CEU_CTX_W-1:0] install_ctx,
     input  wire [     `CEU_LINE_W-1:0] install_data,
     output wire [                 1:0] install_way,
@@ -54,19 +52,37 @@ module ceu_lsu_l1_array (
   localparam SLICES = 8;
 
   // Valid, context and replacement state
-  reg  [  SETS-1:0] valid_reg                                         [0:WAYS-1];
-  reg  [ CTX_W-1:0] ctx_reg                                           [0:WAYS-1] [0:SETS-1];
-  reg  [       2:0] plru_reg                                          [0:SETS-1];
+  reg  [            SETS-1:0] valid_reg                       [0:WAYS-1];
+  reg  [           CTX_W-1:0] ctx_reg                         [0:WAYS-1] [0:SETS-1];
+  reg  [                 2:0] plru_reg                        [0:SETS-1];
 
   // Tag stage outputs seen by the lookup stage
-  wire [ TAG_W-1:0] tag_q                                             [0:WAYS-1] [     0:1];
-  wire [LINE_W-1:0] data_q                                            [0:WAYS-1];
-  reg  [  WAYS-1:0] data_ok_reg;
+  wire [           TAG_W-1:0] tag_q                           [0:WAYS-1] [     0:1];
+  wire [          LINE_W-1:0] data_q                          [0:WAYS-1];
+  reg  [            WAYS-1:0] data_ok_reg;
 
-  wire [ SET_W-1:0] look_set = look_line[SET_W-1:0];
-  wire [ SET_W-1:0] other_set = {look_line[SET_W-1:1], ~look_line[0]};
-  wire [ TAG_W-1:0] look_tag = look_line[`CEU_LINE_ADDR_W-1:SET_W];
-  wire [ SET_W-1:0] install_set = install_line[SET_W-1:0];
+  // Keep the lookup stage's own copy of the line and context, and the fill's
+  // line loaded a cycle ahead of its install, so that no input port reaches
+  // the hit outputs or the victim pick in one cycle
+  reg  [`CEU_LINE_ADDR_W-1:0] look_line_reg;
+  reg  [           CTX_W-1:0] look_ctx_reg;
+  reg  [`CEU_LINE_ADDR_W-1:0] install_line_reg;
+  wire                        update_line_valid;
+  wire                        update_now;
+  wire [           SET_W-1:0] read_set = read_line[SET_W-1:0];
+
+  always @(posedge clk) begin
+    look_line_reg <= read_line;
+    look_ctx_reg  <= read_ctx;
+    if (install_load) begin
+      install_line_reg <= install_load_line;
+    end
+  end
+
+  wire [ SET_W-1:0] look_set = look_line_reg[SET_W-1:0];
+  wire [ SET_W-1:0] other_set = {look_line_reg[SET_W-1:1], ~look_line_reg[0]};
+  wire [ TAG_W-1:0] look_tag = look_line_reg[`CEU_LINE_ADDR_W-1:SET_W];
+  wire [ SET_W-1:0] install_set = install_line_reg[SET_W-1:0];
 
   wire [  WAYS-1:0] hit_vec;
   wire [  WAYS-1:0] other_vec;
@@ -84,7 +100,7 @@ module ceu_lsu_l1_array (
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_way
       wire install_here = install_valid && (install_way == way);
-      wire update_here = update_valid && (update_way == way);
+      wire update_here = update_now && (update_way == way);
       wire store_here = store_valid && (store_way == way);
       wire [SLICES-1:0] write_slices;
       wire [SET_W-1:0] late_set;
@@ -97,9 +113,9 @@ module ceu_lsu_l1_array (
           .ADDR_W(PAIR_W)
       ) u_tag_low (
           .clk    (clk),
-          .wr_en  (install_here && !install_line[0]),
-          .wr_addr(install_line[SET_W-1:1]),
-          .wr_data(install_line[`CEU_LINE_ADDR_W-1:SET_W]),
+          .wr_en  (install_here && !install_line_reg[0]),
+          .wr_addr(install_line_reg[SET_W-1:1]),
+          .wr_data(install_line_reg[`CEU_LINE_ADDR_W-1:SET_W]),
           .rd_en  (read_valid),
           .rd_addr(read_set[SET_W-1:1]),
           .rd_data(tag_q[way][0])
@@ -111,9 +127,9 @@ module ceu_lsu_l1_array (
           .ADDR_W(PAIR_W)
       ) u_tag_high (
           .clk    (clk),
-          .wr_en  (install_here && install_line[0]),
-          .wr_addr(install_line[SET_W-1:1]),
-          .wr_data(install_line[`CEU_LINE_ADDR_W-1:SET_W]),
+          .wr_en  (install_here && install_line_reg[0]),
+          .wr_addr(install_line_reg[SET_W-1:1]),
+          .wr_data(install_line_reg[`CEU_LINE_ADDR_W-1:SET_W]),
           .rd_en  (read_valid),
           .rd_addr(read_set[SET_W-1:1]),
           .rd_data(tag_q[way][1])
@@ -159,16 +175,18 @@ module ceu_lsu_l1_array (
       );
 
       // Compare this line and the other line of the region
-      assign hit_vec[way] = valid_reg[way][look_set] && (ctx_reg[way][look_set] == look_ctx) &&
-                            (tag_q[way][look_line[0]] == look_tag);
+      assign hit_vec[way] = valid_reg[way][look_set] && (ctx_reg[way][look_set] == look_ctx_reg) &&
+                            (tag_q[way][look_line_reg[0]] == look_tag);
       assign other_vec[way] = valid_reg[way][other_set] &&
-                              (ctx_reg[way][other_set] == look_ctx) &&
-                              (tag_q[way][~look_line[0]] == look_tag);
+                              (ctx_reg[way][other_set] == look_ctx_reg) &&
+                              (tag_q[way][~look_line_reg[0]] == look_tag);
     end
   endgenerate
 
   // Hold the data of the writes for the next cycle. An install excludes
-  // the other writers, and an update and a store go to different ways.
+  // the other writers, and an update and a store go to different ways. An
+  // update is held even when its line is gone, which writes nothing, so
+  // that the line check drives no enable of the held data.
   always @(posedge clk) begin
     if (install_valid || update_valid) begin
       late_first_set_reg  <= install_valid ? install_set : update_set;
@@ -194,8 +212,11 @@ module ceu_lsu_l1_array (
   assign look_data_ok = data_ok_reg[look_way];
   assign look_data = data_q[look_way];
   assign look_other_hit = |other_vec;
+
+  // Apply an atomic's update only while its line is still cached
   assign update_line_valid = valid_reg[update_way][update_set] &&
                              (ctx_reg[update_way][update_set] == update_ctx);
+  assign update_now = update_valid && update_line_valid;
 
   // Choose the victim: an invalid way first, else the pseudo-LRU way
   always @(*) begin

@@ -7,10 +7,10 @@ module ceu_lsu_miss #(
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
-    // Lookup stage key and match
-    input  wire [       `CEU_CTX_W-1:0] look_ctx,
-    input  wire [ `CEU_LINE_ADDR_W-2:0] look_region,
-    input  wire                         look_half,
+    // Tag stage key, matched in the lookup stage
+    input  wire [       `CEU_CTX_W-1:0] read_ctx,
+    input  wire [ `CEU_LINE_ADDR_W-2:0] read_region,
+    input  wire                         read_half,
     output wire                         look_match,
     output wire [   `CEU_MISS_ID_W-1:0] look_entry,
     output wire [                  1:0] look_out,
@@ -62,18 +62,34 @@ module ceu_lsu_miss #(
   localparam REGION_W = `CEU_LINE_ADDR_W - 1;
   localparam CTXS = `CEU_CONTEXTS;
 
+  // Keep the lookup stage's own copy of the key, so that no input port
+  // reaches the match outputs or the entry registers in one cycle
+  reg [   CTX_W-1:0] look_ctx_reg;
+  reg [REGION_W-1:0] look_region_reg;
+  reg                look_half_reg;
+
+  always @(posedge clk) begin
+    look_ctx_reg    <= read_ctx;
+    look_region_reg <= read_region;
+    look_half_reg   <= read_half;
+  end
+
+  wire [   CTX_W-1:0] look_ctx = look_ctx_reg;
+  wire [REGION_W-1:0] look_region = look_region_reg;
+  wire                look_half = look_half_reg;
+
   // Entry state; an entry is in use while either line has a read out
-  reg  [         1:0] out_reg        [0:ENTRIES-1];
-  reg  [         1:0] mark_reg       [0:ENTRIES-1];
-  reg  [         1:0] wait_reg       [0:ENTRIES-1];
-  reg  [   CTX_W-1:0] ctx_reg        [0:ENTRIES-1];
-  reg  [REGION_W-1:0] region_reg     [0:ENTRIES-1];
-  reg  [  SLOT_W-1:0] head_reg       [0:ENTRIES-1] [0:1];
-  reg  [  SLOT_W-1:0] tail_reg       [0:ENTRIES-1] [0:1];
+  reg  [         1:0] out_reg                       [0:ENTRIES-1];
+  reg  [         1:0] mark_reg                      [0:ENTRIES-1];
+  reg  [         1:0] wait_reg                      [0:ENTRIES-1];
+  reg  [   CTX_W-1:0] ctx_reg                       [0:ENTRIES-1];
+  reg  [REGION_W-1:0] region_reg                    [0:ENTRIES-1];
+  reg  [  SLOT_W-1:0] head_reg                      [0:ENTRIES-1] [0:1];
+  reg  [  SLOT_W-1:0] tail_reg                      [0:ENTRIES-1] [0:1];
 
   // Waiting load slots, linked per entry line
   reg  [   SLOTS-1:0] slot_valid_reg;
-  reg  [  SLOT_W-1:0] next_reg       [  0:SLOTS-1];
+  reg  [  SLOT_W-1:0] next_reg                      [  0:SLOTS-1];
 
   wire [ ENTRIES-1:0] match_vec;
   wire [ ENTRIES-1:0] used_vec;
