@@ -310,13 +310,17 @@ formal-share:
 SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfile wb ipu sfu ctrl \
   lsu msg
 LSU_PARTS := agu coal l1 axi slm ret
-SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
+L1_PARTS := ceu_lsu_l1_array ceu_lsu_wtab ceu_lsu_miss ceu_lsu_gatom ceu_lsu_fill ceu_lsu_l1_cmd \
+  ceu_lsu_l1_piece ceu_lsu_l1_replay ceu_lsu_l1_input
+SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) $(L1_PARTS) \
   ceu_fpu_g ceu_fpu_c ceu_g_top ceu_c_top
 
 # The whole design is past 40,000 cells, so it is laid out unit by unit. The
 # load-store unit alone is past 300,000, so its parts are laid out one by one.
-# The operand collector and the L1 are still past 40,000 and run whole.
-PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
+# The operand collector is still past 40,000 and runs whole. The L1 runs as
+# its parts, the array with its macros first.
+PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) \
+  $(addprefix ceu_lsu_,$(filter-out l1,$(LSU_PARTS))) $(L1_PARTS) \
   ceu_fpu_g ceu_fpu_c
 
 # Gate-level tests of the synthesized tops, one per variant
