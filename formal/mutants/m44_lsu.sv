@@ -340,6 +340,11 @@ module ceu_lsu_wtab_miter #(
     `SAME(install_set_reg)
     `SAME(install_way_reg)
     `SAME(u_payload.g_flops.rd_data_reg)
+    `SAME(drain_reg)
+    `SAME(wrsp_entry_reg)
+    `SAME(wrsp_resp_reg)
+    `SAME(wrsp_retry_ok_reg)
+    if (boot != 2'd0) assert ((gold.wrsp_entry_reg & ~accepted_reg) == '0);
     if (boot != 2'd0 && !accepted_reg[0]) assert (accepted_reg == '0);
   end
 
