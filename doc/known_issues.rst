@@ -32,8 +32,8 @@ Targets not yet met or measured
        ``ceu_lsu_axi``, ``ceu_msg`` and ``ceu_fpu_c`` route with no
        violation but miss setup on paths from input to output ports (see
        "Paths from input to output ports"). ``ceu_lsu_ret`` leaves
-       router violations (see its row). ``ceu_regfile`` and
-       ``ceu_lsu_l1`` miss as described in their own rows.
+       router violations (see its row). ``ceu_regfile`` and six of the
+       L1's nine parts miss as described in their own rows.
        ``ceu_opcoll`` and ``ceu_lsu_slm`` were not laid out for lack of
        time. Every routed netlist whose proof finished is proved equal
        to its RTL.
@@ -51,8 +51,7 @@ Targets not yet met or measured
        ``m_axi_mem_rready`` (77 ps), ``ceu_opcoll`` ``fpu_buf_free`` to
        ``fpu_feed_tag`` and ``int_buf_free`` to ``int_alloc_valid`` (121 ps),
        ``ceu_lsu_slm`` ``ctx_state`` to ``in_ready`` (139 ps), ``ceu_fpu_c``
-       ``in_op`` to ``in_ready`` (98 ps), ``ceu_lsu_l1`` ``rst_n`` to
-       ``req_ready`` (94 ps), ``ceu_ctrl`` ``rst_n`` to ``s_apb_prdata``
+       ``in_op`` to ``in_ready`` (98 ps), ``ceu_ctrl`` ``rst_n`` to ``s_apb_prdata``
        and ``s_apb_pslverr`` (89 ps), ``ceu_lsu_ret`` ``rf_wr_ready`` to
        ``ret_valid`` (60 ps), ``ceu_ipu``
        ``in_op`` to ``in_ready`` (93 ps), ``ceu_lsu_agu`` ``slm_ready`` to
@@ -124,36 +123,84 @@ Targets not yet met or measured
        keep-outs), so extraction refuses the layout and it is not timed
        (``make pnr-ceu_lsu_ret``). One layout was tried. Its routed netlist
        is proved equal to its RTL.
-   * - L1 router violations
-     - ``ceu_lsu_l1`` (161,361 cells, 53 macros) still leaves router
-       violations. With the 8 um macro halo, hold repair met hold after
-       global routing (20 ps margin) where the input request drives the
-       write-table macros, but global routing left an overflow of 3,856
-       before its repair, and detailed routing went from 21,842 violations
-       to 1,970 after six passes, falling by about 2 % a pass, when it was
-       stopped for time (``make pnr-ceu_lsu_l1``). The earlier layout with a
-       2 um halo ended at 2,194. Setup misses by 376 ps on ``rst_n`` to
-       ``req_ready``. The pipelined and split L1 of the load-store branch
-       has not been laid out.
-
+   * - L1 laid out part by part
+     - ``ceu_lsu_l1`` (172,636 cells after synthesis, 53 macros) is past
+       40,000 cells, so ``make pnr`` lays out its parts one by one
+       (``L1_PARTS`` in the Makefile). ``ceu_lsu_l1_array`` (57,190 cells,
+       32 macros) routes with no violation and meets setup and hold at both
+       corners (``make pnr-ceu_lsu_l1_array``), and so do
+       ``ceu_lsu_l1_input`` and ``ceu_lsu_l1_cmd``. ``ceu_lsu_fill``,
+       ``ceu_lsu_l1_piece``, ``ceu_lsu_l1_replay``, ``ceu_lsu_gatom`` and
+       ``ceu_lsu_miss`` route with no violation and meet hold, but miss
+       setup at both corners on a path from an input to an output port
+       (see the next row). At the slow corner these are ``serve_allow`` to
+       ``serve_read_valid`` (182 ps short), ``look_drop`` to ``done_take``
+       (206 ps), ``start_valid`` to ``take_start`` (337 ps), ``write_seq``
+       to ``write_data`` (413 ps) and ``lead_entry`` to ``lead_out``
+       (561 ps). ``ceu_lsu_wtab`` (25,632 cells, 19 macros of its
+       payload RAM) does not close in detailed routing. In the first layout
+       (40 % core) 1,836 violations were left after seven rounds, nearly all
+       on M4 (870 metal spacing, 343 end-of-line spacing, 216 end-of-line
+       keep-outs, 156 corner spacing, 98 shorts), where the router reported
+       that the count no longer fell near fixed pins and obstructions. A
+       second layout with a 25 % core left 2,095, so the setting was not
+       kept. Extraction refuses both layouts, so the part is not timed and
+       its equivalence was not run. The routed netlist of every other part
+       is proved equal to its RTL (``make equiv-BLOCK``), see the README for
+       the figures. The stage registers and lookup decisions of
+       ``ceu_lsu_l1`` itself, which join the parts, are not laid out alone,
+       because that needs the parts as macros with views of their own,
+       which has not been done. Whole-block layouts of the
+       earlier L1 (161,361 cells) left 1,970 and 2,194 router violations.
+   * - Paths between the L1's parts
+     - Laid out alone, each part takes the port budgets of ``syn/ceu.sdc``,
+       so a path through a part from an input to an output port has no time
+       left, although inside ``ceu_lsu_l1`` both of its ends are registers
+       of other parts. By the synthesis estimate (``make synth-BLOCK``),
+       ``ceu_lsu_l1_cmd`` (5,661 cells) and ``ceu_lsu_l1_input`` (7,716)
+       meet 3.0 ns with 365 ps and 651 ps to spare, and ``ceu_lsu_l1_array``
+       with 1 ps, on its lookup data output. The other parts have such
+       paths: ``ceu_lsu_wtab`` (25,632 cells, 19 macros) ``look_line`` to
+       ``open_this`` and ``open_other`` (377 ps short) and ``wr_space`` to
+       ``start_mask`` (285 ps), ``ceu_lsu_miss`` (28,144 cells, 2 macros)
+       ``fill_entry`` to ``fill_head`` (358 ps), ``serve_read_slot`` to
+       ``serve_next`` (356 ps) and ``lead_entry`` to ``lead_out`` (356 ps),
+       ``ceu_lsu_gatom`` (24,840 cells) ``update_seq``, ``piece_seq`` and
+       ``write_seq`` to the line data that each selects (238 ps),
+       ``ceu_lsu_l1_replay`` (4,388 cells) ``req_slot`` to ``take_new``,
+       ``tag_slot`` to ``tag_squash`` and ``look_request`` to ``take_pop``
+       (180 ps), ``ceu_lsu_l1_piece`` (10,945 cells) ``done_valid`` to
+       ``done_take`` (52 ps) and ``ceu_lsu_fill`` (7,983 cells)
+       ``serve_allow`` to ``serve_read_valid`` (28 ps). The array and the
+       miss table now register the tag stage's key themselves, which
+       removed their worst such paths (``look_line`` to ``look_data``,
+       695 ps short, and ``look_region`` to ``look_wait``, 457 ps). The
+       others need a register moved across a part boundary in the same way,
+       or the parts joined into one block, which has not been done. With
+       ideal clocks the write table also misses by 698 ps inside, from its
+       state registers through the free-entry pick to ``free_index`` and the
+       fields of the free entry, on nets of fanout 23 to 62 that synthesis
+       leaves unbuffered, and the array misses by 33 ps from ``update_set``
+       to its ``data_ok_reg``.
    * - ``ceu_lsu_l1`` margin with ideal clocks
-     - The last run of ``make synth-ceu_lsu_l1`` meets 3.0 ns with ideal
-       clocks, with 111 ps to spare on the write-back of the global atomic's
-       FP32 add (60 ps by the layout estimate). The margin is not stable.
-       In four earlier runs of intermediate versions, the path from
-       ``ctx_state_reg`` through the drain check of ``ceu_lsu_wtab`` to its
-       state registers ranged from 20 ps to spare to 251 ps short, and in
-       the last run it has 194 ps to spare. It carries an unbuffered net of
-       fanout 41 that took 864 ps in one of those runs. The synthesis spends
-       any time that its layout estimate leaves over on area, so a path that
-       meets the estimate closely can miss with ideal clocks where it
-       carries a heavy net.
+     - ``make synth-ceu_lsu_l1`` meets 3.0 ns with 109 ps to spare with
+       ideal clocks (46 ps by the layout estimate). Each write table entry
+       now keeps its drain state in a register of its own, loaded from the
+       context states a cycle ahead, and write responses are registered with
+       their entry before they are applied, so neither reaches an entry's
+       state register through the wide net of fanout 41 that had put the
+       drain path between 251 ps short and 194 ps to spare in earlier runs.
+       The 20 worst endpoints with ideal clocks are the write table's
+       ordering registers (``after_reg``), from the lookup stage's line.
+       This margin was measured in one run.
    * - ``ceu_lsu`` at 3.0 ns with ideal clocks
-     - ``make synth-ceu_lsu`` gives a worst slack of -66 ps with ideal
-       clocks (46 ps to spare by the estimate). The 41 endpoints that miss
-       are all in the L1, at the state and ordering registers of its write
-       table (see the row above). No endpoint of ``ceu_lsu_slm`` is among
-       the 200 worst, which reach 51 ps to spare.
+     - ``make synth-ceu_lsu`` misses 3.0 ns by 146 ps by the estimate, on
+       ``rst_n`` to ``in_ready``, and by 439 ps with ideal clocks, on the
+       same path. None of the 86 endpoints that miss with ideal clocks is in
+       the L1. Among them are the unit's own ports gated by ``rst_n``, the SLM
+       queue loaded from ``ctx_state``, the SLM's slot registers and the AXI
+       master's response tags. Before the write table change the 41
+       endpoints that missed (-66 ps) were all in the L1's write table.
    * - ``ceu_lsu_slm`` at 3.0 ns with ideal clocks
      - ``make synth-ceu_lsu_slm`` gives a worst slack of -308 ps with ideal
        clocks (37 ps to spare by the estimate). Every endpoint that misses
@@ -308,8 +355,8 @@ Weaknesses
        21 ps, ``ceu_lsu_slm`` 37 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
        50 ps.
        With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
-       in its L1 write table, and ``ceu_lsu_l1`` meets it with an unstable
-       margin (see the targets above). For ``ceu_g_top`` see the next row.
+       outside its L1, and ``ceu_lsu_l1`` meets it with 109 ps to spare (see
+       the targets above). For ``ceu_g_top`` see the next row.
    * - Paths between units with ideal clocks
      - ``make synth-ceu_g_top`` meets 3.0 ns by the layout estimate with
        40 ps to spare, but with ideal clocks and unbuffered nets its worst

@@ -114,7 +114,7 @@ it. The requirements' targets are in the second column.
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 54 rows: 48 killed, 6 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
-| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 5 of the 20 laid-out blocks pass (see below) | `make pnr` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 8 of the 28 laid-out blocks pass (see below) | `make pnr` |
 
 ## Synthesis and layout
 
@@ -140,12 +140,17 @@ tag register to its data RAM address. `doc/known_issues.rst` lists them.
 The whole design is far past 40,000 cells, so `make pnr` lays it out unit by
 unit from one configuration (`syn/pnr/config.mk`) and one set of constraints
 (`syn/ceu.sdc`) on the stock OpenROAD flow. Every unit runs whole, except the
-load-store unit, which runs as its six parts (address generation, coalescer,
-L1, AXI master, SLM and return unit). Five blocks are still past 40,000
-cells after synthesis and run whole at full size, because their sizes are
-fixed by the design's defines: the L1 (161,361 cells), the operand collector
-(141,463), the SLM part (101,558) and the FPU of each variant (41,092 and
-56,842). No block runs at a reduced size.
+load-store unit, which runs as its parts (address generation, coalescer, AXI
+master, SLM and return unit), and its L1, which runs part by part: the array
+with its RAM macros, the write table, the miss table, the global atomics,
+the fill buffer, the command queues, the piece queue, the replay queue and
+the input buffer (`L1_PARTS` in the Makefile). The L1's stage registers and
+lookup decisions, which join these parts, are not laid out on their own.
+Five blocks are still past 40,000 cells after synthesis and run whole at
+full size, because their sizes are fixed by the design's defines: the L1
+array (57,190 cells), the operand collector (141,463), the SLM part
+(101,558) and the FPU of each variant (41,092 and 56,842). No block runs at
+a reduced size.
 
 Every input and output port has a minimum and a maximum delay. A sender's
 maximum output delay and the receiver's maximum input delay add up to one
@@ -183,7 +188,15 @@ gate-sim`.
 | `ceu_issue` | 8,789 | 0 | 0 | -531 ps | 62 ps | -310 ps | 23 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
 | `ceu_regfile` | 11,393 | stopped after global routing | not reached | -589 ps (estimate) | -514 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_regfile` |
 | `ceu_lsu_ret` | 37,403 | not counted | 271 | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
-| `ceu_lsu_l1` | 161,361 | stopped in detailed routing | 1,970 after six passes | -376 ps (estimate) | 20 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_lsu_l1` |
+| `ceu_lsu_l1_array` | 57,190 | 0 | 0 | 73 ps | 67 ps | 716 ps | 19 ps | proved | `make pnr-ceu_lsu_l1_array`, `make equiv-ceu_lsu_l1_array` |
+| `ceu_lsu_l1_input` | 7,716 | 0 | 0 | 1,023 ps | 63 ps | 1,202 ps | 19 ps | proved | `make pnr-ceu_lsu_l1_input`, `make equiv-ceu_lsu_l1_input` |
+| `ceu_lsu_l1_cmd` | 5,661 | 0 | 0 | 837 ps | 44 ps | 1,113 ps | 21 ps | proved | `make pnr-ceu_lsu_l1_cmd`, `make equiv-ceu_lsu_l1_cmd` |
+| `ceu_lsu_fill` | 7,983 | 0 | 0 | -182 ps | 52 ps | -139 ps | 17 ps | proved | `make pnr-ceu_lsu_fill`, `make equiv-ceu_lsu_fill` |
+| `ceu_lsu_l1_piece` | 10,945 | 0 | 0 | -206 ps | 42 ps | -154 ps | 17 ps | proved | `make pnr-ceu_lsu_l1_piece`, `make equiv-ceu_lsu_l1_piece` |
+| `ceu_lsu_l1_replay` | 4,388 | 0 | 0 | -337 ps | 38 ps | -213 ps | 9 ps | proved | `make pnr-ceu_lsu_l1_replay`, `make equiv-ceu_lsu_l1_replay` |
+| `ceu_lsu_gatom` | 24,840 | 0 | 0 | -413 ps | 48 ps | -269 ps | 13 ps | proved | `make pnr-ceu_lsu_gatom`, `make equiv-ceu_lsu_gatom` |
+| `ceu_lsu_miss` | 28,144 | 0 | 0 | -561 ps | 82 ps | -336 ps | 27 ps | proved | `make pnr-ceu_lsu_miss`, `make equiv-ceu_lsu_miss` |
+| `ceu_lsu_wtab` | 25,632 | not counted | 1,836 after seven rounds | not timed | not timed | not timed | not timed | not run | `make pnr-ceu_lsu_wtab` |
 
 | Top | Gate-level test | Measured by |
 | --- | --- | --- |
