@@ -114,7 +114,7 @@ it. The requirements' targets are in the second column.
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 54 rows: 48 killed, 6 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
-| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 8 of the 21 laid-out blocks pass (see below) | `make pnr` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 8 of the 28 laid-out blocks pass (see below) | `make pnr` |
 
 ## Synthesis and layout
 
@@ -140,14 +140,17 @@ table, and those of `ceu_c_top` from the operand collector to the FP64 FMA.
 The whole design is far past 40,000 cells, so `make pnr` lays it out unit by
 unit from one configuration (`syn/pnr/config.mk`) and one set of constraints
 (`syn/ceu.sdc`) on the stock OpenROAD flow. Every unit runs whole, except the
-load-store unit, which runs as its six parts (address generation, coalescer,
-L1, AXI master, SLM and return unit). Six blocks are still past 40,000
-cells after synthesis and run whole at full size, because their sizes are
-fixed by the design's defines: the L1 (161,361 cells), the operand collector
-(141,463), the SLM part (99,205) and the FPU of each variant (41,092 and
-56,842). The SLM part is laid out whole, with its 32 banks of two RAM macros
-each and its atomic unit, in a sparser core than the other blocks. No block
-runs at a reduced size.
+load-store unit, which runs as its parts (address generation, coalescer, AXI
+master, SLM and return unit), and its L1, which runs part by part: the array
+with its RAM macros, the write table, the miss table, the global atomics,
+the fill buffer, the command queues, the piece queue, the replay queue and
+the input buffer (`L1_PARTS` in the Makefile). The L1's stage registers and
+lookup decisions, which join these parts, are not laid out on their own.
+Five blocks are still past 40,000 cells after synthesis and run whole at
+full size, because their sizes are fixed by the design's defines: the L1
+array (57,190 cells), the operand collector (141,463), the SLM part
+(101,558) and the FPU of each variant (41,092 and 56,842). No block runs at
+a reduced size.
 
 Every input and output port has a minimum and a maximum delay. A sender's
 maximum output delay and the receiver's maximum input delay add up to one
@@ -184,14 +187,16 @@ gate-sim`.
 | `ceu_fpu_c` | 56,842 | 0 | 0 | -224 ps | 58 ps | -162 ps | 17 ps | not finished | `make pnr-ceu_fpu_c`, `make equiv-ceu_fpu_c` |
 | `ceu_issue` | 10,227 | 0 | 0 | 260 ps | 54 ps | 855 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
 | `ceu_regfile` | 11,393 | stopped after global routing | not reached | -589 ps (estimate) | -514 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_regfile` |
-| `ceu_lsu_ret` | 38,162 | 0 | 0 | 304 ps | 34 ps | 869 ps | 19 ps | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
-| `ceu_lsu_slm` | 99,205 | 0 | 0 | 202 ps | 66 ps | 835 ps | 18 ps | proved | `make pnr-ceu_lsu_slm`, `make equiv-ceu_lsu_slm` |
-| `ceu_lsu_l1` | 161,361 | stopped in detailed routing | 1,970 after six passes | -376 ps (estimate) | 20 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_lsu_l1` |
-| `ceu_opcoll_unit` | 14,630 | 0 | 0 | 651 ps | 66 ps | 1,024 ps | 26 ps | proved | `make pnr-ceu_opcoll_unit`, `make equiv-ceu_opcoll_unit` |
-| `ceu_opcoll_bank_sched` | 657 | 0 | 0 | -445 ps | 67 ps | -268 ps | 19 ps | proved | `make pnr-ceu_opcoll_bank_sched`, `make equiv-ceu_opcoll_bank_sched` |
-| `ceu_opcoll_feed` | 7,725 | 0 | 0 | -1,449 ps | 67 ps | -819 ps | 23 ps | proved | `make pnr-ceu_opcoll_feed`, `make equiv-ceu_opcoll_feed` |
-| `ceu_compact_sched` | 440 | 0 | 0 | -845 ps | 71 ps | -460 ps | 24 ps | proved | `make pnr-ceu_compact_sched`, `make equiv-ceu_compact_sched` |
-| `ceu_compact_swz` | 1,940 | 0 | 0 | -391 ps | 78 ps | -244 ps | 27 ps | proved | `make pnr-ceu_compact_swz`, `make equiv-ceu_compact_swz` |
+| `ceu_lsu_ret` | 37,403 | not counted | 271 | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
+| `ceu_lsu_l1_array` | 57,190 | 0 | 0 | 73 ps | 67 ps | 716 ps | 19 ps | proved | `make pnr-ceu_lsu_l1_array`, `make equiv-ceu_lsu_l1_array` |
+| `ceu_lsu_l1_input` | 7,716 | 0 | 0 | 1,023 ps | 63 ps | 1,202 ps | 19 ps | proved | `make pnr-ceu_lsu_l1_input`, `make equiv-ceu_lsu_l1_input` |
+| `ceu_lsu_l1_cmd` | 5,661 | 0 | 0 | 837 ps | 44 ps | 1,113 ps | 21 ps | proved | `make pnr-ceu_lsu_l1_cmd`, `make equiv-ceu_lsu_l1_cmd` |
+| `ceu_lsu_fill` | 7,983 | 0 | 0 | -182 ps | 52 ps | -139 ps | 17 ps | proved | `make pnr-ceu_lsu_fill`, `make equiv-ceu_lsu_fill` |
+| `ceu_lsu_l1_piece` | 10,945 | 0 | 0 | -206 ps | 42 ps | -154 ps | 17 ps | proved | `make pnr-ceu_lsu_l1_piece`, `make equiv-ceu_lsu_l1_piece` |
+| `ceu_lsu_l1_replay` | 4,388 | 0 | 0 | -337 ps | 38 ps | -213 ps | 9 ps | proved | `make pnr-ceu_lsu_l1_replay`, `make equiv-ceu_lsu_l1_replay` |
+| `ceu_lsu_gatom` | 24,840 | 0 | 0 | -413 ps | 48 ps | -269 ps | 13 ps | proved | `make pnr-ceu_lsu_gatom`, `make equiv-ceu_lsu_gatom` |
+| `ceu_lsu_miss` | 28,144 | 0 | 0 | -561 ps | 82 ps | -336 ps | 27 ps | proved | `make pnr-ceu_lsu_miss`, `make equiv-ceu_lsu_miss` |
+| `ceu_lsu_wtab` | 25,632 | not counted | 1,836 after seven rounds | not timed | not timed | not timed | not timed | not run | `make pnr-ceu_lsu_wtab` |
 
 | Top | Gate-level test | Measured by |
 | --- | --- | --- |
