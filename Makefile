@@ -40,7 +40,7 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   mem-ref-selftest mem-bandwidth mem-review-1 mem-review-2 mem-review-4 mem-r3 mem-r4 \
   mem-r5 mem-r10 mem-kill-slm mem-isolation mem-random-1 mem-random-2 mem-random-3 \
   mem-random-1-c mem-random-2-c mem-random-3-c \
-  mem-backpressure mem-reset mem-errors drr-lsu \
+  mem-backpressure mem-reset mem-errors drr-lsu reset-mid-c mem-reset-c \
   launch-time msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset \
   mem-share-light mem-slm-block msg-sampler-block mem-kill-half mem-kill-atomic \
   cov-slm-conflict cov-occupancy cov-miss-full cov-kill-writes cov-kill-stores cov-decerr \
@@ -239,7 +239,10 @@ $(addprefix test-,$(filter-out %-c reset-mid,$(TOP_TESTS))): test-%:
 test-reset-mid:
 	@$(RUN) reset-mid $(LOGS) dv/tests/run.sh reset
 
-$(addprefix test-,$(filter-out mem-random-%,$(filter %-c,$(TOP_TESTS)))): test-%-c:
+test-reset-mid-c:
+	@$(RUN) reset-mid-c $(LOGS) dv/tests/run.sh --variant c --seed-name reset-mid-c reset
+
+$(addprefix test-,$(filter-out mem-random-% reset-mid-c,$(filter %-c,$(TOP_TESTS)))): test-%-c:
 	@$(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c $*
 
 # Give the C runs of the random memory tests seeds of their own

@@ -43,7 +43,8 @@ module tb_gate;
   wire [14:0] controls = {core_controls, sampler_req.tvalid, sampler_rsp.tready, rt.tvalid};
 `endif
 
-  // Fail on an unknown control output in any cycle after reset
+  // Fail on an unknown control output in any cycle after reset, which ends one cycle after
+  // rst_n rises
   bit after_reset = 0;
   int unknown_cycles = 0;
   always @(posedge clk) begin
@@ -168,6 +169,13 @@ module tb_gate;
                        env.mem.read_word(bases[i] + 64 + 4 * c), product));
       end
     end
+
+    // The port reset checker must have judged the reset from unknown state
+    $display("gate: port reset checker: %0d cycles in reset, %0d headroom checks, %0d faults",
+             ceu_reset_obs::cycles_checked, ceu_reset_obs::headroom_checks, ceu_reset_obs::faults);
+    ceu_obs::check(ceu_reset_obs::cycles_checked == RESET_CYCLES &&
+                   ceu_reset_obs::headroom_checks == 1, "the port reset checker missed the reset");
+    ceu_obs::check(ceu_reset_obs::faults == 0, "ports were active in reset");
 
     $display("gate: %0d cycles with unknown control outputs after reset", unknown_cycles);
     $display("gate: %0d passed, %0d failed", ceu_obs::checks - ceu_obs::errors, ceu_obs::errors);

@@ -25,6 +25,8 @@ typedef struct {
 
 class ceu_axi_slave;
   virtual ceu_axi_if vif;
+  // Block reset, which the fabric follows
+  virtual ceu_ctl_if ctl_vif;
   string name;
   int bytes_per_beat;
   int min_latency;
@@ -86,13 +88,22 @@ class ceu_axi_slave;
     vif.bresp <= 0;
   endfunction
 
-  // Reset drops every transaction in flight
-  function void reset();
+  // Whether rst_n is low at this edge (never without a reset signal)
+  function bit in_reset();
+    return ctl_vif != null && ctl_vif.rst_n !== 1'b1;
+  endfunction
+
+  // Drop every transaction in flight
+  function void drop();
     epoch++;
     foreach (reads[i]) reads[i] = {};
     foreach (responses[i]) responses[i] = {};
     writes = {};
     foreach (reservation_valid[i]) reservation_valid[i] = 0;
+  endfunction
+
+  function void reset();
+    drop();
     idle();
   endfunction
 
@@ -136,9 +147,15 @@ class ceu_axi_slave;
     int ids[$];
     int pick;
     forever begin
-      vif.arready <= (!ceu_rand::timing_percent(ar_stall_percent));
+      vif.arready <= !in_reset() && !ceu_rand::timing_percent(ar_stall_percent);
       @(posedge vif.clk);
       now++;
+
+      // Drop everything at every edge at which rst_n is low, as a fabric reset with the block
+      if (in_reset()) begin
+        drop();
+        continue;
+      end
       if (vif.arvalid && vif.arready) begin
         burst.id = vif.arid;
         burst.addr = vif.araddr;
@@ -186,7 +203,7 @@ class ceu_axi_slave;
       ready_ids = {};
       foreach (reads[i])
       if (reads[i].size() > 0 && reads[i][0].ready_at <= now) ready_ids.push_back(i);
-      if (ready_ids.size() == 0) begin
+      if (ready_ids.size() == 0 || in_reset()) begin
         @(posedge vif.clk);
         continue;
       end
@@ -200,6 +217,7 @@ class ceu_axi_slave;
           vif.rvalid <= 0;
           @(posedge vif.clk);
         end
+        if (in_reset()) break;
         addr = beat_addr(burst, beat);
         data = '0;
         for (int i = 0; i < bytes_per_beat; i++)
@@ -209,7 +227,8 @@ class ceu_axi_slave;
         vif.rdata <= data;
         vif.rresp <= burst.resp;
         vif.rlast <= (beat == burst.len - 1);
-        do @(posedge vif.clk); while (!vif.rready && started == epoch);
+        do @(posedge vif.clk); while (!vif.rready && started == epoch && !in_reset());
+        if (in_reset()) started = epoch + 1;
         if (trace)
           $display(
               "[%0d] %s R id %0d beat %0d addr %h resp %0d",

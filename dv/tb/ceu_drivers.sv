@@ -74,22 +74,28 @@ class ceu_dispatch_driver;
     vif.tvalid <= 0;
   endtask
 
-  task send(ceu_warp_packet packet);
+  function logic [127:0] payload_beat(ceu_warp_packet packet, int b);
+    return {
+      packet.payload[b/4][4*(b%4)+3],
+      packet.payload[b/4][4*(b%4)+2],
+      packet.payload[b/4][4*(b%4)+1],
+      packet.payload[b/4][4*(b%4)]
+    };
+  endfunction
+
+  // Send a packet, or only its payload when the caller has had the header taken
+  task send(ceu_warp_packet packet, bit header_taken = 0);
     int beats = packet.beats();
     sent.put(packet);
-    beat(packet.header(), beats == 0);
-    for (int b = 0; b < beats; b++)
-      beat({
-           packet.payload[b/4][4*(b%4)+3],
-           packet.payload[b/4][4*(b%4)+2],
-           packet.payload[b/4][4*(b%4)+1],
-           packet.payload[b/4][4*(b%4)]
-           }, b + 1 == beats);
+    if (!header_taken) beat(packet.header(), beats == 0);
+    for (int b = 0; b < beats; b++) beat(payload_beat(packet, b), b + 1 == beats);
   endtask
 endclass
 
 class ceu_done_monitor;
   virtual ceu_stream_if vif;
+  // Block reset, which the front end follows
+  virtual ceu_ctl_if ctl_vif;
   int stall_percent;
   mailbox #(logic [31:0]) beats;
 
@@ -99,13 +105,21 @@ class ceu_done_monitor;
     beats = new();
   endfunction
 
+  // Take no beat in a cycle after an edge at which rst_n is low, and keep none taken at such an
+  // edge, as a front end reset with the block
   task run();
+    bit quiet = in_reset();
     forever begin
-      vif.tready <= (!ceu_rand::timing_percent(stall_percent));
+      vif.tready <= !quiet && !ceu_rand::timing_percent(stall_percent);
       @(posedge vif.clk);
-      if (vif.tvalid && vif.tready) beats.put(vif.tdata[31:0]);
+      quiet = in_reset();
+      if (vif.tvalid && vif.tready && !quiet) beats.put(vif.tdata[31:0]);
     end
   endtask
+
+  function bit in_reset();
+    return ctl_vif != null && ctl_vif.rst_n !== 1'b1;
+  endfunction
 endclass
 
 class ceu_apb_driver;

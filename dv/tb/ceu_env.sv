@@ -36,6 +36,8 @@ class ceu_env;
     ifetch = new(ifetch_vif, "ifetch", 16);
     mem = new(mem_vif, "mem");
     mem.ctl_vif = ctl_vif;
+    ifetch.ctl_vif = ctl_vif;
+    done.ctl_vif = ctl_vif;
     scoreboard = new(ifetch, variant_c, mem);
 
     // Fetch slave timing and back-pressure

@@ -145,6 +145,11 @@ class ceu_mem_slave;
 
   // Reset drops every transaction in flight, and a burst on R or B is abandoned
   function void reset();
+    drop();
+    idle();
+  endfunction
+
+  function void drop();
     foreach (reads[i]) reads[i] = {};
     foreach (writes[i]) writes[i] = {};
     aw_open = {};
@@ -155,7 +160,6 @@ class ceu_mem_slave;
     monitor.delete();
     log = {};
     generation++;
-    idle();
   endfunction
 
   function logic [7:0] read_byte(logic [31:0] addr);
@@ -341,7 +345,7 @@ class ceu_mem_slave;
     forever begin
       @(posedge vif.clk);
       now++;
-      if (in_reset()) reset();
+      if (in_reset()) drop();
       else perform_due();
     end
   endtask

@@ -93,3 +93,12 @@ class ceu_obs;
   endfunction
 
 endclass
+
+// What the port reset checker saw
+class ceu_reset_obs;
+  static int episodes;
+  static int cycles_checked;
+  static int cycles_out;
+  static int headroom_checks;
+  static int faults;
+endclass

@@ -27,11 +27,14 @@ class ceu_rt_mon;
 
   ceu_msg_beat_t partial[$];
 
+  // Take no beat in a cycle after an edge at which rst_n is low, as a target reset with the block
   task collect();
+    bit quiet = ctl_vif.rst_n !== 1'b1;
     forever begin
-      vif.tready <= !ceu_rand::timing_percent(stall_percent);
+      vif.tready <= !quiet && !ceu_rand::timing_percent(stall_percent);
       @(posedge vif.clk);
-      if (!ctl_vif.rst_n) begin
+      quiet = ctl_vif.rst_n !== 1'b1;
+      if (quiet) begin
         partial = {};
         continue;
       end

@@ -168,13 +168,18 @@ class ceu_sampler_model;
     join_none
   endtask
 
-  // Take request packets beat by beat
+  // Take request packets beat by beat, and drop the requests in flight at every edge at which
+  // rst_n is low, as a sampler reset with the block does
   task collect();
+    bit quiet = ctl_vif.rst_n !== 1'b1;
     forever begin
-      req_vif.tready <= !ceu_rand::timing_percent(req_stall_percent);
+      req_vif.tready <= !quiet && !ceu_rand::timing_percent(req_stall_percent);
       @(posedge req_vif.clk);
-      if (!ctl_vif.rst_n) begin
+      quiet = ctl_vif.rst_n !== 1'b1;
+      if (quiet) begin
         partial = {};
+        waiting = {};
+        due = {};
         continue;
       end
       if (req_vif.tvalid && req_vif.tready) begin
@@ -256,6 +261,7 @@ class ceu_sampler_model;
         rsp_vif.tvalid <= 0;
         @(posedge rsp_vif.clk);
       end
+      if (ctl_vif.rst_n !== 1'b1) break;
       rsp_vif.tvalid <= 1;
       rsp_vif.tdata  <= beats[i];
       rsp_vif.tlast  <= lasts[i];

@@ -8,6 +8,7 @@ dv/tb/ceu_tb_if.sv
 dv/tb/ceu_tb_pkg.sv
 dv/tb/ceu_ret_mon.sv
 dv/tb/ceu_rfw_mon.sv
+dv/tb/ceu_reset_chk.sv
 dv/tb/tb_top.sv
 -f dv/chk/top_chk.f
 -f dv/cov/cov.f

@@ -1,5 +1,17 @@
 // Shared test helpers
 
+// Sampler and render-target agents of the G variant
+class ceu_msg_agents;
+  static ceu_sampler_model sampler;
+  static ceu_rt_mon rt;
+
+  static function void attach(virtual ceu_stream_if req_vif, virtual ceu_stream_if rsp_vif,
+                              virtual ceu_stream_if rt_vif, virtual ceu_ctl_if ctl_vif);
+    sampler = new(req_vif, rsp_vif, ctl_vif);
+    rt = new(rt_vif, ctl_vif);
+  endfunction
+endclass
+
 class ceu_test_lib;
 
   static function string mode_name(logic [1:0] mode);
@@ -231,4 +243,153 @@ class ceu_test_lib;
     void'(env.load(prog));
     return prog;
   endfunction
+
+  // ------------------------------------------------------------------
+  // Reset in mid-traffic, and a transfer on every input port as it ends
+  // ------------------------------------------------------------------
+
+  // Assert rst_n for the given number of cycles. Cycle 0 still runs, so the senders go on until
+  // its end, and from cycle 1 every agent reset with the block is quiet.
+  static task enter_reset(ceu_env env, process senders[$], int low_cycles);
+    env.ctl_vif.rst_n <= 0;
+    @(posedge env.ctl_vif.clk);
+    foreach (senders[i])
+    if (senders[i] != null && senders[i].status() != process::FINISHED) senders[i].kill();
+    env.dispatch.idle();
+    env.apb.idle();
+    repeat (low_cycles - 1) @(posedge env.ctl_vif.clk);
+  endtask
+
+  // Count the edges, from the first cycle with rst_n high, up to the one that takes a transfer
+  static int taken[3];
+  static string taken_names[3] = '{"dispatch header", "APB transfer", "sampler response beat"};
+
+  // Release rst_n with a transfer offered in the first cycle with rst_n high on every input
+  // port whose sender need not be reset with the block: a header, an APB setup phase, and on G
+  // a sampler response with a tag not outstanding. A fabric reset with the block offers nothing
+  // on the AXI response channels in that cycle, and a response there with nothing outstanding
+  // breaks the protocol that the data master's checker holds the fabric to.
+  static task leave_reset(ceu_env env, string test, ceu_warp_packet late, bit apb_write);
+    localparam int LIMIT = 200;
+    logic [31:0] rdata;
+    bit slverr;
+    bit message_ports = !env.variant_c;
+    virtual ceu_stream_if rsp_vif = ceu_msg_agents::sampler.rsp_vif;
+    foreach (taken[i]) taken[i] = 0;
+    env.scoreboard.expect_packet(late);
+
+    // Offer every transfer in the first cycle with rst_n high
+    env.ctl_vif.rst_n <= 1;
+    env.dispatch_vif.tvalid <= 1;
+    env.dispatch_vif.tdata <= {128'd0, late.header()};
+    env.dispatch_vif.tlast <= late.beats() == 0;
+    env.apb_vif.psel <= 1;
+    env.apb_vif.penable <= 0;
+    env.apb_vif.pwrite <= apb_write;
+    env.apb_vif.paddr <= apb_write ? `CEU_REG_IRQ_ENABLE : `CEU_REG_ID;
+    env.apb_vif.pwdata <= 32'h0000_01FF;
+    env.apb_vif.pstrb <= apb_write ? 4'hF : 4'h0;
+    env.apb_vif.pprot <= 0;
+    if (message_ports) begin
+      rsp_vif.tvalid <= 1;
+      rsp_vif.tdata  <= 256'(8'(ceu_rand::range(0, 255)));
+      rsp_vif.tlast  <= 1;
+    end
+
+    // Wait for each handshake, and take each offer back once it is done
+    fork
+      begin
+        int edges = 0;
+        do begin
+          @(posedge env.ctl_vif.clk);
+          edges++;
+        end while (!(env.dispatch_vif.tvalid && env.dispatch_vif.tready) && edges < LIMIT);
+        if (env.dispatch_vif.tvalid && env.dispatch_vif.tready) taken[0] = edges;
+        env.dispatch.idle();
+        if (taken[0] > 0 && late.beats() > 0) env.dispatch.send(late, 1);
+      end
+      begin
+        int edges = 1;
+        @(posedge env.ctl_vif.clk);
+        env.apb_vif.penable <= 1;
+        do begin
+          @(posedge env.ctl_vif.clk);
+          edges++;
+        end while (!env.apb_vif.pready && edges < LIMIT);
+        if (env.apb_vif.pready) taken[1] = edges;
+        rdata  = env.apb_vif.prdata;
+        slverr = env.apb_vif.pslverr;
+        env.apb.idle();
+      end
+      begin
+        int edges = 0;
+        if (message_ports) begin
+          do begin
+            @(posedge env.ctl_vif.clk);
+            edges++;
+          end while (!(rsp_vif.tvalid && rsp_vif.tready) && edges < LIMIT);
+          if (rsp_vif.tvalid && rsp_vif.tready) taken[2] = edges;
+          rsp_vif.tvalid <= 0;
+          rsp_vif.tlast  <= 0;
+        end
+      end
+    join
+    $display(
+        "[%0d] %s: offered in the first cycle after reset, taken at edge: header %0d, APB %0d, sampler response %0d",
+        ceu_obs::cycle, test, taken[0], taken[1], taken[2]);
+
+    // The logic leaves reset at the end of the first cycle with rst_n high. The header is taken
+    // after that, and the others in the next cycle because their ready is high from the first
+    // cycle out of reset.
+    foreach (taken[i]) begin
+      if (i == 2 && !message_ports) continue;
+      ceu_obs::check(taken[i] != 0, $sformatf("%s: %s offered in the first cycle after reset never taken", test, taken_names[i]));
+      if (i == 0)
+        ceu_obs::check(taken[i] == 0 || taken[i] >= 2, $sformatf(
+                       "%s: %s offered in the first cycle after reset taken at its end", test,
+                       taken_names[i]));
+      else
+        ceu_obs::check(taken[i] == 2, $sformatf(
+                       "%s: %s offered in the first cycle after reset taken at edge %0d, expected 2",
+                       test, taken_names[i], taken[i]));
+    end
+    ceu_obs::check(slverr, $sformatf(
+                   "%s: APB %s set up in the first cycle after reset ended without PSLVERR", test,
+                   apb_write ? "write" : "read"));
+  endtask
+
+  // Registers after the first-cycle transfers: the APB write had no effect, the header was
+  // dropped for its DISABLED context with no fault, and on G the stray sampler response counted
+  // one message error
+  static task check_after_reset(ceu_env env, string test, ceu_warp_packet late);
+    logic [31:0] value;
+    env.apb.read(`CEU_REG_ID, value);
+    ceu_obs::check(value == (env.variant_c ? 32'h4345_5543 : 32'h4345_5547), $sformatf(
+                   "%s: ID %h after reset", test, value));
+    env.apb.read(`CEU_REG_CTX_STATE, value);
+    ceu_obs::check(value[7:0] == 0, $sformatf("%s: context states %h after reset", test, value[7:0]));
+    env.apb.read(`CEU_REG_MODE, value);
+    ceu_obs::check(value[1:0] == `CEU_MODE_SCC, $sformatf("%s: MODE %h after reset", test, value));
+    env.apb.read(`CEU_REG_IRQ_ENABLE, value);
+    ceu_obs::check(value == 0, $sformatf(
+                   "%s: IRQ_ENABLE %h after a write set up in the first cycle after reset", test,
+                   value));
+    for (int c = 0; c < 4; c++) begin
+      env.apb.read(ceu_apb_driver::ctx_reg(c, `CEU_REG_C_DROPPED), value);
+      ceu_obs::check(value == (c == late.ctx), $sformatf(
+                     "%s: context %0d dropped count %0d after reset", test, c, value));
+      env.apb.read(ceu_apb_driver::ctx_reg(c, `CEU_REG_C_FCAUSE), value);
+      ceu_obs::check(!value[31], $sformatf("%s: context %0d fault record %h after reset", test, c,
+                                           value));
+    end
+    env.apb.read(`CEU_REG_MSG_ERRORS, value);
+    ceu_obs::check(value == !env.variant_c, $sformatf(
+                   "%s: MSG_ERRORS %0d after a stray sampler response", test, value));
+    env.apb.read(`CEU_REG_IRQ_STATUS, value);
+    ceu_obs::check(value == (env.variant_c ? 0 : 1 << `CEU_IRQ_MSG_ERROR), $sformatf(
+                   "%s: IRQ_STATUS %h after reset", test, value));
+    if (!env.variant_c) env.apb.write(`CEU_REG_IRQ_STATUS, 1 << `CEU_IRQ_MSG_ERROR);
+    ceu_obs::check(ceu_reset_obs::headroom_checks > 0 && ceu_reset_obs::cycles_checked > 0,
+                   $sformatf("%s: the port reset checker saw no reset", test));
+  endtask
 endclass

@@ -969,26 +969,23 @@ class ceu_tests_mem extends ceu_test_lib;
   endtask
 
   // ------------------------------------------------------------------
-  // mem-reset: reset with transactions outstanding, then an access at once
+  // mem-reset: reset with transactions outstanding, then a transfer on every input port at once
   // ------------------------------------------------------------------
   static task reset_traffic(ceu_env env);
     ceu_prog reader = line_reader(env, 4);
-    logic [31:0] value;
-    bit slverr;
-    int accepted_at;
-    int cycles_after;
+    process senders[$];
     int waited = 0;
     ceu_warp_packet late;
-    process sender;
     env.mem.read_latency_min = 50;
     env.mem.read_latency_max = 300;
     mem_setup(env, 2, 4096);
     for (int round = 0; round < 2; round++) begin
       preload_random_areas(env, 8);
       waited = 0;
+      senders = {};
       fork
         begin
-          sender = process::self();
+          senders.push_back(process::self());
           random_traffic(env, 2, 4, 40);
         end
       join_none
@@ -997,43 +994,17 @@ class ceu_tests_mem extends ceu_test_lib;
       $display("[%0d] mem-reset: reset with %0d transactions outstanding, round %0d",
                ceu_obs::cycle, env.mem.outstanding(), round);
       ceu_obs::check(env.mem.outstanding() > 0, "mem-reset: nothing outstanding at the reset");
-      sender.kill();
 
-      // Reset, dropping every transaction, then a header and an APB read at once
-      env.ctl_vif.rst_n <= 0;
-      env.dispatch.idle();
-      env.apb.idle();
-      repeat (ceu_rand::range(1, 8)) @(posedge env.ctl_vif.clk);
-      env.ifetch.reset();
-      env.mem.reset();
+      // Reset, dropping every transaction, then stray responses, a header and an APB access
+      enter_reset(env, senders, ceu_rand::range(1, 8));
       ceu_obs::clear();
       env.scoreboard = new(env.ifetch, env.variant_c, env.mem);
       env.scoreboard.lsu_built = 1;
-      late = env.packet(0, reader.base, 16'hFFFF, 4, 0);
-      env.scoreboard.expect_packet(late);
       env.scoreboard.expected_drops = 1;
-      env.ctl_vif.rst_n <= 1;
-      env.dispatch_vif.tvalid <= 1;
-      env.dispatch_vif.tdata <= {128'd0, late.header()};
-      env.dispatch_vif.tlast <= 1;
-      fork
-        begin
-          cycles_after = 0;
-          do begin
-            @(posedge env.ctl_vif.clk);
-            cycles_after++;
-          end while (!env.dispatch_vif.tready && cycles_after < 100);
-          accepted_at = cycles_after;
-          env.dispatch.idle();
-        end
-        env.apb.transfer(0, `CEU_REG_ID, 0, value, slverr);
-      join
-      ceu_obs::check(accepted_at == 1, $sformatf(
-                     "mem-reset: header in the first cycle after reset taken in cycle %0d",
-                     accepted_at));
-      ceu_obs::check(!slverr && value == (env.variant_c ? 32'h4345_5543 : 32'h4345_5547),
-                     $sformatf("mem-reset: ID read in the first cycles after reset: %h", value));
+      late = env.packet(round, reader.base, 16'hFFFF, 4, round);
+      leave_reset(env, "mem-reset", late, round == 0);
       env.wait_done();
+      check_after_reset(env, "mem-reset", late);
 
       // Loads of lines never touched before the reset, then the contexts for the next round
       for (int c = 0; c < 2; c++) begin

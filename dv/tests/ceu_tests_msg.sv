@@ -1,16 +1,5 @@
 // Message port tests
 
-class ceu_msg_agents;
-  static ceu_sampler_model sampler;
-  static ceu_rt_mon rt;
-
-  static function void attach(virtual ceu_stream_if req_vif, virtual ceu_stream_if rsp_vif,
-                              virtual ceu_stream_if rt_vif, virtual ceu_ctl_if ctl_vif);
-    sampler = new(req_vif, rsp_vif, ctl_vif);
-    rt = new(rt_vif, ctl_vif);
-  endfunction
-endclass
-
 class ceu_tests_msg extends ceu_test_lib;
 
   static function logic [127:0] sample(int dst, int u, int v, logic [31:0] sampler);
@@ -323,37 +312,16 @@ class ceu_tests_msg extends ceu_test_lib;
   endtask
 
   // ------------------------------------------------------------------
-  // msg-reset: reset in mid-packet on each stream, then a response beat in the first cycle
+  // msg-reset: reset in mid-packet on each stream, then a transfer on every input port at once
   // ------------------------------------------------------------------
-  static task reset_now(ceu_env env, process sender);
-    sender.kill();
-    env.ctl_vif.rst_n <= 0;
-    env.dispatch.idle();
-    env.apb.idle();
-    @(posedge env.ctl_vif.clk);
-    repeat (ceu_rand::range(1, 4)) begin
-      @(negedge env.ctl_vif.clk);
-      ceu_obs::check(!ceu_msg_agents::sampler.req_vif.tvalid && !ceu_msg_agents::rt.vif.tvalid &&
-                         !ceu_msg_agents::sampler.rsp_vif.tready,
-                     "msg-reset: a message valid or ready output is high during reset");
-    end
-    env.ifetch.reset();
-    env.mem.reset();
-    ceu_obs::clear();
-    ceu_msg_model::clear();
-    ceu_msg_agents::sampler.reset();
-    ceu_msg_agents::rt.reset();
-    env.scoreboard = new(env.ifetch, env.variant_c);
-  endtask
-
   static task msg_reset(ceu_env env);
     ceu_prog sampling = sample_program(env, 6);
     ceu_prog writing = rtwrite_program(env, 6);
     string streams[3] = '{"sampler request", "sampler response", "render target"};
-    logic [31:0] value;
+    ceu_warp_packet late;
     msg_setup(env, 2);
     foreach (streams[stream]) begin
-      process sender;
+      process senders[$];
       int waited = 0;
       bit in_packet = 0;
       ceu_msg_agents::sampler.req_stall_percent = (stream == 0) ? 85 : 0;
@@ -361,7 +329,7 @@ class ceu_tests_msg extends ceu_test_lib;
       ceu_msg_agents::rt.stall_percent = (stream == 2) ? 85 : 0;
       fork
         begin
-          sender = process::self();
+          senders.push_back(process::self());
           for (int w = 0; w < 8; w++)
           env.send(env.packet(w % 2, (w % 2) ? writing.base : sampling.base, 16'hFFFF, 3, 10));
         end
@@ -380,22 +348,19 @@ class ceu_tests_msg extends ceu_test_lib;
       ceu_obs::check(in_packet, $sformatf("msg-reset: no %s packet in mid-transfer", streams[stream]));
       $display("[%0d] msg-reset: reset in mid-packet on the %s stream", ceu_obs::cycle,
                streams[stream]);
-      reset_now(env, sender);
 
-      // A stray response beat in the first cycle after reset is taken and counted as an error
-      ceu_msg_agents::sampler.rsp_vif.tvalid <= 1;
-      ceu_msg_agents::sampler.rsp_vif.tdata <= 256'd31;
-      ceu_msg_agents::sampler.rsp_vif.tlast <= 1;
-      env.ctl_vif.rst_n <= 1;
-      @(posedge env.ctl_vif.clk);
-      ceu_obs::check(ceu_msg_agents::sampler.rsp_vif.tready, $sformatf(
-                     "msg-reset: response beat not taken in the first cycle after reset on the %s stream",
-                     streams[stream]));
-      ceu_msg_agents::sampler.rsp_vif.tvalid <= 0;
-      ceu_msg_agents::sampler.rsp_vif.tlast <= 0;
-      repeat (20) @(posedge env.ctl_vif.clk);
-      expect_msg_errors(env, "stray response in the first cycle after reset", 1);
-      env.apb.write(`CEU_REG_IRQ_STATUS, 32'h1FF);
+      // Reset, then a stray sampler response, stray memory responses, a header and an APB access
+      enter_reset(env, senders, ceu_rand::range(2, 5));
+      ceu_obs::clear();
+      ceu_msg_model::clear();
+      ceu_msg_agents::sampler.reset();
+      ceu_msg_agents::rt.reset();
+      env.scoreboard = new(env.ifetch, env.variant_c);
+      env.scoreboard.expected_drops = 1;
+      late = env.packet(stream, sampling.base, 16'hFFFF, 3, stream % 2);
+      leave_reset(env, "msg-reset", late, stream != 1);
+      env.wait_done();
+      check_after_reset(env, $sformatf("msg-reset after the %s reset", streams[stream]), late);
 
       // Normal traffic again
       ceu_msg_model::built = 1;

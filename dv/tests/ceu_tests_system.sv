@@ -133,76 +133,47 @@ class ceu_tests_system extends ceu_test_lib;
   endtask
 
   // ------------------------------------------------------------------
-  // reset: in mid-traffic, then a transfer in the first cycle after it
+  // reset: in mid-traffic, then a transfer on every input port in the first cycle after it
   // ------------------------------------------------------------------
   static task reset_test(ceu_env env);
     ceu_prog prog = arith_program(env, 200, 32);
-    process sender;
+    process senders[$];
     logic [31:0] value;
-    bit slverr;
-    int accepted_at;
-    int cycles_after;
     ceu_warp_packet late;
     setup(env, 2);
-    for (int round = 0; round < 3; round++) begin
-      // Traffic on two contexts
+    for (int round = 0; round < 4; round++) begin
+      // Traffic on two contexts, and register reads beside it
+      senders = {};
       fork
         begin
-          sender = process::self();
+          senders.push_back(process::self());
           for (int w = 0; w < 8; w++)
           env.send(arith_packet(env, w % 2, prog.base, 16'(ceu_rand::next()) | 16'h1, 4, 16));
+        end
+        begin
+          senders.push_back(process::self());
+          forever begin
+            env.apb.read(`CEU_REG_CYCLES, value);
+            repeat (ceu_rand::range(0, 20)) @(posedge env.ctl_vif.clk);
+          end
         end
       join_none
       repeat (ceu_rand::range(300, 3000)) @(posedge env.ctl_vif.clk);
       $display("[%0d] reset in mid-traffic, round %0d, %0d instructions retired so far",
                ceu_obs::cycle, round, env.scoreboard.retired_total);
-      sender.kill();
 
       // Reset for a few cycles, dropping everything in flight
-      env.ctl_vif.rst_n <= 0;
-      env.dispatch.idle();
-      env.apb.idle();
-      repeat (ceu_rand::range(1, 8)) @(posedge env.ctl_vif.clk);
-      env.ifetch.reset();
-      env.mem.reset();
+      enter_reset(env, senders, ceu_rand::range(1, 8));
       ceu_obs::clear();
       env.scoreboard = new(env.ifetch, env.variant_c);
 
-      // Present a dispatch header and an APB read in the first cycle after reset
-      late = env.packet(0, prog.base, 16'hFFFF, 4, 0);
-      env.scoreboard.expect_packet(late);
-      env.ctl_vif.rst_n <= 1;
-      env.dispatch_vif.tvalid <= 1;
-      env.dispatch_vif.tdata <= {128'd0, late.header()};
-      env.dispatch_vif.tlast <= 1;
-      fork
-        begin
-          cycles_after = 0;
-          do begin
-            @(posedge env.ctl_vif.clk);
-            cycles_after++;
-          end while (!env.dispatch_vif.tready && cycles_after < 100);
-          accepted_at = cycles_after;
-          env.dispatch.idle();
-        end
-        begin
-          env.apb.transfer(0, `CEU_REG_ID, 0, value, slverr);
-        end
-      join
-      ceu_obs::check(
-          accepted_at == 1, $sformatf(
-          "header presented in the first cycle after reset accepted in cycle %0d", accepted_at));
-      ceu_obs::check(!slverr && value == (env.variant_c ? 32'h4345_5543 : 32'h4345_5547), $sformatf(
-                     "ID read in the first cycles after reset: %h", value));
-
-      // Contexts are DISABLED after reset, so that warp is dropped
+      // Contexts are DISABLED after reset, so the header offered as it ends is dropped
+      late = env.packet(round % 4, prog.base, 16'hFFFF, 4, round % 2);
+      leave_reset(env, "reset", late, round % 2 == 0);
       env.wait_done();
       ceu_obs::check(env.scoreboard.drops == 1, "warp sent to a disabled context not dropped");
       env.scoreboard.drops = 0;
-      env.apb.read(`CEU_REG_CTX_STATE, value);
-      ceu_obs::check(value[7:0] == 0, $sformatf("context states %h after reset", value[7:0]));
-      env.apb.read(`CEU_REG_MODE, value);
-      ceu_obs::check(value[1:0] == `CEU_MODE_SCC, $sformatf("MODE %h after reset", value));
+      check_after_reset(env, "reset", late);
 
       // Normal operation again
       env.apb.enable_context(0);

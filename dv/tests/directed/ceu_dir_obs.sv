@@ -12,22 +12,15 @@ class ceu_dir_obs;
   static logic [8:0] headroom_blocks[4];
   static longint unsigned dispatch_stalls;
 
-  // Reset behaviour
-  static int reset_edges;
-  static int reset_checks;
-  static int reset_faults;
+  // First cycles after reset
   static bit first_dispatch_offered;
   static bit first_dispatch_taken;
   static bit first_apb_setup;
   static bit second_apb_access;
+  static bit second_apb_slverr;
   static bit done_pending;
 
   // Fetch bursts
   static ceu_dir_fill_t fills[$];
   static int fills_open[4];
-
-  static function void reset_fault(string text);
-    reset_faults++;
-    ceu_obs::error(text);
-  endfunction
 endclass

@@ -52,39 +52,8 @@ module ceu_dir_side (
     end
     ceu_dir_obs::dispatch_stalls += (s_dispatch_tvalid && !s_dispatch_tready) ? 1 : 0;
 
+    // The port reset checker judges the outputs in reset; this records the first cycles after it
     if (!rst_n) begin
-      ceu_dir_obs::reset_edges++;
-      high_edges = 0;
-      // Ready outputs fall with rst_n itself
-      if (s_dispatch_tready || s_apb_pready || m_axi_ifetch_rready || m_axi_mem_rready ||
-          m_axi_mem_bready)
-        ceu_dir_obs::reset_fault($sformatf(
-                                 "ready high in reset: dispatch %0d apb %0d ifetch r %0d mem r %0d b %0d",
-                                 s_dispatch_tready,
-                                 s_apb_pready,
-                                 m_axi_ifetch_rready,
-                                 m_axi_mem_rready,
-                                 m_axi_mem_bready
-                                 ));
-      // Other outputs take their reset value at the first edge with rst_n low
-      if (low_edges > 0 &&
-          (m_done_tvalid || m_axi_ifetch_arvalid || m_axi_mem_arvalid || m_axi_mem_awvalid ||
-           m_axi_mem_wvalid || s_apb_pslverr || s_apb_prdata != 0 || irq ||
-           ctx_headroom_warps != 0 || ctx_headroom_blocks != 0))
-        ceu_dir_obs::reset_fault($sformatf(
-                                 "output active in reset: done %0d ifetch ar %0d mem ar %0d aw %0d w %0d pslverr %0d prdata %h irq %0d headroom %h %h",
-                                 m_done_tvalid,
-                                 m_axi_ifetch_arvalid,
-                                 m_axi_mem_arvalid,
-                                 m_axi_mem_awvalid,
-                                 m_axi_mem_wvalid,
-                                 s_apb_pslverr,
-                                 s_apb_prdata,
-                                 irq,
-                                 ctx_headroom_warps,
-                                 ctx_headroom_blocks
-                                 ));
-      ceu_dir_obs::reset_checks++;
       low_edges++;
       foreach (fill_user[i]) fill_user[i] = {};
       foreach (ceu_dir_obs::fills_open[c]) ceu_dir_obs::fills_open[c] = 0;
@@ -93,14 +62,16 @@ module ceu_dir_side (
       low_edges = 0;
       high_edges++;
 
-      // Handshakes in the first cycles after reset
+      // The first cycle with rst_n high is still in reset, so nothing is taken before the second
       if (high_edges == 1) begin
         ceu_dir_obs::first_dispatch_offered = s_dispatch_tvalid;
         ceu_dir_obs::first_dispatch_taken = s_dispatch_tvalid && s_dispatch_tready;
         ceu_dir_obs::first_apb_setup = s_apb_psel && !s_apb_penable;
       end
-      if (high_edges == 2)
+      if (high_edges == 2) begin
         ceu_dir_obs::second_apb_access = s_apb_psel && s_apb_penable && s_apb_pready;
+        ceu_dir_obs::second_apb_slverr = s_apb_pslverr;
+      end
       ceu_dir_obs::done_pending = m_done_tvalid;
 
       // Log fetch bursts and count those still open per context

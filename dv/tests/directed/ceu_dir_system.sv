@@ -12,7 +12,9 @@ class ceu_dir_system;
     longint unsigned released;
     logic [31:0] value;
     int fills_before;
-    int reset_checks;
+    int reset_cycles;
+    int reset_faults;
+    int waited;
     bit found;
 
     ceu_dir::start(env);
@@ -67,10 +69,15 @@ class ceu_dir_system;
     #0;
     env.ifetch.reset();
     env.mem.reset();
+    env.done_vif.tready <= 0;
+    reset_cycles = ceu_reset_obs::cycles_checked;
+    reset_faults = ceu_reset_obs::faults;
+    repeat (2) @(posedge env.ctl_vif.clk);
+
+    // The block's valids are low from cycle 2, so readies held high from there take nothing
     env.ifetch_vif.arready <= 1;
     env.done_vif.tready <= 1;
-    reset_checks = ceu_dir_obs::reset_checks;
-    repeat (8) @(posedge env.ctl_vif.clk);
+    repeat (6) @(posedge env.ctl_vif.clk);
 
     // Fresh bookkeeping: everything in flight was dropped by the reset
     env.scoreboard = new(env.ifetch, env.variant_c);
@@ -95,25 +102,40 @@ class ceu_dir_system;
     env.apb_vif.pwrite <= 0;
     env.apb_vif.paddr <= `CEU_REG_ID;
     env.ifetch.ar_stall_percent = 0;
-    @(posedge env.ctl_vif.clk);
-    released = ceu_dir::now();
-    fills_before = ceu_dir_obs::fills.size();
-    env.dispatch.idle();
-    env.apb_vif.penable <= 1;
-    @(posedge env.ctl_vif.clk);
-    #0;
-    ceu_dir::check(ceu_dir_obs::first_dispatch_offered && ceu_dir_obs::first_dispatch_taken,
-                   "header beat in the first cycle after reset was not accepted");
+    fork
+      // Keep the header offered until it is taken, which is not before the second cycle
+      begin
+        waited = 0;
+        do begin
+          @(posedge env.ctl_vif.clk);
+          waited++;
+        end while (!(env.dispatch_vif.tvalid && env.dispatch_vif.tready) && waited < 200);
+        env.dispatch.idle();
+      end
+      begin
+        @(posedge env.ctl_vif.clk);
+        released = ceu_dir::now();
+        fills_before = ceu_dir_obs::fills.size();
+        env.apb_vif.penable <= 1;
+        @(posedge env.ctl_vif.clk);
+        #0;
+        env.apb.idle();
+      end
+    join
+    ceu_dir::note($sformatf("header offered in the first cycle after reset taken at edge %0d",
+                            waited));
+    ceu_dir::check(ceu_dir_obs::first_dispatch_offered && !ceu_dir_obs::first_dispatch_taken &&
+                       waited >= 2,
+                   "header beat taken in the first cycle after reset, which is still in reset");
+    ceu_dir::check(waited < 200,
+                   "header beat offered in the first cycle after reset was never taken");
     ceu_dir::check(ceu_dir_obs::first_apb_setup && ceu_dir_obs::second_apb_access,
-                   "APB transfer started in the first cycle after reset did not complete");
-    ceu_dir::check(
-        env.apb_vif.prdata == (env.variant_c ? 32'h4345_5543 : 32'h4345_5547) &&
-                   !env.apb_vif.pslverr,
-        $sformatf("ID read right after reset gave %h", env.apb_vif.prdata));
-    env.apb.idle();
-    ceu_dir::check(ceu_dir_obs::reset_checks - reset_checks >= 8,
+                   "APB transfer set up in the first cycle after reset did not complete in the next");
+    ceu_dir::check(ceu_dir_obs::second_apb_slverr,
+                   "APB transfer set up in the first cycle after reset, which is in reset, ended without PSLVERR");
+    ceu_dir::check(ceu_reset_obs::cycles_checked - reset_cycles >= 8,
                    "reset was not observed at the ports");
-    ceu_dir::check(ceu_dir_obs::reset_faults == 0, "ports were active in reset");
+    ceu_dir::check(ceu_reset_obs::faults == reset_faults, "ports were active in reset");
     env.done.stall_percent = 20;
     ceu_dir::agents(env);
 
@@ -127,6 +149,8 @@ class ceu_dir_system;
                      ceu_dir_obs::headroom_warps[c],
                      ceu_dir_obs::headroom_blocks[c]
                      ));
+    ceu_dir::expect_reg(env, `CEU_REG_ID, env.variant_c ? 32'h4345_5543 : 32'h4345_5547,
+                        "ID after reset");
     ceu_dir::expect_reg(env, `CEU_REG_CTX_STATE, 0, "CTX_STATE after reset");
     ceu_dir::expect_reg(env, `CEU_REG_IRQ_ENABLE, 0, "IRQ_ENABLE after the write cut by reset");
     ceu_dir::expect_reg(env, ceu_dir::creg(0, `CEU_REG_C_QUOTA), 32'h0100_0010,

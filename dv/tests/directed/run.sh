@@ -83,6 +83,7 @@ dv/tests/directed/ceu_directed_pkg.sv
 dv/tb/ceu_ret_mon.sv
 -f dv/chk/top_chk.f
 dv/tb/ceu_rfw_mon.sv
+dv/tb/ceu_reset_chk.sv
 dv/tests/directed/ceu_dir_side.sv
 $build/tb_directed.sv
 FILES
