@@ -72,6 +72,65 @@ add none), or because they run for minutes under coverage (``occupancy``,
 The load-store unit's own testbench is not run under coverage. The top-level
 tests reach every ordering bin below without it.
 
+Reset checks
+------------
+
+The port reset checker (``dv/tb/ceu_reset_chk.sv``) is bound to both tops, so
+it judges every reset of every top-level, directed and gate-level test. It
+counts cycles as the interface document's "Clock and reset" does, and fails the
+test when, in a cycle in which the logic is in reset, a transfer completes on
+any channel in either direction, a ready or valid output, ``irq`` or the APB
+response is not low, or a headroom output is not zero. An unknown value counts
+as a failure. It also fails the test when ``s_apb_pready`` or
+``m_axi_mem_bready`` is low in a cycle out of reset, or when the headroom
+outputs do not show the reset quotas (16 warps and 256 blocks per context) in
+the second cycle after the logic leaves reset. The agents that stand for the
+fabric, the sampler, the render target and the receiver of completion beats
+behave as if they were reset with the block: they drop what they hold at every
+edge at which ``rst_n`` is low and are quiet in the cycle after it.
+
+The tests below assert ``rst_n`` in mid-traffic and let cycle 0 run as usual.
+In the first cycle with ``rst_n`` high they offer a header for a context that
+reset has left DISABLED, an APB transfer and, on G, a sampler response beat
+whose tag is not outstanding. The header and the sampler beat must not be
+taken before the end of the next cycle. The header must then be dropped with
+one DROPPED completion beat (checked by the scoreboard) and counted in
+``C_DROPPED``, and the sampler beat must count one message error. The APB
+transfer, set up in that cycle or set up in reset with its access phase
+waiting, must end at the end of the next cycle with ``PSLVERR`` high,
+``PRDATA`` zero and no effect. No context may hold a fault record. Traffic
+then resumes and is checked by the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Reset asserted during
+   * - ``reset-mid``, ``reset-mid-c``
+     - Arithmetic warps of two contexts and APB reads, four rounds of 1 to 8
+       cycles with ``rst_n`` low. The APB transfer is a write set up in the
+       first cycle with ``rst_n`` high, a read set up there, or a write set
+       up in the last cycle with ``rst_n`` low.
+   * - ``mem-reset``, ``mem-reset-c``
+     - Loads, stores and atomics with at least four data transactions
+       outstanding, two rounds.
+   * - ``msg-reset``
+     - A sampler request, a sampler response and a render-target packet in
+       mid-transfer, one round each.
+   * - ``reset``, ``reset-randinit`` (directed)
+     - Fetch bursts open, a completion beat pending, and a payload beat and an
+       APB access phase held into reset. Only a header and an APB read are
+       offered in the first cycle with ``rst_n`` high.
+   * - ``gate-sim``
+     - Power-up from unknown state, on the synthesized netlists.
+
+No test offers a beat on the AXI read or write response channels in the first
+cycle with ``rst_n`` high. A fabric reset with the block cannot offer one in
+that cycle, and a response with nothing outstanding breaks the protocol that
+the data master's unit checker holds the fabric to. Those channels are judged
+by the port checker alone.
+
 Cover points
 ------------
 
@@ -279,5 +338,5 @@ Faults, kill, responses and reset
      - Reset asserted during a dispatch packet, an APB access, fetch reads,
        data reads, data writes, SAMPLEs awaiting their response, and a
        render-target packet. A dispatch beat, an APB access and a sampler
-       response beat presented in the first cycle after reset.
+       response beat presented in the first cycle with ``rst_n`` high.
      - ``reset-mid``, ``mem-reset``, ``msg-reset``, ``reset``

@@ -60,6 +60,7 @@ class ceu_env;
     ctl_vif.rst_n <= 0;
     dispatch.idle();
     apb.idle();
+    done_vif.tready <= 0;
     ifetch.reset();
     mem.reset();
     repeat (cycles) @(posedge ctl_vif.clk);

@@ -2,9 +2,7 @@
 
 `include "ceu_defs.vh"
 
-module ceu_reset_chk #(
-    parameter bit MESSAGE_PORTS = 1
-) (
+module ceu_reset_chk (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       s_dispatch_tvalid,
@@ -96,10 +94,8 @@ module ceu_reset_chk #(
   // Check the cycle that ends at this edge
   always @(posedge clk) begin
     bit in_reset;
-    bit reset_values;
     int unsigned index;
     in_reset = 0;
-    reset_values = 0;
     index = 0;
 
     if (rst_n === 1'b0) begin
@@ -121,11 +117,9 @@ module ceu_reset_chk #(
     end
 
     // The logic is in reset from cycle 1 to the first cycle with rst_n high
-    if (started && (rst_n === 1'b0 || high_cycles == 1)) begin
-      in_reset = index >= 1;
-      reset_values = index >= 2;
-    end
+    if (started && (rst_n === 1'b0 || high_cycles == 1)) in_reset = index >= 1;
 
+    // Every ready, valid and response output is low or zero while the logic is in reset
     if (in_reset) begin
       ceu_reset_obs::cycles_checked++;
       for (int i = 0; i < 13; i++)
@@ -140,10 +134,6 @@ module ceu_reset_chk #(
       if (s_apb_pslverr !== 1'b0 || s_apb_prdata !== 32'd0)
         fault($sformatf("APB response in reset cycle %0d: pslverr %b prdata %h", index,
                         s_apb_pslverr, s_apb_prdata));
-    end
-
-    // Every other output holds its reset value from cycle 2
-    if (reset_values) begin
       if ({m_done_tvalid, m_axi_ifetch_arvalid, m_axi_mem_arvalid, m_axi_mem_awvalid,
            m_axi_mem_wvalid, irq, m_sampler_req_tvalid, m_rt_tvalid} !== 8'd0)
         fault($sformatf(
@@ -155,14 +145,12 @@ module ceu_reset_chk #(
                         ctx_headroom_warps, ctx_headroom_blocks));
     end
 
-    // Out of reset, these readies are high in every cycle, and the sampler's in the first
+    // Out of reset, these readies are high in every cycle
     if (started && rst_n === 1'b1 && high_cycles >= 2) begin
       ceu_reset_obs::cycles_out++;
       if ({s_apb_pready, m_axi_mem_bready} !== 2'b11)
         fault($sformatf("ready low out of reset: APB %b data B %b", s_apb_pready,
                         m_axi_mem_bready));
-      if (MESSAGE_PORTS && high_cycles == 2 && s_sampler_rsp_tready !== 1'b1)
-        fault("sampler response ready low in the first cycle out of reset");
     end
 
     // The headroom shows the reset quotas in the second cycle after the logic leaves reset
@@ -178,9 +166,7 @@ module ceu_reset_chk #(
 endmodule
 
 bind ceu_g_top ceu_reset_chk u_reset_chk (.*);
-bind ceu_c_top ceu_reset_chk #(
-    .MESSAGE_PORTS(0)
-) u_reset_chk (
+bind ceu_c_top ceu_reset_chk u_reset_chk (
     .*,
     .m_sampler_req_tvalid(1'b0),
     .m_sampler_req_tready(1'b0),

@@ -248,28 +248,54 @@ class ceu_test_lib;
   // Reset in mid-traffic, and a transfer on every input port as it ends
   // ------------------------------------------------------------------
 
+  // How the APB transfer meets the end of reset
+  typedef enum int {
+    APB_WRITE_AT_RELEASE = 0,
+    APB_READ_AT_RELEASE  = 1,
+    APB_WRITE_IN_RESET   = 2
+  } reset_apb_e;
+
+  static function bit apb_is_write(reset_apb_e apb);
+    return apb != APB_READ_AT_RELEASE;
+  endfunction
+
   // Assert rst_n for the given number of cycles. Cycle 0 still runs, so the senders go on until
-  // its end, and from cycle 1 every agent reset with the block is quiet.
-  static task enter_reset(ceu_env env, process senders[$], int low_cycles);
+  // its end, and from cycle 1 every agent reset with the block is quiet. For APB_WRITE_IN_RESET
+  // a write is set up in the last cycle with rst_n low, which needs two such cycles.
+  static task enter_reset(ceu_env env, process senders[$], int low_cycles, reset_apb_e apb);
+    if (apb == APB_WRITE_IN_RESET && low_cycles < 2) low_cycles = 2;
     env.ctl_vif.rst_n <= 0;
     @(posedge env.ctl_vif.clk);
     foreach (senders[i])
     if (senders[i] != null && senders[i].status() != process::FINISHED) senders[i].kill();
     env.dispatch.idle();
     env.apb.idle();
-    repeat (low_cycles - 1) @(posedge env.ctl_vif.clk);
+    for (int cycle = 1; cycle < low_cycles; cycle++) begin
+      if (apb == APB_WRITE_IN_RESET && cycle == low_cycles - 1) apb_setup(env, apb);
+      @(posedge env.ctl_vif.clk);
+    end
   endtask
+
+  static function void apb_setup(ceu_env env, reset_apb_e apb);
+    env.apb_vif.psel <= 1;
+    env.apb_vif.penable <= 0;
+    env.apb_vif.pwrite <= apb_is_write(apb);
+    env.apb_vif.paddr <= apb_is_write(apb) ? `CEU_REG_IRQ_ENABLE : `CEU_REG_ID;
+    env.apb_vif.pwdata <= 32'h0000_01FF;
+    env.apb_vif.pstrb <= apb_is_write(apb) ? 4'hF : 4'h0;
+    env.apb_vif.pprot <= 0;
+  endfunction
 
   // Count the edges, from the first cycle with rst_n high, up to the one that takes a transfer
   static int taken[3];
   static string taken_names[3] = '{"dispatch header", "APB transfer", "sampler response beat"};
 
   // Release rst_n with a transfer offered in the first cycle with rst_n high on every input
-  // port whose sender need not be reset with the block: a header, an APB setup phase, and on G
-  // a sampler response with a tag not outstanding. A fabric reset with the block offers nothing
+  // port whose sender need not be reset with the block: a header, an APB transfer, and on G a
+  // sampler response with a tag not outstanding. A fabric reset with the block offers nothing
   // on the AXI response channels in that cycle, and a response there with nothing outstanding
   // breaks the protocol that the data master's checker holds the fabric to.
-  static task leave_reset(ceu_env env, string test, ceu_warp_packet late, bit apb_write);
+  static task leave_reset(ceu_env env, string test, ceu_warp_packet late, reset_apb_e apb);
     localparam int LIMIT = 200;
     logic [31:0] rdata;
     bit slverr;
@@ -278,18 +304,14 @@ class ceu_test_lib;
     foreach (taken[i]) taken[i] = 0;
     env.scoreboard.expect_packet(late);
 
-    // Offer every transfer in the first cycle with rst_n high
+    // Offer every transfer in the first cycle with rst_n high, or the access phase of the write
+    // set up in reset
     env.ctl_vif.rst_n <= 1;
     env.dispatch_vif.tvalid <= 1;
     env.dispatch_vif.tdata <= {128'd0, late.header()};
     env.dispatch_vif.tlast <= late.beats() == 0;
-    env.apb_vif.psel <= 1;
-    env.apb_vif.penable <= 0;
-    env.apb_vif.pwrite <= apb_write;
-    env.apb_vif.paddr <= apb_write ? `CEU_REG_IRQ_ENABLE : `CEU_REG_ID;
-    env.apb_vif.pwdata <= 32'h0000_01FF;
-    env.apb_vif.pstrb <= apb_write ? 4'hF : 4'h0;
-    env.apb_vif.pprot <= 0;
+    if (apb == APB_WRITE_IN_RESET) env.apb_vif.penable <= 1;
+    else apb_setup(env, apb);
     if (message_ports) begin
       rsp_vif.tvalid <= 1;
       rsp_vif.tdata  <= 256'(8'(ceu_rand::range(0, 255)));
@@ -309,14 +331,13 @@ class ceu_test_lib;
         if (taken[0] > 0 && late.beats() > 0) env.dispatch.send(late, 1);
       end
       begin
-        int edges = 1;
-        @(posedge env.ctl_vif.clk);
-        env.apb_vif.penable <= 1;
+        int edges = 0;
         do begin
           @(posedge env.ctl_vif.clk);
           edges++;
-        end while (!env.apb_vif.pready && edges < LIMIT);
-        if (env.apb_vif.pready) taken[1] = edges;
+          env.apb_vif.penable <= 1;
+        end while (!(env.apb_vif.penable && env.apb_vif.pready) && edges < LIMIT);
+        if (env.apb_vif.penable && env.apb_vif.pready) taken[1] = edges;
         rdata  = env.apb_vif.prdata;
         slverr = env.apb_vif.pslverr;
         env.apb.idle();
@@ -338,24 +359,23 @@ class ceu_test_lib;
         "[%0d] %s: offered in the first cycle after reset, taken at edge: header %0d, APB %0d, sampler response %0d",
         ceu_obs::cycle, test, taken[0], taken[1], taken[2]);
 
-    // The logic leaves reset at the end of the first cycle with rst_n high. The header is taken
-    // after that, and the others in the next cycle because their ready is high from the first
-    // cycle out of reset.
+    // The logic leaves reset at the end of the first cycle with rst_n high, so nothing is taken
+    // before the second edge. The APB transfer meets reset, so it ends in the first cycle out
+    // of reset, refused, because APB has no wait states outside reset.
     foreach (taken[i]) begin
       if (i == 2 && !message_ports) continue;
-      ceu_obs::check(taken[i] != 0, $sformatf("%s: %s offered in the first cycle after reset never taken", test, taken_names[i]));
-      if (i == 0)
-        ceu_obs::check(taken[i] == 0 || taken[i] >= 2, $sformatf(
-                       "%s: %s offered in the first cycle after reset taken at its end", test,
-                       taken_names[i]));
-      else
-        ceu_obs::check(taken[i] == 2, $sformatf(
-                       "%s: %s offered in the first cycle after reset taken at edge %0d, expected 2",
-                       test, taken_names[i], taken[i]));
+      ceu_obs::check(taken[i] != 0, $sformatf(
+                     "%s: %s offered in the first cycle after reset never taken", test,
+                     taken_names[i]));
+      ceu_obs::check(taken[i] == 0 || taken[i] >= 2, $sformatf(
+                     "%s: %s offered in the first cycle after reset taken at its end", test,
+                     taken_names[i]));
     end
-    ceu_obs::check(slverr, $sformatf(
-                   "%s: APB %s set up in the first cycle after reset ended without PSLVERR", test,
-                   apb_write ? "write" : "read"));
+    ceu_obs::check(taken[1] == 2, $sformatf(
+                   "%s: APB transfer that met reset ended at edge %0d, expected 2", test, taken[1]));
+    ceu_obs::check(slverr && rdata == 0, $sformatf(
+                   "%s: APB %s that met reset ended with PSLVERR %0d and PRDATA %h, expected 1 and zero",
+                   test, apb_is_write(apb) ? "write" : "read", slverr, rdata));
   endtask
 
   // Registers after the first-cycle transfers: the APB write had no effect, the header was

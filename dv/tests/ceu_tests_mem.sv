@@ -976,6 +976,7 @@ class ceu_tests_mem extends ceu_test_lib;
     process senders[$];
     int waited = 0;
     ceu_warp_packet late;
+    reset_apb_e apb;
     env.mem.read_latency_min = 50;
     env.mem.read_latency_max = 300;
     mem_setup(env, 2, 4096);
@@ -996,13 +997,14 @@ class ceu_tests_mem extends ceu_test_lib;
       ceu_obs::check(env.mem.outstanding() > 0, "mem-reset: nothing outstanding at the reset");
 
       // Reset, dropping every transaction, then stray responses, a header and an APB access
-      enter_reset(env, senders, ceu_rand::range(1, 8));
+      apb = round ? APB_READ_AT_RELEASE : APB_WRITE_IN_RESET;
+      enter_reset(env, senders, ceu_rand::range(1, 8), apb);
       ceu_obs::clear();
       env.scoreboard = new(env.ifetch, env.variant_c, env.mem);
       env.scoreboard.lsu_built = 1;
       env.scoreboard.expected_drops = 1;
       late = env.packet(round, reader.base, 16'hFFFF, 4, round);
-      leave_reset(env, "mem-reset", late, round == 0);
+      leave_reset(env, "mem-reset", late, apb);
       env.wait_done();
       check_after_reset(env, "mem-reset", late);
 

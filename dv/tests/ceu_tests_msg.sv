@@ -350,7 +350,7 @@ class ceu_tests_msg extends ceu_test_lib;
                streams[stream]);
 
       // Reset, then a stray sampler response, stray memory responses, a header and an APB access
-      enter_reset(env, senders, ceu_rand::range(2, 5));
+      enter_reset(env, senders, ceu_rand::range(2, 5), reset_apb_e'(stream));
       ceu_obs::clear();
       ceu_msg_model::clear();
       ceu_msg_agents::sampler.reset();
@@ -358,7 +358,7 @@ class ceu_tests_msg extends ceu_test_lib;
       env.scoreboard = new(env.ifetch, env.variant_c);
       env.scoreboard.expected_drops = 1;
       late = env.packet(stream, sampling.base, 16'hFFFF, 3, stream % 2);
-      leave_reset(env, "msg-reset", late, stream != 1);
+      leave_reset(env, "msg-reset", late, reset_apb_e'(stream));
       env.wait_done();
       check_after_reset(env, $sformatf("msg-reset after the %s reset", streams[stream]), late);
 

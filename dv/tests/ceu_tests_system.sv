@@ -140,6 +140,7 @@ class ceu_tests_system extends ceu_test_lib;
     process senders[$];
     logic [31:0] value;
     ceu_warp_packet late;
+    reset_apb_e apb;
     setup(env, 2);
     for (int round = 0; round < 4; round++) begin
       // Traffic on two contexts, and register reads beside it
@@ -163,13 +164,14 @@ class ceu_tests_system extends ceu_test_lib;
                ceu_obs::cycle, round, env.scoreboard.retired_total);
 
       // Reset for a few cycles, dropping everything in flight
-      enter_reset(env, senders, ceu_rand::range(1, 8));
+      apb = reset_apb_e'(round % 3);
+      enter_reset(env, senders, ceu_rand::range(1, 8), apb);
       ceu_obs::clear();
       env.scoreboard = new(env.ifetch, env.variant_c);
 
       // Contexts are DISABLED after reset, so the header offered as it ends is dropped
       late = env.packet(round % 4, prog.base, 16'hFFFF, 4, round % 2);
-      leave_reset(env, "reset", late, round % 2 == 0);
+      leave_reset(env, "reset", late, apb);
       env.wait_done();
       ceu_obs::check(env.scoreboard.drops == 1, "warp sent to a disabled context not dropped");
       env.scoreboard.drops = 0;

@@ -18,6 +18,7 @@ class ceu_dir_obs;
   static bit first_apb_setup;
   static bit second_apb_access;
   static bit second_apb_slverr;
+  static logic [31:0] second_apb_prdata;
   static bit done_pending;
 
   // Fetch bursts

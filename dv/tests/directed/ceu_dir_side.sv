@@ -71,6 +71,7 @@ module ceu_dir_side (
       if (high_edges == 2) begin
         ceu_dir_obs::second_apb_access = s_apb_psel && s_apb_penable && s_apb_pready;
         ceu_dir_obs::second_apb_slverr = s_apb_pslverr;
+        ceu_dir_obs::second_apb_prdata = s_apb_prdata;
       end
       ceu_dir_obs::done_pending = m_done_tvalid;
 

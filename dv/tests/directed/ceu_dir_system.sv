@@ -131,8 +131,10 @@ class ceu_dir_system;
                    "header beat offered in the first cycle after reset was never taken");
     ceu_dir::check(ceu_dir_obs::first_apb_setup && ceu_dir_obs::second_apb_access,
                    "APB transfer set up in the first cycle after reset did not complete in the next");
-    ceu_dir::check(ceu_dir_obs::second_apb_slverr,
-                   "APB transfer set up in the first cycle after reset, which is in reset, ended without PSLVERR");
+    ceu_dir::check(ceu_dir_obs::second_apb_slverr && ceu_dir_obs::second_apb_prdata == 0,
+                   $sformatf(
+                   "APB read set up in the first cycle after reset, which is in reset, ended with PSLVERR %0d and PRDATA %h, expected 1 and zero",
+                   ceu_dir_obs::second_apb_slverr, ceu_dir_obs::second_apb_prdata));
     ceu_dir::check(ceu_reset_obs::cycles_checked - reset_cycles >= 8,
                    "reset was not observed at the ports");
     ceu_dir::check(ceu_reset_obs::faults == reset_faults, "ports were active in reset");
