@@ -119,8 +119,13 @@ module ceu_ret_mon (
     end
   endtask
 
+  // Take nothing while the core's logic is in reset, which lasts to the first cycle with rst_n
+  // high
+  logic rst_seen = 1'b0;
+  always @(posedge clk) rst_seen <= rst_n;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !rst_seen) begin
       foreach (open_valid[p, b]) open_valid[p][b] = 0;
       parts.delete();
     end else begin

@@ -14,11 +14,14 @@ module ceu_rfw_mon (
 
   import ceu_tb_pkg::*;
 
-  // Record every accepted write; writes in flight at reset are dropped with their instructions
+  // Record every accepted write; writes in flight at reset are dropped with their instructions.
+  // Writes before the first reset come from the state at power-up, which nothing observes.
+  bit seen_reset = 0;
   always @(posedge clk) begin
     if (!rst_n) begin
       ceu_rfw_check::clear();
-    end else begin
+      seen_reset = 1;
+    end else if (seen_reset) begin
       for (int w = 0; w < `CEU_RF_WRITERS; w++) begin
         if (wr_valid[w] && wr_ready[w])
           ceu_rfw_check::write(w, wr_bank[2*w+:2], wr_row[`CEU_ROW_W*w+:`CEU_ROW_W],
