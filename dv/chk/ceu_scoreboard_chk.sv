@@ -46,11 +46,19 @@ module ceu_scoreboard_chk (
     end
   endgenerate
 
-  // A grant follows a ready cycle, and the grant cycle itself is never ready
+  // A grant follows a ready cycle, and never lands twice in a row
   a_grant_after_ready :
   assert property (@(posedge clk) disable iff (!rst_n) granted_issue || granted_ctrl |-> $past(
       ready
-  ) && !ready);
+  ));
+
+  a_no_regrant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted_issue || granted_ctrl |=> !granted_issue && !granted_ctrl);
+
+  // Ready ends in the cycle after a grant
+  a_ready_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) granted_issue || granted_ctrl |=> !ready);
 
   a_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(granted_issue && granted_ctrl));

@@ -530,11 +530,13 @@ module ceu_core #(
   endgenerate
 
   // Requests per port
+  // The scoreboard's ready is registered, so it is still high in the grant
+  // cycle of its warp, and the pop masks it there.
   generate
     for (port = 0; port < `CEU_PORTS; port = port + 1) begin : g_req
       for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_slot
         assign port_req[port*WARPS+slot] =
-            sb_ready[slot] & ~sample_held[slot] &
+            sb_ready[slot] & ~ibuf_pop[slot] & ~sample_held[slot] &
             (head_info[slot*`CEU_INFO_W+:`CEU_PORT_W] == port);
       end
     end

@@ -45,19 +45,21 @@ module ceu_scoreboard_warp (
   reg collecting_reg;
   reg ctrl_wait_reg;
   reg [MEM_CNT_W-1:0] mem_count_reg;
+  reg ready_reg;
+  reg idle_reg;
 
   // Decode the head operands
   wire no_operands = head_info[`CEU_INFO_ILLEGAL] | head_info[`CEU_INFO_FETCH_ERR];
   wire on_ctrl = (head_info[`CEU_INFO_PORT] == `CEU_PORT_CTRL);
-  wire [SOURCES-1:0] src_rd = head_info[`CEU_INFO_SRC_RD] & {SOURCES{~no_operands}};
+  wire [SOURCES-1:0] src_rd = head_info[`CEU_INFO_SRC_RD];
   wire [SOURCES-1:0] src_pair = head_info[`CEU_INFO_SRC_PAIR];
   wire dst_wr = head_info[`CEU_INFO_DST_WR] & ~no_operands;
   wire dst_pair = head_info[`CEU_INFO_DST_PAIR];
   wire quad_dst = head_info[`CEU_INFO_QUAD] & head_info[`CEU_INFO_DST_WR];
   wire quad_src0 = head_info[`CEU_INFO_QUAD] & ~head_info[`CEU_INFO_DST_WR];
-  wire pred_rd = head_info[`CEU_INFO_PRED_RD] & ~no_operands;
+  wire pred_rd = head_info[`CEU_INFO_PRED_RD];
   wire pred_wr = head_info[`CEU_INFO_PRED_WR] & ~no_operands;
-  wire guard_rd = head_info[`CEU_INFO_GUARD_RD] & ~no_operands;
+  wire guard_rd = head_info[`CEU_INFO_GUARD_RD];
   wire writes = (dst_wr | pred_wr) & ~on_ctrl;
   wire fence = (head_instr[`CEU_I_OP] == `CEU_OP_FENCE);
   wire [SOURCES*REG_W-1:0] src_index = {
@@ -115,7 +117,7 @@ module ceu_scoreboard_warp (
         if (guard_rd && entry_index[1:0] == gpred) begin
           conflict[e] = 1'b1;
         end
-        if ((pred_rd || pred_wr) && entry_index[1:0] == preg) begin
+        if ((pred_rd || head_info[`CEU_INFO_PRED_WR]) && entry_index[1:0] == preg) begin
           conflict[e] = 1'b1;
         end
       end else begin
@@ -126,40 +128,28 @@ module ceu_scoreboard_warp (
             conflict[e] = 1'b1;
           end
         end
-        if (dst_wr && ranges_overlap(dst_index, dst_span, entry_index, entry_span)) begin
+        if (head_info[`CEU_INFO_DST_WR] && ranges_overlap(
+                dst_index, dst_span, entry_index, entry_span
+            )) begin
           conflict[e] = 1'b1;
         end
       end
     end
   end
 
-  wire            hazard = |(conflict & valid_reg);
-
   // Lowest free entry
-  reg  [ID_W-1:0] free_pick;
-  reg             free_any;
+  reg [ID_W-1:0] free_pick;
 
   always @* begin
     free_pick = {ID_W{1'b0}};
-    free_any  = 1'b0;
     for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
       if (!valid_reg[e]) begin
         free_pick = e[ID_W-1:0];
-        free_any  = 1'b1;
       end
     end
   end
 
   assign free_id = free_pick;
-
-  assign ready = head_valid & live & ~hazard & (~writes | free_any) & ~collecting_reg &
-      ~ctrl_wait_reg & (~fence | (mem_count_reg == {MEM_CNT_W{1'b0}})) & ~granted_issue &
-      ~granted_ctrl;
-
-  // A grant lands a cycle after the request it answers, possibly after the
-  // context began to drain, so a warp granted now is not idle either
-  assign idle = ~|valid_reg & ~collecting_reg & ~ctrl_wait_reg & ~granted_issue &
-      ~granted_ctrl & (mem_count_reg == {MEM_CNT_W{1'b0}});
 
   // Allocate at a grant and free on release
   wire allocate = granted_issue & writes;
@@ -176,6 +166,27 @@ module ceu_scoreboard_warp (
     end
   end
 
+  // Find the waits of the next cycle
+  wire collecting_next = granted_issue | (collecting_reg & ~src_done);
+  wire ctrl_wait_next = granted_ctrl | (ctrl_wait_reg & ~ctrl_done);
+  wire [MEM_CNT_W-1:0] mem_count_next = mem_count_reg + {{MEM_CNT_W - 1{1'b0}}, mem_inc} -
+      {{MEM_CNT_W - 1{1'b0}}, mem_dec};
+  // A head without operands matches no entry, which is applied last because
+  // its fault bits arrive late.
+  wire hazard_next = |(conflict & valid_next) & ~no_operands;
+  wire full_next = &valid_next;
+
+  // Decide ready and idle for the next cycle
+  // The head and the context are those of this cycle. A grant in this cycle
+  // sets a wait, so the head that follows it is judged once the wait ends,
+  // and the arbiter inputs mask the granted warp in its grant cycle.
+  wire ready_next = head_valid & live & ~launch & ~hazard_next & (~writes | ~full_next) &
+      ~collecting_next & ~ctrl_wait_next &
+      (~fence | (mem_count_next == {MEM_CNT_W{1'b0}}));
+
+  wire idle_next = (launch | (~|valid_next & ~collecting_next & ~ctrl_wait_next &
+      (mem_count_next == {MEM_CNT_W{1'b0}}))) & ~ready_reg;
+
   always @(posedge clk) begin
     if (!rst_n || launch) begin
       valid_reg <= {ENTRIES{1'b0}};
@@ -186,10 +197,24 @@ module ceu_scoreboard_warp (
       valid_reg <= valid_next;
       collecting_reg <= granted_issue | (collecting_reg & ~src_done);
       ctrl_wait_reg <= granted_ctrl | (ctrl_wait_reg & ~ctrl_done);
-      mem_count_reg <= mem_count_reg + {{MEM_CNT_W - 1{1'b0}}, mem_inc} -
-          {{MEM_CNT_W - 1{1'b0}}, mem_dec};
+      mem_count_reg <= mem_count_next;
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg <= 1'b0;
+      idle_reg  <= 1'b1;
+    end else begin
+      ready_reg <= ready_next;
+      idle_reg  <= idle_next;
+    end
+  end
+
+  // A grant can still answer the request of this cycle or the next, so the
+  // warp is not idle while either is high
+  assign ready = ready_reg;
+  assign idle  = idle_reg & ~ready_reg;
 
   // Record the destination of an allocated entry
   always @(posedge clk) begin

@@ -94,6 +94,11 @@ module tb;
   int mem_count[Warps];
   bit busy_in_grant[Warps];
 
+  // Ready and idle are registered: each is judged at an edge from the state
+  // after it and the head, warp and context of the cycle before it
+  bit ready_expected[Warps];
+  bit ready_before[Warps];
+
   // Grants decided in one cycle and pulsed in the next
   bit decided[Ports];
   int decided_slot[Ports];
@@ -197,7 +202,7 @@ module tb;
     return ctx_state[ctx*CtxW+:CtxW] == `CEU_CTX_ENABLED;
   endfunction
 
-  // Expected ready of one warp, counting which rule held it back
+  // Ready of one warp for the next cycle, counting which rule held it back
   function automatic bit expect_ready(int w);
     bit live = head_valid[w] && warp_valid[w] && context_enabled(w);
     bit hazard = head_hazard(w);
@@ -211,8 +216,7 @@ module tb;
     if (live && collecting[w]) stat_collecting++;
     if (live && ctrl_wait) stat_ctrl_wait++;
     if (live && fence_wait) stat_fence_wait++;
-    return live && !hazard && !full && !collecting[w] && !ctrl_wait && !fence_wait &&
-        !granted_now(w);
+    return live && !hazard && !full && !collecting[w] && !ctrl_wait && !fence_wait;
   endfunction
 
   // Draw a new head instruction for a warp
@@ -382,7 +386,7 @@ module tb;
   // Check every output against the reference state
   task automatic check_cycle();
     for (int w = 0; w < Warps; w++) begin
-      bit want_ready = expect_ready(w);
+      bit want_ready = ready_expected[w];
       bit any_entry = 0;
       int id = int'(free_id[w*IdW+:IdW]);
       for (int e = 0; e < Entries; e++) any_entry |= entry_valid[w][e];
@@ -393,7 +397,7 @@ module tb;
 
       checks++;
       if (idle[w] !== (!any_entry && !collecting[w] && ctrl_timer[w] == 0 && mem_count[w] == 0 &&
-                       !granted_now(w)))
+                       !ready_expected[w] && !ready_before[w]))
         fail($sformatf("warp %0d idle %b, expected %b", w, idle[w], !idle[w]));
 
       if (entry_free(w)) begin
@@ -467,6 +471,12 @@ module tb;
       stat_launches++;
     end
 
+    // Judge the registered ready from the heads of the cycle before the edge
+    for (int w = 0; w < Warps; w++) begin
+      ready_before[w] = ready_expected[w];
+      ready_expected[w] = expect_ready(w) && !(launched && launched_slot == w);
+    end
+
     // Bring up new heads after a random gap
     for (int w = 0; w < Warps; w++) begin
       if (!head_valid[w] && $urandom_range(0, 2) == 0) begin
@@ -484,7 +494,8 @@ module tb;
       int candidates[$];
       decided[p] = 0;
       for (int w = 0; w < Warps; w++)
-        if (ready[w] && info_of(w) [`CEU_INFO_PORT] == p && !taken[w]) candidates.push_back(w);
+        if (ready[w] && !granted_now(w) && info_of(w) [`CEU_INFO_PORT] == p && !taken[w])
+          candidates.push_back(w);
       if (candidates.size() > 0 && $urandom_range(0, 3) != 0) begin
         int w = candidates[$urandom_range(0, candidates.size() - 1)];
         decided[p] = 1;
@@ -512,6 +523,8 @@ module tb;
       ctrl_timer[w] = 0;
       mem_count[w] = 0;
       busy_in_grant[w] = 0;
+      ready_expected[w] = 0;
+      ready_before[w] = 0;
     end
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
