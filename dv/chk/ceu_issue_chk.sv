@@ -24,7 +24,7 @@ module ceu_issue_chk (
 );
 
   // Instructions held in the stage: granted, not yet issued or retired
-  logic [1:0] held_count;
+  logic [2:0] held_count;
   logic       promised;
   logic       leaves;
 
@@ -34,7 +34,7 @@ module ceu_issue_chk (
     if (!rst_n) begin
       held_count <= '0;
     end else begin
-      held_count <= held_count + 2'(grant_valid) - 2'(leaves);
+      held_count <= held_count + 3'(grant_valid) - 3'(leaves);
     end
   end
 
@@ -47,18 +47,18 @@ module ceu_issue_chk (
   a_grant_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> promised);
 
-  // Promise room whenever an entry will be free, so that a free collector
-  // always lets the port grant
+  // Promise room whenever at most one instruction is held, so that a
+  // collector that takes one instruction a cycle lets the port grant every
+  // cycle
   a_ready_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (held_count + 2'(grant_valid) - 2'(leaves)) < 2'd2 |-> port_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) held_count <= 3'd1 |-> port_ready);
 
-  // At most two instructions are held, and each leaves exactly once
+  // At most three instructions are held, and each leaves exactly once
   a_held_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) (held_count + 2'(grant_valid)) <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) (held_count + 3'(grant_valid)) <= 3'd3);
 
   a_leave_held :
-  assert property (@(posedge clk) disable iff (!rst_n) leaves |-> (held_count != 2'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) leaves |-> (held_count != 3'd0));
 
   a_not_both :
   assert property (@(posedge clk) disable iff (!rst_n) !(iss_valid && ret_valid));

@@ -101,7 +101,7 @@ bind ceu_core ceu_issue_cov u_issue_cov (
     .exec_empty ({u_issue_int.exec_empty, u_issue_fpu.exec_empty}),
     .bounds_fail({u_issue_int.bounds_fail, u_issue_fpu.bounds_fail}),
     .writes_any ({u_issue_int.writes_any, u_issue_fpu.writes_any}),
-    .exec_reg   ({u_issue_int.exec_reg, u_issue_fpu.exec_reg}),
-    .mode_reg   ({u_issue_int.mode_reg, u_issue_fpu.mode_reg}),
-    .instr_reg  ({u_issue_int.instr_reg, u_issue_fpu.instr_reg})
+    .exec_reg   ({u_issue_int.exec, u_issue_fpu.exec}),
+    .mode_reg   ({u_issue_int.mode, u_issue_fpu.mode}),
+    .instr_reg  ({u_issue_int.instr, u_issue_fpu.instr})
 );
