@@ -529,14 +529,27 @@ module ceu_core #(
     end
   endgenerate
 
+  // Find the warps of enabled contexts
+  wire [WARPS-1:0] warp_enabled;
+
+  generate
+    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_enabled
+      wire [`CEU_CTX_W-1:0] ctx = warp_ctx[slot*`CEU_CTX_W+:`CEU_CTX_W];
+      assign warp_enabled[slot] = warp_valid[slot] & (ctx_state[ctx*2+:2] == `CEU_CTX_ENABLED);
+    end
+  endgenerate
+
   // Requests per port
   // The scoreboard's ready is registered, so it is still high in the grant
-  // cycle of its warp, and the pop masks it there.
+  // cycle of its warp and in the first cycle of a drain of its context. The
+  // pop and the context state mask it there. A fault releases the entry of
+  // its instruction in the cycle in which it is reported, so without the mask
+  // a dependent of the faulting instruction could issue.
   generate
     for (port = 0; port < `CEU_PORTS; port = port + 1) begin : g_req
       for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_slot
         assign port_req[port*WARPS+slot] =
-            sb_ready[slot] & ~ibuf_pop[slot] & ~sample_held[slot] &
+            sb_ready[slot] & ~ibuf_pop[slot] & warp_enabled[slot] & ~sample_held[slot] &
             (head_info[slot*`CEU_INFO_W+:`CEU_PORT_W] == port);
       end
     end
