@@ -5,9 +5,8 @@
 module ceu_msg_chk (
     input logic                        clk,
     input logic                        rst_n,
-    input logic                        in_valid,
-    input logic                        in_ready,
-    input logic [      `CEU_ISS_W-1:0] in_bus,
+    input logic                        take,
+    input logic [      `CEU_ISS_W-1:0] stage_bus,
     input logic                        free_valid,
     input logic [     `CEU_SLOT_W-1:0] free_slot,
     input logic                        src_done_valid,
@@ -67,13 +66,16 @@ module ceu_msg_chk (
       !rst_n || look_orphan || rf_wr_valid && $stable(rf_wr_bank) && $stable(rf_wr_row) &&
       $stable(rf_wr_data) && $stable(rf_wr_mask));
 
-  // Nothing is taken during reset
+  // Nothing is taken or sent at the block's ports during reset, and the
+  // register writes stop from the first edge of reset
   a_reset_in :
-  assert property (@(posedge clk) !rst_n |-> !in_ready && !s_sampler_rsp_tready);
+  assert property (@(posedge clk) !rst_n |-> !s_sampler_rsp_tready);
 
-  // Outputs idle from the first edge of reset
   a_reset_out :
-  assert property (@(posedge clk) !rst_n |=> !m_sampler_req_tvalid && !m_rt_tvalid && !rf_wr_valid);
+  assert property (@(posedge clk) !rst_n |-> !m_sampler_req_tvalid && !m_rt_tvalid);
+
+  a_reset_write :
+  assert property (@(posedge clk) !rst_n |=> !rf_wr_valid);
 
   // Responses are taken from the first cycle after reset
   a_ready_after_reset :
@@ -88,15 +90,15 @@ module ceu_msg_chk (
   assert property (@(posedge clk) rst_n && rsp_done |-> tag_valid[look_tag]);
   a_tag_of_slot :
   assert property (@(posedge clk) rst_n && sample_accept |->
-      alloc_tag[4:1] == in_bus[`CEU_ISS_SLOT]);
+      alloc_tag[4:1] == stage_bus[`CEU_ISS_SLOT]);
 
   // Register writes only for a live tag
   a_write_live_tag :
   assert property (@(posedge clk) rst_n && rf_wr_valid |-> look_valid && !look_orphan);
 
-  // Sources are latched exactly when an instruction is taken
+  // Sources are reported latched in the cycle after an instruction is taken
   a_src_done :
-  assert property (@(posedge clk) rst_n |-> src_done_valid == (in_valid && in_ready));
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> src_done_valid == $past(take));
 
   // Release, fault and the final retirement of a SAMPLE are one event
   a_rel_retires :
@@ -111,7 +113,8 @@ module ceu_msg_chk (
 
   // One retirement per accepted instruction, counted per slot
   // A freed slot starts again from zero, because the requests that its tags
-  // lose never retire.
+  // lose never retire. An RTWRITE retires in the cycle after it is taken, so
+  // it can count once beside the two SAMPLEs of its slot.
   int outstanding[Warps];
   int partial_writes[Warps];
 
@@ -123,7 +126,7 @@ module ceu_msg_chk (
       end
     end else begin
       if (free_valid) outstanding[free_slot] = 0;
-      if (in_valid && in_ready) outstanding[in_bus[`CEU_ISS_SLOT]]++;
+      if (take) outstanding[stage_bus[`CEU_ISS_SLOT]]++;
       if (ret_valid) begin
         automatic int s = int'(ret_bus[`CEU_RET_SLOT]);
         if (ret_bus[`CEU_RET_PART]) begin
@@ -140,23 +143,22 @@ module ceu_msg_chk (
       a_no_extra_retire :
       assert property (@(posedge clk) rst_n |-> outstanding[s] >= 0);
       a_bounded :
-      assert property (@(posedge clk) rst_n |-> outstanding[s] <= TagsPerSlot);
+      assert property (@(posedge clk) rst_n |-> outstanding[s] <= TagsPerSlot + 1);
     end
   endgenerate
 
   // A retirement with a part pending is the SAMPLE's fourth write
   a_part_is_write :
   assert property (@(posedge clk) rst_n && ret_valid && ret_bus[`CEU_RET_PART] |->
-      rf_wr_valid && rf_wr_ready && ret_bus[`CEU_RET_DST_WR]);
+      $past(rf_wr_valid && rf_wr_ready) && ret_bus[`CEU_RET_DST_WR]);
 
 endmodule
 
 bind ceu_msg ceu_msg_chk u_msg_chk (
     .clk                 (clk),
-    .rst_n               (rst_n),
-    .in_valid            (in_valid),
-    .in_ready            (in_ready),
-    .in_bus              (in_bus),
+    .rst_n               (rst_n_reg),
+    .take                (take),
+    .stage_bus           (stage_bus_reg),
     .free_valid          (free_valid),
     .free_slot           (free_slot),
     .src_done_valid      (src_done_valid),

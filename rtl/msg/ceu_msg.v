@@ -70,13 +70,48 @@ module ceu_msg (
   localparam HDR_MASK_LSB = 16;
   localparam HDR_INDEX_LSB = 32;
 
-  // Decode the collected instruction
+  // Register the block's reset, which the unit runs on
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
+  // Take the collected instruction into the input stage
+  // The stage lets in_ready and every output come from registers, so no
+  // port of the unit reaches another through logic.
+  reg stage_valid_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`CEU_INSTR_W-1:0] instr = in_bus[`CEU_ISS_INSTR];
+  reg [`CEU_ISS_W-1:0] stage_bus_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [SLOT_W-1:0] slot = in_bus[`CEU_ISS_SLOT];
-  wire [CTX_W-1:0] ctx = in_bus[`CEU_ISS_CTX];
-  wire [CHANNELS-1:0] exec = in_bus[`CEU_ISS_EXEC];
+  reg [`CEU_LSRC_SRC1_HI*VEC_W+VEC_W-1:0] stage_src_reg;
+  wire take;
+  wire stage_load = in_valid && !stage_valid_reg;
+
+  assign in_ready = !stage_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      stage_valid_reg <= 1'b0;
+    end else begin
+      stage_valid_reg <= stage_load || (stage_valid_reg && !take);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_load) begin
+      stage_bus_reg <= in_bus;
+      stage_src_reg <= in_src[`CEU_LSRC_SRC1_HI*VEC_W+VEC_W-1:0];
+    end
+  end
+
+  // Decode the staged instruction
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_INSTR_W-1:0] instr = stage_bus_reg[`CEU_ISS_INSTR];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOT_W-1:0] slot = stage_bus_reg[`CEU_ISS_SLOT];
+  wire [CTX_W-1:0] ctx = stage_bus_reg[`CEU_ISS_CTX];
+  wire [CHANNELS-1:0] exec = stage_bus_reg[`CEU_ISS_EXEC];
   wire [WORD-1:0] imm = instr[`CEU_I_IMM];
   wire is_sample = (instr[`CEU_I_OP] == `CEU_OP_SAMPLE);
   wire ctx_enabled = (ctx_state[ctx*2+:2] == `CEU_CTX_ENABLED);
@@ -93,9 +128,9 @@ module ceu_msg (
     end
   endfunction
 
-  wire [VEC_W-1:0] coord_u = in_src[`CEU_LSRC_SRC0_LO*VEC_W+:VEC_W];
+  wire [VEC_W-1:0] coord_u = stage_src_reg[`CEU_LSRC_SRC0_LO*VEC_W+:VEC_W];
   wire [VEC_W-1:0] coord_v = instr[`CEU_I_IMMEN] ? {CHANNELS{imm}} :
-      in_src[`CEU_LSRC_SRC1_LO*VEC_W+:VEC_W];
+      stage_src_reg[`CEU_LSRC_SRC1_LO*VEC_W+:VEC_W];
 
   // Pick a free tag of the slot
   wire [(1<<TAG_W)-1:0] tag_valid;
@@ -111,13 +146,9 @@ module ceu_msg (
 
   wire sample_ok = smp_empty && tag_free;
   wire rt_ok = rt_empty && !rsp_claim;
-  wire accept = in_valid && in_ready;
-  wire sample_accept = accept && is_sample;
-  wire rt_accept = accept && !is_sample;
-
-  assign in_ready = rst_n && (is_sample ? sample_ok : rt_ok);
-  assign src_done_valid = accept;
-  assign src_done_slot = slot;
+  assign take = stage_valid_reg && (is_sample ? sample_ok : rt_ok);
+  wire sample_accept = take && is_sample;
+  wire rt_accept = take && !is_sample;
 
   // Build the request headers
   function automatic [BEAT_W-1:0] header;
@@ -140,10 +171,10 @@ module ceu_msg (
   wire [BEAT_W-1:0] rt_header = header(8'd0, ctx, slot, exec, imm);
   wire [SAMPLE_BEATS*BEAT_W-1:0] sample_data = {masked(coord_v, exec), masked(coord_u, exec)};
   wire [RT_BEATS*BEAT_W-1:0] rt_data = {
-    masked(in_src[`CEU_LSRC_SRC1_HI*VEC_W+:VEC_W], exec),
-    masked(in_src[`CEU_LSRC_SRC1_LO*VEC_W+:VEC_W], exec),
-    masked(in_src[`CEU_LSRC_SRC0_HI*VEC_W+:VEC_W], exec),
-    masked(in_src[`CEU_LSRC_SRC0_LO*VEC_W+:VEC_W], exec)
+    masked(stage_src_reg[`CEU_LSRC_SRC1_HI*VEC_W+:VEC_W], exec),
+    masked(stage_src_reg[`CEU_LSRC_SRC1_LO*VEC_W+:VEC_W], exec),
+    masked(stage_src_reg[`CEU_LSRC_SRC0_HI*VEC_W+:VEC_W], exec),
+    masked(stage_src_reg[`CEU_LSRC_SRC0_LO*VEC_W+:VEC_W], exec)
   };
 
   // Keep the waiting SAMPLE's identity for its start or drop
@@ -170,7 +201,7 @@ module ceu_msg (
       .DATA_BEATS(SAMPLE_BEATS)
   ) u_sample_send (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_n_reg),
       .load_valid (sample_accept),
       .load_start (1'b0),
       .load_header(sample_header),
@@ -195,7 +226,7 @@ module ceu_msg (
       .DATA_BEATS(RT_BEATS)
   ) u_rt_send (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_n_reg),
       .load_valid (rt_accept && ctx_enabled),
       .load_start (1'b1),
       .load_header(rt_header),
@@ -237,20 +268,20 @@ module ceu_msg (
       .TAG_W(TAG_W)
   ) u_tags (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .alloc_valid(sample_accept),
       .alloc_tag(alloc_tag),
       .alloc_ctx(ctx),
-      .alloc_sb_id(in_bus[`CEU_ISS_SB_ID]),
-      .alloc_seq(in_bus[`CEU_ISS_SEQ]),
-      .alloc_pc(in_bus[`CEU_ISS_PC]),
+      .alloc_sb_id(stage_bus_reg[`CEU_ISS_SB_ID]),
+      .alloc_seq(stage_bus_reg[`CEU_ISS_SEQ]),
+      .alloc_pc(stage_bus_reg[`CEU_ISS_PC]),
       .alloc_dst(instr[`CEU_I_DST]),
       .alloc_exec(exec),
       .alloc_phys({
-        in_bus[`CEU_ISS_SRC2_PB],
-        in_bus[`CEU_ISS_SRC2_PA],
-        in_bus[`CEU_ISS_DST_PB],
-        in_bus[`CEU_ISS_DST_PA]
+        stage_bus_reg[`CEU_ISS_SRC2_PB],
+        stage_bus_reg[`CEU_ISS_SRC2_PA],
+        stage_bus_reg[`CEU_ISS_DST_PB],
+        stage_bus_reg[`CEU_ISS_DST_PA]
       }),
       .sent_valid(smp_start),
       .sent_tag(smp_tag_reg),
@@ -288,12 +319,15 @@ module ceu_msg (
   wire [`CEU_SB_ID_W-1:0] rsp_rel_id;
   wire rsp_ret_valid;
   wire [`CEU_RET_W-1:0] rsp_ret_bus;
+  wire rsp_fault_valid;
+  wire [`CEU_FREP_W-1:0] rsp_fault_report;
+  wire rsp_error_pulse;
 
   ceu_msg_rsp #(
       .TAG_W(TAG_W)
   ) u_rsp (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_reg),
       .ctx_state   (ctx_state),
       .free_valid  (free_valid),
       .free_slot   (free_slot),
@@ -325,9 +359,9 @@ module ceu_msg (
       .rel_id      (rsp_rel_id),
       .ret_valid   (rsp_ret_valid),
       .ret_bus     (rsp_ret_bus),
-      .fault_valid (fault_valid),
-      .fault_report(fault_report),
-      .error_pulse (error_pulse)
+      .fault_valid (rsp_fault_valid),
+      .fault_report(rsp_fault_report),
+      .error_pulse (rsp_error_pulse)
   );
 
   // Retire an RTWRITE as it is taken
@@ -337,8 +371,8 @@ module ceu_msg (
     rt_ret_bus = {`CEU_RET_W{1'b0}};
     rt_ret_bus[`CEU_RET_SLOT] = slot;
     rt_ret_bus[`CEU_RET_CTX] = ctx;
-    rt_ret_bus[`CEU_RET_SEQ] = in_bus[`CEU_ISS_SEQ];
-    rt_ret_bus[`CEU_RET_PC] = in_bus[`CEU_ISS_PC];
+    rt_ret_bus[`CEU_RET_SEQ] = stage_bus_reg[`CEU_ISS_SEQ];
+    rt_ret_bus[`CEU_RET_PC] = stage_bus_reg[`CEU_ISS_PC];
     rt_ret_bus[`CEU_RET_OP] = instr[`CEU_I_OP];
     rt_ret_bus[`CEU_RET_EXEC] = exec;
     rt_ret_bus[`CEU_RET_DST] = instr[`CEU_I_DST];
@@ -366,11 +400,52 @@ module ceu_msg (
   // A SAMPLE whose slot was freed while it waited is dropped without a trace.
   wire drop_report = smp_drop && !drop_orphan;
 
-  assign ret_valid = rsp_ret_valid || rt_accept || drop_report;
-  assign ret_bus = rsp_ret_valid ? rsp_ret_bus : rt_accept ? rt_ret_bus : drop_ret_bus;
-  assign rel_valid = rsp_rel_valid || drop_report;
-  assign rel_slot = rsp_rel_valid ? rsp_rel_slot : smp_tag_reg[TAG_W-1:1];
-  assign rel_id = rsp_rel_valid ? rsp_rel_id : drop_sb_id;
+  // Register every report, a cycle after its event
+  reg src_done_valid_reg;
+  reg [SLOT_W-1:0] src_done_slot_reg;
+  reg ret_valid_reg;
+  reg [`CEU_RET_W-1:0] ret_bus_reg;
+  reg rel_valid_reg;
+  reg [SLOT_W-1:0] rel_slot_reg;
+  reg [`CEU_SB_ID_W-1:0] rel_id_reg;
+  reg fault_valid_reg;
+  reg [`CEU_FREP_W-1:0] fault_report_reg;
+  reg error_pulse_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      src_done_valid_reg <= 1'b0;
+      ret_valid_reg <= 1'b0;
+      rel_valid_reg <= 1'b0;
+      fault_valid_reg <= 1'b0;
+      error_pulse_reg <= 1'b0;
+    end else begin
+      src_done_valid_reg <= take;
+      ret_valid_reg <= rsp_ret_valid || rt_accept || drop_report;
+      rel_valid_reg <= rsp_rel_valid || drop_report;
+      fault_valid_reg <= rsp_fault_valid;
+      error_pulse_reg <= rsp_error_pulse;
+    end
+  end
+
+  always @(posedge clk) begin
+    src_done_slot_reg <= slot;
+    ret_bus_reg <= rsp_ret_valid ? rsp_ret_bus : rt_accept ? rt_ret_bus : drop_ret_bus;
+    rel_slot_reg <= rsp_rel_valid ? rsp_rel_slot : smp_tag_reg[TAG_W-1:1];
+    rel_id_reg <= rsp_rel_valid ? rsp_rel_id : drop_sb_id;
+    fault_report_reg <= rsp_fault_report;
+  end
+
+  assign src_done_valid = src_done_valid_reg;
+  assign src_done_slot = src_done_slot_reg;
+  assign ret_valid = ret_valid_reg;
+  assign ret_bus = ret_bus_reg;
+  assign rel_valid = rel_valid_reg;
+  assign rel_slot = rel_slot_reg;
+  assign rel_id = rel_id_reg;
+  assign fault_valid = fault_valid_reg;
+  assign fault_report = fault_report_reg;
+  assign error_pulse = error_pulse_reg;
 
   // Report slots whose two tags are in use, so issue can hold their SAMPLEs
   genvar full_slot;
@@ -385,6 +460,12 @@ module ceu_msg (
   assign sample_room = smp_empty;
   assign rt_room = rt_empty;
 
-  assign ctx_busy = tags_busy | ({`CEU_CONTEXTS{!rt_empty}} & ({{`CEU_CONTEXTS - 1{1'b0}}, 1'b1} << rt_ctx_reg));
+  // Count the staged instruction, the render-target packet and the registered
+  // retirement as work of their contexts
+  wire [`CEU_CONTEXTS-1:0] one_ctx = {{`CEU_CONTEXTS - 1{1'b0}}, 1'b1};
+
+  assign ctx_busy = tags_busy | ({`CEU_CONTEXTS{!rt_empty}} & (one_ctx << rt_ctx_reg)) |
+      ({`CEU_CONTEXTS{stage_valid_reg}} & (one_ctx << ctx)) |
+      ({`CEU_CONTEXTS{ret_valid_reg}} & (one_ctx << ret_bus_reg[`CEU_RET_CTX]));
 
 endmodule

@@ -91,7 +91,8 @@ module ceu_msg_send #(
 
   assign empty    = (state_reg == S_EMPTY);
   assign holding  = (state_reg == S_HOLD);
-  assign m_tvalid = (state_reg == S_SEND);
+  // Hold the stream idle while the unit is in reset
+  assign m_tvalid = rst_n && (state_reg == S_SEND);
   assign m_tdata  = beat_data;
   assign m_tlast  = (state_reg == S_SEND) && (beat_reg == LAST_BEAT);
 

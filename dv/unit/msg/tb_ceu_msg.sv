@@ -351,34 +351,64 @@ module tb;
     rsp_queue.push_back(r);
   endtask
 
+  // Outcome of a finished response, judged when the unit judges it and
+  // checked at the registered outputs a cycle later
+  typedef struct {
+    rsp_t rsp;
+    bit want_fault;
+    bit want_error;
+    bit want_kill;
+    int key;
+    instr_t ins;
+  } verdict_t;
+
+  verdict_t verdict;
+  bit verdict_due;
+
   // Judge a finished response by the error table
   task automatic judge(rsp_t r);
     bit malformed = r.kind inside {RspErr, RspShort, RspLong};
-    bit want_fault = 0;
-    bit want_error = 0;
-    bit want_kill = 0;
     bit good = 0;
-    instr_t ins;
+    verdict.rsp = r;
+    verdict.want_fault = 0;
+    verdict.want_error = 0;
+    verdict.want_kill = 0;
+    verdict.key = r.key;
+    verdict_due = 1;
     if (r.kind == RspUnknown) begin
-      want_error = 1;
+      verdict.want_error = 1;
     end else if (!book.exists(r.key)) begin
       fail("response for an instruction the testbench lost");
+      verdict_due = 0;
       return;
     end else begin
-      ins = book[r.key];
-      if (ins.orphan) begin
-        want_error = malformed;
+      verdict.ins = book[r.key];
+      if (verdict.ins.orphan) begin
+        verdict.want_error = malformed;
         stat_orphans++;
         book.delete(r.key);
-      end else if (!ctx_on(ins.ctx)) begin
-        want_kill = 1;
-        want_error = malformed;
+      end else if (!ctx_on(verdict.ins.ctx)) begin
+        verdict.want_kill = 1;
+        verdict.want_error = malformed;
       end else if (malformed) begin
-        want_fault = 1;
+        verdict.want_fault = 1;
       end else begin
         good = 1;
       end
     end
+    if (good) begin
+      for (int k = 0; k < 4; k++)
+        writes.push_back('{key: r.key, index: k, data: {r.beats[2*k+2], r.beats[2*k+1]}});
+    end
+  endtask
+
+  // Check the reports of the verdict of the cycle before
+  task automatic check_verdict();
+    rsp_t r = verdict.rsp;
+    bit want_fault = verdict.want_fault;
+    bit want_error = verdict.want_error;
+    bit want_kill = verdict.want_kill;
+    instr_t ins = verdict.ins;
 
     check(error_pulse == want_error, $sformatf("error pulse %b, expected %b (kind %s)",
                                                error_pulse, want_error, r.kind.name()));
@@ -400,24 +430,21 @@ module tb;
             ret_bus[`CEU_RET_CODE] == (want_kill ? `CEU_FAULT_KILL : `CEU_FAULT_MSG),
             "faulting SAMPLE retirement");
       if (want_kill) stat_killed++;
-    end
-    if (good) begin
-      for (int k = 0; k < 4; k++)
-        writes.push_back('{key: r.key, index: k, data: {r.beats[2*k+2], r.beats[2*k+1]}});
+      check_retire(verdict.key);
     end
   endtask
 
   // Check one retirement against the instruction it names
-  task automatic check_retire();
+  task automatic check_retire(int key);
     int slot = int'(ret_bus[`CEU_RET_SLOT]);
     int seq = int'(ret_bus[`CEU_RET_SEQ]);
-    int key = find_key(slot, seq);
     instr_t ins;
     stat_rets++;
-    if (key < 0) begin
+    if (key < 0 || !book.exists(key)) begin
       fail($sformatf("retirement of slot %0d seq %0d, which is not in flight", slot, seq));
       return;
     end
+    check(book[key].slot == slot && book[key].seq == seq, "retired slot and sequence");
     ins = book[key];
     check(ret_bus[`CEU_RET_CTX] == ins.ctx && ret_bus[`CEU_RET_PC] == ins.pc &&
           ret_bus[`CEU_RET_EXEC] == ins.exec, "retirement identity");
@@ -451,59 +478,119 @@ module tb;
     check({rf_wr_bank, rf_wr_row} == ins.phys[w.index], $sformatf("write %0d address", w.index));
     check(rf_wr_mask == ins.exec, "write mask");
     check(masked(rf_wr_data, ins.exec) == masked(w.data, ins.exec), "write data");
+    written = w;
+    written_ins = ins;
+    written_due = 1;
+  endtask
+
+  // Check the retirement of the write of the cycle before
+  // The write's own fields are kept, because a free of its slot in that
+  // cycle may already have dropped the instruction from the book.
+  task automatic check_written();
+    write_t w = written;
+    instr_t ins = written_ins;
     check(ret_valid && ret_bus[`CEU_RET_DST_WR] && ret_bus[`CEU_RET_DST] == ins.dst + w.index &&
           ret_bus[`CEU_RET_WMASK] == ins.exec && ret_bus[`CEU_RET_PART] == (w.index != 3) &&
           !ret_bus[`CEU_RET_FAULT], $sformatf("retirement of write %0d", w.index));
     check(masked(ret_bus[`CEU_RET_DATA], ins.exec) == masked(w.data, ins.exec), "retired data");
+    if (book.exists(w.key)) begin
+      check_retire(w.key);
+    end else begin
+      stat_rets++;
+      check(!rel_valid, "release of a write whose slot was freed");
+    end
   endtask
 
   // Monitor every port at the rising edge
   int pending_key;
   bit in_taken;
   logic rsp_tready_seen;
+  write_t written;
+  instr_t written_ins;
+  bit written_due;
+  int staged[$];
+  logic [Ctxs*2-1:0] ctx_state_before;
 
   // Ready of the response stream as the unit showed it at the last edge
   always @(posedge clk) rsp_tready_seen <= rsp_tready;
 
+  // The unit registers the reset, and its logic is in reset a cycle after rst_n
+  logic unit_rst_n;
+  always @(posedge clk) unit_rst_n <= rst_n;
+
+  function automatic bit ctx_was_on(int ctx);
+    return ctx_state_before[2*ctx+:2] == `CEU_CTX_ENABLED;
+  endfunction
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      check(!in_ready && !rsp_tready, "a port is ready in reset");
+    if (unit_rst_n !== 1'b1) begin
+      if (unit_rst_n === 1'b0)
+        check(!rsp_tready && !req_tvalid && !rt_tvalid, "a port is active in reset");
+      staged = {};
+      verdict_due = 0;
+      written_due = 0;
     end else begin
+      bit ret_seen;
+      ret_seen = 0;
+
       // A context with a SAMPLE taken earlier is busy
       foreach (book[k])
         if (book[k].sample && book[k].accepted && !ctx_busy[book[k].ctx])
           fail($sformatf("context %0d not busy with a SAMPLE in flight", book[k].ctx));
 
-      if (judge_pending) begin
-        judge(judge_rsp);
-        judge_pending = 0;
+      // Reports of the verdict, the write and the take of the cycle before
+      if (verdict_due) begin
+        check_verdict();
+        verdict_due = 0;
+        ret_seen = verdict.want_fault || verdict.want_kill;
       end else begin
         check(!error_pulse && !fault_valid, "error or fault with no response ending");
       end
 
+      if (written_due) begin
+        check_written();
+        written_due = 0;
+        ret_seen = 1;
+      end
+
+      if (src_done_valid) begin
+        if (staged.size() == 0) begin
+          fail("src_done with nothing taken");
+        end else begin
+          automatic int key = staged.pop_front();
+          automatic instr_t ins = book[key];
+          check(src_done_slot == ins.slot, "src_done names the staged instruction");
+          if (ins.sample) begin
+            sample_order.push_back(key);
+          end else begin
+            check(ret_valid && !ret_bus[`CEU_RET_PART] && ret_bus[`CEU_RET_SEQ] == ins.seq &&
+                  ret_bus[`CEU_RET_FAULT] == !ctx_was_on(ins.ctx),
+                  "RTWRITE retires with its src_done");
+            ret_seen = 1;
+            stat_rets++;
+            if (ctx_was_on(ins.ctx)) rt_order.push_back(key);
+            else book.delete(key);
+          end
+        end
+      end
+
+      // A SAMPLE dropped before it was sent retires on its own
+      if (ret_valid && !ret_seen)
+        check_retire(find_key(int'(ret_bus[`CEU_RET_SLOT]), int'(ret_bus[`CEU_RET_SEQ])));
+
+      if (judge_pending) begin
+        judge(judge_rsp);
+        judge_pending = 0;
+      end
+
       if (in_valid && in_ready) begin
-        automatic instr_t ins = book[pending_key];
         in_taken = 1;
         book[pending_key].accepted = 1;
         stat_accepts++;
-        check(src_done_valid && src_done_slot == ins.slot, "src_done with the accept");
-        if (ins.sample) begin
-          sample_order.push_back(pending_key);
-        end else begin
-          check(ret_valid && !ret_bus[`CEU_RET_PART] && ret_bus[`CEU_RET_SEQ] == ins.seq &&
-                ret_bus[`CEU_RET_FAULT] == !ctx_on(ins.ctx), "RTWRITE retires as it is taken");
-          if (ctx_on(ins.ctx)) rt_order.push_back(pending_key);
-        end
-      end else begin
-        check(!src_done_valid, "src_done with no accept");
+        staged.push_back(pending_key);
       end
 
       if (rf_wr_valid && rf_wr_ready) check_write();
-      if (ret_valid && !(in_valid && in_ready && !book[pending_key].sample)) check_retire();
-      if (ret_valid && in_valid && in_ready && !book[pending_key].sample) begin
-        stat_rets++;
-        if (!ctx_on(book[pending_key].ctx)) book.delete(pending_key);
-      end
       if (error_pulse) seen_error_pulses++;
 
       if (req_tvalid && req_tready) begin
@@ -540,6 +627,7 @@ module tb;
         cut_keys.delete();
       end
     end
+    ctx_state_before = ctx_state;
   end
 
   // Drive the inputs between rising edges
@@ -604,6 +692,7 @@ module tb;
         automatic int s = $urandom_range(0, Warps - 1);
         automatic bit unsent = 0;
         foreach (book[k]) if (book[k].slot == s && book[k].sample && !book[k].presented) unsent = 1;
+        foreach (staged[i]) if (book[staged[i]].slot == s) unsent = 1;
         if (!(in_valid && book[pending_key].slot == s) && !unsent) begin
           free_valid = 1'b1;
           free_slot = 4'(s);
@@ -617,6 +706,7 @@ module tb;
     @(negedge clk);
     $display("tb_ceu_msg: reset in mid-traffic at cycle %0d", cycle);
     rst_n = 1'b0;
+    @(negedge clk);
     rsp_tvalid = 1'b0;
     rsp_active = 0;
     judge_pending = 0;
@@ -630,7 +720,7 @@ module tb;
     rt_beats = {};
     for (int w = 0; w < Warps; w++) for (int e = 0; e < Entries; e++) sb_busy[w][e] = 0;
     for (int c = 0; c < Ctxs; c++) ctx_state[2*c+:2] = `CEU_CTX_ENABLED;
-    repeat (2) @(negedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
   endtask
 
