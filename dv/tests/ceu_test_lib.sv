@@ -264,6 +264,7 @@ class ceu_test_lib;
   // a write is set up in the last cycle with rst_n low, which needs two such cycles.
   static task enter_reset(ceu_env env, process senders[$], int low_cycles, reset_apb_e apb);
     if (apb == APB_WRITE_IN_RESET && low_cycles < 2) low_cycles = 2;
+    $display("[%0d] rst_n low for %0d cycles", ceu_obs::cycle, low_cycles);
     env.ctl_vif.rst_n <= 0;
     @(posedge env.ctl_vif.clk);
     foreach (senders[i])
