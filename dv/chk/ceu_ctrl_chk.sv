@@ -42,9 +42,12 @@ module ceu_ctrl_chk (
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+  // An access phase that met reset waits, so only one whose previous cycle was out of reset
+  // must follow a setup
   a_access_after_setup :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && s_apb_psel && s_apb_penable |-> $past(s_apb_psel && !s_apb_penable));
+      rst_n && $past(rst_n) && $past(rst_n, 2) && s_apb_psel && s_apb_penable |->
+      $past(s_apb_psel && !s_apb_penable));
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
   a_msg_error_sets_irq :
