@@ -46,12 +46,13 @@ module ceu_fpu_chk #(
     end
   end
 
-  // Results land exactly one latency after acceptance, with their tag
+  // Results land exactly one latency after acceptance, with their tag. The sampled rst_n is
+  // repeated because disable iff sees the value after the edge, which misses a one-cycle reset.
   property p_short_result;
     logic [`CEU_PTAG_W-1:0] tag
     ;
     logic [3:0] lanes;
-    @(posedge clk) disable iff (!rst_n) (accept_short,
+    @(posedge clk) disable iff (!rst_n) (rst_n && accept_short,
     tag = in_tag
     ,
     lanes = in_lane_en
@@ -62,7 +63,7 @@ module ceu_fpu_chk #(
     logic [`CEU_PTAG_W-1:0] tag
     ;
     logic [3:0] lanes;
-    @(posedge clk) disable iff (!rst_n) (accept_long,
+    @(posedge clk) disable iff (!rst_n) (rst_n && accept_long,
     tag = in_tag
     ,
     lanes = in_lane_en

@@ -73,10 +73,11 @@ module ceu_issue_chk (
   a_charge_bound :
   assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> (charge_cycles <= 5'd16));
 
-  // The issued word is held until the collector takes it
+  // The issued word is held until the collector takes it. The sampled rst_n is repeated
+  // because disable iff sees the value after the edge, which misses a one-cycle reset.
   a_iss_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (iss_valid && !iss_ready) |=> (iss_valid && $stable(
+      (rst_n && iss_valid && !iss_ready) |=> (iss_valid && $stable(
       iss_bus
   )));
 

@@ -179,10 +179,12 @@ module ceu_opcoll_chk #(
   genvar g_port;
   generate
     for (g_port = 0; g_port < PORTS; g_port = g_port + 1) begin : g_ports
-      // A presented compressed cycle is held until the pipe takes it
+      // A presented compressed cycle is held until the pipe takes it. The sampled rst_n is
+      // repeated because disable iff sees the value after the edge, which misses a one-cycle
+      // reset.
       a_feed_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (feed_valid[g_port] && !feed_ready[g_port]) |=>
+          (rst_n && feed_valid[g_port] && !feed_ready[g_port]) |=>
           (feed_valid[g_port] &&
            $stable(
           feed_op[`CEU_POP_W*g_port+:`CEU_POP_W]
