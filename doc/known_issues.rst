@@ -407,3 +407,11 @@ Weaknesses
    * - Unit file lists
      - The file lists of single units (for example ``rtl/fpu/fpu.f``) are
        parts of ``rtl/common.f`` and do not build alone.
+   * - AXI responses as reset ends
+     - No test offers a beat on the fetch or data read channels or the write
+       response channel in the first cycle with ``rst_n`` high. A fabric reset
+       with the block cannot offer one there, and a response with nothing
+       outstanding breaks the rule that the data master's unit checker
+       (``a_r_open``, ``a_b_open``) holds the fabric to. The interface gives no
+       outcome for such a beat on the fetch channel. The port reset checker
+       still judges these channels in every cycle of every reset.
