@@ -291,11 +291,10 @@ class ceu_test_lib;
   static int taken[3];
   static string taken_names[3] = '{"dispatch header", "APB transfer", "sampler response beat"};
 
-  // Release rst_n with a transfer offered in the first cycle with rst_n high on every input
-  // port whose sender need not be reset with the block: a header, an APB transfer, and on G a
-  // sampler response with a tag not outstanding. A fabric reset with the block offers nothing
-  // on the AXI response channels in that cycle, and a response there with nothing outstanding
-  // breaks the protocol that the data master's checker holds the fabric to.
+  // Release rst_n with a transfer offered in the first cycle with rst_n high: a header, an APB
+  // transfer, and on G a sampler response with a tag not outstanding. A fabric reset with the
+  // block offers nothing on the AXI response channels in that cycle, and a response there with
+  // nothing outstanding breaks the protocol that the data master's checker holds the fabric to.
   static task leave_reset(ceu_env env, string test, ceu_warp_packet late, reset_apb_e apb);
     localparam int LIMIT = 200;
     logic [31:0] rdata;
