@@ -33,10 +33,14 @@ module ceu_ctrl_chk (
   assert property (@(posedge clk) rst_n |-> s_apb_pready);
   a_pslverr_access :
   assert property (@(posedge clk) s_apb_pslverr |-> s_apb_psel && s_apb_penable && rst_n);
-  // The reset register is unknown until the first edge after power-up
+  // The reset register is unknown until the first edge after power-up, also in a run from a
+  // random state, where rst_n is known from the start
+  logic first_edge_seen = 1'b0;
+  always @(posedge clk) first_edge_seen <= 1'b1;
   a_prdata_idle :
   assert property (@(posedge clk)
-      !$isunknown(rst_n) && !(s_apb_psel && s_apb_penable && !s_apb_pwrite) |-> s_apb_prdata == 32'd0);
+      first_edge_seen && !$isunknown(rst_n) && !(s_apb_psel && s_apb_penable && !s_apb_pwrite) |->
+      s_apb_prdata == 32'd0);
   // The response is decoded in the setup phase, so every access must follow one.
   // The sampled rst_n is repeated because disable iff sees the value after the edge.
   a_setup_then_access :
