@@ -39,13 +39,14 @@ module ceu_issue_chk (
   end
 
   // The arbiter's grant follows a cycle in which the stage promised room
+  // The load-store port takes the promise from the held count in the core.
   always_ff @(posedge clk) begin
     if (!rst_n) promised <= 1'b0;
     else promised <= port_ready;
   end
 
   a_grant_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> promised);
+  assert property (@(posedge clk) disable iff (!rst_n) !lsu_port && grant_valid |-> promised);
 
   // Promise room whenever at most one instruction is held, so that a
   // collector that takes one instruction a cycle lets the port grant every

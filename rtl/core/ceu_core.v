@@ -694,6 +694,18 @@ module ceu_core #(
   assign charge_cycles[`CEU_PORT_CTRL*5+:5] = 5'd1;
   assign port_ready[`CEU_PORT_CTRL] = 1'b1;
 
+  // Let the load-store port grant while at most one instruction stays held
+  // at its issue stage after this cycle. The issue stage's own registered
+  // promise lags a collector's free by a cycle, which moved the load-store
+  // shares of the memory-bound weights test past their limit, so this port
+  // follows the collector in the same cycle.
+  wire [1:0] lsu_held_count;
+  wire lsu_issue_leave = ret_valid[`CEU_RET_LSU_ISS] | (lsu_iss_valid & lsu_iss_ready);
+  wire [1:0] lsu_held_after = lsu_held_count - {1'b0, lsu_issue_leave} +
+      {1'b0, grant_valid[`CEU_PORT_LSU]};
+
+  assign port_ready[`CEU_PORT_LSU] = lsu_held_after <= 2'd1;
+
   // Issue stages
   ceu_issue #(
       .PORT(`CEU_PORT_FPU)
@@ -703,6 +715,7 @@ module ceu_core #(
       .grant_valid    (grant_valid[`CEU_PORT_FPU]),
       .grant_slot     (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_FPU]),
+      .held_count     (),
       .head_instr     (head_instr),
       .head_pc        (head_pc),
       .head_info      (head_info),
@@ -738,6 +751,7 @@ module ceu_core #(
       .grant_valid    (grant_valid[`CEU_PORT_INT]),
       .grant_slot     (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_INT]),
+      .held_count     (),
       .head_instr     (head_instr),
       .head_pc        (head_pc),
       .head_info      (head_info),
@@ -772,7 +786,8 @@ module ceu_core #(
       .rst_n          (rst_n),
       .grant_valid    (grant_valid[`CEU_PORT_LSU]),
       .grant_slot     (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .port_ready     (port_ready[`CEU_PORT_LSU]),
+      .port_ready     (),
+      .held_count     (lsu_held_count),
       .head_instr     (head_instr),
       .head_pc        (head_pc),
       .head_info      (head_info),

@@ -10,6 +10,7 @@ module ceu_issue #(
     input  wire                                           grant_valid,
     input  wire [                        `CEU_SLOT_W-1:0] grant_slot,
     output wire                                           port_ready,
+    output wire [                                    1:0] held_count,
     input  wire [            `CEU_WARPS*`CEU_INSTR_W-1:0] head_instr,
     input  wire [               `CEU_WARPS*`CEU_PC_W-1:0] head_pc,
     input  wire [             `CEU_WARPS*`CEU_INFO_W-1:0] head_info,
@@ -288,6 +289,7 @@ module ceu_issue #(
   // the next cycle. It comes from the entries alone: with at most one held, a
   // grant in this cycle and one in the next both fit in the three entries.
   assign port_ready = ~spare_reg;
+  assign held_count = {1'b0, held_reg} + {1'b0, spare_reg} + {1'b0, reserve_reg};
   assign charge_valid = fresh_reg;
   assign charge_cycles = LSU ? 5'd1 : sched_charge;
 
