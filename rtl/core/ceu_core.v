@@ -700,6 +700,10 @@ module ceu_core #(
   // shares of the memory-bound weights test past their limit, so this port
   // follows the collector in the same cycle.
   wire [1:0] lsu_held_count;
+  // The stage's own registered promise is left unread on this port
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lsu_issue_promise;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire lsu_issue_leave = ret_valid[`CEU_RET_LSU_ISS] | (lsu_iss_valid & lsu_iss_ready);
   wire [1:0] lsu_held_after = lsu_held_count - {1'b0, lsu_issue_leave} +
       {1'b0, grant_valid[`CEU_PORT_LSU]};
@@ -707,6 +711,12 @@ module ceu_core #(
   assign port_ready[`CEU_PORT_LSU] = lsu_held_after <= 2'd1;
 
   // Issue stages
+  // Only the load-store port reads the held count of its stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] fpu_held_count;
+  wire [1:0] int_held_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   ceu_issue #(
       .PORT(`CEU_PORT_FPU)
   ) u_issue_fpu (
@@ -715,7 +725,7 @@ module ceu_core #(
       .grant_valid    (grant_valid[`CEU_PORT_FPU]),
       .grant_slot     (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_FPU]),
-      .held_count     (),
+      .held_count     (fpu_held_count),
       .head_instr     (head_instr),
       .head_pc        (head_pc),
       .head_info      (head_info),
@@ -751,7 +761,7 @@ module ceu_core #(
       .grant_valid    (grant_valid[`CEU_PORT_INT]),
       .grant_slot     (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_INT]),
-      .held_count     (),
+      .held_count     (int_held_count),
       .head_instr     (head_instr),
       .head_pc        (head_pc),
       .head_info      (head_info),
@@ -786,7 +796,7 @@ module ceu_core #(
       .rst_n          (rst_n),
       .grant_valid    (grant_valid[`CEU_PORT_LSU]),
       .grant_slot     (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .port_ready     (),
+      .port_ready     (lsu_issue_promise),
       .held_count     (lsu_held_count),
       .head_instr     (head_instr),
       .head_pc        (head_pc),

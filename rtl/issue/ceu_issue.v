@@ -106,7 +106,7 @@ module ceu_issue #(
   reg [REG_W-1:0] grant_num[0:OPERANDS-1];
   reg [PHYS_W-1:0] grant_pa[0:OPERANDS-1];
   reg [PHYS_W-1:0] grant_pb[0:OPERANDS-1];
-  reg [LIMIT_W-1:0] grant_second;
+  reg [2:0] grant_second;
   reg [BLOCK_W-1:0] grant_block_second;
   integer operand;
 
@@ -116,7 +116,7 @@ module ceu_issue #(
     grant_num[2] = grant_instr[`CEU_I_SRC2];
     grant_num[OPERAND_DST] = grant_instr[`CEU_I_DST];
     for (operand = 0; operand < OPERANDS; operand = operand + 1) begin
-      grant_second = {1'b0, grant_num[operand]} + {{REG_W{1'b0}}, 1'b1};
+      grant_second = grant_num[operand][2:0] + 3'd1;
       grant_block_second = (&grant_num[operand][2:0]) ?
           grant_map_next[BLOCK_W*grant_num[operand][7:3]+:BLOCK_W] :
           grant_map[BLOCK_W*grant_num[operand][7:3]+:BLOCK_W];
@@ -166,10 +166,13 @@ module ceu_issue #(
   wire [ENTRY_W-1:0] grant_entry = {grant_blocks, grant_word};
 
   // Fields of the oldest entry
+  // Only the operand, opcode and schedule fields are read here.
   wire [WORD_W-1:0] word = entry_reg[0][WORD_W-1:0];
   wire [`CEU_NBLK_W-1:0] blocks = entry_reg[0][ENTRY_W-1:WORD_W];
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`CEU_INSTR_W-1:0] instr = word[`CEU_ISS_INSTR];
   wire [`CEU_INFO_W-1:0] info = word[`CEU_ISS_INFO];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SLOT_W-1:0] slot = word[`CEU_ISS_SLOT];
   wire [`CEU_CTX_W-1:0] ctx = word[`CEU_ISS_CTX];
   wire [CHANNELS-1:0] exec = word[`CEU_ISS_EXEC];
