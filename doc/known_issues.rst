@@ -415,3 +415,13 @@ Weaknesses
        (``a_r_open``, ``a_b_open``) holds the fabric to. The interface gives no
        outcome for such a beat on the fetch channel. The port reset checker
        still judges these channels in every cycle of every reset.
+   * - Unit checkers and a one-cycle reset
+     - A unit's own ``rst_n`` is the core's reset register, which is low for
+       a single cycle when the block's ``rst_n`` is low for one cycle. An
+       assertion with ``disable iff (!rst_n)`` sees that register after the
+       edge, so an attempt that starts in that cycle is not disabled.
+       ``reset-mid`` tripped the hold checks of issue and the collectors and
+       the latency check of the FPU this way, and those now also take the
+       sampled ``rst_n`` in their antecedent. The other checkers of
+       ``dv/chk/`` (about 380 assertions under ``disable iff (!rst_n)``) were
+       not reviewed for the same case.

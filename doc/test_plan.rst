@@ -125,6 +125,11 @@ then resumes and is checked by the reference model.
    * - ``gate-sim``
      - Power-up from unknown state, on the synthesized netlists.
 
+On the design before the reset register, which took ``rst_n`` into its
+readies through logic, these checks failed as they should: every ready was
+high in the first cycle with ``rst_n`` high, the header and the sampler beat
+were taken at its end, and the APB transfers ended without ``PSLVERR``.
+
 No test offers a beat on the AXI read or write response channels in the first
 cycle with ``rst_n`` high. A fabric reset with the block cannot offer one in
 that cycle, and a response with nothing outstanding breaks the protocol that
