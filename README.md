@@ -187,8 +187,8 @@ gate-sim`.
 
 | Top | Gate-level test | Measured by |
 | --- | --- | --- |
-| `ceu_g_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-g` |
-| `ceu_c_top` | passes: 147 checks, no unknown control output after reset | `make gate-sim-c` |
+| `ceu_g_top` | passes: 149 checks, no unknown control output after reset, no port active while the logic is in reset | `make gate-sim-g` |
+| `ceu_c_top` | passes: 149 checks, no unknown control output after reset, no port active while the logic is in reset | `make gate-sim-c` |
 
 `ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb`,
 `ceu_fpu_g` and `ceu_scoreboard` were laid out before the second hold repair
