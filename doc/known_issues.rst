@@ -523,3 +523,21 @@ Weaknesses
    * - Unit file lists
      - The file lists of single units (for example ``rtl/fpu/fpu.f``) are
        parts of ``rtl/common.f`` and do not build alone.
+   * - AXI responses as reset ends
+     - No test offers a beat on the fetch or data read channels or the write
+       response channel in the first cycle with ``rst_n`` high. A fabric reset
+       with the block cannot offer one there, and a response with nothing
+       outstanding breaks the rule that the data master's unit checker
+       (``a_r_open``, ``a_b_open``) holds the fabric to. The interface gives no
+       outcome for such a beat on the fetch channel. The port reset checker
+       still judges these channels in every cycle of every reset.
+   * - Unit checkers and a one-cycle reset
+     - A unit's own ``rst_n`` is the core's reset register, which is low for
+       a single cycle when the block's ``rst_n`` is low for one cycle. An
+       assertion with ``disable iff (!rst_n)`` sees that register after the
+       edge, so an attempt that starts in that cycle is not disabled.
+       ``reset-mid`` tripped the hold checks of issue and the collectors and
+       the latency check of the FPU this way, and those now also take the
+       sampled ``rst_n`` in their antecedent. The other checkers of
+       ``dv/chk/`` (about 380 assertions under ``disable iff (!rst_n)``) were
+       not reviewed for the same case.

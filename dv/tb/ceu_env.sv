@@ -36,6 +36,8 @@ class ceu_env;
     ifetch = new(ifetch_vif, "ifetch", 16);
     mem = new(mem_vif, "mem");
     mem.ctl_vif = ctl_vif;
+    ifetch.ctl_vif = ctl_vif;
+    done.ctl_vif = ctl_vif;
     scoreboard = new(ifetch, variant_c, mem);
 
     // Fetch slave timing and back-pressure
@@ -58,6 +60,7 @@ class ceu_env;
     ctl_vif.rst_n <= 0;
     dispatch.idle();
     apb.idle();
+    done_vif.tready <= 0;
     ifetch.reset();
     mem.reset();
     repeat (cycles) @(posedge ctl_vif.clk);
