@@ -101,16 +101,18 @@ module ceu_fpu_chk #(
   else $error("ceu_fpu_chk: FP64 result with the wrong tag or lanes");
 
   // An operation that is not held takes exactly one latency
+  // The sampled rst_n is repeated because disable iff sees the value after the
+  // edge, which misses a one-cycle reset.
   a_short_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && !is_fp64 ##1 in_ready |-> ##(SHORT_LAT - 1) out_valid && out_tag == $past(
+      rst_n && accept && !is_fp64 ##1 in_ready |-> ##(SHORT_LAT - 1) out_valid && out_tag == $past(
       in_tag, SHORT_LAT
   ))
   else $error("ceu_fpu_chk: FP32 result not %0d cycles after acceptance", SHORT_LAT);
 
   a_long_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && is_fp64 |-> ##LONG_LAT out_valid && out_tag == $past(
+      rst_n && accept && is_fp64 |-> ##LONG_LAT out_valid && out_tag == $past(
       in_tag, LONG_LAT
   ))
   else $error("ceu_fpu_chk: FP64 result not %0d cycles after acceptance", LONG_LAT);
