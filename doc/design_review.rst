@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan, and a second set of cases was found later
 by reading the plan. A code review of the load-store and message units, with
-the synthesis of the L1 and the G top, found the cases listed last.
+the synthesis of the L1 and the G top, found the cases of the third table,
+and the review of the registered reset those of the last.
 Each row gives the failing case, its severity, the fix now in the design or
 the reason for none, and the test or run that covers it. Tests are named as
 ``make test`` runs them.
@@ -289,3 +290,68 @@ Code review
      - test gap
      - A test that kills a context whose only load-store work is that half.
      - ``mem-kill-half``, and chosen mutant M54, which plants the fault
+
+Reset review
+------------
+
+The registered reset, which takes every port of the block off ``rst_n``
+through logic, was reviewed while its RTL was being written, by a reviewer
+who had only the requirements and the changed sections of the interface and
+microarchitecture documents. The faults below were fixed in those documents
+and in the RTL before it was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A one-cycle ``rst_n`` pulse with the fabric reset on ``rst_n``. The
+       L1 raises a two-beat write at the end of cycle 0, and its ``awvalid``
+       and first ``wvalid`` are still high in cycle 1, when the logic is in
+       reset and the fabric already runs. The fabric takes the address and
+       one beat, and the next write after reset becomes the second beat of
+       that burst, in another context's line. A stale read address, sampler
+       header or completion beat is taken the same way.
+     - data corruption, isolation break
+     - Every valid output of the block, ``irq``, the headroom outputs and the
+       APB response are gated by the unit's registered reset, so they are
+       low in every cycle in which the logic is in reset, also from an
+       unknown state at power-up.
+     - The port reset checker, bound in every top-level and gate-level
+       test, and ``reset-mid``, ``reset-mid-c``, ``mem-reset``,
+       ``mem-reset-c``, ``msg-reset`` and ``reset``
+   * - U2
+     - An APB transfer whose setup phase falls in the last cycle of reset.
+       Its response register is reset at the edge that ends that cycle, so
+       the access phase would end with ``PSLVERR`` low, and the outcome of a
+       transfer that waits through reset was not stated.
+     - minor
+     - Every transfer whose setup or access phase meets reset waits until
+       the logic has left reset and is then refused with ``PSLVERR`` high,
+       ``PRDATA`` zero and no effect.
+     - ``reset-mid``, ``mem-reset``, ``msg-reset`` (an APB write set up in
+       reset and one offered in the first cycle with ``rst_n`` high)
+   * - U3
+     - The reset table gave ``PSLVERR`` and ``PRDATA`` as low and zero in
+       reset, while the text let them keep the last response in cycle 1.
+     - minor
+     - Fixed with U1: the response is gated as well.
+     - The port reset checker
+   * - U4
+     - A sentence promised that ``s_sampler_rsp_tready`` never holds off a
+       response beat, which the message unit's register writes contradict.
+     - minor
+     - The sentence was removed.
+     - ``msg-reset``, ``msg-backpressure``
+   * - U5
+     - A leftover line said the integer pipe holds ``out_valid`` low during
+       reset, a reset gate between units that the new rule removes.
+     - minor
+     - The pipe feed section says that a reset drops every result in
+       flight in both pipes.
+     - ``reset-mid``, ``reset-mid-c``
