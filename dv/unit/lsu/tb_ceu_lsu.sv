@@ -474,8 +474,10 @@ module tb;
   axi_master_t axi_in;
 
   task automatic step_cycle();
-    if (!in_reset) pick_presenting(first_after_reset);
-    first_after_reset = 0;
+    if (!in_reset) begin
+      pick_presenting(first_after_reset);
+      first_after_reset = 0;
+    end
     in_valid <= (presenting != null);
     rf_wr_ready <= ($urandom_range(99) < rf_ready_odds);
     for (int c = 0; c < Ctxs; c++) ctx_state[2*c+:2] <= ctx_q[c];
@@ -749,8 +751,12 @@ module tb;
     repeat (cycles) step_cycle();
     clear_tracking();
     mem.reset();
-    in_reset = 0;
     rst_n <= 1'b1;
+
+    // Wait out the unit's own reset register, which keeps its logic in reset
+    // for the first cycle with rst_n high, as the rest of the core is
+    step_cycle();
+    in_reset = 0;
   endtask
 
   function automatic bit work_pending();

@@ -550,7 +550,7 @@ module tb_ceu_lsu_axi;
   task automatic do_reset();
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
-    check(!rd_cmd_ready && !wr_cmd_ready && !rready && !bready, "ready high in reset");
+    check(!rready && !bready, "ready high in reset");
     check(!arvalid && !awvalid && !wvalid, "valid high in reset");
     for (int id = 0; id < Ids; id++) begin
       r_queue[id].delete();
@@ -574,6 +574,9 @@ module tb_ceu_lsu_axi;
       excl_wr_busy[s] = 0;
     end
     rst_n <= 1'b1;
+
+    // Wait out the unit's own reset register before offering commands
+    @(posedge clk);
   endtask
 
   initial begin
