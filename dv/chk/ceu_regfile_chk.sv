@@ -45,9 +45,14 @@ module ceu_regfile_chk (
     for (int bank = 0; bank < BANKS; bank++) pending_count[bank] = pending[bank].size();
   end
 
+  // Check only after the first reset, because a run from a random state
+  // writes the banks before its reset register has been loaded
+  logic reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // Each bank makes its writes in the order they were accepted, ties by writer
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       for (int bank = 0; bank < BANKS; bank++) pending[bank].delete();
     end else begin
       for (int bank = 0; bank < BANKS; bank++) begin
