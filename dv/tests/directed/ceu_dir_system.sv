@@ -16,7 +16,11 @@ class ceu_dir_system;
     int reset_faults;
     int waited;
     bit found;
+    bit apb_quiet;
+    bit apb_stopped;
 
+    apb_quiet = 0;
+    apb_stopped = 0;
     ceu_dir::start(env);
     ceu_dir::watchdog(env, 300_000);
     env.ifetch.min_latency = 170;
@@ -32,9 +36,13 @@ class ceu_dir_system;
             int ctx = ceu_rand::range(0, 1);
             ceu_dir::send(env, ceu_dir::packet(env, ctx, stream.base, 16'hFFFF, 2, 6));
           end
-          forever begin
-            ceu_dir::rd(env, `CEU_REG_CYCLES, value);
-            ceu_dir::idle(env, ceu_rand::range(0, 5));
+          begin
+            while (!apb_quiet) begin
+              ceu_dir::rd(env, `CEU_REG_CYCLES, value);
+              ceu_dir::idle(env, ceu_rand::range(0, 5));
+            end
+            apb_stopped = 1;
+            forever ceu_dir::idle(env, 1);
           end
         join
       end
@@ -44,6 +52,11 @@ class ceu_dir_system;
         env.done.stall_percent = 100;
         while (!ceu_dir_obs::done_pending && ceu_dir::now() < 20000) ceu_dir::idle(env, 1);
         while (ceu_dir_obs::fills_open[0] + ceu_dir_obs::fills_open[1] == 0) ceu_dir::idle(env, 1);
+
+        // Let the register reads end at a transfer boundary, so that the APB
+        // setup phase below never replaces one in progress
+        apb_quiet = 1;
+        while (!apb_stopped) ceu_dir::idle(env, 1);
         disable traffic;
       end
     join
