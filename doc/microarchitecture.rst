@@ -559,7 +559,12 @@ of the wrappers against a reference model.
 Writeback
 ---------
 
-``ceu_wb`` holds the four result buffers of its port. Each result lane is
+``ceu_wb`` holds the eight result buffers of its port (``CEU_WQ_DEPTH``).
+A buffer is held from the first compressed cycle of its instruction until
+the cycle after its last register write. With the pipe latency, the staged
+register write and the collector's registered view of the free flags, four
+buffers held the FPU at 84.6% busy in ``benchmark``, under its target. Each
+result lane is
 placed into its channel by the inverse of the compaction schedule
 (``ceu_compact_inv``). When the last compressed cycle of an instruction has
 landed, its buffer writes the register (two writes for a pair) with the

@@ -30,7 +30,7 @@ module ceu_opcoll_chk #(
     input logic [                      PORTS*`CEU_PTAG_W-1:0] feed_tag,
     input logic [                                PORTS*2-1:0] feed_unit,
     input logic [                                  PORTS-1:0] alloc_valid,
-    input logic [                                PORTS*2-1:0] alloc_buf,
+    input logic [                    PORTS*`CEU_WQ_ID_W-1:0] alloc_buf,
     input logic [                    PORTS*`CEU_WQ_DEPTH-1:0] buf_free,
     input logic [                                  PORTS-1:0] src_done_valid,
     input logic                                               lsu_iss_valid,
@@ -210,7 +210,7 @@ module ceu_opcoll_chk #(
 
       a_alloc_free_buffer :
       assert property (@(posedge clk) disable iff (!rst_n)
-          alloc_valid[g_port] |-> buf_free[`CEU_WQ_DEPTH*g_port+alloc_buf[2*g_port+:2]]);
+          alloc_valid[g_port] |-> buf_free[`CEU_WQ_DEPTH*g_port+alloc_buf[`CEU_WQ_ID_W*g_port+:`CEU_WQ_ID_W]]);
 
       a_alloc_matched :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -221,16 +221,16 @@ module ceu_opcoll_chk #(
           port_release[g_port] |-> ((open_allocs[g_port] + 3'(alloc_valid[g_port])) == 3'd1));
 
       // Every compressed cycle carries the buffer its instruction allocated
-      logic [1:0] alloc_buf_reg;
+      logic [`CEU_WQ_ID_W-1:0] alloc_buf_reg;
       always_ff @(posedge clk) begin
-        if (alloc_valid[g_port]) alloc_buf_reg <= alloc_buf[2*g_port+:2];
+        if (alloc_valid[g_port]) alloc_buf_reg <= alloc_buf[`CEU_WQ_ID_W*g_port+:`CEU_WQ_ID_W];
       end
 
       a_tag_buffer :
       assert property (@(posedge clk) disable iff (!rst_n)
           (feed_valid[g_port] && (open_allocs[g_port] + 3'(alloc_valid[g_port])) == 3'd1) |->
-          (feed_tag[`CEU_PTAG_W*g_port+:2] ==
-           (alloc_valid[g_port] ? alloc_buf[2*g_port+:2] : alloc_buf_reg)));
+          (feed_tag[`CEU_PTAG_W*g_port+:`CEU_WQ_ID_W] ==
+           (alloc_valid[g_port] ? alloc_buf[`CEU_WQ_ID_W*g_port+:`CEU_WQ_ID_W] : alloc_buf_reg)));
 
       // One source-done per port and cycle
       a_sd_port :

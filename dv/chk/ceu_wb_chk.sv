@@ -6,7 +6,7 @@ module ceu_wb_chk (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     alloc_valid,
-    input logic [              1:0] alloc_buf,
+    input logic [ `CEU_WQ_ID_W-1:0] alloc_buf,
     // Only the fields that decide the write are checked here
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [   `CEU_ISS_W-1:0] alloc_bus,
@@ -29,8 +29,8 @@ module ceu_wb_chk (
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [   `CEU_RET_W-1:0] ret_bus,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [              1:0] head_buf,
-    input logic [              1:0] retire_buf
+    input logic [ `CEU_WQ_ID_W-1:0] head_buf,
+    input logic [ `CEU_WQ_ID_W-1:0] retire_buf
 );
 
   localparam int DEPTH = `CEU_WQ_DEPTH;
@@ -46,8 +46,8 @@ module ceu_wb_chk (
       landed <= '0;
     end else begin
       for (int entry = 0; entry < DEPTH; entry++) begin
-        if (alloc_valid && alloc_buf == 2'(entry)) landed[entry] <= 1'b0;
-        else if (res_valid && res_tag[`CEU_PTAG_LAST] && res_tag[`CEU_PTAG_BUF] == 2'(entry))
+        if (alloc_valid && alloc_buf == `CEU_WQ_ID_W'(entry)) landed[entry] <= 1'b0;
+        else if (res_valid && res_tag[`CEU_PTAG_LAST] && res_tag[`CEU_PTAG_BUF] == `CEU_WQ_ID_W'(entry))
           landed[entry] <= 1'b1;
       end
     end

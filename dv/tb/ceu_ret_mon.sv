@@ -11,13 +11,13 @@ module ceu_ret_mon (
     input logic fpu_feed_ready,
     input logic [`CEU_PTAG_W-1:0] fpu_feed_tag,
     input logic fpu_alloc_valid,
-    input logic [1:0] fpu_alloc_buf,
+    input logic [`CEU_WQ_ID_W-1:0] fpu_alloc_buf,
     input logic [`CEU_ISS_W-1:0] fpu_alloc_bus,
     input logic int_feed_valid,
     input logic int_feed_ready,
     input logic [`CEU_PTAG_W-1:0] int_feed_tag,
     input logic int_alloc_valid,
-    input logic [1:0] int_alloc_buf,
+    input logic [`CEU_WQ_ID_W-1:0] int_alloc_buf,
     input logic [`CEU_ISS_W-1:0] int_alloc_bus
 );
 
@@ -77,12 +77,12 @@ module ceu_ret_mon (
   endfunction
 
   // Open instruction of each result buffer, per pipe
-  logic [`CEU_ISS_W-1:0] open_iss[2][4];
-  int open_cycles[2][4];
-  bit open_valid[2][4];
+  logic [`CEU_ISS_W-1:0] open_iss[2][`CEU_WQ_DEPTH];
+  int open_cycles[2][`CEU_WQ_DEPTH];
+  bit open_valid[2][`CEU_WQ_DEPTH];
 
   task automatic track(int pipe, logic feed_valid, logic feed_ready, logic [`CEU_PTAG_W-1:0] tag,
-                       logic alloc_valid, logic [1:0] alloc_buf, logic [`CEU_ISS_W-1:0] alloc_bus);
+                       logic alloc_valid, logic [`CEU_WQ_ID_W-1:0] alloc_buf, logic [`CEU_ISS_W-1:0] alloc_bus);
     ceu_occupancy_t record;
     int buffer;
     if (alloc_valid) begin

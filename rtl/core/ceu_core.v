@@ -295,11 +295,11 @@ module ceu_core #(
 
   // Writeback buffers
   wire                                fpu_alloc_valid;
-  wire [1:0]                          fpu_alloc_buf;
+  wire [`CEU_WQ_ID_W-1:0]            fpu_alloc_buf;
   wire [`CEU_ISS_W-1:0]               fpu_alloc_bus;
   wire [`CEU_WQ_DEPTH-1:0]            fpu_buf_free;
   wire                                int_alloc_valid;
-  wire [1:0]                          int_alloc_buf;
+  wire [`CEU_WQ_ID_W-1:0]            int_alloc_buf;
   wire [`CEU_ISS_W-1:0]               int_alloc_bus;
   wire [`CEU_WQ_DEPTH-1:0]            int_buf_free;
 

@@ -46,7 +46,8 @@
 `define CEU_PORT_CTRL       2'd3
 `define CEU_ALU_COLLECTORS  4
 `define CEU_LSU_COLLECTORS  2
-`define CEU_WQ_DEPTH        4
+`define CEU_WQ_DEPTH        8
+`define CEU_WQ_ID_W         3
 
 // Compaction modes
 `define CEU_MODE_OFF        2'd0
@@ -212,11 +213,11 @@
 `define CEU_POP_RSVD        23:19
 
 // Tag returned with every result: port-local result buffer, cycle index, last cycle
-`define CEU_PTAG_W          8
-`define CEU_PTAG_BUF        1:0
-`define CEU_PTAG_CYCLE      5:2
-`define CEU_PTAG_FIRST      6
-`define CEU_PTAG_LAST       7
+`define CEU_PTAG_W          9
+`define CEU_PTAG_BUF        2:0
+`define CEU_PTAG_CYCLE      6:3
+`define CEU_PTAG_FIRST      7
+`define CEU_PTAG_LAST       8
 
 // Pipe latencies in cycles from feed to result
 `define CEU_FPU_LAT         6

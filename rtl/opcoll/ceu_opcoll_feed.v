@@ -19,7 +19,7 @@ module ceu_opcoll_feed #(
     output wire [                UNITS-1:0] unit_release,
     input  wire [        `CEU_WQ_DEPTH-1:0] buf_free,
     output wire                             alloc_valid,
-    output wire [                      1:0] alloc_buf,
+    output wire [        `CEU_WQ_ID_W-1:0] alloc_buf,
     output wire [           `CEU_ISS_W-1:0] alloc_bus,
     output wire                             feed_valid,
     input  wire                             feed_ready,
@@ -43,7 +43,7 @@ module ceu_opcoll_feed #(
   reg                  busy_reg;
   reg     [UNIT_W-1:0] unit_reg;
   reg     [       3:0] step_reg;
-  reg     [       1:0] buf_reg;
+  reg     [`CEU_WQ_ID_W-1:0] buf_reg;
 
   // Pick the oldest collected unit other than the one feeding
   reg     [ UNITS-1:0] candidate;
@@ -87,13 +87,13 @@ module ceu_opcoll_feed #(
   reg                         allocated_reg;
 
   // Take the lowest free result buffer on the first cycle
-  reg     [              1:0] free_index;
+  reg     [ `CEU_WQ_ID_W-1:0] free_index;
   integer                     entry;
   always @* begin
-    free_index = 2'd0;
+    free_index = {`CEU_WQ_ID_W{1'b0}};
     for (entry = `CEU_WQ_DEPTH - 1; entry >= 0; entry = entry - 1) begin
       if (free_reg[entry]) begin
-        free_index = entry[1:0];
+        free_index = entry[`CEU_WQ_ID_W-1:0];
       end
     end
   end
@@ -110,7 +110,7 @@ module ceu_opcoll_feed #(
       busy_reg      <= 1'b0;
       unit_reg      <= {UNIT_W{1'b0}};
       step_reg      <= 4'd0;
-      buf_reg       <= 2'd0;
+      buf_reg       <= {`CEU_WQ_ID_W{1'b0}};
       allocated_reg <= 1'b0;
       free_reg      <= {`CEU_WQ_DEPTH{1'b0}};
     end else begin

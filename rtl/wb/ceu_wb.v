@@ -11,7 +11,7 @@ module ceu_wb #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     alloc_valid,
-    input  wire [              1:0] alloc_buf,
+    input  wire [ `CEU_WQ_ID_W-1:0] alloc_buf,
     input  wire [   `CEU_ISS_W-1:0] alloc_bus,
     output wire [`CEU_WQ_DEPTH-1:0] buf_free,
     input  wire                     res_valid,
@@ -45,7 +45,8 @@ module ceu_wb #(
   localparam VEC_W = `CEU_VEC_W;
   localparam ROW_W = `CEU_ROW_W;
   localparam CHAN_W = 4 * `CEU_CHANNELS;
-  localparam COUNT_W = 3;
+  localparam ID_W = `CEU_WQ_ID_W;
+  localparam COUNT_W = ID_W + 1;
 
   // Buffer state
   reg [     DEPTH-1:0] busy_reg;
@@ -55,9 +56,9 @@ module ceu_wb #(
   reg [     VEC_W-1:0] data_hi_reg     [0:DEPTH-1];
 
   // Completion order of buffers waiting to write
-  reg [           1:0] order_reg       [0:DEPTH-1];
-  reg [           1:0] order_head_reg;
-  reg [           1:0] order_tail_reg;
+  reg [      ID_W-1:0] order_reg       [0:DEPTH-1];
+  reg [      ID_W-1:0] order_head_reg;
+  reg [      ID_W-1:0] order_tail_reg;
   reg [   COUNT_W-1:0] order_count_reg;
   reg                  second_reg;
 
@@ -67,12 +68,12 @@ module ceu_wb #(
   // schedule is taken from the stored word a cycle after allocation to keep
   // it off the path from the port, and the first result comes later still.
   reg       chan_load_reg;
-  reg [1:0] chan_buf_reg;
+  reg [ID_W-1:0] chan_buf_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       chan_load_reg <= 1'b0;
-      chan_buf_reg  <= 2'd0;
+      chan_buf_reg  <= {ID_W{1'b0}};
     end else begin
       chan_load_reg <= alloc_valid;
       chan_buf_reg  <= alloc_buf;
@@ -109,7 +110,7 @@ module ceu_wb #(
 
   // Locate the result in its buffer
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] res_buf = res_tag[`CEU_PTAG_BUF];
+  wire [ID_W-1:0] res_buf = res_tag[`CEU_PTAG_BUF];
   wire [3:0] res_cycle = res_tag[`CEU_PTAG_CYCLE];
   wire [`CEU_ISS_W-1:0] res_word = word_reg[res_buf];
   wire [`CEU_INFO_W-1:0] res_info = res_word[`CEU_ISS_INFO];
@@ -139,13 +140,13 @@ module ceu_wb #(
   integer channel;
   always @(posedge clk) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      if (alloc_valid && (alloc_buf == entry[1:0])) begin
+      if (alloc_valid && (alloc_buf == entry[ID_W-1:0])) begin
         word_reg[entry] <= alloc_bus;
       end
-      if (chan_load_reg && (chan_buf_reg == entry[1:0])) begin
+      if (chan_load_reg && (chan_buf_reg == entry[ID_W-1:0])) begin
         chan_reg[entry] <= chan_map;
       end
-      if (res_valid && (res_buf == entry[1:0])) begin
+      if (res_valid && (res_buf == entry[ID_W-1:0])) begin
         for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
           if (place_wen[channel]) begin
             data_lo_reg[entry][WORD*channel+:WORD] <= place_lo[WORD*channel+:WORD];
@@ -159,7 +160,7 @@ module ceu_wb #(
   // Head buffer of the completion order, which writes the register
   /* verilator lint_off UNUSEDSIGNAL */
   wire head_valid = (order_count_reg != {COUNT_W{1'b0}});
-  wire [1:0] head_buf = order_reg[order_head_reg];
+  wire [ID_W-1:0] head_buf = order_reg[order_head_reg];
   wire [`CEU_ISS_W-1:0] head_word = word_reg[head_buf];
   wire [`CEU_INFO_W-1:0] head_info = head_word[`CEU_ISS_INFO];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -183,12 +184,12 @@ module ceu_wb #(
   // The buffer is free from that cycle, but a new instruction writes its
   // word only at the end of the cycle and its results later still.
   reg       retire_reg;
-  reg [1:0] retire_buf_reg;
+  reg [ID_W-1:0] retire_buf_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       retire_reg     <= 1'b0;
-      retire_buf_reg <= 2'd0;
+      retire_buf_reg <= {ID_W{1'b0}};
     end else begin
       retire_reg     <= finish;
       retire_buf_reg <= head_buf;
@@ -226,23 +227,23 @@ module ceu_wb #(
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg        <= {DEPTH{1'b0}};
-      order_head_reg  <= 2'd0;
-      order_tail_reg  <= 2'd0;
+      order_head_reg  <= {ID_W{1'b0}};
+      order_tail_reg  <= {ID_W{1'b0}};
       order_count_reg <= {COUNT_W{1'b0}};
       second_reg      <= 1'b0;
     end else begin
       for (busy_entry = 0; busy_entry < DEPTH; busy_entry = busy_entry + 1) begin
-        if (alloc_valid && (alloc_buf == busy_entry[1:0])) begin
+        if (alloc_valid && (alloc_buf == busy_entry[ID_W-1:0])) begin
           busy_reg[busy_entry] <= 1'b1;
-        end else if (finish && (head_buf == busy_entry[1:0])) begin
+        end else if (finish && (head_buf == busy_entry[ID_W-1:0])) begin
           busy_reg[busy_entry] <= 1'b0;
         end
       end
       if (landed) begin
-        order_tail_reg <= order_tail_reg + 2'd1;
+        order_tail_reg <= order_tail_reg + {{(ID_W - 1) {1'b0}}, 1'b1};
       end
       if (finish) begin
-        order_head_reg <= order_head_reg + 2'd1;
+        order_head_reg <= order_head_reg + {{(ID_W - 1) {1'b0}}, 1'b1};
       end
       order_count_reg <= order_count_reg + {{(COUNT_W - 1) {1'b0}}, landed} -
           {{(COUNT_W - 1) {1'b0}}, finish};
