@@ -60,6 +60,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
+# Setup repair of the operand collector
+# Its schedule paths from the issue bus end a few picoseconds short after hold
+# repair buffers them, so setup repair aims past zero to leave room for that.
+ifeq ($(DESIGN_NICKNAME),ceu_opcoll)
+export SETUP_SLACK_MARGIN = 50
+endif
+
 # Hold repair keeps a margin for the change from estimated to extracted wires
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL = $(CEU_HOME)/syn/pnr/post_cts.tcl
