@@ -260,7 +260,7 @@ test-rand-arith-randinit test-rand-ctrl-randinit: test-%-randinit:
 	  $(RUN) $*-randinit $(LOGS) dv/tests/run.sh --seed-name $*-randinit $*
 
 test-reset-randinit:
-	@SIMULATORS=sim SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS) $(call SIM_RANDINIT,$(call seed,reset-randinit),ceu_core)" \
+	@SIMULATORS=sim BUILD=$(BUILD)/dv2-randinit SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS) $(call SIM_RANDINIT,$(call seed,reset-randinit),ceu_core)" \
 	  $(RUN) reset-randinit $(LOGS) dv/tests/directed/run.sh reset
 
 # The register-file write check must catch a writeback that enables every channel
