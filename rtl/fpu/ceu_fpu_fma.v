@@ -32,7 +32,6 @@ module ceu_fpu_fma #(
   localparam signed [XW-1:0] EXP_MAX = (1 << EXP_W) - 1;
   localparam signed [XW-1:0] WIN_X = WIN_W;
   localparam signed [XW-1:0] ONE_X = 1;
-  localparam [MAN_W:0] SLICE_ONES = ~({(MAN_W + 1) {1'b1}} << SLICE_W);
   localparam [FP_W-1:0] CANON_NAN = {1'b0, {EXP_W{1'b1}}, 1'b1, {(FRAC_W - 1) {1'b0}}};
   localparam [EXP_W-1:0] EXP_ONES = {EXP_W{1'b1}};
   localparam [FRAC_W-1:0] FRAC_ZERO = {FRAC_W{1'b0}};
@@ -127,11 +126,25 @@ module ceu_fpu_fma #(
   genvar slice;
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
-      localparam [MAN_W-1:0] MASK = SLICE_ONES[MAN_W-1:0] << (slice * SLICE_W);
-      wire [MAN_W-1:0] man_b_part = man_b & MASK;
+      localparam LOW = slice * SLICE_W;
+      localparam PART_W = (MAN_W - LOW < SLICE_W) ? MAN_W - LOW : SLICE_W;
+      wire [MAN_W+PART_W-1:0] part_product;
 
-      assign partial_s1[slice*PROD_W+:PROD_W] = {{MAN_W{1'b0}}, man_a} *
-          {{MAN_W{1'b0}}, man_b_part};
+      ceu_fpu_mul #(
+          .A_W(MAN_W),
+          .B_W(PART_W)
+      ) u_mul (
+          .a      (man_a),
+          .b      (man_b[LOW+:PART_W]),
+          .product(part_product)
+      );
+
+      if (MAN_W + PART_W < PROD_W) begin : g_pad
+        wire [PROD_W-1:0] part_wide = {{(PROD_W - MAN_W - PART_W) {1'b0}}, part_product};
+        assign partial_s1[slice*PROD_W+:PROD_W] = part_wide << LOW;
+      end else begin : g_full
+        assign partial_s1[slice*PROD_W+:PROD_W] = part_product;
+      end
     end
   endgenerate
 
@@ -187,19 +200,25 @@ module ceu_fpu_fma #(
 
   // Sum the partial products in pairs
 
-  reg [PAIRS*PROD_W-1:0] pair_sum_s2;
-  integer pair;
+  wire [PAIRS*PROD_W-1:0] pair_sum_s2;
 
-  always @* begin
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-      if (2 * pair + 1 < SLICES) begin
-        pair_sum_s2[pair*PROD_W+:PROD_W] = partial_s2[2*pair*PROD_W+:PROD_W] +
-            partial_s2[(2*pair+1)*PROD_W+:PROD_W];
-      end else begin
-        pair_sum_s2[pair*PROD_W+:PROD_W] = partial_s2[2*pair*PROD_W+:PROD_W];
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+      if (2 * pair + 1 < SLICES) begin : g_add
+        ceu_fpu_add #(
+            .WIDTH(PROD_W)
+        ) u_add (
+            .a       (partial_s2[2*pair*PROD_W+:PROD_W]),
+            .b       (partial_s2[(2*pair+1)*PROD_W+:PROD_W]),
+            .carry_in(1'b0),
+            .sum     (pair_sum_s2[pair*PROD_W+:PROD_W])
+        );
+      end else begin : g_single
+        assign pair_sum_s2[pair*PROD_W+:PROD_W] = partial_s2[2*pair*PROD_W+:PROD_W];
       end
     end
-  end
+  endgenerate
 
   // Clamp the addend shift. A negative shift keeps the addend at the top
   // of the window, and the window exponent then follows the addend.
@@ -254,14 +273,25 @@ module ceu_fpu_fma #(
       })
   );
 
-  reg [PROD_W-1:0] prod_mid;
+  // Add the pair sums in a chain
+  wire [PAIRS*PROD_W-1:0] prod_chain;
 
-  always @* begin
-    prod_mid = {PROD_W{1'b0}};
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
-      prod_mid = prod_mid + pair_sum_mid[pair*PROD_W+:PROD_W];
+  assign prod_chain[PROD_W-1:0] = pair_sum_mid[PROD_W-1:0];
+
+  generate
+    for (pair = 1; pair < PAIRS; pair = pair + 1) begin : g_chain
+      ceu_fpu_add #(
+          .WIDTH(PROD_W)
+      ) u_add (
+          .a       (prod_chain[(pair-1)*PROD_W+:PROD_W]),
+          .b       (pair_sum_mid[pair*PROD_W+:PROD_W]),
+          .carry_in(1'b0),
+          .sum     (prod_chain[pair*PROD_W+:PROD_W])
+      );
     end
-  end
+  endgenerate
+
+  wire [PROD_W-1:0] prod_mid = prod_chain[(PAIRS-1)*PROD_W+:PROD_W];
 
   reg [PROD_W-1:0] prod_s3_reg;
   reg [WIN_W-1:0] addend_win_s3_reg;
