@@ -322,10 +322,46 @@ module ceu_fpu_fma #(
   // the window borrows one from the difference, and its sticky bit stands
   // for the remainder.
   wire [WIN_W-1:0] prod_win = {{(WIN_W - PROD_W - GUARD_W) {1'b0}}, prod_s3_reg, {GUARD_W{1'b0}}};
-  wire [WIN_W-1:0] sum_add = prod_win + addend_win_s3_reg;
-  wire [WIN_W:0] diff_pc = {1'b0, prod_win} - {1'b0, addend_win_s3_reg} -
-      {{WIN_W{1'b0}}, addend_sticky_s3_reg};
-  wire [WIN_W-1:0] diff_cp = addend_win_s3_reg - prod_win;
+  wire [WIN_W-1:0] sum_add;
+  wire [  WIN_W:0] diff_pc;
+  wire [WIN_W-1:0] diff_cp;
+
+  ceu_fpu_add #(
+      .WIDTH(WIN_W)
+  ) u_sum_add (
+      .a       (prod_win),
+      .b       (addend_win_s3_reg),
+      .carry_in(1'b0),
+      .sum     (sum_add)
+  );
+
+  // Take both subtrahends of diff_pc in carry-save form, so that one adder
+  // remains. Inverting x - y - z gives x + ~y + ~z + 2.
+  wire [WIN_W:0] diff_x = {1'b0, prod_win};
+  wire [WIN_W:0] diff_y = ~{1'b0, addend_win_s3_reg};
+  wire [WIN_W:0] diff_z = ~{{WIN_W{1'b0}}, addend_sticky_s3_reg};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The carry out of the top bit falls outside the word.
+  wire [WIN_W:0] diff_carry = (diff_x & diff_y) | (diff_x & diff_z) | (diff_y & diff_z);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ceu_fpu_add #(
+      .WIDTH(WIN_W + 1)
+  ) u_diff_pc (
+      .a       (diff_x ^ diff_y ^ diff_z),
+      .b       ({diff_carry[WIN_W-1:0], 1'b1}),
+      .carry_in(1'b1),
+      .sum     (diff_pc)
+  );
+
+  ceu_fpu_add #(
+      .WIDTH(WIN_W)
+  ) u_diff_cp (
+      .a       (addend_win_s3_reg),
+      .b       (~prod_win),
+      .carry_in(1'b1),
+      .sum     (diff_cp)
+  );
   wire addend_larger = diff_pc[WIN_W];
 
   // Pick the difference after the register. The borrow of diff_pc arrives
