@@ -76,6 +76,16 @@ module ceu_fpu_dp (
       .result(fma_result)
   );
 
+  // Register the conversion source, so that the conversion has a stage of
+  // its own and the total delay still matches the fused datapath
+  reg [63:0] convert_source_reg;
+  reg convert_widen_reg;
+
+  always @(posedge clk) begin
+    convert_source_reg <= a;
+    convert_widen_reg  <= (opcode == `CEU_OP_F2D);
+  end
+
   wire [63:0] widen_result;
   wire [31:0] narrow_result;
 
@@ -85,7 +95,7 @@ module ceu_fpu_dp (
       .OUT_EXP_W (11),
       .OUT_FRAC_W(52)
   ) u_widen (
-      .value (a[31:0]),
+      .value (convert_source_reg[31:0]),
       .result(widen_result)
   );
 
@@ -95,22 +105,23 @@ module ceu_fpu_dp (
       .OUT_EXP_W (8),
       .OUT_FRAC_W(23)
   ) u_narrow (
-      .value (a),
+      .value (convert_source_reg),
       .result(narrow_result)
   );
 
   // Delay the conversion result beside the fused datapath
   wire is_convert = (opcode == `CEU_OP_F2D) | (opcode == `CEU_OP_D2F);
-  wire [63:0] convert_result = (opcode == `CEU_OP_F2D) ? widen_result : {32'd0, narrow_result};
+  wire [63:0] convert_result = convert_widen_reg ? widen_result : {32'd0, narrow_result};
 
-  reg [63:0] convert_pipe_reg[0:FMA_DEPTH-1];
+  reg [63:0] convert_pipe_reg[1:FMA_DEPTH-1];
   reg [FMA_DEPTH-1:0] is_convert_pipe_reg;
   integer stage;
 
   always @(posedge clk) begin
-    convert_pipe_reg[0]    <= convert_result;
     is_convert_pipe_reg[0] <= is_convert;
-    for (stage = 1; stage < FMA_DEPTH; stage = stage + 1) begin
+    convert_pipe_reg[1]    <= convert_result;
+    is_convert_pipe_reg[1] <= is_convert_pipe_reg[0];
+    for (stage = 2; stage < FMA_DEPTH; stage = stage + 1) begin
       convert_pipe_reg[stage]    <= convert_pipe_reg[stage-1];
       is_convert_pipe_reg[stage] <= is_convert_pipe_reg[stage-1];
     end
