@@ -114,6 +114,30 @@ Targets not yet met or measured
        estimate of both tops was set by ``s_apb_paddr`` to
        ``s_apb_pslverr`` (408 ps short in ``ceu_g_top``, 419 ps in
        ``ceu_c_top``).
+       The FMA datapath now reduces its partial products in carry-save
+       form and adds with prefix adders, because synthesis of the tops had
+       built its multipliers and adders as ripple chains, and the FP64
+       conversion starts from a register of its own. Before these changes
+       ``make synth-ceu_g_top`` gave -345 ps with ideal clocks, worst in
+       the FP32 product of the FPU lanes (-345 ps, and -276 ps in the
+       window addition), and ``make synth-ceu_c_top`` gave -281 ps, in the
+       FP32 product and the FP64 first stage (-240 ps). After them
+       ``ceu_g_top`` gives -443 ps and ``ceu_c_top`` -270 ps, and the
+       endpoints of the FPU that miss fell from 216 to 4 and from 170 to
+       12. The worst of them are the FP32 addend alignment into
+       ``addend_sticky_s3_reg`` (-169 ps in ``ceu_g_top``) and the FP64
+       normalizing shift (-61 ps in ``ceu_c_top``). The worst paths of
+       ``ceu_g_top`` are now the shared local memory's ``served_reg`` to
+       ``slot_chan_reg`` (-443 ps), dispatch's ``launch_slot_reg`` to the
+       I-cache data address (-415 ps), SIMT control's ``ex_slot_reg`` to
+       its return and hold registers (-279 ps) and the LSU arbiter's
+       ``grant_slot`` to its deficit registers (-207 ps). In ``ceu_c_top``
+       the SIMT paths lead (-270 ps). Paths in units that did not change
+       moved by up to 370 ps between these runs (-199, -71 and -443 ps on
+       the shared local memory path), so one run of a top says little
+       about a single path outside the FPU. ``make synth-ceu_fpu_dp`` went
+       from -109 ps to between +22 and -38 ps, and
+       ``make synth-ceu_fpu_lane`` from -93 ps to -15 ps.
    * - Register file hold at its input ports
      - ``ceu_regfile`` misses hold. Its input ports drive the pins of 128
        macros through the write steering alone, and the clock tree to the
