@@ -316,12 +316,12 @@ LSU_PARTS := agu coal l1 axi slm ret
 L1_PARTS := ceu_lsu_l1_array ceu_lsu_wtab ceu_lsu_miss ceu_lsu_gatom ceu_lsu_fill ceu_lsu_l1_cmd \
   ceu_lsu_l1_piece ceu_lsu_l1_replay ceu_lsu_l1_input
 SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) $(L1_PARTS) \
-  ceu_fpu_g ceu_fpu_c ceu_fpu_lane ceu_fpu_dp ceu_g_top ceu_c_top $(OPCOLL_PARTS)
+  ceu_fpu_g ceu_fpu_c ceu_fpu_lane ceu_fpu_dp ceu_g_top ceu_c_top
 
-# Parts of the operand collector: its collector unit, bank scheduler, pipe
-# feed and compaction instances, with the collector unit of the FPU port and
-# the bank scheduler of all ten units
-OPCOLL_PARTS := ceu_opcoll_unit ceu_opcoll_bank_sched ceu_opcoll_feed ceu_compact_sched ceu_compact_swz
+# The operand collector is laid out whole, because cutting it into its
+# collector unit, bank scheduler, pipe feed and compaction instances leaves
+# no register between them. The targets of those parts (the bank scheduler
+# with all ten units) stay for the comparison in the known issues.
 OPCOLL_SCHED_UNITS := 10
 
 # The whole design is past 40,000 cells, so it is laid out unit by unit. The

@@ -22,184 +22,113 @@ Targets not yet met or measured
    * - Target
      - State
    * - 333 MHz after place and route
-     - ``make pnr`` does not pass. The figures of each block are in the
-       README (``make pnr-BLOCK``, ``make equiv-BLOCK``).
-       ``ceu_arbiter``, ``ceu_sfu``, ``ceu_decode``, ``ceu_simt``,
-       ``ceu_fpu_g``, ``ceu_lsu_agu``, ``ceu_lsu_ret`` and ``ceu_lsu_slm``
-       route with no violation, meet setup and hold at both corners and are
-       proved equal to their RTL. ``ceu_ctrl``,
-       ``ceu_issue``, ``ceu_wb``, ``ceu_scoreboard``,
-       ``ceu_ipu``, ``ceu_lsu_coal``, ``ceu_ifetch``, ``ceu_dispatch``,
-       ``ceu_lsu_axi``, ``ceu_msg`` and ``ceu_fpu_c`` route with no
-       violation but miss setup on paths from input to output ports (see
-       "Paths from input to output ports"). ``ceu_lsu_ret`` leaves
-       router violations (see its row). ``ceu_regfile`` and six of the
-       L1's nine parts miss as described in their own rows.
-       ``ceu_opcoll`` and ``ceu_lsu_slm`` were not laid out for lack of
-       time. Every routed netlist whose proof finished is proved equal
-       to its RTL.
+     - ``make pnr`` does not pass. It lays out 31 blocks, and the figures of
+       each are in the README (``make pnr-BLOCK``, ``make equiv-BLOCK``).
+       Twenty-four of them route with no violation, meet setup and hold at
+       both corners and are proved equal to their RTL. The register file
+       misses hold (see its row), five parts of the L1 miss setup on paths
+       between parts, and the L1's write table does not close routing (see
+       "L1 laid out part by part").
    * - Paths from input to output ports
      - The port budgets of ``syn/ceu.sdc`` give the sender and the receiver
-       of a connection one period between them, so a path through a unit
+       of a connection one period between them, so a path through a block
        from an input port to an output port has no time left and must be
-       registered in the RTL. By the synthesis estimate (``make
-       synth-BLOCK``), these units have such paths, worst first:
-       ``ceu_regfile``
-       ``wr_bank`` to ``wr_ready`` and ``rd_gnt`` (176 ps), ``ceu_lsu_axi``
-       ``rd_cmd_tag`` to ``rd_cmd_ready`` (144 ps) and ``rst_n`` to
-       ``m_axi_mem_rready`` (77 ps), ``ceu_opcoll`` ``fpu_buf_free`` to
-       ``fpu_feed_tag`` and ``int_buf_free`` to ``int_alloc_valid`` (121 ps),
-       ``ceu_lsu_slm`` ``ctx_state`` to ``in_ready`` (139 ps), ``ceu_fpu_c``
-       ``in_op`` to ``in_ready`` (98 ps), ``ceu_ctrl`` ``rst_n`` to ``s_apb_prdata``
-       and ``s_apb_pslverr`` (89 ps), ``ceu_lsu_ret`` ``rf_wr_ready`` to
-       ``ret_valid`` (60 ps), ``ceu_ipu``
-       ``in_op`` to ``in_ready`` (93 ps), ``ceu_lsu_agu`` ``slm_ready`` to
-       ``in_ready`` and ``itab_free`` to ``slm_valid`` (64 ps), ``ceu_wb``
-       ``rf_wr_ready`` to ``ret_valid`` (47 ps), ``ceu_ifetch`` ``rst_n`` to
-       ``m_axi_ifetch_rready`` (44 ps), ``ceu_dispatch`` ``rst_n`` to
-       ``s_dispatch_tready`` (38 ps) and ``ceu_lsu_coal`` ``rst_n`` to
-       ``in_ready`` (35 ps). ``ceu_lsu_agu``, ``ceu_lsu_slm`` and
-       ``ceu_lsu_ret`` had such paths too. Their readies, hand-offs and
-       retire reports now come from registers, and each meets the estimate
-       (``make synth-BLOCK``), which no such path can. A ready or a
-       response that is gated by
-       ``rst_n`` needs a registered reset term. The APB slave registers its
-       response in the setup phase, so only its reset gating is left. Before
-       that change ``ceu_ctrl`` missed by 427 ps, from ``s_apb_paddr`` to
-       ``s_apb_pslverr`` and ``s_apb_prdata``, and its worst slack with ideal
-       clocks was -574 ps, which is now -200 ps (``make synth-ceu_ctrl``).
-       The same holds at the tops, where ``rst_n`` to ``s_apb_prdata`` is
-       156 ps short (``make synth-ceu_g_top``). After
-       layout these paths miss by more, for example 573 ps in ``ceu_ctrl``
-       before its response was registered (not laid out since) and 190 ps
-       in ``ceu_wb`` at the slow corner (``make pnr-BLOCK``).
-       Both ALU pipes now take their inputs into a register and drive
-       ``in_ready`` from a register, so neither has such a path
-       (``make synth-ceu_ipu``, ``make synth-ceu_fpu_c``).
+       registered in the RTL. No unit that is laid out whole has such a
+       path left by its synthesis estimate (``make synth-BLOCK``). The
+       readies, retire reports and hand-offs that had one now come from
+       registers, the units that own a port of the block register the
+       block's reset themselves, and the interfaces between units are no
+       longer gated by reset. The paths that remain are those between the
+       parts of the L1 (see "Paths between the L1's parts") and between the
+       parts of the operand collector, whose part-by-part layout
+       (``make pnr-ceu_opcoll_feed`` and the other part targets, outside
+       ``make pnr``) missed setup
+       in four of its five parts: ``ceu_opcoll_bank_sched`` by 445 ps,
+       ``ceu_opcoll_feed`` by 1,449 ps, ``ceu_compact_sched`` by 845 ps and
+       ``ceu_compact_swz`` by 391 ps at the slow corner, because the
+       compaction schedule and swizzle hold no register at all. The
+       collector is therefore laid out whole. Laid out whole, it first
+       missed setup by 5 ps at the slow corner, on a path from the issue bus
+       through the compaction schedule whose hold buffers took the margin,
+       and it passes with setup repair aiming 50 ps past zero
+       (``syn/pnr/config.mk``).
    * - Paths over the period in the synthesis of the tops
-     - ``make synth`` misses the clock at both tops. Since the APB slave
-       registers its response, the layout estimate of ``ceu_g_top`` is set
-       by ``rst_n`` to ``m_axi_mem_wvalid`` (159 ps short) and to
-       ``s_apb_prdata`` (156 ps), and its worst slack with ideal clocks and
-       unbuffered nets is -499 ps (``make synth-ceu_g_top``). Its worst
-       endpoints then fall in these groups: the operand collector's
-       ``u_feed_fpu.unit_reg`` to the FP32 ``partial_s2_reg`` of the FPU
-       lanes (-499 ps), paths inside the FPU lanes (-411 ps),
-       ``u_feed_int`` to the integer lanes (-401 ps), and ``rst_n`` to
-       ``s_apb_prdata`` and the other ports gated by reset (-391 to
-       -312 ps). Decode's ``head_instr_reg`` reached the deficit registers
-       of the CTRL arbiter with -484 ps through the scoreboard's ready.
-       Since that ready is registered and each arbiter drops its granted
-       warp by a register of its own, no path from decode or the scoreboard
-       misses, but paths into the deficit registers still miss with ideal
-       clocks. In the last run of ``make synth-ceu_g_top`` (worst slack
-       -488 ps, layout estimate 153 ps short on ``rst_n`` to
-       ``s_apb_prdata``), those of the INT, CTRL and FPU arbiters start at
-       dispatch's ``slot_ctx_reg`` and pass the context mask of
-       ``ceu_core`` and the arbiter's grouping by context (-179, -144 and
-       -84 ps). Those of the LSU arbiter start at its ``grant_slot`` and
-       pass the destination holds of ``ceu_arbiter_share``, whose credit
-       counts take a grant of the cycle before at once (-338 ps, and
-       -252 ps into ``older_reg``). Runs of the same design differ by up to
-       about 80 ps on these paths.
-       The layout estimate of ``ceu_c_top`` is set by ``rst_n``
-       to ``s_apb_prdata`` (147 ps short), and its worst slack with ideal
-       clocks is -667 ps (``make synth-ceu_c_top``), from the operand
-       collector's ``u_feed_int`` to the integer lanes. Its next groups are
-       the FPU lanes to ``out_data_reg`` (-582 ps), ``u_feed_int`` to the
-       SFU (-411 ps) and ``rst_n`` to ``s_apb_prdata`` and the other ports
-       gated by reset (-398 ps and less). Before the change, the layout
-       estimate of both tops was set by ``s_apb_paddr`` to
-       ``s_apb_pslverr`` (408 ps short in ``ceu_g_top``, 419 ps in
-       ``ceu_c_top``).
-       The FMA datapath now reduces its partial products in carry-save
-       form and adds with prefix adders, because synthesis of the tops had
-       built its multipliers and adders as ripple chains, and the FP64
-       conversion starts from a register of its own. Before these changes
-       ``make synth-ceu_g_top`` gave -345 ps with ideal clocks, worst in
-       the FP32 product of the FPU lanes (-345 ps, and -276 ps in the
-       window addition), and ``make synth-ceu_c_top`` gave -281 ps, in the
-       FP32 product and the FP64 first stage (-240 ps). After them
-       ``ceu_g_top`` gives -443 ps and ``ceu_c_top`` -270 ps, and the
-       endpoints of the FPU that miss fell from 216 to 4 and from 170 to
-       12. The worst of them are the FP32 addend alignment into
-       ``addend_sticky_s3_reg`` (-169 ps in ``ceu_g_top``) and the FP64
-       normalizing shift (-61 ps in ``ceu_c_top``). The worst paths of
-       ``ceu_g_top`` are now the shared local memory's ``served_reg`` to
-       ``slot_chan_reg`` (-443 ps), dispatch's ``launch_slot_reg`` to the
-       I-cache data address (-415 ps), SIMT control's ``ex_slot_reg`` to
-       its return and hold registers (-279 ps) and the LSU arbiter's
-       ``grant_slot`` to its deficit registers (-207 ps). In ``ceu_c_top``
-       the SIMT paths lead (-270 ps). Paths in units that did not change
-       moved by up to 370 ps between these runs (-199, -71 and -443 ps on
-       the shared local memory path), so one run of a top says little
-       about a single path outside the FPU. ``make synth-ceu_fpu_dp`` went
-       from -109 ps to between +22 and -38 ps, and
-       ``make synth-ceu_fpu_lane`` from -93 ps to -15 ps.
+     - ``make synth`` misses the clock at both tops with ideal clocks and
+       unbuffered nets. In the last run of ``make synth-ceu_g_top`` (906,699 cells) the layout
+       estimate meets 3.0 ns with 17 ps to spare, and the worst slack with
+       ideal clocks is -348 ps, with 1,266 endpoints over the period. They
+       fall in these groups, worst first: the context state registers of
+       the control block through the context mask of ``ceu_core`` to the
+       deficit registers of the CTRL and INT arbiters (-348 and -301 ps),
+       SIMT control's ``ex_slot_reg`` to its redirect (-317 ps), dispatch's
+       ``slot_ctx_reg`` to the deficit registers of the FPU arbiter
+       (-274 ps), the SLM's arrival registers to its slot chain registers
+       (-271 ps, 622 endpoints), dispatch's ``launch_slot_reg`` to the
+       I-cache data RAM address (-260 ps), the integer pipe's input register
+       to its multiplier (-212 ps), the LSU arbiter's grant to its deficit
+       registers (-199 ps), the share unit's weights to its part registers
+       (-134 ps), ``s_apb_paddr`` to the control block's fault address
+       (-117 ps) and the FP32 addend alignment (-111 ps). In the last run of
+       ``make synth-ceu_c_top`` (879,698 cells) the estimate meets with
+       153 ps to spare, and the worst slack with ideal clocks is -123 ps,
+       with 282 endpoints over the period: dispatch's ``launch_slot_reg`` to
+       the I-cache data RAM address (-123 ps), the share unit (-113 ps), the
+       deficit registers of the INT arbiter (-61 ps), ``s_apb_paddr`` to the
+       control block (-40 ps) and the FP64 FMA (-31 ps). Runs of units that
+       did not change moved by up to about 370 ps between runs of the tops,
+       so one run says little about a single path. Before this round of
+       changes the tops missed by -499 ps (G) and -667 ps (C) with ideal
+       clocks, and their estimates by 159 and 147 ps, on paths from
+       ``rst_n`` that the registered reset removed, from the operand
+       collector into the pipes, which the pipes' input registers removed,
+       and inside the FPU, where the products are now summed in carry-save
+       form with prefix adders. The I-cache address path ends in a net that
+       carries one address bit to 32 macros and that this timing leaves
+       unbuffered, which alone takes about 1.1 ns. A register of that
+       address per group of macros, loaded from the fetch's next-state
+       logic, would need the fetch pick a cycle ahead and is not done.
    * - Register file hold at its input ports
-     - ``ceu_regfile`` misses hold. Its input ports drive the pins of 128
-       macros through the write steering alone, and the clock tree to the
-       macros is 408 to 811 ps deep, so each of about 4,700 macro pins needs
-       400 to 800 ps of delay after a port that may change 50 ps after the
-       edge. Two layouts were tried (``make pnr-ceu_regfile``): with a 2 um
-       macro halo, hold repair after the clock tree stopped at -502 ps, and
-       with an 8 um halo and a 20 ps hold margin it stopped at -480 ps after
-       the clock tree and -514 ps after global routing, with about 14,000
-       buffers added. Both runs were stopped before detailed routing. The
-       wider halo spread the macros over more of the die and lengthened the
-       clock tree. Input registers in the unit would not help alone, because
-       their clock pins sit behind the same tree. Since writes are staged
-       in the register file, the write data, write enables and write rows
-       of the macros come from its own registers, but each macro's enable
-       and read row still come from the ``rd_req`` and ``rd_row`` ports
-       through one multiplexer (about 1,150 macro pins), so the unit was
-       not laid out again. Registering the read as well would add a cycle
-       to every operand read. A fix needs either the
-       register file and the operand collector laid out as one unit, so
-       that the macro inputs come from registers on the same tree, or port
-       budgets that follow the clock tree of a balanced top level (a virtual
-       clock for the port delays with the insertion delay of the unit),
-       which is a change of the budgets and is not made here. Smaller
-       trees are repaired: ``ceu_lsu_agu``, with 192 ps of clock tree, first
-       stopped at the repair's buffer cap with -112 ps, and met hold once
-       hold repair ran again after the clock tree without that cap
-       (``syn/pnr/post_cts.tcl``). The register file was not laid out again
-       with that step, because two attempts had been made.
-   * - Return unit router violations
-     - ``ceu_lsu_ret`` (37,403 cells, 2 macros, 6,110 port bits) routes with
-       271 violations (142 metal spacing, 67 shorts, 48 end-of-line
-       keep-outs), so extraction refuses the layout and it is not timed
-       (``make pnr-ceu_lsu_ret``). One layout was tried. Its routed netlist
-       is proved equal to its RTL.
+     - ``ceu_regfile`` misses hold. Each macro's enable and read row come
+       from the ``rd_req`` and ``rd_row`` ports through one multiplexer
+       (about 1,150 macro pins), and the clock tree to the 128 macros is
+       400 to 800 ps deep, while a port may change 50 ps after the edge.
+       Writes are now staged, so the write data, enables and rows of the
+       macros come from the unit's own registers. Three layouts were made
+       (``make pnr-ceu_regfile``). With a 2 um macro halo, hold repair after
+       the clock tree stopped at -502 ps, and with an 8 um halo at -480 ps
+       after the clock tree and -514 ps after global routing, both on the
+       earlier RTL and stopped before detailed routing. The layout of the
+       staged register file routes with no violation and meets setup at
+       both corners (102 ps at WC, 758 ps at BC), but misses hold by 391 ps
+       at WC and 218 ps at BC. Registering the read as well would add a
+       cycle to every operand read. A fix needs the register file and the
+       operand collector laid out as one unit, so that the macro inputs
+       come from registers on the same clock tree, or port budgets that
+       follow the clock tree of a balanced top level, which is a change of
+       the budgets and is not made here.
    * - L1 laid out part by part
      - ``ceu_lsu_l1`` (172,636 cells after synthesis, 53 macros) is past
-       40,000 cells, so ``make pnr`` lays out its parts one by one
+       40,000 cells, so ``make pnr`` lays out its nine parts one by one
        (``L1_PARTS`` in the Makefile). ``ceu_lsu_l1_array`` (57,190 cells,
-       32 macros) routes with no violation and meets setup and hold at both
-       corners (``make pnr-ceu_lsu_l1_array``), and so do
-       ``ceu_lsu_l1_input`` and ``ceu_lsu_l1_cmd``. ``ceu_lsu_fill``,
-       ``ceu_lsu_l1_piece``, ``ceu_lsu_l1_replay``, ``ceu_lsu_gatom`` and
-       ``ceu_lsu_miss`` route with no violation and meet hold, but miss
-       setup at both corners on a path from an input to an output port
-       (see the next row). At the slow corner these are ``serve_allow`` to
-       ``serve_read_valid`` (182 ps short), ``look_drop`` to ``done_take``
-       (206 ps), ``start_valid`` to ``take_start`` (337 ps), ``write_seq``
-       to ``write_data`` (413 ps) and ``lead_entry`` to ``lead_out``
-       (561 ps). ``ceu_lsu_wtab`` (25,632 cells, 19 macros of its
-       payload RAM) does not close in detailed routing. In the first layout
-       (40 % core) 1,836 violations were left after seven rounds, nearly all
-       on M4 (870 metal spacing, 343 end-of-line spacing, 216 end-of-line
-       keep-outs, 156 corner spacing, 98 shorts), where the router reported
-       that the count no longer fell near fixed pins and obstructions. A
-       second layout with a 25 % core left 2,095, so the setting was not
-       kept. Extraction refuses both layouts, so the part is not timed and
-       its equivalence was not run. The routed netlist of every other part
-       is proved equal to its RTL (``make equiv-BLOCK``), see the README for
-       the figures. The stage registers and lookup decisions of
-       ``ceu_lsu_l1`` itself, which join the parts, are not laid out alone,
-       because that needs the parts as macros with views of their own,
-       which has not been done. Whole-block layouts of the
-       earlier L1 (161,361 cells) left 1,970 and 2,194 router violations.
+       32 macros), ``ceu_lsu_l1_input`` and ``ceu_lsu_l1_cmd`` pass.
+       ``ceu_lsu_fill``, ``ceu_lsu_l1_piece``, ``ceu_lsu_l1_replay``,
+       ``ceu_lsu_gatom`` and ``ceu_lsu_miss`` route with no violation and
+       meet hold, but miss setup at both corners on a path from an input to
+       an output port (see the next row). At the slow corner these are
+       ``serve_allow`` to ``serve_read_valid`` (182 ps short), ``look_drop``
+       to ``done_take`` (206 ps), ``start_valid`` to ``take_start``
+       (337 ps), ``write_seq`` to ``write_data`` (413 ps) and
+       ``lead_entry`` to ``lead_out`` (561 ps). ``ceu_lsu_wtab`` (25,632
+       cells, 19 macros of its payload RAM) does not close in detailed
+       routing: 1,836 violations were left with a 40 % core and 2,095 with
+       a 25 % core, nearly all on M4 near the macro pins, so extraction
+       refuses both layouts, the part is not timed and its equivalence was
+       not run. The routed netlist of every other part is proved equal to
+       its RTL. The stage registers and lookup decisions of ``ceu_lsu_l1``
+       itself, which join the parts, are not laid out alone. A layout of
+       the whole L1 of the current RTL, made once for comparison, ended
+       detailed routing with 2,634 violations and unrouted nets, and the
+       whole-block layouts of the earlier L1 left 2,194 and 1,970.
    * - Paths between the L1's parts
      - Laid out alone, each part takes the port budgets of ``syn/ceu.sdc``,
        so a path through a part from an input to an output port has no time
@@ -242,22 +171,12 @@ Targets not yet met or measured
        ordering registers (``after_reg``), from the lookup stage's line.
        This margin was measured in one run.
    * - ``ceu_lsu`` at 3.0 ns with ideal clocks
-     - ``make synth-ceu_lsu`` misses 3.0 ns by 146 ps by the estimate, on
-       ``rst_n`` to ``in_ready``, and by 439 ps with ideal clocks, on the
-       same path. None of the 86 endpoints that miss with ideal clocks is in
-       the L1. Among them are the unit's own ports gated by ``rst_n``, the SLM
-       queue loaded from ``ctx_state``, the SLM's slot registers and the AXI
-       master's response tags. Before the write table change the 41
-       endpoints that missed (-66 ps) were all in the L1's write table.
-   * - ``ceu_lsu_slm`` at 3.0 ns with ideal clocks
-     - ``make synth-ceu_lsu_slm`` gives a worst slack of -308 ps with ideal
-       clocks (37 ps to spare by the estimate). Every endpoint that misses
-       (77 of them) is a register of the next pass's plan, loaded from the
-       ``in_bus`` port, which the constraints give 30% of the period as
-       input delay. Inside ``ceu_lsu`` that port is driven by the head
-       register of the SLM queue, and those paths meet (see the row above).
-       The worst path that starts at a register of the unit has 117 ps to
-       spare.
+     - ``make synth-ceu_lsu`` was last run before the registered reset was
+       merged, when it missed 3.0 ns by 146 ps by the estimate and by
+       439 ps with ideal clocks, on ``rst_n`` to ``in_ready``. That path is
+       gone, because the unit's ready is no longer gated by reset, but the
+       unit has not been synthesized again since, so its figure is not
+       known. None of the 86 endpoints that missed then was in the L1.
 
 Checks not yet run
 ------------------
@@ -285,11 +204,6 @@ Checks not yet run
        every control output is known after reset, but not every retired
        instruction, because the testbench's retire monitors bind to modules
        that the flat netlist no longer has.
-   * - Mutants M20 and M36
-     - Their lines were rewritten when the control block and the data AXI
-       master began to run on their own reset register, so ``make mutants``
-       reports both rows as stale. The other rows of the changed files were
-       moved to their new line numbers, and M13 is still proved equivalent.
    * - Top-level tests on the macro models in CI
      - ``make test-macros`` reruns the top-level tests on the simulation
        models of the RAM macros outside CI, because it takes about as long as
@@ -321,13 +235,14 @@ Weaknesses
        then idle while they have ready warps. ``drr-lsu`` relies on this
        behaviour, and ``mem-share-light`` is not affected because its light
        context never reaches half its quota and so never takes part.
-   * - Load-store fairness margin
-     - ``drr-lsu`` passes with its worst 10,000-cycle window 4.33% off the
-       weight share, close to the 5% limit. It was 1.39% under the earlier
-       share hold, 3.70% with the new share rule before the L1 pipelining
-       was merged, and 4.19% before the address and return units took their
-       outputs from registers. A further change of the memory path's timing can push it
-       over the limit.
+   * - Fairness margins
+     - ``drr`` passes with its worst 10,000-cycle window 4.63% off the
+       weight share on the FPU port and 4.00% on the integer port, close to
+       the 5% limit. They were 3.27% and 2.40% before this round's changes
+       to the scheduling units, the pipes and the writeback, and the cause
+       of the change was not traced. ``drr-lsu`` passes at
+       2.80%, after 4.19% and 4.33% in earlier versions. A further change of
+       the issue timing can push either test over the limit.
    * - Global instructions behind a busy L1
      - A global instruction that the L1 cannot take (all miss entries in
        use, or the replay queue full) waits in the address unit, and SLM and
@@ -418,8 +333,8 @@ Weaknesses
      - ``ready`` of the scoreboard is judged from the head of the cycle
        before, so an instruction that arrives in an empty instruction buffer
        is requested one cycle later than the same check made in its own
-       cycle would allow. ``benchmark`` gives 87.7% FPU and 97.7% integer
-       busy with it. A warp's registered ready is also high in its grant
+       cycle would allow. ``benchmark`` gives 87.0% FPU and 96.9% integer
+       busy with it and the other registered outputs. A warp's registered ready is also high in its grant
        cycle and in the first cycle of a drain. Its arbiter drops it in the
        grant cycle by a register, and ``ceu_core`` masks it with the context
        state, which puts a lookup of the context state between the
@@ -437,43 +352,17 @@ Weaknesses
        the interface document (``launch-time``), but workgroups of many
        large warps still launch one warp after another.
    * - Thin timing margins
-     - By the synthesis estimate, ``ceu_opcoll`` has 10 ps, ``ceu_simt``
-       13 ps, ``ceu_lsu_axi`` 16 ps, ``ceu_msg`` 17 ps, ``ceu_arbiter``
-       21 ps, ``ceu_lsu`` 46 ps and ``ceu_c_top``
-       50 ps.
-       With ideal clocks and unbuffered nets ``ceu_lsu`` misses the clock
-       outside its L1, and ``ceu_lsu_l1`` meets it with 109 ps to spare (see
-       the targets above). For ``ceu_g_top`` see the next row.
-   * - Paths between units with ideal clocks
-     - ``make synth-ceu_g_top`` meets 3.0 ns by the layout estimate with
-       40 ps to spare, but with ideal clocks and unbuffered nets its worst
-       path is 408 ps short, inside ``ceu_fpu``. The paths between units
-       that are over the period are listed below, each with its worst slack.
-       The list was taken by timing the synthesized netlist again with the
-       same libraries and constraints, which no make target does.
-       From the operand collector to the FPU pipe -308 ps and to the
-       integer pipe -278 ps. From decode and the scoreboard to the deficit
-       registers of the arbiters -284 ps (INT port), -192 ps (LSU),
-       -187 ps (FPU) and -167 ps (CTRL), before the scoreboard's ready was
-       registered. The paths into those registers now start at dispatch's
-       context registers and at the load-store arbiter's grant (see "Paths
-       over the period in the synthesis of the tops"). From the load-store return unit to
-       the register-bank address -184 ps, and from the integer and FPU
-       writeback buffers to it -130 ps and -4 ps. From dispatch to the
-       I-cache data address -65 ps. From ``rst_n`` to the L1 write table
-       -161 ps and from ``s_apb_paddr`` to ``s_apb_pslverr`` -15 ps.
-       The paths that end at the I-cache data RAM end in a net that
-       carries one address bit to 32 macros and that this timing leaves
-       unbuffered, which alone takes about 1.1 ns. The I-cache does not
-       register that address, because the macro samples it, so a register
-       per group of macros must be loaded from the fetch's next-state logic
-       a cycle ahead. This is not done yet. The register file now stages
-       every write and loads the row of each array of eight macros into a
-       register of its own from the same next-state logic, so the paths
-       from the writers end at registers. In ``make synth-ceu_g_top``
-       after that change (843,214 cells, worst slack -572 ps with ideal
-       clocks, inside the FPU) no endpoint of the register file is among
-       the 3,614 that miss.
+     - By the synthesis estimate, ``ceu_fpu_dp`` has 7 ps to spare,
+       ``ceu_wb`` 12 ps, ``ceu_ipu`` 14 ps and ``ceu_g_top`` 17 ps
+       (``make synth-BLOCK``). After layout ``ceu_ifetch`` meets hold at the
+       fast corner with 3 ps to spare (``make pnr-ceu_ifetch``).
+   * - Eight result buffers per ALU port
+     - With the registered pipe inputs, the staged register writes and the
+       collector's registered view of the free flags, a result buffer is
+       held long enough that four per port held the FPU at 84.6% busy in
+       ``benchmark``. Each port now has eight, which makes ``ceu_wb``
+       40,941 cells and widens the pipe tag by one bit. The architecture
+       asks for at least four.
    * - RAM macro models
      - The models in ``dv/macros/`` are written from the pin lists and
        timing arcs of the PDK's views, which say nothing of a read of the

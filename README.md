@@ -100,12 +100,12 @@ it. The requirements' targets are in the second column.
 | --- | --- | --- | --- |
 | Pipe occupancy under SCC, every one of 65,536 masks | max(1, ceil(n/4)) cycles | exact for every FPU and integer instruction | `occupancy` |
 | Pipe occupancy under BCC, every mask | one cycle per non-empty quad | exact | `occupancy` |
-| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.6% | `benchmark` |
-| Integer pipe busy, same run | at least 85% | 97.6% | `benchmark` |
-| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 3.27% (FPU), 2.40% (INT) | `drr` |
-| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 4.33% | `drr-lsu` |
-| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.07 bytes per cycle | `mem-bandwidth` |
-| Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 23 cycles for 32 registers, 79 for 256 | `launch-time` |
+| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.0% | `benchmark` |
+| Integer pipe busy, same run | at least 85% | 96.9% | `benchmark` |
+| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 4.63% (FPU), 4.00% (INT) | `drr` |
+| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 2.80% | `drr-lsu` |
+| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.30 bytes per cycle | `mem-bandwidth` |
+| Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 24 cycles for 32 registers, 80 for 256 | `launch-time` |
 | RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.3% (4,940 of 4,976) | `make coverage` |
 | RTL branches run, same runs | at least 90% | 98.9% (2,406 of 2,433) | `make coverage` |
 | Bins of the test plan's cover points | every bin hit | 196 of 196, in 42 cover points | `make coverage` |
@@ -114,43 +114,42 @@ it. The requirements' targets are in the second column.
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 54 rows: 48 killed, 6 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
-| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 8 of the 28 laid-out blocks pass (see below) | `make pnr` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 24 of the 31 laid-out blocks pass (see below) | `make pnr` |
 
 ## Synthesis and layout
 
 Synthesis maps the RTL to the ASAP7 RVT cells at the slow corner, with the
 RAMs as macros behind their wrappers, and times it at 3.0 ns from
 `syn/ceu.sdc`. `make synth` synthesizes every unit, the parts of the
-load-store unit and both tops at full size, and prints for each the
-synthesis tool's estimate of the layout and the worst slack with ideal
-clocks and unbuffered nets. `ceu_g_top` and several units miss the clock by
-the estimate, so `make synth` fails.
+load-store unit and the L1, and both tops at full
+size, and prints for each the synthesis tool's estimate of the layout and
+the worst slack with ideal clocks and unbuffered nets. `make synth` fails,
+because several parts of the L1 miss the estimate on paths between parts. Both tops meet the estimate and miss the
+clock with ideal clocks.
 
 | Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
 | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 833,987 | 157,602 | 281 | -36 ps | -509 ps | `make synth-ceu_g_top` |
-| `ceu_c_top` | 811,391 | 150,152 | 281 | 44 ps | -454 ps | `make synth-ceu_c_top` |
+| `ceu_g_top` | 906,699 | 180,404 | 281 | 17 ps to spare | -348 ps | `make synth-ceu_g_top` |
+| `ceu_c_top` | 879,698 | 170,535 | 281 | 153 ps to spare | -123 ps | `make synth-ceu_c_top` |
 
-The estimate of `ceu_g_top` is set by `rst_n` to `s_sampler_rsp_tready`,
-which the message unit still gates through logic. With ideal clocks the
-worst paths of `ceu_g_top` run from the L1's context state to its write
-table, and those of `ceu_c_top` from the operand collector to the FP64 FMA.
-`doc/known_issues.rst` lists them.
+With ideal clocks the worst paths of `ceu_g_top` run from the control
+block's context state through the context mask of `ceu_core` into the
+deficit registers of the arbiters, and those of `ceu_c_top` from dispatch
+to the I-cache data RAM address. `doc/known_issues.rst` lists them.
 
 The whole design is far past 40,000 cells, so `make pnr` lays it out unit by
 unit from one configuration (`syn/pnr/config.mk`) and one set of constraints
-(`syn/ceu.sdc`) on the stock OpenROAD flow. Every unit runs whole, except the
-load-store unit, which runs as its parts (address generation, coalescer, AXI
-master, SLM and return unit), and its L1, which runs part by part: the array
-with its RAM macros, the write table, the miss table, the global atomics,
-the fill buffer, the command queues, the piece queue, the replay queue and
-the input buffer (`L1_PARTS` in the Makefile). The L1's stage registers and
-lookup decisions, which join these parts, are not laid out on their own.
-Five blocks are still past 40,000 cells after synthesis and run whole at
-full size, because their sizes are fixed by the design's defines: the L1
-array (57,190 cells), the operand collector (141,463), the SLM part
-(101,558) and the FPU of each variant (41,092 and 56,842). No block runs at
-a reduced size.
+(`syn/ceu.sdc`) on the stock OpenROAD flow. The load-store unit runs as its
+parts (address generation, coalescer, AXI master, SLM and return unit), and
+the L1 as its nine parts (`L1_PARTS` in the Makefile). The C variant's FPU
+runs as its FP32 lane and its FP64 datapath. Every other unit runs whole,
+at full size. Six blocks are still past 40,000 cells after synthesis and
+run whole because they route and meet timing that way: the operand
+collector (141,717 cells), the SLM part (99,205), the L1's array (57,190),
+the G variant's FPU (52,427), the message unit (45,113) and the
+writeback of each port (40,941). The operand collector was also laid out as
+its parts, which miss on paths that the cut creates (see
+`doc/known_issues.rst`). No block runs at a reduced size.
 
 Every input and output port has a minimum and a maximum delay. A sender's
 maximum output delay and the receiver's maximum input delay add up to one
@@ -169,43 +168,44 @@ gate-sim`.
 
 | Block | Cells after synthesis | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_arbiter` | 2,926 | 0 | 0 | 126 ps | 37 ps | 785 ps | 21 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
-| `ceu_sfu` | 10,438 | 0 | 0 | 81 ps | 65 ps | 767 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
+| `ceu_dispatch` | 34,605 | 0 | 0 | 353 ps | 65 ps | 916 ps | 20 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
+| `ceu_ifetch` | 33,245 | 0 | 0 | 88 ps | 61 ps | 773 ps | 3 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
 | `ceu_decode` | 19,378 | 0 | 0 | 287 ps | 62 ps | 867 ps | 19 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
+| `ceu_scoreboard` | 21,263 | 0 | 0 | 454 ps | 60 ps | 953 ps | 24 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
+| `ceu_arbiter` | 2,926 | 0 | 0 | 126 ps | 37 ps | 785 ps | 21 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
 | `ceu_simt` | 25,454 | 0 | 0 | 116 ps | 67 ps | 795 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
-| `ceu_ctrl` | 7,613 | 0 | 0 | -573 ps | 34 ps | -333 ps | 7 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
-| `ceu_wb` | 20,126 | 0 | 0 | -190 ps | 56 ps | -142 ps | 18 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
-| `ceu_fpu_g` | 41,092 | 0 | 0 | 68 ps | 63 ps | 773 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
-| `ceu_lsu_agu` | 16,735 | 0 | 0 | 102 ps | 67 ps | 785 ps | 19 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
-| `ceu_scoreboard` | 26,251 | 0 | 0 | -915 ps | 65 ps | -488 ps | 21 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
-| `ceu_ipu` | 26,700 | 0 | 0 | -242 ps | 53 ps | -172 ps | 16 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
-| `ceu_lsu_coal` | 27,946 | 0 | 0 | -181 ps | 51 ps | -140 ps | 15 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
-| `ceu_ifetch` | 33,030 | 0 | 0 | -183 ps | 29 ps | -140 ps | 5 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
-| `ceu_dispatch` | 34,518 | 0 | 0 | -182 ps | 52 ps | -139 ps | 17 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
-| `ceu_lsu_axi` | 36,069 | 0 | 0 | -281 ps | 57 ps | -188 ps | 19 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
-| `ceu_msg` | 45,113 | 0 | 0 | 548 ps | 63 ps | 990 ps | 20 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
-| `ceu_fpu_c` | 56,842 | 0 | 0 | -224 ps | 58 ps | -162 ps | 17 ps | not finished | `make pnr-ceu_fpu_c`, `make equiv-ceu_fpu_c` |
 | `ceu_issue` | 10,227 | 0 | 0 | 260 ps | 54 ps | 855 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
-| `ceu_regfile` | 11,393 | stopped after global routing | not reached | -589 ps (estimate) | -514 ps (estimate) | not reached | not reached | not run | `make pnr-ceu_regfile` |
-| `ceu_lsu_ret` | 37,403 | not counted | 271 | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
+| `ceu_opcoll` | 141,717 | 0 | 0 | 92 ps | 69 ps | 697 ps | 21 ps | proved | `make pnr-ceu_opcoll`, `make equiv-ceu_opcoll` |
+| `ceu_regfile` | 29,446 | 0 | 0 | 102 ps | -391 ps | 758 ps | -218 ps | not run | `make pnr-ceu_regfile` |
+| `ceu_wb` | 40,941 | 0 | 0 | 311 ps | 69 ps | 838 ps | 22 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
+| `ceu_ipu` | 25,304 | 0 | 0 | 598 ps | 59 ps | 1,060 ps | 18 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
+| `ceu_sfu` | 10,438 | 0 | 0 | 81 ps | 65 ps | 767 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
+| `ceu_ctrl` | 8,027 | 0 | 0 | 322 ps | 69 ps | 897 ps | 28 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
+| `ceu_msg` | 45,113 | 0 | 0 | 548 ps | 63 ps | 990 ps | 20 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
+| `ceu_lsu_agu` | 16,735 | 0 | 0 | 102 ps | 67 ps | 785 ps | 19 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
+| `ceu_lsu_coal` | 27,742 | 0 | 0 | 681 ps | 65 ps | 1,074 ps | 19 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
+| `ceu_lsu_axi` | 39,783 | 0 | 0 | 534 ps | 66 ps | 990 ps | 20 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
+| `ceu_lsu_slm` | 99,205 | 0 | 0 | 202 ps | 66 ps | 835 ps | 18 ps | proved | `make pnr-ceu_lsu_slm`, `make equiv-ceu_lsu_slm` |
+| `ceu_lsu_ret` | 38,162 | 0 | 0 | 304 ps | 34 ps | 869 ps | 19 ps | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
 | `ceu_lsu_l1_array` | 57,190 | 0 | 0 | 73 ps | 67 ps | 716 ps | 19 ps | proved | `make pnr-ceu_lsu_l1_array`, `make equiv-ceu_lsu_l1_array` |
-| `ceu_lsu_l1_input` | 7,716 | 0 | 0 | 1,023 ps | 63 ps | 1,202 ps | 19 ps | proved | `make pnr-ceu_lsu_l1_input`, `make equiv-ceu_lsu_l1_input` |
-| `ceu_lsu_l1_cmd` | 5,661 | 0 | 0 | 837 ps | 44 ps | 1,113 ps | 21 ps | proved | `make pnr-ceu_lsu_l1_cmd`, `make equiv-ceu_lsu_l1_cmd` |
+| `ceu_lsu_wtab` | 25,632 | not counted | 1,836, detailed routing not closed | not timed | not timed | not timed | not timed | not run | `make pnr-ceu_lsu_wtab` |
+| `ceu_lsu_miss` | 28,144 | 0 | 0 | -561 ps | 82 ps | -336 ps | 27 ps | proved | `make pnr-ceu_lsu_miss`, `make equiv-ceu_lsu_miss` |
+| `ceu_lsu_gatom` | 24,840 | 0 | 0 | -413 ps | 48 ps | -269 ps | 13 ps | proved | `make pnr-ceu_lsu_gatom`, `make equiv-ceu_lsu_gatom` |
 | `ceu_lsu_fill` | 7,983 | 0 | 0 | -182 ps | 52 ps | -139 ps | 17 ps | proved | `make pnr-ceu_lsu_fill`, `make equiv-ceu_lsu_fill` |
+| `ceu_lsu_l1_cmd` | 5,661 | 0 | 0 | 837 ps | 44 ps | 1,113 ps | 21 ps | proved | `make pnr-ceu_lsu_l1_cmd`, `make equiv-ceu_lsu_l1_cmd` |
 | `ceu_lsu_l1_piece` | 10,945 | 0 | 0 | -206 ps | 42 ps | -154 ps | 17 ps | proved | `make pnr-ceu_lsu_l1_piece`, `make equiv-ceu_lsu_l1_piece` |
 | `ceu_lsu_l1_replay` | 4,388 | 0 | 0 | -337 ps | 38 ps | -213 ps | 9 ps | proved | `make pnr-ceu_lsu_l1_replay`, `make equiv-ceu_lsu_l1_replay` |
-| `ceu_lsu_gatom` | 24,840 | 0 | 0 | -413 ps | 48 ps | -269 ps | 13 ps | proved | `make pnr-ceu_lsu_gatom`, `make equiv-ceu_lsu_gatom` |
-| `ceu_lsu_miss` | 28,144 | 0 | 0 | -561 ps | 82 ps | -336 ps | 27 ps | proved | `make pnr-ceu_lsu_miss`, `make equiv-ceu_lsu_miss` |
-| `ceu_lsu_wtab` | 25,632 | not counted | 1,836 after seven rounds | not timed | not timed | not timed | not timed | not run | `make pnr-ceu_lsu_wtab` |
+| `ceu_lsu_l1_input` | 7,716 | 0 | 0 | 1,023 ps | 63 ps | 1,202 ps | 19 ps | proved | `make pnr-ceu_lsu_l1_input`, `make equiv-ceu_lsu_l1_input` |
+| `ceu_fpu_g` | 52,427 | 0 | 0 | 535 ps | 60 ps | 1,009 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
+| `ceu_fpu_lane` | 13,571 | 0 | 0 | 753 ps | 66 ps | 1,107 ps | 18 ps | proved | `make pnr-ceu_fpu_lane`, `make equiv-ceu_fpu_lane` |
+| `ceu_fpu_dp` | 21,800 | 0 | 0 | 249 ps | 60 ps | 1,110 ps | 17 ps | proved | `make pnr-ceu_fpu_dp`, `make equiv-ceu_fpu_dp` |
 
 | Top | Gate-level test | Measured by |
 | --- | --- | --- |
-| `ceu_g_top` | passes: 149 checks, no unknown control output after reset, no port active while the logic is in reset | `make gate-sim-g` |
-| `ceu_c_top` | passes: 149 checks, no unknown control output after reset, no port active while the logic is in reset | `make gate-sim-c` |
+| `ceu_g_top` | passes: 149 checks, no unknown control output after reset | `make gate-sim-g` |
+| `ceu_c_top` | passes: 149 checks, no unknown control output after reset | `make gate-sim-c` |
 
-`ceu_arbiter`, `ceu_sfu`, `ceu_decode`, `ceu_simt`, `ceu_ctrl`, `ceu_wb`,
-`ceu_fpu_g` and `ceu_scoreboard` were laid out before the second hold repair
-after the clock tree (`syn/pnr/post_cts.tcl`) was added, and met hold at both
-corners without it. The operand collector (`ceu_opcoll`), which is not in
-the table, has not been laid out yet. The misses and
-their causes are in `doc/known_issues.rst`.
+`ceu_decode`, `ceu_simt` and `ceu_sfu` have not changed since they were laid
+out, and `ceu_decode` and `ceu_simt` were laid out before the second hold
+repair after the clock tree (`syn/pnr/post_cts.tcl`) was added. The misses
+and their causes are in `doc/known_issues.rst`.
