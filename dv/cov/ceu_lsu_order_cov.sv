@@ -269,7 +269,7 @@ bind ceu_lsu_wtab ceu_lsu_wtab_cov u_wtab_cov (
     .wrsp_valid    (wrsp_valid),
     .wrsp_excl     (wrsp_excl),
     .wrsp_resp     (wrsp_resp),
-    .retry_ok      (retry_ok),
+    .retry_ok      (wrsp_retry_ok),
     .used_vec      (used_vec),
     .atom_reg      (atom_reg),
     .entry_ctx_flat(entry_ctx_flat)
