@@ -404,11 +404,14 @@ Weaknesses
        waits up to 64 cycles for its transaction before it is deferred.
    * - CI time on two cores
      - ``.ci/run`` with ``CI_JOBS=2``, pinned to two cores of an eight-core
-       machine, took 2,533 s, within the hour but over the half-hour aim.
-       The share proof (815 s), the mutant equivalence proofs (759 s, the
-       SIMT miters of M02 and M26 the longest) and the coverage run (508 s)
-       take most of it. That run was made one commit before the coverage
-       fix that added ``cov-kill-slm``, so its coverage bins failed there.
+       machine, took 2,533 s in an earlier version, within the hour but over
+       the half-hour aim. It has not been timed on two cores since. The last
+       full run, with five jobs on a machine that also ran layouts, took
+       1,356 s, with ``occupancy`` (675 s), the coverage runs (630 s) and
+       the mutant equivalence proofs (426 s) the longest steps. In that run
+       the coverage build failed on a cover point bound to a signal that
+       the write table had renamed. The binding was fixed after the run,
+       and ``make coverage`` was run again on its own (see the README).
    * - Coverage run time
      - ``make coverage`` with ``COV_JOBS=3`` took 410 s on a machine shared
        with other jobs, of which the G build took 194 s and the C build

@@ -72,10 +72,11 @@ retirement and write-table ordering), the equivalence proofs of mutants, and
 the coverage run, and closes with one `N passed, N failed` line. `.ci/run`
 installs what these need and calls it as `make -jN -k ci`, with one job per
 core unless `CI_JOBS` sets the count. With `CI_JOBS=2` on two cores of an
-eight-core machine, `.ci/run` took 2,533 s (42 minutes), against an aim of
-half an hour. The longest steps were the share proof (815 s), the mutant
-equivalence proofs (759 s) and the coverage run (508 s). With six jobs on
-six cores it took 1,126 s.
+eight-core machine, `.ci/run` took 2,533 s (42 minutes) in an earlier
+version, against an aim of half an hour. The last full run, with five jobs
+on a machine that also ran layouts, took 1,356 s. Its longest steps were
+`occupancy` (675 s), the coverage runs (630 s) and the mutant equivalence
+proofs (426 s).
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
@@ -113,7 +114,7 @@ it. The requirements' targets are in the second column.
 | SFU results against NumPy float64 | within the specification's ulp bounds | 120,000 sampled, worst 0.742 of the bound (RCP) | `unit-sfu` |
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts, full-size bound asserted in every top-level test | `make formal-arbiter` |
-| One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 54 rows: 48 killed, 6 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
+| One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 53 rows: 47 killed, 6 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
 | Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 24 of the 31 laid-out blocks pass (see below) | `make pnr` |
 
 ## Synthesis and layout
