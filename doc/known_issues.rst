@@ -436,6 +436,11 @@ Weaknesses
        before the kill. ``r1_load_waits_write`` does not tell an open atomic
        from an open store, so rule 7 has no bin of its own. The kill bins
        sample the work outstanding when the APB kill is written.
+   * - Lines of constant functions
+     - The coverage tool counts the lines of the constant functions of
+       ``ceu_fpu_mul`` (14 lines and 4 branches), which size its adder tree
+       at elaboration, as never run. They are left in the totals, with no
+       exclusion.
    * - Unit file lists
      - The file lists of single units (for example ``rtl/fpu/fpu.f``) are
        parts of ``rtl/common.f`` and do not build alone.

@@ -107,8 +107,8 @@ it. The requirements' targets are in the second column.
 | Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 2.80% | `drr-lsu` |
 | Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.30 bytes per cycle | `mem-bandwidth` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 24 cycles for 32 registers, 80 for 256 | `launch-time` |
-| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.3% (4,940 of 4,976) | `make coverage` |
-| RTL branches run, same runs | at least 90% | 98.9% (2,406 of 2,433) | `make coverage` |
+| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 98.9% (5,398 of 5,459) | `make coverage` |
+| RTL branches run, same runs | at least 90% | 98.7% (2,564 of 2,597) | `make coverage` |
 | Bins of the test plan's cover points | every bin hit | 196 of 196, in 42 cover points | `make coverage` |
 | FP32, FP16x2 and FP64 results, bit-exact against generated vectors | bit-exact | no mismatch: 163,935 checks on G, 207,304 on C (FP64 included) | `unit-fpu-g`, `unit-fpu-c` |
 | SFU results against NumPy float64 | within the specification's ulp bounds | 120,000 sampled, worst 0.742 of the bound (RCP) | `unit-sfu` |
