@@ -210,3 +210,8 @@ gate-sim`.
 out, and `ceu_decode` and `ceu_simt` were laid out before the second hold
 repair after the clock tree (`syn/pnr/post_cts.tcl`) was added. The misses
 and their causes are in `doc/known_issues.rst`.
+
+Because `make pnr` does not pass, this version is not a release. The
+register file's hold, the paths between the L1's parts, the write table's
+routing and the paths over the period in the synthesis of the tops are
+recorded in `doc/known_issues.rst` with their best figures.
