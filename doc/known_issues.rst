@@ -406,12 +406,9 @@ Weaknesses
      - ``.ci/run`` with ``CI_JOBS=2``, pinned to two cores of an eight-core
        machine, took 2,533 s in an earlier version, within the hour but over
        the half-hour aim. It has not been timed on two cores since. The last
-       full run, with five jobs on a machine that also ran layouts, took
-       1,356 s, with ``occupancy`` (675 s), the coverage runs (630 s) and
-       the mutant equivalence proofs (426 s) the longest steps. In that run
-       the coverage build failed on a cover point bound to a signal that
-       the write table had renamed. The binding was fixed after the run,
-       and ``make coverage`` was run again on its own (see the README).
+       full run, with seven jobs on the eight-core machine, took 1,246 s,
+       with ``occupancy`` (742 s), the coverage runs (675 s) and the share
+       proof (587 s) the longest steps.
    * - Coverage run time
      - ``make coverage`` with ``COV_JOBS=3`` took 410 s on a machine shared
        with other jobs, of which the G build took 194 s and the C build

@@ -73,10 +73,10 @@ the coverage run, and closes with one `N passed, N failed` line. `.ci/run`
 installs what these need and calls it as `make -jN -k ci`, with one job per
 core unless `CI_JOBS` sets the count. With `CI_JOBS=2` on two cores of an
 eight-core machine, `.ci/run` took 2,533 s (42 minutes) in an earlier
-version, against an aim of half an hour. The last full run, with five jobs
-on a machine that also ran layouts, took 1,356 s. Its longest steps were
-`occupancy` (675 s), the coverage runs (630 s) and the mutant equivalence
-proofs (426 s).
+version, against an aim of half an hour. The last full run, with seven
+jobs on the eight-core machine, passed 201 checks and failed none in
+1,246 s. Its longest steps were `occupancy` (742 s), the coverage runs
+(675 s) and the share proof (587 s).
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
