@@ -94,7 +94,7 @@ bind ceu_arbiter ceu_arbiter_chk #(
     .DEFICIT_W   (DEFICIT_W)
 ) u_arbiter_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n_reg),
     .req        (req),
     .warp_ctx   (warp_ctx),
     .cfg_weight (cfg_weight),

@@ -229,7 +229,7 @@ bind ceu_arbiter_share ceu_arbiter_share_chk #(
     .SLM_CREDITS(SLM_CREDITS)
 ) u_arbiter_share_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_n_reg),
     .req             (req),
     .warp_ctx        (warp_ctx),
     .head_kind       (head_kind),

@@ -152,7 +152,7 @@ endmodule
 
 bind ceu_decode ceu_decode_chk u_decode_chk (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .rst_n       (rst_n_reg),
     .fetch_valid (fetch_valid),
     .fetch_slot  (fetch_slot),
     .fetch_second(fetch_second),

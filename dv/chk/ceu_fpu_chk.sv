@@ -151,7 +151,7 @@ bind ceu_fpu ceu_fpu_chk #(
     .VARIANT(VARIANT)
 ) u_fpu_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n_reg),
     .in_valid   (in_valid),
     .in_ready   (in_ready),
     .in_op      (in_op),

@@ -155,7 +155,7 @@ endmodule
 
 bind ceu_issue ceu_issue_chk u_issue_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (rst_n_reg),
     .lsu_port      (PORT == `CEU_PORT_LSU),
     .grant_valid   (grant_valid),
     .port_ready    (port_ready),

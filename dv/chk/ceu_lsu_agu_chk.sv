@@ -193,7 +193,7 @@ endmodule
 
 bind ceu_lsu_agu ceu_lsu_agu_chk u_lsu_agu_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_n_reg),
     .in_valid        (in_valid),
     .in_ready        (in_ready),
     .in_bus          (in_bus),

@@ -212,7 +212,7 @@ endmodule
 
 bind ceu_lsu_coal ceu_lsu_coal_chk u_lsu_coal_chk (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (rst_n_reg),
     .in_valid  (in_valid),
     .in_ready  (in_ready),
     .in_bus    (in_bus),

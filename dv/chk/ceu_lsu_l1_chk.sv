@@ -278,7 +278,7 @@ endmodule
 
 bind ceu_lsu_l1 ceu_lsu_l1_chk u_l1_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_n_reg),
     .req_valid       (req_valid),
     .req_ready       (req_ready),
     .req_bus         (req_bus),

@@ -307,7 +307,7 @@ endmodule
 
 bind ceu_lsu_ret ceu_lsu_ret_chk u_lsu_ret_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_n_reg),
     .itab_free       (itab_free),
     .itab_free_id    (itab_free_id),
     .itab_alloc_valid(itab_alloc_valid),

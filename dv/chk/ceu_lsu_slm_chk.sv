@@ -179,7 +179,7 @@ endmodule
 
 bind ceu_lsu_slm ceu_lsu_slm_chk u_lsu_slm_chk (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (rst_n_reg),
     .in_valid         (in_valid),
     .in_ready         (in_ready),
     .in_bus           (in_bus),

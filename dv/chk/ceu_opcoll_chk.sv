@@ -315,7 +315,7 @@ endmodule
 
 bind ceu_opcoll ceu_opcoll_chk u_opcoll_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (rst_n_reg),
     .iss_valid     ({int_iss_valid, fpu_iss_valid}),
     .iss_ready     ({int_iss_ready, fpu_iss_ready}),
     .unit_valid    (unit_valid),

@@ -145,7 +145,7 @@ endmodule
 
 bind ceu_regfile ceu_regfile_chk u_regfile_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n_reg),
     .wr_valid(wr_valid),
     .wr_ready(wr_ready),
     .wr_bank(wr_bank),

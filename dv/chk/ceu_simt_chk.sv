@@ -110,7 +110,7 @@ endmodule
 
 bind ceu_simt ceu_simt_chk u_simt_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_n_reg),
     .launch_valid    (launch_valid),
     .launch_slot     (launch_slot),
     .grant_valid     (grant_valid),

@@ -148,7 +148,7 @@ endmodule
 
 bind ceu_wb ceu_wb_chk u_wb_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n_reg),
     .alloc_valid(alloc_valid),
     .alloc_buf  (alloc_buf),
     .alloc_bus  (alloc_bus),

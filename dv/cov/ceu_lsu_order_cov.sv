@@ -217,7 +217,7 @@ endmodule
 
 bind ceu_lsu_l1 ceu_lsu_l1_cov u_l1_cov (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .rst_n          (rst_n_reg),
     .look_valid_reg (look_valid_reg),
     .look_table_reg (look_table_reg),
     .look_is_load   (look_is_load),
@@ -277,7 +277,7 @@ bind ceu_lsu_wtab ceu_lsu_wtab_cov u_wtab_cov (
 
 bind ceu_lsu_slm ceu_lsu_slm_cov u_slm_cov (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .rst_n       (rst_n_reg),
     .in_valid    (in_valid),
     .in_ready    (in_ready),
     .in_bus      (in_bus),

@@ -40,7 +40,7 @@ endmodule
 
 bind ceu_simt ceu_simt_cov u_simt_cov (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .rst_n       (rst_n_reg),
     .ex_valid_reg(ex_valid_reg),
     .x_depth     (x_depth),
     .x_loops     (x_loops),

@@ -23,6 +23,13 @@ module ceu_arbiter #(
     input  wire [            4:0] charge_cycles
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam signed [DEFICIT_W-1:0] ONE = 1;
   localparam signed [DEFICIT_W-1:0] ZERO = 0;
 
@@ -183,7 +190,7 @@ module ceu_arbiter #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       for (c = 0; c < CTXS; c = c + 1) begin
         deficit_reg[c] <= ZERO;
       end

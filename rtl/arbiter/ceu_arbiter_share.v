@@ -38,6 +38,13 @@ module ceu_arbiter_share #(
     output wire [           WARPS-1:0] warp_hold
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam [1:0] KIND_SLM = 2'd1;
   localparam [1:0] KIND_SAMPLE = 2'd2;
   localparam [1:0] KIND_RT = 2'd3;
@@ -60,7 +67,7 @@ module ceu_arbiter_share #(
   reg [DONE_PORTS*CTX_W-1:0] done_ctx_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       done_valid_reg <= {DONE_PORTS{1'b0}};
     end else begin
       done_valid_reg <= done_valid;
@@ -212,7 +219,7 @@ module ceu_arbiter_share #(
   // Apply the rule from the cycle in which the instructions in flight fill
   // the pool until they fall below a quarter of it
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       for (c = 0; c < CTXS; c = c + 1) begin
         count_reg[c]  <= {COUNT_W{1'b0}};
         served_reg[c] <= {SERVED_W{1'b0}};
@@ -277,7 +284,7 @@ module ceu_arbiter_share #(
       (issue_drop_valid && (issue_drop_kind == KIND_RT));
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       slm_used_reg <= {CREDIT_W{1'b0}};
       slm_full_reg <= 1'b0;
       slm_almost_reg <= 1'b0;

@@ -461,7 +461,7 @@ module ceu_core #(
       .VARIANT(VARIANT)
   ) u_decode (
       .clk          (clk),
-      .rst_n        (rst_n_reg),
+      .rst_n        (rst_n),
       .fetch_valid  (fetch_valid),
       .fetch_slot   (fetch_slot),
       .fetch_pc     (fetch_pc),
@@ -495,7 +495,7 @@ module ceu_core #(
   // Scoreboard
   ceu_scoreboard u_scoreboard (
       .clk             (clk),
-      .rst_n           (rst_n_reg),
+      .rst_n           (rst_n),
       .head_valid      (head_valid),
       .head_instr      (head_instr),
       .head_info       (head_info),
@@ -566,7 +566,7 @@ module ceu_core #(
   // Arbiters
   ceu_arbiter u_arb_fpu (
       .clk           (clk),
-      .rst_n         (rst_n_reg),
+      .rst_n         (rst_n),
       .req           (port_req[`CEU_PORT_FPU*WARPS+:WARPS]),
       .warp_ctx      (warp_ctx),
       .cfg_weight    (cfg_weight),
@@ -580,7 +580,7 @@ module ceu_core #(
 
   ceu_arbiter u_arb_int (
       .clk           (clk),
-      .rst_n         (rst_n_reg),
+      .rst_n         (rst_n),
       .req           (port_req[`CEU_PORT_INT*WARPS+:WARPS]),
       .warp_ctx      (warp_ctx),
       .cfg_weight    (cfg_weight),
@@ -640,7 +640,7 @@ module ceu_core #(
       .SLM_CREDITS(LSU_SLM_QUEUE + 1)
   ) u_share_lsu (
       .clk             (clk),
-      .rst_n           (rst_n_reg),
+      .rst_n           (rst_n),
       .req             (port_req[`CEU_PORT_LSU*WARPS+:WARPS] & ~ibuf_pop),
       .warp_ctx        (warp_ctx),
       .head_kind       (head_kind),
@@ -663,7 +663,7 @@ module ceu_core #(
 
   ceu_arbiter u_arb_lsu (
       .clk           (clk),
-      .rst_n         (rst_n_reg),
+      .rst_n         (rst_n),
       .req           (port_req[`CEU_PORT_LSU*WARPS+:WARPS] & ~lsu_hold),
       .warp_ctx      (warp_ctx),
       .cfg_weight    (cfg_weight),
@@ -677,7 +677,7 @@ module ceu_core #(
 
   ceu_arbiter u_arb_ctrl (
       .clk           (clk),
-      .rst_n         (rst_n_reg),
+      .rst_n         (rst_n),
       .req           (port_req[`CEU_PORT_CTRL*WARPS+:WARPS]),
       .warp_ctx      (warp_ctx),
       .cfg_weight    (cfg_weight),
@@ -729,7 +729,7 @@ module ceu_core #(
       .PORT(`CEU_PORT_FPU)
   ) u_issue_fpu (
       .clk            (clk),
-      .rst_n          (rst_n_reg),
+      .rst_n          (rst_n),
       .grant_valid    (grant_valid[`CEU_PORT_FPU]),
       .grant_slot     (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_FPU]),
@@ -765,7 +765,7 @@ module ceu_core #(
       .PORT(`CEU_PORT_INT)
   ) u_issue_int (
       .clk            (clk),
-      .rst_n          (rst_n_reg),
+      .rst_n          (rst_n),
       .grant_valid    (grant_valid[`CEU_PORT_INT]),
       .grant_slot     (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_INT]),
@@ -801,7 +801,7 @@ module ceu_core #(
       .PORT(`CEU_PORT_LSU)
   ) u_issue_lsu (
       .clk            (clk),
-      .rst_n          (rst_n_reg),
+      .rst_n          (rst_n),
       .grant_valid    (grant_valid[`CEU_PORT_LSU]),
       .grant_slot     (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (lsu_issue_promise),
@@ -836,7 +836,7 @@ module ceu_core #(
   // SIMT control
   ceu_simt u_simt (
       .clk              (clk),
-      .rst_n            (rst_n_reg),
+      .rst_n            (rst_n),
       .launch_valid     (launch_valid),
       .launch_slot      (launch_slot),
       .launch_mask      (launch_mask),
@@ -873,7 +873,7 @@ module ceu_core #(
   // Operand collectors
   ceu_opcoll u_opcoll (
       .clk              (clk),
-      .rst_n            (rst_n_reg),
+      .rst_n            (rst_n),
       .fpu_iss_valid    (fpu_iss_valid),
       .fpu_iss_ready    (fpu_iss_ready),
       .fpu_iss_bus      (fpu_iss_bus),
@@ -926,7 +926,7 @@ module ceu_core #(
   // Register file
   ceu_regfile u_regfile (
       .clk         (clk),
-      .rst_n       (rst_n_reg),
+      .rst_n       (rst_n),
       .wr_valid    (rf_wr_valid),
       .wr_ready    (rf_wr_ready),
       .wr_bank     (rf_wr_bank),
@@ -944,7 +944,7 @@ module ceu_core #(
       .VARIANT(VARIANT)
   ) u_fpu (
       .clk         (clk),
-      .rst_n       (rst_n_reg),
+      .rst_n       (rst_n),
       .in_valid    (fpu_feed_valid),
       .in_ready    (fpu_feed_ready),
       .in_op       (fpu_feed_op),
@@ -962,7 +962,7 @@ module ceu_core #(
   // Integer and SFU pipe
   ceu_ipu u_ipu (
       .clk         (clk),
-      .rst_n       (rst_n_reg),
+      .rst_n       (rst_n),
       .in_valid    (int_feed_valid),
       .in_ready    (int_feed_ready),
       .in_op       (int_feed_op),
@@ -983,7 +983,7 @@ module ceu_core #(
       .PORT(`CEU_PORT_FPU)
   ) u_wb_fpu (
       .clk         (clk),
-      .rst_n       (rst_n_reg),
+      .rst_n       (rst_n),
       .alloc_valid (fpu_alloc_valid),
       .alloc_buf   (fpu_alloc_buf),
       .alloc_bus   (fpu_alloc_bus),
@@ -1014,7 +1014,7 @@ module ceu_core #(
       .PORT(`CEU_PORT_INT)
   ) u_wb_int (
       .clk         (clk),
-      .rst_n       (rst_n_reg),
+      .rst_n       (rst_n),
       .alloc_valid (int_alloc_valid),
       .alloc_buf   (int_alloc_buf),
       .alloc_bus   (int_alloc_bus),

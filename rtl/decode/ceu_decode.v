@@ -26,6 +26,13 @@ module ceu_decode #(
     input  wire [             `CEU_WARPS-1:0] pop
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam WARPS = `CEU_WARPS;
   localparam INSTR_W = `CEU_INSTR_W;
   localparam PC_W = `CEU_PC_W;
@@ -102,7 +109,7 @@ module ceu_decode #(
 
       // Update the occupancy and the head sequence number
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           count_reg <= 2'd0;
           seq_reg   <= {SEQ_W{1'b0}};
         end else begin
@@ -117,7 +124,7 @@ module ceu_decode #(
 
       // Move the entries, the head always at the first one
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           head_info_reg <= {INFO_W{1'b0}};
           tail_info_reg <= {INFO_W{1'b0}};
         end else begin

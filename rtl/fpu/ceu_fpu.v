@@ -21,6 +21,13 @@ module ceu_fpu #(
     output [`CEU_PTAG_W-1:0] out_tag
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam SHORT_LAT = `CEU_FPU_LAT;
   localparam LONG_LAT = `CEU_FP64_LAT;
   localparam GAP = LONG_LAT - SHORT_LAT;
@@ -54,7 +61,7 @@ module ceu_fpu #(
   wire wait_next = held_valid_next & ~held_long_next & long_age[GAP-1];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       ready_reg      <= 1'b1;
       held_valid_reg <= 1'b0;
       held_long_reg  <= 1'b0;
@@ -82,7 +89,7 @@ module ceu_fpu #(
   integer stage;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       short_valid_reg <= {(SHORT_LAT - 1) {1'b0}};
       long_valid_reg  <= {(LONG_LAT - 1) {1'b0}};
     end else begin

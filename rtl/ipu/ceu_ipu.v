@@ -24,6 +24,13 @@ module ceu_ipu (
     output wire [`CEU_PTAG_W-1:0] out_tag
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam WORD = `CEU_DATA_W;
   localparam LANES = `CEU_LANES;
   localparam TAG_W = `CEU_PTAG_W;
@@ -69,7 +76,7 @@ module ceu_ipu (
   wire wait_next = held_valid_next & ~held_sfu_next & sfu_age[GAP-1];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       ready_reg      <= 1'b1;
       held_valid_reg <= 1'b0;
       held_sfu_reg   <= 1'b0;

@@ -38,6 +38,13 @@ module ceu_issue #(
     output wire [                         `CEU_RET_W-1:0] ret_bus
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam CHANNELS = `CEU_CHANNELS;
   localparam SLOT_W = `CEU_SLOT_W;
   localparam REG_W = `CEU_REG_W;
@@ -302,7 +309,7 @@ module ceu_issue #(
   wire [1:0] fill_count = stay_count + {1'b0, grant_valid};
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       held_reg    <= 1'b0;
       spare_reg   <= 1'b0;
       reserve_reg <= 1'b0;

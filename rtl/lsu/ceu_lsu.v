@@ -181,7 +181,7 @@ module ceu_lsu #(
   // Address check and table allocation
   ceu_lsu_agu u_agu (
       .clk(clk),
-      .rst_n(rst_n_reg),
+      .rst_n(rst_n),
       .in_valid(in_valid),
       .in_ready(in_ready),
       .in_bus(in_bus),
@@ -280,7 +280,7 @@ module ceu_lsu #(
   // Coalescer
   ceu_lsu_coal u_coal (
       .clk(clk),
-      .rst_n(rst_n_reg),
+      .rst_n(rst_n),
       .in_valid(glb_valid),
       .in_ready(glb_ready),
       .in_bus(glb_bus),
@@ -296,7 +296,7 @@ module ceu_lsu #(
   // L1 data cache
   ceu_lsu_l1 u_l1 (
       .clk(clk),
-      .rst_n(rst_n_reg),
+      .rst_n(rst_n),
       .req_valid(req_valid),
       .req_ready(req_ready),
       .req_bus(req_bus),
@@ -407,7 +407,7 @@ module ceu_lsu #(
   // Shared local memory
   ceu_lsu_slm u_slm (
       .clk(clk),
-      .rst_n(rst_n_reg),
+      .rst_n(rst_n),
       .in_valid(slm_valid),
       .in_ready(slm_ready),
       .in_bus(slm_bus),
@@ -425,7 +425,7 @@ module ceu_lsu #(
   // Return and retirement
   ceu_lsu_ret u_ret (
       .clk(clk),
-      .rst_n(rst_n_reg),
+      .rst_n(rst_n),
       .itab_free(itab_free),
       .itab_free_id(itab_free_id),
       .itab_alloc_valid(itab_alloc_valid),

@@ -38,6 +38,13 @@ module ceu_lsu_agu (
     output wire [          `CEU_SB_ID_W-1:0] rel_id
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam CHANNELS = `CEU_CHANNELS;
   localparam WORD = `CEU_DATA_W;
   localparam VEC_W = `CEU_VEC_W;
@@ -105,7 +112,7 @@ module ceu_lsu_agu (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       s1_valid_reg <= 1'b0;
     end else if (s1_load) begin
       s1_valid_reg <= 1'b1;
@@ -240,7 +247,7 @@ module ceu_lsu_agu (
   assign s1_move = s1_valid_reg & (~s2_valid_reg | s2_leave);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       s2_valid_reg <= 1'b0;
     end else if (s1_move) begin
       s2_valid_reg <= 1'b1;
@@ -268,7 +275,7 @@ module ceu_lsu_agu (
   wire entry_ready = entry_free_reg & ~entry_taken_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       entry_free_reg  <= 1'b0;
       entry_taken_reg <= 1'b0;
     end else begin
@@ -291,7 +298,7 @@ module ceu_lsu_agu (
   assign s2_leave = s2_drop | s2_taken;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       s2_alloc_reg <= 1'b0;
     end else if (s2_leave) begin
       s2_alloc_reg <= 1'b0;

@@ -17,6 +17,13 @@ module ceu_lsu_coal (
     output wire [      `CEU_LP_W-1:0] drop_bus
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam CHANNELS = `CEU_CHANNELS;
   localparam WORD = `CEU_DATA_W;
   localparam VEC_W = `CEU_VEC_W;
@@ -88,7 +95,7 @@ module ceu_lsu_coal (
   assign in_ready = ~skid_valid_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       skid_valid_reg <= 1'b0;
     end else if (skid_valid_reg) begin
       skid_valid_reg <= ~split_free;
@@ -104,7 +111,7 @@ module ceu_lsu_coal (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       split_valid_reg <= 1'b0;
       split_left_reg  <= {CHANNELS{1'b0}};
     end else if (split_load) begin
@@ -125,7 +132,7 @@ module ceu_lsu_coal (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       drop_valid_reg <= 1'b0;
     end else if (split_to_drop) begin
       drop_valid_reg <= 1'b1;
@@ -179,7 +186,7 @@ module ceu_lsu_coal (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       build_valid_reg <= 1'b0;
     end else if (split_to_build) begin
       build_valid_reg <= 1'b1;
@@ -298,7 +305,7 @@ module ceu_lsu_coal (
   assign build_move = build_valid_reg & (~req_valid_reg | req_ready);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       req_valid_reg <= 1'b0;
     end else if (build_move) begin
       req_valid_reg <= 1'b1;

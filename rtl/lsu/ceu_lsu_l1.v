@@ -46,6 +46,13 @@ module ceu_lsu_l1 (
     output wire [  `CEU_CONTEXTS-1:0] ctx_busy
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam CTXS = `CEU_CONTEXTS;
   localparam CTX_W = `CEU_CTX_W;
   localparam ADDR_W = `CEU_LINE_ADDR_W;
@@ -129,7 +136,7 @@ module ceu_lsu_l1 (
 
   ceu_lsu_l1_input u_input (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_n_reg),
       .req_valid (req_valid),
       .req_ready (req_ready),
       .req_bus   (req_bus),
@@ -248,7 +255,7 @@ module ceu_lsu_l1 (
   // Register the context states; a drain takes effect a cycle after it starts
   reg [2*CTXS-1:0] ctx_state_reg;
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       ctx_state_reg <= {CTXS{`CEU_CTX_DISABLED}};
     end else begin
       ctx_state_reg <= ctx_state;
@@ -301,7 +308,7 @@ module ceu_lsu_l1 (
   assign rd_rsp_ready = !wtab_update_valid && (fill_ahead <= 3'd3);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       rsp_valid_reg  <= 1'b0;
       rsp_tag_reg    <= {TAG_W{1'b0}};
       rsp_half_reg   <= 1'b0;
@@ -444,7 +451,7 @@ module ceu_lsu_l1 (
       .CTX_LSB (K_CTX)
   ) u_replay (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_reg),
       .req_valid     (in_valid),
       .req_slot      (req_slot),
       .req_write     (req_write),
@@ -495,7 +502,7 @@ module ceu_lsu_l1 (
 
   // Advance the stages
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       tag_valid_reg      <= 1'b0;
       tag_table_reg      <= 1'b0;
       tag_from_queue_reg <= 1'b0;
@@ -528,7 +535,7 @@ module ceu_lsu_l1 (
                       (look_half == rsp_half)) || inval_now[miss_lead_ctx];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       fill_install_reg <= 1'b0;
     end else begin
       fill_install_reg <= rsp_fill && !rsp_resp_reg[1] && miss_lead_out && !miss_lead_mark &&
@@ -538,7 +545,7 @@ module ceu_lsu_l1 (
 
   // Record events for the next lookup
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       inval_pending_reg      <= {CTXS{1'b0}};
       recent_inval_reg       <= 1'b0;
       recent_fill_reg        <= 1'b0;
@@ -560,7 +567,7 @@ module ceu_lsu_l1 (
   // Arrays, miss entries, fills, write table and atomics
   ceu_lsu_l1_array u_array (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_reg),
       .read_valid       (tag_valid_reg),
       .read_line        (tag_token_reg[K_LINE+:ADDR_W]),
       .read_ctx         (tag_token_reg[K_CTX+:CTX_W]),
@@ -596,7 +603,7 @@ module ceu_lsu_l1 (
       .PAY_W(LOAD_PAY_W)
   ) u_miss (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (rst_n_reg),
       .read_ctx           (tag_token_reg[K_CTX+:CTX_W]),
       .read_region        (tag_token_reg[K_LINE+1+:ADDR_W-1]),
       .read_half          (tag_token_reg[K_LINE]),
@@ -642,7 +649,7 @@ module ceu_lsu_l1 (
 
   ceu_lsu_fill u_fill (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_reg),
       .push_valid      (fill_now && miss_fill_wait),
       .push_data       (fill_data_reg),
       .push_err        (fill_err),
@@ -672,7 +679,7 @@ module ceu_lsu_l1 (
       .PAY_W(WRITE_PAY_W)
   ) u_wtab (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .ctx_state(ctx_state),
       .cfg_retry_limit(cfg_retry_limit),
       .free_valid(wtab_free_valid),
@@ -761,7 +768,7 @@ module ceu_lsu_l1 (
 
   ceu_lsu_gatom u_gatom (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (rst_n_reg),
       .excl_rsp_valid(excl_rsp_now && (rsp_resp_reg == `CEU_RESP_EXOKAY)),
       .excl_rsp_seq  (rsp_tag_reg[1:0]),
       .excl_rsp_data (rsp_data_reg),
@@ -789,7 +796,7 @@ module ceu_lsu_l1 (
 
   ceu_lsu_l1_cmd u_cmd (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_reg),
       .read_push   (miss_add || miss_alloc),
       .read_pair   (miss_alloc && alloc_pair),
       .read_entry  (miss_alloc ? miss_free_entry : miss_entry),
@@ -834,7 +841,7 @@ module ceu_lsu_l1 (
       .SERVE_W(LOAD_PAY_W)
   ) u_piece (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_reg),
       .ctx_state   (ctx_state_reg),
       .fill_valid  (fill_piece_valid),
       .fill_data   (fill_piece_data),

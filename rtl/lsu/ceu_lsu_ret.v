@@ -41,6 +41,13 @@ module ceu_lsu_ret (
     output wire [  `CEU_CONTEXTS-1:0] ctx_busy
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam ENTRIES = `CEU_ITAB_ENTRIES;
   localparam ITAB_W = `CEU_ITAB_W;
   localparam CHANNELS = `CEU_CHANNELS;
@@ -160,7 +167,7 @@ module ceu_lsu_ret (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       grant_reg <= 2'd0;
     end else begin
       grant_reg <= grant_next;
@@ -195,7 +202,7 @@ module ceu_lsu_ret (
   wire s1_load = s1_room & accept;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       s1_valid_reg <= 1'b0;
     end else if (s1_room) begin
       s1_valid_reg <= accept;
@@ -300,7 +307,7 @@ module ceu_lsu_ret (
   reg [ITAB_W-1:0] report_itab_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       busy_reg <= {ENTRIES{1'b0}};
       err_reg  <= {ENTRIES{1'b0}};
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
@@ -340,7 +347,7 @@ module ceu_lsu_ret (
   reg [CHANNELS-1:0] s2_mask_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       s2_valid_reg  <= 1'b0;
       s2_second_reg <= 1'b0;
     end else begin
@@ -380,7 +387,7 @@ module ceu_lsu_ret (
   wire [VEC_W-1:0] piece_hi = s1_raw ? raw_hi : s1_data_hi;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       s2_buffer_reg <= 1'b0;
     end else if (s1_move) begin
       s2_buffer_reg <= ~s2_buffer_reg;
@@ -428,7 +435,7 @@ module ceu_lsu_ret (
   reg report_buffer_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       report_valid_reg <= 1'b0;
     end else begin
       report_valid_reg <= report;
@@ -492,7 +499,7 @@ module ceu_lsu_ret (
       wire stopped = (state == `CEU_CTX_HALTED) | (state == `CEU_CTX_DISABLED);
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           ctx_count_reg[ctx_index] <= {COUNT_W{1'b0}};
         end else if (alloc_here != retire_here) begin
           ctx_count_reg[ctx_index] <= alloc_here ? ctx_count_reg[ctx_index] + 1'b1 :
@@ -506,7 +513,7 @@ module ceu_lsu_ret (
       // context writes. The context state lags the fault report by a few
       // cycles, so the flag holds until the drain has halted the context.
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           ctx_drop_reg[ctx_index] <= 1'b0;
         end else if (s1_advance && s1_err && (entry_ctx == ctx_index)) begin
           ctx_drop_reg[ctx_index] <= 1'b1;
@@ -522,7 +529,7 @@ module ceu_lsu_ret (
   reg [`CEU_FREP_W-1:0] fault_report_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       fault_valid_reg <= 1'b0;
     end else begin
       fault_valid_reg <= s1_advance & s1_err & (s1_code != `CEU_FAULT_KILL);

@@ -23,6 +23,13 @@ module ceu_lsu_slm (
     output wire [   `CEU_CONTEXTS-1:0] ctx_busy
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam CHANS = `CEU_CHANNELS;
   localparam BANKS = `CEU_SLM_BANKS;
   localparam ROW_W = 9;
@@ -144,7 +151,7 @@ module ceu_lsu_slm (
   assign in_ready = !arrival_valid_reg || !cur_valid_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       arrival_valid_reg <= 1'b0;
     end else if (in_accept) begin
       arrival_valid_reg <= 1'b1;
@@ -391,7 +398,7 @@ module ceu_lsu_slm (
       (partial && (cur_op_reg != `CEU_MOP_ATOM)) ? KIND_PARTIAL : KIND_STORE;
   // Load a new instruction, and retire channels as passes issue
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       cur_valid_reg <= 1'b0;
     end else if (arrival_move) begin
       cur_valid_reg <= 1'b1;
@@ -459,7 +466,7 @@ module ceu_lsu_slm (
   wire zero_done = zero_active_reg && !zero_write;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       zero_pending_reg <= {CTXS{1'b0}};
       zero_active_reg  <= 1'b0;
     end else begin
@@ -504,7 +511,7 @@ module ceu_lsu_slm (
   reg [     CHANS*2-1:0] r_offset_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       r_valid_reg <= 1'b0;
       r_piece_reg <= 1'b0;
       hold_reg <= 2'd0;
@@ -621,7 +628,7 @@ module ceu_lsu_slm (
   reg [     CHANS*2-1:0] d_offset_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       d_valid_reg <= 1'b0;
       d_piece_reg <= 1'b0;
     end else begin
@@ -686,7 +693,7 @@ module ceu_lsu_slm (
 
   ceu_lsu_slm_atom u_atom (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_n_reg),
       .start      (issue && (pass_kind == KIND_ATOM)),
       .start_used (slot_used_reg),
       .start_bank (slot_bank),
@@ -743,7 +750,7 @@ module ceu_lsu_slm (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       fifo_head_reg  <= {FIFO_PTR_W{1'b0}};
       fifo_tail_reg  <= {FIFO_PTR_W{1'b0}};
       fifo_count_reg <= {(FIFO_PTR_W + 1) {1'b0}};
@@ -794,7 +801,7 @@ module ceu_lsu_slm (
       wire              down = fifo_pop && head_last && (head_ctx == c);
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n_reg) begin
           count_reg <= {BUSY_W{1'b0}};
         end else begin
           count_reg <= count_reg + {{(BUSY_W - 1) {1'b0}}, up} - {{(BUSY_W - 1) {1'b0}}, down};

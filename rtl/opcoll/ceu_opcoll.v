@@ -53,6 +53,13 @@ module ceu_opcoll (
     output wire [`CEU_LSRC_N*`CEU_VEC_W-1:0] lsu_coll_src
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam PORTS = 2;
   localparam PORT_UNITS = `CEU_ALU_COLLECTORS;
   localparam ALU_UNITS = PORTS * PORT_UNITS;
@@ -172,7 +179,7 @@ module ceu_opcoll (
   integer row;
   integer column;
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       older_reg <= {(UNITS * UNITS) {1'b0}};
     end else begin
       for (row = 0; row < UNITS; row = row + 1) begin
@@ -197,7 +204,7 @@ module ceu_opcoll (
       .UNITS(UNITS)
   ) u_bank_sched (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_n_reg),
       .unit_req  (unit_req),
       .unit_row  (unit_row),
       .unit_older(unit_older),
@@ -274,7 +281,7 @@ module ceu_opcoll (
           .QUADS(0)
       ) u_unit (
           .clk              (clk),
-          .rst_n            (rst_n),
+          .rst_n            (rst_n_reg),
           .alloc            (unit_alloc[g_unit]),
           .alloc_word       (iss_bus[ISS_W*UNIT_PORT+:ISS_W]),
           .alloc_swz_sel    (iss_swz_sel[2*CHANNELS*UNIT_PORT+:2*CHANNELS]),
@@ -329,7 +336,7 @@ module ceu_opcoll (
           .QUADS(1)
       ) u_unit (
           .clk              (clk),
-          .rst_n            (rst_n),
+          .rst_n            (rst_n_reg),
           .alloc            (unit_alloc[UNIT]),
           .alloc_word       (lsu_iss_bus),
           .alloc_swz_sel    (IDENTITY_SEL),
@@ -405,7 +412,7 @@ module ceu_opcoll (
   endgenerate
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       lsu_hold_reg      <= 1'b0;
       lsu_hold_unit_reg <= {LSU_UNIT_W{1'b0}};
     end else begin
@@ -484,7 +491,7 @@ module ceu_opcoll (
       .UNITS(PORT_UNITS)
   ) u_feed_fpu (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_reg),
       .unit_ready      (feed_ready_unit[0+:PORT_UNITS]),
       .unit_older      (g_feed[0].older),
       .unit_word       (unit_word[0+:PORT_UNITS*ISS_W]),
@@ -514,7 +521,7 @@ module ceu_opcoll (
       .UNITS(PORT_UNITS)
   ) u_feed_int (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_reg),
       .unit_ready      (feed_ready_unit[PORT_UNITS+:PORT_UNITS]),
       .unit_older      (g_feed[1].older),
       .unit_word       (unit_word[PORT_UNITS*ISS_W+:PORT_UNITS*ISS_W]),

@@ -17,6 +17,13 @@ module ceu_regfile (
     output wire [        `CEU_BANKS*`CEU_VEC_W-1:0] rd_data
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam WRITERS = `CEU_RF_WRITERS;
   localparam BANKS = `CEU_BANKS;
   localparam ROW_W = `CEU_ROW_W;
@@ -129,7 +136,7 @@ module ceu_regfile (
 
   // Stage the offered writes that lost their bank
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       stage_valid_reg <= {WRITERS{1'b0}};
     end else begin
       stage_valid_reg <= candidate_valid & ~win;
@@ -150,7 +157,7 @@ module ceu_regfile (
   // Age of the staged writes: a new one is younger than those already
   // staged and older than those staged later, and ties go by writer number
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       stage_older_reg <= {(WRITERS * WRITERS) {1'b0}};
     end else begin
       for (writer = 0; writer < WRITERS; writer = writer + 1) begin
@@ -167,7 +174,7 @@ module ceu_regfile (
 
   // Load the bank operations of the next cycle
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       busy_reg  <= {BANKS{1'b0}};
       write_reg <= {(BANKS * GROUPS) {1'b0}};
     end else begin
@@ -183,7 +190,7 @@ module ceu_regfile (
 
   always @(posedge clk) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (!rst_n) begin
+      if (!rst_n_reg) begin
         write_mask_reg[bank] <= {CHANNELS{1'b0}};
       end else begin
         write_mask_reg[bank] <= write_mask_next[bank];

@@ -31,6 +31,13 @@ module ceu_scoreboard (
     output wire [              `CEU_WARPS-1:0] idle
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam WARPS = `CEU_WARPS;
   localparam SLOT_W = `CEU_SLOT_W;
   localparam CTX_W = `CEU_CTX_W;
@@ -74,7 +81,7 @@ module ceu_scoreboard (
 
       ceu_scoreboard_warp u_warp (
           .clk          (clk),
-          .rst_n        (rst_n),
+          .rst_n        (rst_n_reg),
           .launch       (launch_valid && launch_slot == slot),
           .head_valid   (head_valid[slot]),
           .head_instr   (head_instr[slot*`CEU_INSTR_W+:`CEU_INSTR_W]),

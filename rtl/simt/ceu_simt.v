@@ -38,6 +38,13 @@ module ceu_simt (
     output wire [                         `CEU_RET_W-1:0] ret_bus
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam WARPS = `CEU_WARPS;
   localparam CH = `CEU_CHANNELS;
   localparam SLOT_W = `CEU_SLOT_W;
@@ -122,7 +129,7 @@ module ceu_simt (
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       ex_valid_reg <= 1'b0;
     end else begin
       ex_valid_reg <= grant_valid;
@@ -343,7 +350,7 @@ module ceu_simt (
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       active_reg <= {WARPS * CH{1'b0}};
       alive_reg <= {WARPS * CH{1'b0}};
       removed_reg <= {WARPS * CH{1'b0}};
@@ -395,7 +402,7 @@ module ceu_simt (
   wire [PC_W-1:0] pick_next_pc = pick_direct ? x_next_pc : hold_next_pc_reg[pick*PC_W+:PC_W];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       ctrl_done_valid <= 1'b0;
       redirect_valid <= 1'b0;
       ret_valid <= 1'b0;

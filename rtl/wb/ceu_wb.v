@@ -39,6 +39,13 @@ module ceu_wb #(
     output wire [   `CEU_RET_W-1:0] ret_bus
 );
 
+  // Register the block's reset for this unit
+  reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   localparam DEPTH = `CEU_WQ_DEPTH;
   localparam CHANNELS = `CEU_CHANNELS;
   localparam WORD = `CEU_DATA_W;
@@ -71,7 +78,7 @@ module ceu_wb #(
   reg [ID_W-1:0] chan_buf_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       chan_load_reg <= 1'b0;
       chan_buf_reg  <= {ID_W{1'b0}};
     end else begin
@@ -187,7 +194,7 @@ module ceu_wb #(
   reg [ID_W-1:0] retire_buf_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       retire_reg     <= 1'b0;
       retire_buf_reg <= {ID_W{1'b0}};
     end else begin
@@ -225,7 +232,7 @@ module ceu_wb #(
   integer busy_entry;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       busy_reg        <= {DEPTH{1'b0}};
       order_head_reg  <= {ID_W{1'b0}};
       order_tail_reg  <= {ID_W{1'b0}};
