@@ -688,9 +688,9 @@ live warp and no I-cache or L1 fill outstanding, and then sets its kill-done
 bit in ``IRQ_STATUS``. Kill-done is set by every drain, whether a fault or a
 ``KILL`` started it.
 
-Quota and weight writes take effect for the next workgroup placed and the
-next arbitration decision. A lowered quota does not affect warps already
-placed.
+Quota writes take effect for the next workgroup placed. Weight writes take
+effect in the arbiters one cycle after the write completes. A lowered quota
+does not affect warps already placed.
 
 Faults
 ------
@@ -859,7 +859,12 @@ Drain
 A drain affects only its own context, and the other contexts continue. In
 DRAINING:
 
-* no instruction of the context is issued;
+* no instruction of the context is issued, except that after a ``KILL``
+  each port can still grant one instruction of the context in the first
+  cycle in which ``CTX_STATE`` reads DRAINING (its grant pulses in the next
+  cycle). That instruction runs to completion like one already in a pipe,
+  and the drain waits for it. After a fault no instruction of the context
+  is granted from the cycle after the fault is reported;
 * instructions already in a pipe complete and write back;
 * loads still outstanding are drained and their data discarded, and stores
   are acknowledged;

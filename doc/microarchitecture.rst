@@ -266,15 +266,23 @@ marks the warp as collecting and, for the control port, as waiting for
 ``ctrl_done``, so ``ready`` is low from the cycle after a grant until the
 next head can be judged. ``rel_valid`` with a slot and an entry ID frees the
 entry, and a dependent is requested from the cycle after its release.
-``ready`` is still high in the grant cycle itself and in the first
-cycle of a drain of the warp's context. The arbiter that granted a warp
-ignores its request in the grant cycle (see below), and ``ceu_core``
-removes a warp from every arbiter's ``req`` while its context is not
-enabled and from the share rule's ``req`` in its grant cycle. The context
-term matters because a
-faulting instruction releases its entry in the cycle in which its fault is
-reported, one cycle before its context leaves ENABLED. A head that arrives
-in an empty instruction buffer is requested from the cycle after it arrives.
+``ready`` is still high in the grant cycle itself. The arbiter that granted
+a warp ignores its request in that cycle (see below), and the share rule
+ignores the request of the warp that its port grants. The scoreboard judges
+the context of a warp in the cycle before the request, from ``ctx_state``
+and from ``fault_valid``. A faulting instruction releases its entry in the
+cycle in which its fault is reported, one cycle before its context leaves
+ENABLED, so a fault report of a context keeps ``ready`` of all its warps low
+from the next cycle. A ``KILL`` command is not seen until the state changes,
+so a warp of a killed context can still be requested in the first cycle in
+which the state reads DRAINING. A head that arrives in an empty instruction
+buffer is requested from the cycle after it arrives.
+
+The scoreboard presents ``ready`` already split by port (``req``, one
+vector of ``CEU_WARPS`` bits per port) and registers, with it, the
+destination kind of the head (``head_kind``: global, SLM, sampler or render
+target), which the load-store arbiter reads. A ready warp keeps its head
+until it is granted, so both describe the head of the cycle of the request.
 
 ``idle`` is high for a slot with no pending entry, no collecting instruction,
 no outstanding control instruction and no memory operation, and with
@@ -286,26 +294,68 @@ Arbiter
 -------
 
 One ``ceu_arbiter`` serves each port. ``req`` holds the warps whose head is
-ready for that port. When ``port_ready`` is high it grants at most one warp
-per cycle with a one-cycle ``grant_valid`` pulse. The issue stage reports the
+ready for that port, and ``hold`` the warps that the share rule holds on the
+load-store port. When ``port_ready`` is high it grants at most one warp per
+cycle with a one-cycle ``grant_valid`` pulse, with the slot and the context
+of the warp (``grant_slot``, ``grant_ctx``). The issue stage reports the
 pipe cycles of every granted instruction one cycle after the grant
 (``charge_valid``, ``charge_cycles``), and the arbiter charges them to the
 context of the granted warp.
 
-Contexts are served by deficit round robin, with a quantum of
-``16 * weight`` (a weight of 0 is taken as 1). The port stays on a context
-while the context has a ready warp and a positive deficit. Otherwise it moves
-to the next context in round-robin order that has a ready warp and a positive
-deficit. If there is none, it moves, in a round-robin order of its own, to the
-next context with a ready warp and adds that context's quantum. A context that
-has live warps but no ready warp keeps its deficit, capped at one quantum, so
-that it is served as soon as a warp is ready. A context with no live warp
-loses its deficit. Each grant is charged its reported pipe cycles, at least
-one: one cycle at the grant and the rest when the charge arrives. Within the
-context the ready warp that was granted least recently on this port wins. The
-grant pulses in the cycle after the decision on ``req`` and ``port_ready``,
-and in that cycle the arbiter ignores the request of the warp it grants,
-from a register loaded with the one-hot pick of the decision.
+Contexts are served by deficit round robin. Each context has a deficit and a
+quantum of ``16 * weight`` cycles (a weight of 0 is taken as 1). In every
+cycle with ``port_ready`` high the port grants a ready context whose deficit
+is positive, taking the contexts in round-robin order from the one that
+holds the turn. When no ready context has a positive deficit, every context
+adds its quantum in that cycle, up to two quanta, and a ready context that
+the quantum makes positive can take the grant. The turn passes to the next
+context that is granted only when its holder has no deficit left, so a gap
+in the holder's readiness (a branch, a refetch, a warp waiting for its
+operands) is filled by the other contexts without ending its turn, and the
+holder keeps its share. A context with no live warp has a deficit of 0.
+
+.. list-table:: Deficit rules
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Event
+     - Effect on the deficit
+   * - Grant
+     - 1 cycle, in the cycle after the decision
+   * - Charge
+     - ``charge_cycles - 1`` more, in the cycle after ``charge_valid``, so
+       every grant costs ``max(1, charge_cycles)``. An instruction with no
+       enabled channel and a control instruction cost one cycle.
+   * - No ready context positive
+     - ``+16 * weight`` for every context, capped at ``32 * weight``
+   * - Context without live warps
+     - set to 0
+
+Within the context the ready warp that was granted least recently on this
+port wins. The grant pulses in the cycle after the decision on ``req`` and
+``port_ready``, and in that cycle the arbiter ignores the request of the
+warp it grants, from a register loaded with the one-hot pick of the
+decision. The age order of that warp is updated in the same cycle, one
+cycle after the decision, which leaves the order among the other warps as
+it was. Weight writes reach the arbiters one cycle after the write.
+
+The port idles with a ready warp only in a cycle that adds the quanta and in
+which every ready context is still at least its quantum in debt. A
+deficit stays between ``-3 * (K - 1)`` and two quanta, where ``K`` is the
+largest charge, because a context is granted only with a positive deficit
+and at most three of its charges can still be on their way. A ready warp
+of context ``c`` is granted within
+
+``WARPS * (3 + (R(c) + 1) * (2 * (T - Q(c)) + 1))``
+
+cycles with ``port_ready`` high, where ``Q(c)`` is its quantum, ``T`` the sum
+of the quanta and ``R(c) = 1 + floor(3 * (K - 1) / Q(c))`` the number of
+quanta that it may need to be positive again. The other contexts take at
+most ``2 * (T - Q(c))`` grants before each quantum is added and before the
+positive context is granted, because no deficit exceeds two quanta and
+every grant costs at least one cycle. With ``K = 31`` and the weights 4:2:1:1
+this is 25,248 cycles for a context of weight 1 and 6,240 for the context
+of weight 4. The proof and the checker use this bound (see Formal Proofs).
 
 The LSU port is work-conserving like the others, and ``ceu_arbiter_share``
 removes a warp from ``req`` only by one of the holds below. Every other ready
@@ -385,8 +435,17 @@ destination is decoded from its opcode and ``space`` bit.
      - an RTWRITE is between grant and the message unit, or the unit's
        render-target packet buffer is not empty (``rt_room`` low).
 
-A grant of the same destination in the cycle before counts at once, so two
-back-to-back decisions never share one credit.
+The destination holds are registered. The unit computes them in the cycle
+before they apply, from the credits and flags after that cycle's grant, but
+the grant of the next cycle is not known yet. For that grant the unit
+marks, in ``kind_serial``, the destinations that a second instruction could
+not enter (the SLM with one credit left, the sampler and the render target),
+and the arbiter ignores a warp of such a destination in the cycle after it
+granted one of the same destination. Two back-to-back decisions therefore
+never share one credit. ``sample_room``, ``rt_room`` and the sampler tags of
+each slot are taken one cycle late. Each of them falls only when the message
+unit takes a message, which the busy flag of its destination covers until
+the take is seen.
 
 A warp held by the share rule waits for one of three events: contention
 ends, every context that its context leads stops taking part, or those

@@ -13,56 +13,71 @@ module ceu_arbiter_chk #(
 ) (
     input logic                          clk,
     input logic                          rst_n,
-    input logic        [      WARPS-1:0] req,
+    input logic        [      WARPS-1:0] open_req,
     input logic        [WARPS*CTX_W-1:0] warp_ctx,
     input logic        [     CTXS*8-1:0] cfg_weight,
+    input logic        [       CTXS-1:0] ctx_live,
     input logic                          port_ready,
+    input logic                          refill,
     input logic                          grant_valid,
     input logic        [     SLOT_W-1:0] grant_slot,
+    input logic        [      CTX_W-1:0] grant_ctx,
     input logic signed [  DEFICIT_W-1:0] deficit    [CTXS]
 );
 
-  // Wait bound of a ready warp of context c, in cycles with port_ready high.
-  // No deficit exceeds its quantum Q(d) outside a move, so at most sum(Q)
-  // grants fall between two quantum moves. Moves go round robin, so c is
-  // moved to within CTXS moves, and it needs up to M(c) = 1 + ceil(3*(K-1)/Q(c))
-  // moves to win back a positive deficit after the three charges in flight
-  // (K is the largest charge). The warp is reached within WARPS grants of c.
+  // Wait bound of an open warp of context c, in cycles with port_ready high.
+  // After a grant of c, its last charges land within three cycles (K is the
+  // largest charge), which leaves c at most 3(K-1) in debt, so it needs at
+  // most R(c) = 1 + floor(3(K-1)/Q(c)) quanta to be positive again. Quanta
+  // are added only in a cycle in which no ready context is positive, and
+  // before each such cycle, and before c is granted once positive, the other
+  // contexts take at most 2Q(d) grants each, because no deficit exceeds two
+  // quanta and every grant costs at least one. The warp is the least
+  // recently granted of c within WARPS grants of c.
   function automatic int quantum(int c);
     int weight = int'(cfg_weight[8*c+:8]);
     return QUANTUM_UNIT * (weight == 0 ? 1 : weight);
   endfunction
 
   function automatic int wait_bound(int c);
-    int total = 0;
-    int moves;
-    for (int d = 0; d < CTXS; d++) total += quantum(d);
-    moves = 1 + (3 * (MAX_CHARGE - 1) + quantum(c) - 1) / quantum(c);
-    return WARPS + WARPS * moves * CTXS * (1 + total);
+    int others = 0;
+    int quanta;
+    for (int d = 0; d < CTXS; d++) if (d != c) others += quantum(d);
+    quanta = 1 + (3 * (MAX_CHARGE - 1)) / quantum(c);
+    return WARPS * (3 + (quanta + 1) * (2 * others + 1));
   endfunction
 
   logic [WARPS-1:0] requested_reg;
   int unsigned wait_count[WARPS];
 
-  // Count the cycles each requester waits
+  // Count the cycles each open warp waits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       requested_reg <= '0;
       for (int w = 0; w < WARPS; w++) wait_count[w] <= 0;
     end else begin
-      requested_reg <= req & {WARPS{port_ready}};
+      requested_reg <= open_req & {WARPS{port_ready}};
       for (int w = 0; w < WARPS; w++) begin
-        if ((grant_valid && int'(grant_slot) == w) || !req[w]) wait_count[w] <= 0;
+        if ((grant_valid && int'(grant_slot) == w) || !open_req[w]) wait_count[w] <= 0;
         else if (port_ready) wait_count[w] <= wait_count[w] + 1;
       end
     end
   end
 
-  // Grant only a warp that requested while the port was ready
+  // Grant only an open warp of the granted context, in a cycle with the port ready
   a_grant_requester :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> requested_reg[grant_slot]);
 
-  // A ready warp is granted within the bound
+  a_grant_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid |-> grant_ctx == warp_ctx[grant_slot*CTX_W+:CTX_W]);
+
+  // The port idles with an open warp only in a cycle that adds the quanta
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|open_req) && port_ready && !refill |=> grant_valid);
+
+  // An open warp is granted within the bound
   generate
     for (genvar w = 0; w < WARPS; w++) begin : g_warp
       a_wait_bound :
@@ -72,16 +87,23 @@ module ceu_arbiter_chk #(
     end
   endgenerate
 
-  // A deficit never falls below the three largest charges in flight, and
-  // never rises above the largest quantum. The formal proof holds it to the
-  // context's own quantum, with its weight fixed.
+  // A deficit never falls below the three charges still to land and never
+  // rises above two quanta of the largest weight. A context with no live
+  // warp has none. The formal proof holds each deficit to two of its own
+  // quanta, with its weight fixed.
   generate
     for (genvar c = 0; c < CTXS; c++) begin : g_ctx
       a_deficit_range :
       assert property (@(posedge clk) disable iff (!rst_n)
-          int'(deficit[c]) >= -3 * MAX_CHARGE && int'(deficit[c]) <= 255 * QUANTUM_UNIT);
+          int'(deficit[c]) >= -3 * (MAX_CHARGE - 1) && int'(deficit[c]) <= 2 * 255 * QUANTUM_UNIT);
+
+      a_deficit_dead :
+      assert property (@(posedge clk) disable iff (!rst_n) !$past(ctx_live[c]) |-> deficit[c] == 0);
     end
   endgenerate
+
+  c_refill :
+  cover property (@(posedge clk) disable iff (!rst_n) refill && open_req != '0);
 
 endmodule
 
@@ -95,11 +117,14 @@ bind ceu_arbiter ceu_arbiter_chk #(
 ) u_arbiter_chk (
     .clk        (clk),
     .rst_n      (rst_n_reg),
-    .req        (req),
+    .open_req   (open_req),
     .warp_ctx   (warp_ctx),
     .cfg_weight (cfg_weight),
+    .ctx_live   (ctx_live),
     .port_ready (port_ready),
+    .refill     (refill),
     .grant_valid(grant_valid),
     .grant_slot (grant_slot),
+    .grant_ctx  (grant_ctx),
     .deficit    (deficit_reg)
 );

@@ -22,6 +22,7 @@ module ceu_arbiter_share_chk #(
     input logic                        grant_valid,
     input logic [          SLOT_W-1:0] grant_slot,
     input logic [      DONE_PORTS-1:0] done_valid,
+    input logic [      DONE_PORTS-1:0] done_part,
     input logic [DONE_PORTS*CTX_W-1:0] done_ctx,
     input logic                        issue_drop_valid,
     input logic [          SLOT_W-1:0] issue_drop_slot,
@@ -33,7 +34,7 @@ module ceu_arbiter_share_chk #(
     input logic                        sample_room,
     input logic                        rt_room,
     input logic [           WARPS-1:0] warp_hold,
-    input logic [            CTXS-1:0] share_hold
+    input logic [            CTXS-1:0] hold_next
 );
 
   localparam logic [1:0] KindGlobal = 2'd0;
@@ -60,13 +61,24 @@ module ceu_arbiter_share_chk #(
       granted[c] = (grant_valid && grant_ctx == c) ? 1 : 0;
       retired_now[c] = 0;
       for (int p = 0; p < DONE_PORTS; p++) begin
-        if (done_valid[p] && int'(done_ctx[p*CTX_W+:CTX_W]) == c) retired_now[c]++;
+        if (done_valid[p] && !done_part[p] && int'(done_ctx[p*CTX_W+:CTX_W]) == c)
+          retired_now[c]++;
       end
       waiting[c] = 1'b0;
       for (int w = 0; w < WARPS; w++) begin
-        if (req[w] && int'(warp_ctx[w*CTX_W+:CTX_W]) == c) waiting[c] = 1'b1;
+        if (req[w] && !(grant_valid && int'(grant_slot) == w) &&
+            int'(warp_ctx[w*CTX_W+:CTX_W]) == c)
+          waiting[c] = 1'b1;
       end
     end
+  end
+
+  // Take the share hold of each context as the unit registers it
+  logic [CTXS-1:0] share_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) share_hold <= '0;
+    else share_hold <= hold_next;
   end
 
   // Model the contention and the contexts taking part, made on the next counts
@@ -185,7 +197,8 @@ module ceu_arbiter_share_chk #(
   end
 
   // Destination credits: never more SLM instructions than the queue and the
-  // SLM stage hold, and at most one message per stream, sent into room
+  // SLM stage hold, and at most one message per stream, sent into room. The
+  // hold of a decision takes the room of the cycle before it.
   a_slm_credits :
   assert property (@(posedge clk) disable iff (!rst_n) slm_used >= 0 && slm_used <= SLM_CREDITS);
 
@@ -197,19 +210,19 @@ module ceu_arbiter_share_chk #(
 
   a_sample_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && head_kind[grant_slot*2+:2] == KindSample |-> $past(sample_room));
+      grant_valid && head_kind[grant_slot*2+:2] == KindSample |-> $past(sample_room, 2));
 
   a_rt_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && head_kind[grant_slot*2+:2] == KindRt |-> $past(rt_room));
+      grant_valid && head_kind[grant_slot*2+:2] == KindRt |-> $past(rt_room, 2));
 
   // Global instructions and warps with no rule against them are never held
   generate
     for (genvar w = 0; w < WARPS; w++) begin : g_warp
       a_hold_reason :
       assert property (@(posedge clk) disable iff (!rst_n)
-          warp_hold[w] |-> share_hold[warp_ctx[w*CTX_W+:CTX_W]] ||
-              head_kind[w*2+:2] != KindGlobal);
+          warp_hold[w] |-> share_hold[$past(warp_ctx[w*CTX_W+:CTX_W])] ||
+              $past(head_kind[w*2+:2]) != KindGlobal);
     end
   endgenerate
 
@@ -237,6 +250,7 @@ bind ceu_arbiter_share ceu_arbiter_share_chk #(
     .grant_valid     (grant_valid),
     .grant_slot      (grant_slot),
     .done_valid      (done_valid),
+    .done_part       (done_part),
     .done_ctx        (done_ctx),
     .issue_drop_valid(issue_drop_valid),
     .issue_drop_slot (issue_drop_slot),
@@ -248,25 +262,19 @@ bind ceu_arbiter_share ceu_arbiter_share_chk #(
     .sample_room     (sample_room),
     .rt_room         (rt_room),
     .warp_hold       (warp_hold),
-    .share_hold      (share_hold)
+    .hold_next       (hold_next)
 );
 
-// The load-store port is idle only when every ready warp is held or issue
-// has no room, and the address unit never waits for the SLM queue
+// The address unit never waits for the SLM queue
 module ceu_lsu_port_chk (
     input logic                   clk,
     input logic                   rst_n,
     input logic [`CEU_WARPS-1:0] req,
     input logic [`CEU_WARPS-1:0] hold,
     input logic                   port_ready,
-    input logic                   grant_valid,
     input logic                   slm_offer,
     input logic                   slm_taken
 );
-
-  a_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (|(req & ~hold)) && port_ready |=> grant_valid);
 
   a_slm_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n) slm_offer |-> slm_taken);
@@ -277,12 +285,11 @@ module ceu_lsu_port_chk (
 endmodule
 
 bind ceu_core ceu_lsu_port_chk u_lsu_port_chk (
-    .clk        (clk),
-    .rst_n      (rst_n_reg),
-    .req        (port_req[`CEU_PORT_LSU*`CEU_WARPS+:`CEU_WARPS] & ~ibuf_pop),
-    .hold       (lsu_hold),
-    .port_ready (port_ready[`CEU_PORT_LSU]),
-    .grant_valid(grant_valid[`CEU_PORT_LSU]),
-    .slm_offer  (u_lsu.agu_slm_valid),
-    .slm_taken  (u_lsu.agu_slm_ready)
+    .clk       (clk),
+    .rst_n     (u_arb_lsu.rst_n_reg),
+    .req       (u_arb_lsu.req & ~u_arb_lsu.granted_reg),
+    .hold      (lsu_hold),
+    .port_ready(port_ready[`CEU_PORT_LSU]),
+    .slm_offer (u_lsu.agu_slm_valid),
+    .slm_taken (u_lsu.agu_slm_ready)
 );

@@ -10,30 +10,36 @@ module ceu_arbiter_formal #(
 ) (
     input logic             clk,
     input logic [Warps-1:0] req,
+    input logic [Warps-1:0] hold,
     input logic [      1:0] ctx_live,
     input logic             port_ready,
     input logic [      4:0] charge_cycles
 );
 
-  localparam int CountW = 10;
+  localparam int CountW = 9;
   localparam int Quantum0 = (Weight0 == 0) ? 1 : Weight0;
   localparam int Quantum1 = (Weight1 == 0) ? 1 : Weight1;
-  localparam int Total = Quantum0 + Quantum1;
-  localparam int Moves0 = 1 + (3 * (MaxCharge - 1) + Quantum0 - 1) / Quantum0;
-  localparam int Moves1 = 1 + (3 * (MaxCharge - 1) + Quantum1 - 1) / Quantum1;
-  localparam int Bound0 = Warps + Warps * Moves0 * 2 * (1 + Total);
-  localparam int Bound1 = Warps + Warps * Moves1 * 2 * (1 + Total);
+  localparam int Quanta0 = 1 + (3 * (MaxCharge - 1)) / Quantum0;
+  localparam int Quanta1 = 1 + (3 * (MaxCharge - 1)) / Quantum1;
+  localparam int Bound0 = Warps * (3 + (Quanta0 + 1) * (2 * Quantum1 + 1));
+  localparam int Bound1 = Warps * (3 + (Quanta1 + 1) * (2 * Quantum0 + 1));
 
-  logic              started = 1'b0;
-  logic              rst_n;
+  // Hold the block's reset for two cycles, so that the unit's own reset
+  // register is low for one, and check from the cycle after it rises
+  logic [1:0] age = 2'd0;
+  logic rst_n;
+  logic checking;
+
+  always_ff @(posedge clk) if (age != 2'd3) age <= age + 2'd1;
+  assign rst_n = age >= 2'd2;
+  assign checking = age == 2'd3 && dut.rst_n_reg;
+
   logic              grant_valid;
   logic [ SlotW-1:0] grant_slot;
+  logic              grant_ctx;
   logic              charge_valid;
   logic [CountW-1:0] wait_count     [Warps];
   logic [ Warps-1:0] in_bound;
-
-  always_ff @(posedge clk) started <= 1'b1;
-  assign rst_n = started;
 
   ceu_arbiter #(
       .WARPS       (Warps),
@@ -46,49 +52,62 @@ module ceu_arbiter_formal #(
       .clk          (clk),
       .rst_n        (rst_n),
       .req          (req),
+      .hold         (hold),
+      .kind         ('0),
+      .kind_serial  (4'd0),
       .warp_ctx     (WarpCtx),
       .cfg_weight   ({8'(Weight1), 8'(Weight0)}),
       .ctx_live     (ctx_live),
       .port_ready   (port_ready),
       .grant_valid  (grant_valid),
       .grant_slot   (grant_slot),
+      .grant_ctx    (grant_ctx),
       .charge_valid (charge_valid),
       .charge_cycles(charge_cycles)
   );
 
   // Charge each grant one cycle later, as the issue stage does
-  always_ff @(posedge clk) charge_valid <= rst_n && grant_valid;
+  always_ff @(posedge clk) charge_valid <= dut.rst_n_reg && grant_valid;
 
-  // Charges from 1 to MaxCharge
-  assume property (@(posedge clk) !charge_valid || (charge_cycles >= 5'd1 &&
-                                                    charge_cycles <= 5'(MaxCharge)));
+  // Charges from 0 to MaxCharge, where 0 is an instruction with no pipe cycle
+  assume property (@(posedge clk) !charge_valid || charge_cycles <= 5'(MaxCharge));
 
-  // Count the cycles each requester waits with the port ready
+  // A warp that requests belongs to a live context
+  always_comb begin
+    for (int w = 0; w < Warps; w++) begin
+      assume (!req[w] || ctx_live[WarpCtx[w]]);
+    end
+  end
+
+  // Count the cycles each open warp waits with the port ready
   always_ff @(posedge clk) begin
     for (int w = 0; w < Warps; w++) begin
-      if (!rst_n || (grant_valid && int'(grant_slot) == w) || !req[w]) wait_count[w] <= '0;
-      else if (port_ready) wait_count[w] <= wait_count[w] + 1'b1;
+      if (!dut.rst_n_reg || (grant_valid && int'(grant_slot) == w) || !dut.open_req[w]) begin
+        wait_count[w] <= '0;
+      end else if (port_ready) begin
+        wait_count[w] <= wait_count[w] + 1'b1;
+      end
     end
   end
 
   always_comb begin
-    for (int w = 0; w < Warps; w++)
-    in_bound[w] = int'(wait_count[w]) <= (WarpCtx[w] ? Bound1 : Bound0);
+    for (int w = 0; w < Warps; w++) begin
+      in_bound[w] = int'(wait_count[w]) <= (WarpCtx[w] ? Bound1 : Bound0);
+    end
   end
 
   // The bound of the arbiter checker
-  always_comb if (rst_n) assert (&in_bound);
+  always_comb if (checking) assert (&in_bound);
 
-  // Prove the deficit range with the bound. Without it as a second property,
-  // PDR took several minutes to find the invariant it needs.
+  // Prove the deficit range with the bound, as the checker states it
   logic signed [8:0] deficit[2];
   assign deficit[0] = dut.deficit_reg[0];
   assign deficit[1] = dut.deficit_reg[1];
 
   always_comb begin
-    if (rst_n) begin
-      assert (deficit[0] <= 9'(Quantum0) && deficit[0] >= -9'(3 * MaxCharge));
-      assert (deficit[1] <= 9'(Quantum1) && deficit[1] >= -9'(3 * MaxCharge));
+    if (checking) begin
+      assert (deficit[0] <= 9'(2 * Quantum0) && deficit[0] >= -9'(3 * (MaxCharge - 1)));
+      assert (deficit[1] <= 9'(2 * Quantum1) && deficit[1] >= -9'(3 * (MaxCharge - 1)));
     end
   end
 

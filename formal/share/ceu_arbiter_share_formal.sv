@@ -18,8 +18,10 @@ module ceu_arbiter_share_formal #(
   localparam int InFlightMax = 3;
   localparam int RunW = 7;
 
-  logic             started = 1'b0;
+  logic [      1:0] age = 2'd0;
   logic             rst_n;
+  logic             unit_rst_n;
+  logic [      3:0] kind_serial;
   logic             grant_valid;
   logic             grant_slot;
   logic [      1:0] warp_hold;
@@ -27,8 +29,11 @@ module ceu_arbiter_share_formal #(
   logic [1:0][1:0] quiet;
   logic [1:0][RunW-1:0] hold_run;
 
-  always_ff @(posedge clk) started <= 1'b1;
-  assign rst_n = started;
+  // Hold the block's reset for two cycles, so that the unit's own reset
+  // register is low for one, and follow the unit's reset from then on
+  always_ff @(posedge clk) if (age != 2'd3) age <= age + 2'd1;
+  assign rst_n = age >= 2'd2;
+  assign unit_rst_n = age == 2'd3 && dut.rst_n_reg;
 
   // Warp 0 belongs to context 0 and warp 1 to context 1, every head global
   ceu_arbiter_share #(
@@ -49,11 +54,12 @@ module ceu_arbiter_share_formal #(
       .rst_n           (rst_n),
       .req             (req),
       .warp_ctx        (2'b10),
-      .head_kind       (4'b0000),
+      .head_instr      ('0),
       .cfg_weight      ({8'(Weight1), 8'(Weight0)}),
       .grant_valid     (grant_valid),
       .grant_slot      (grant_slot),
       .done_valid      (done_valid),
+      .done_part       (1'b0),
       .done_ctx        (done_ctx),
       .issue_drop_valid(1'b0),
       .issue_drop_slot (1'b0),
@@ -64,25 +70,27 @@ module ceu_arbiter_share_formal #(
       .slm_leave       (1'b0),
       .sample_room     (1'b1),
       .rt_room         (1'b1),
-      .warp_hold       (warp_hold)
+      .sample_full     (2'b00),
+      .warp_hold       (warp_hold),
+      .kind_serial     (kind_serial)
   );
 
   // Grant a requesting warp that is not held, one cycle after the decision,
   // as the arbiter does
   always_ff @(posedge clk) begin
-    grant_valid <= rst_n && pick_valid;
+    grant_valid <= unit_rst_n && pick_valid;
     grant_slot  <= pick_slot;
   end
 
   assume property (@(posedge clk) !pick_valid || (req[pick_slot] && !warp_hold[pick_slot]));
 
   // Decide whenever a warp that is not held requests, as the arbiter does
-  assume property (@(posedge clk) !rst_n || pick_valid || !(|(req & ~warp_hold)));
+  assume property (@(posedge clk) !unit_rst_n || pick_valid || !(|(req & ~warp_hold)));
 
   // Count each context's instructions in flight, and retire only those
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
-      if (!rst_n) in_flight[c] <= '0;
+      if (!unit_rst_n) in_flight[c] <= '0;
       else in_flight[c] <= in_flight[c] + (grant_valid && int'(grant_slot) == c) -
           (done_valid && int'(done_ctx) == c);
     end
@@ -102,7 +110,7 @@ module ceu_arbiter_share_formal #(
   // Retire one of a context's instructions within Retire cycles while it has any
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
-      if (!rst_n || in_flight[c] == '0 || (done_valid && int'(done_ctx) == c)) quiet[c] <= '0;
+      if (!unit_rst_n || in_flight[c] == '0 || (done_valid && int'(done_ctx) == c)) quiet[c] <= '0;
       else if (quiet[c] != '1) quiet[c] <= quiet[c] + 1'b1;
     end
   end
@@ -112,12 +120,13 @@ module ceu_arbiter_share_formal #(
   // Count the cycles each context is held without a break
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
-      if (!rst_n || !warp_hold[c]) hold_run[c] <= '0;
+      if (!unit_rst_n || !warp_hold[c]) hold_run[c] <= '0;
       else if (hold_run[c] != '1) hold_run[c] <= hold_run[c] + 1'b1;
     end
   end
 
   // The wait bound, as one clocked expression
-  assert property (@(posedge clk) !rst_n || (int'(hold_run[0]) <= Bound && int'(hold_run[1]) <= Bound));
+  assert property (@(posedge clk) !unit_rst_n ||
+      (int'(hold_run[0]) <= Bound && int'(hold_run[1]) <= Bound));
 
 endmodule

@@ -13,12 +13,16 @@ module ceu_arbiter #(
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire [      WARPS-1:0] req,
+    input  wire [      WARPS-1:0] hold,
+    input  wire [    WARPS*2-1:0] kind,
+    input  wire [            3:0] kind_serial,
     input  wire [WARPS*CTX_W-1:0] warp_ctx,
     input  wire [     CTXS*8-1:0] cfg_weight,
     input  wire [       CTXS-1:0] ctx_live,
     input  wire                   port_ready,
     output reg                    grant_valid,
     output reg  [     SLOT_W-1:0] grant_slot,
+    output reg  [      CTX_W-1:0] grant_ctx,
     input  wire                   charge_valid,
     input  wire [            4:0] charge_cycles
 );
@@ -33,37 +37,97 @@ module ceu_arbiter #(
   localparam signed [DEFICIT_W-1:0] ONE = 1;
   localparam signed [DEFICIT_W-1:0] ZERO = 0;
 
-  integer                      c;
-  integer                      i;
-  integer                      j;
-  integer                      k;
+  integer c;
+  integer d;
+  integer i;
+  integer j;
 
-  // Deficit round robin state
-  reg signed [  DEFICIT_W-1:0] deficit_reg    [0:CTXS-1];
-  reg signed [  DEFICIT_W-1:0] deficit_next   [0:CTXS-1];
-  reg        [      CTX_W-1:0] current_reg;
-  reg        [      CTX_W-1:0] current_next;
-  reg        [      CTX_W-1:0] mover_reg;
-  reg        [      CTX_W-1:0] mover_next;
-  reg        [      CTX_W-1:0] grant_ctx_reg;
+  // Deficit state
+  reg signed [  DEFICIT_W-1:0] deficit_reg         [0:CTXS-1];
+  reg signed [  DEFICIT_W-1:0] deficit_next        [0:CTXS-1];
+  reg signed [  DEFICIT_W-1:0] quantum_reg         [0:CTXS-1];
+  reg        [      CTX_W-1:0] turn_reg;
   reg        [      CTX_W-1:0] charge_ctx_reg;
+  reg                          charge_late_reg;
+  reg        [            4:0] charge_cycles_reg;
+  reg        [      CTX_W-1:0] charge_late_ctx_reg;
+  reg        [            1:0] grant_kind_reg;
 
   // Age order, older_reg[i*WARPS+j] set when warp i was granted before warp j
   reg        [WARPS*WARPS-1:0] older_reg;
   reg        [WARPS*WARPS-1:0] older_next;
 
-  // Drop the warp granted in this cycle, whose request is still registered
-  // in the scoreboard, with the one-hot of the decision that granted it
+  // One-hot of the last grant, whose request the scoreboard still shows
   reg        [      WARPS-1:0] granted_reg;
-  wire       [      WARPS-1:0] open_req;
 
-  assign open_req = req & ~granted_reg;
+  // Register the quanta, a weight of 0 taken as 1
+  reg        [            7:0] weight      [0:CTXS-1];
+
+  always @* begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      weight[c] = (cfg_weight[8*c+:8] == 8'd0) ? 8'd1 : cfg_weight[8*c+:8];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      quantum_reg[c] <= $signed({{DEFICIT_W - 8{1'b0}}, weight[c]}) * QUANTUM_UNIT;
+    end
+  end
+
+  // Register the charges, which come late in their cycle
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      charge_late_reg <= 1'b0;
+    end else begin
+      charge_late_reg <= charge_valid;
+    end
+    charge_cycles_reg   <= charge_cycles;
+    charge_late_ctx_reg <= charge_ctx_reg;
+  end
+
+  // Settle each deficit with the last grant and the charge that lands, and
+  // find its refill. Everything here comes from registers, so it stays off
+  // the request path.
+  reg        [     CTXS-1:0] charged_reg;
+  reg signed [DEFICIT_W-1:0] correction;
+  reg signed [DEFICIT_W-1:0] settle;
+  reg signed [DEFICIT_W-1:0] base        [0:CTXS-1];
+  reg signed [DEFICIT_W-1:0] refilled    [0:CTXS-1];
+  reg signed [DEFICIT_W-1:0] quanta_cap;
+  reg        [     CTXS-1:0] positive;
+  reg        [     CTXS-1:0] refill_positive;
+
+  always @* begin
+    correction = (charge_cycles_reg == 5'd0) ? ZERO :
+        $signed({{DEFICIT_W - 5{1'b0}}, charge_cycles_reg}) - ONE;
+    for (c = 0; c < CTXS; c = c + 1) begin
+      settle = charged_reg[c] ? ONE : ZERO;
+      if (charge_late_reg && charge_late_ctx_reg == c[CTX_W-1:0]) begin
+        settle = settle + correction;
+      end
+      base[c] = deficit_reg[c] - settle;
+      quanta_cap = quantum_reg[c] <<< 1;
+      refilled[c] = (base[c] > quantum_reg[c]) ? quanta_cap : base[c] + quantum_reg[c];
+      positive[c] = base[c] > ZERO;
+      refill_positive[c] = refilled[c] > ZERO;
+    end
+  end
+
+  // Drop the last grant, held warps and warps of a kind that must wait a
+  // cycle after a grant of the same kind
+  reg  [WARPS-1:0] open_req;
+
+  always @* begin
+    for (i = 0; i < WARPS; i = i + 1) begin
+      open_req[i] = req[i] && !hold[i] && !granted_reg[i] &&
+          !(grant_valid && kind_serial[grant_kind_reg] && kind[2*i+:2] == grant_kind_reg);
+    end
+  end
 
   // Group the requests by context
-  reg        [     CTXS-1:0] ctx_req;
-  reg        [    WARPS-1:0] in_ctx  [0:CTXS-1];
-  reg signed [DEFICIT_W-1:0] quantum [0:CTXS-1];
-  reg        [          7:0] weight;
+  reg [CTXS-1:0] ctx_req;
+  reg [WARPS-1:0] in_ctx[0:CTXS-1];
 
   always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
@@ -71,18 +135,19 @@ module ceu_arbiter #(
         in_ctx[c][i] = open_req[i] && (warp_ctx[i*CTX_W+:CTX_W] == c[CTX_W-1:0]);
       end
       ctx_req[c] = |in_ctx[c];
-      weight = (cfg_weight[8*c+:8] == 8'd0) ? 8'd1 : cfg_weight[8*c+:8];
-      quantum[c] = $signed({{DEFICIT_W - 8{1'b0}}, weight}) * QUANTUM_UNIT;
     end
   end
 
-  // Pick the least recently granted requester of each context
+  // Pick the least recently granted requester of each context, with its
+  // slot and kind, ahead of the choice of context
   reg [ WARPS-1:0] pick_onehot[0:CTXS-1];
   reg [SLOT_W-1:0] pick_slot  [0:CTXS-1];
+  reg [       1:0] pick_kind  [0:CTXS-1];
 
   always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
       pick_slot[c] = {SLOT_W{1'b0}};
+      pick_kind[c] = 2'd0;
       for (i = 0; i < WARPS; i = i + 1) begin
         pick_onehot[c][i] = in_ctx[c][i];
         for (j = 0; j < WARPS; j = j + 1) begin
@@ -91,99 +156,94 @@ module ceu_arbiter #(
           end
         end
         if (pick_onehot[c][i]) begin
-          pick_slot[c] = i[SLOT_W-1:0];
+          pick_slot[c] = pick_slot[c] | i[SLOT_W-1:0];
+          pick_kind[c] = pick_kind[c] | kind[2*i+:2];
         end
       end
     end
   end
 
-  // Stay on the served context, resume one that kept a positive deficit, or
-  // move to the next requesting context in round-robin order and add its
-  // quantum. The move order has its own pointer, so resumes cannot make the
-  // rounds skip a context.
-  reg [CTX_W-1:0] resume_ctx;
-  reg resume_found;
-  reg [CTX_W-1:0] next_ctx;
-  reg next_found;
-  reg [CTX_W-1:0] probe;
-  reg stay;
-  reg resume;
-  reg move;
-  reg decide;
-  reg [CTX_W-1:0] chosen;
-  reg signed [DEFICIT_W-1:0] arrival;
+  // Rank the contexts in round-robin order from the one that holds the turn
+  reg [CTXS-1:0] ahead[0:CTXS-1];
+  reg [CTX_W-1:0] distance_c;
+  reg [CTX_W-1:0] distance_d;
 
   always @* begin
-    resume_ctx = current_reg;
-    resume_found = 1'b0;
-    next_ctx = mover_reg;
-    next_found = 1'b0;
-    for (k = CTXS; k >= 1; k = k - 1) begin
-      probe = current_reg + k[CTX_W-1:0];
-      if (ctx_req[probe] && deficit_reg[probe] > ZERO) begin
-        resume_ctx   = probe;
-        resume_found = 1'b1;
-      end
-      probe = mover_reg + k[CTX_W-1:0];
-      if (ctx_req[probe]) begin
-        next_ctx   = probe;
-        next_found = 1'b1;
+    for (c = 0; c < CTXS; c = c + 1) begin
+      distance_c = c[CTX_W-1:0] - turn_reg;
+      for (d = 0; d < CTXS; d = d + 1) begin
+        distance_d = d[CTX_W-1:0] - turn_reg;
+        ahead[c][d] = distance_d < distance_c;
       end
     end
+  end
 
-    stay = port_ready && ctx_req[current_reg] && deficit_reg[current_reg] > ZERO;
-    resume = port_ready && !stay && resume_found;
-    move = port_ready && !stay && !resume_found && next_found;
-    arrival = deficit_reg[next_ctx] + quantum[next_ctx];
-    decide = stay || resume || (move && arrival > ZERO);
-    chosen = stay ? current_reg : (resume ? resume_ctx : next_ctx);
-    current_next = chosen;
-    if (!port_ready || !(stay || resume || move)) begin
-      current_next = current_reg;
+  // Grant in round-robin order a ready context with deficit left. When no
+  // ready context has any, every context adds its quantum, and a ready
+  // context that the quantum makes positive can take the grant. The turn
+  // passes on only when its holder has no deficit left, so the other
+  // contexts fill the gaps in its readiness and it keeps its share.
+  reg any_eligible;
+  reg refill;
+  reg decide;
+  reg keep_turn;
+  reg [CTXS-1:0] candidate;
+  reg [CTXS-1:0] chosen_onehot;
+  reg [CTX_W-1:0] chosen;
+  reg [WARPS-1:0] winner;
+  reg [SLOT_W-1:0] winner_slot;
+  reg [1:0] winner_kind;
+
+  always @* begin
+    any_eligible = |(ctx_req & positive);
+    refill = port_ready && !any_eligible && (|ctx_req);
+    candidate = ctx_req & (any_eligible ? positive : refill_positive);
+    decide = port_ready && (|candidate);
+    keep_turn = refill ? refill_positive[turn_reg] : positive[turn_reg];
+    chosen = {CTX_W{1'b0}};
+    for (c = 0; c < CTXS; c = c + 1) begin
+      chosen_onehot[c] = port_ready && candidate[c] && !(|(candidate & ahead[c]));
+      if (chosen_onehot[c]) begin
+        chosen = chosen | c[CTX_W-1:0];
+      end
     end
-    mover_next = move ? next_ctx : mover_reg;
+    winner = {WARPS{1'b0}};
+    winner_slot = {SLOT_W{1'b0}};
+    winner_kind = 2'd0;
+    for (c = 0; c < CTXS; c = c + 1) begin
+      if (chosen_onehot[c]) begin
+        winner = winner | pick_onehot[c];
+        winner_slot = winner_slot | pick_slot[c];
+        winner_kind = winner_kind | pick_kind[c];
+      end
+    end
   end
 
   // Update the deficits
-  // Each grant is charged one cycle when it is made and the rest when the
-  // issue stage reports its cycles, two cycles later. A grant costs at least
-  // one cycle, so that a run of empty instructions cannot hold the port.
-  reg signed [DEFICIT_W-1:0] correction;
-  reg signed [DEFICIT_W-1:0] level;
-
+  // A grant is charged one cycle in the cycle after it is made and the rest
+  // when the issue stage reports its cycles, so a grant costs at least one
+  // cycle. A context with no live warp keeps no deficit.
   always @* begin
-    correction = (charge_cycles == 5'd0) ? ZERO :
-        $signed({{DEFICIT_W - 5{1'b0}}, charge_cycles}) - ONE;
     for (c = 0; c < CTXS; c = c + 1) begin
-      level = deficit_reg[c];
-      if (charge_valid && charge_ctx_reg == c[CTX_W-1:0]) begin
-        level = level - correction;
+      deficit_next[c] = refill ? refilled[c] : base[c];
+      if (!ctx_live[c]) begin
+        deficit_next[c] = ZERO;
       end
-      if (move && next_ctx == c[CTX_W-1:0]) begin
-        level = level + quantum[c];
-      end
-      if (decide && chosen == c[CTX_W-1:0]) begin
-        level = level - ONE;
-      end
-      if (!ctx_req[c]) begin
-        if (!ctx_live[c]) begin
-          level = ZERO;
-        end else if (level > quantum[c]) begin
-          level = quantum[c];
-        end
-      end
-      deficit_next[c] = level;
     end
   end
 
-  // Age the granted warp
+  // Age the last granted warp
+  // The update waits a cycle for the registered one-hot. The warp is left
+  // out of the pick in that cycle, and the order of the others is unchanged.
   always @* begin
-    older_next = older_reg;
-    if (decide) begin
-      for (i = 0; i < WARPS; i = i + 1) begin
-        if (i[SLOT_W-1:0] != pick_slot[chosen]) begin
-          older_next[{{32-SLOT_W{1'b0}}, pick_slot[chosen]}*WARPS+i] = 1'b0;
-          older_next[i*WARPS+{{32-SLOT_W{1'b0}}, pick_slot[chosen]}] = 1'b1;
+    for (i = 0; i < WARPS; i = i + 1) begin
+      for (j = 0; j < WARPS; j = j + 1) begin
+        if (granted_reg[j]) begin
+          older_next[i*WARPS+j] = (i != j);
+        end else if (granted_reg[i]) begin
+          older_next[i*WARPS+j] = 1'b0;
+        end else begin
+          older_next[i*WARPS+j] = older_reg[i*WARPS+j];
         end
       end
     end
@@ -194,8 +254,7 @@ module ceu_arbiter #(
       for (c = 0; c < CTXS; c = c + 1) begin
         deficit_reg[c] <= ZERO;
       end
-      current_reg <= {CTX_W{1'b0}};
-      mover_reg   <= {CTX_W{1'b0}} - 1'b1;
+      turn_reg <= {CTX_W{1'b0}};
       for (i = 0; i < WARPS; i = i + 1) begin
         for (j = 0; j < WARPS; j = j + 1) begin
           older_reg[i*WARPS+j] <= (i < j);
@@ -203,22 +262,26 @@ module ceu_arbiter #(
       end
       grant_valid <= 1'b0;
       granted_reg <= {WARPS{1'b0}};
+      charged_reg <= {CTXS{1'b0}};
     end else begin
       for (c = 0; c < CTXS; c = c + 1) begin
         deficit_reg[c] <= deficit_next[c];
       end
-      current_reg <= current_next;
-      mover_reg   <= mover_next;
+      if (decide && !keep_turn) begin
+        turn_reg <= chosen;
+      end
       older_reg   <= older_next;
       grant_valid <= decide;
-      granted_reg <= decide ? pick_onehot[chosen] : {WARPS{1'b0}};
+      granted_reg <= winner;
+      charged_reg <= chosen_onehot;
     end
   end
 
   always @(posedge clk) begin
-    grant_slot <= pick_slot[chosen];
-    grant_ctx_reg <= chosen;
-    charge_ctx_reg <= grant_ctx_reg;
+    grant_slot <= winner_slot;
+    grant_ctx <= chosen;
+    grant_kind_reg <= winner_kind;
+    charge_ctx_reg <= grant_ctx;
   end
 
 endmodule

@@ -14,17 +14,22 @@ module ceu_arbiter_share #(
     parameter LEAD_SHIFT = 0,
     parameter ROUND_SHIFT = 4,
     parameter SERVED_W = 14,
-    parameter SLM_CREDITS = 3
+    parameter SLM_CREDITS = 3,
+    parameter INSTR_W = `CEU_INSTR_W
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire [           WARPS-1:0] req,
     input  wire [     WARPS*CTX_W-1:0] warp_ctx,
-    input  wire [         WARPS*2-1:0] head_kind,
+    // Only the operation and space fields of the heads are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   WARPS*INSTR_W-1:0] head_instr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [          CTXS*8-1:0] cfg_weight,
     input  wire                        grant_valid,
     input  wire [          SLOT_W-1:0] grant_slot,
     input  wire [      DONE_PORTS-1:0] done_valid,
+    input  wire [      DONE_PORTS-1:0] done_part,
     input  wire [DONE_PORTS*CTX_W-1:0] done_ctx,
     input  wire                        issue_drop_valid,
     input  wire [          SLOT_W-1:0] issue_drop_slot,
@@ -35,7 +40,9 @@ module ceu_arbiter_share #(
     input  wire                        slm_leave,
     input  wire                        sample_room,
     input  wire                        rt_room,
-    output wire [           WARPS-1:0] warp_hold
+    input  wire [           WARPS-1:0] sample_full,
+    output wire [           WARPS-1:0] warp_hold,
+    output wire [                 3:0] kind_serial
 );
 
   // Register the block's reset for this unit
@@ -70,14 +77,35 @@ module ceu_arbiter_share #(
     if (!rst_n_reg) begin
       done_valid_reg <= {DONE_PORTS{1'b0}};
     end else begin
-      done_valid_reg <= done_valid;
+      done_valid_reg <= done_valid & ~done_part;
     end
     done_ctx_reg <= done_ctx;
+  end
+
+  // Find the destination of each head: global, SLM, sampler or render target
+  reg [WARPS*2-1:0] head_kind;
+  reg [7:0] opcode;
+
+  always @* begin
+    for (p = 0; p < WARPS; p = p + 1) begin
+      opcode = head_instr[p*INSTR_W+:8];
+      if ((opcode == `CEU_OP_LD || opcode == `CEU_OP_ST || opcode == `CEU_OP_ATOM) &&
+          head_instr[p*INSTR_W+`CEU_I_SPACE]) begin
+        head_kind[p*2+:2] = KIND_SLM;
+      end else if (opcode == `CEU_OP_SAMPLE) begin
+        head_kind[p*2+:2] = KIND_SAMPLE;
+      end else if (opcode == `CEU_OP_RTWRITE) begin
+        head_kind[p*2+:2] = KIND_RT;
+      end else begin
+        head_kind[p*2+:2] = 2'd0;
+      end
+    end
   end
 
   // Find the context and destination of the grant
   wire [CTX_W-1:0] grant_ctx = warp_ctx[grant_slot*CTX_W+:CTX_W];
   wire [1:0] grant_kind = head_kind[grant_slot*2+:2];
+  wire [WARPS-1:0] grant_onehot = {{WARPS - 1{1'b0}}, grant_valid} << grant_slot;
 
   // Count the instructions in flight and find the waiting and active contexts
   reg [COUNT_W-1:0] count_reg[0:CTXS-1];
@@ -103,7 +131,7 @@ module ceu_arbiter_share #(
       total_next = total_next + {{TOTAL_W - COUNT_W{1'b0}}, count_next[c]};
       waiting_next[c] = 1'b0;
       for (p = 0; p < WARPS; p = p + 1) begin
-        if (req[p] && warp_ctx[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
+        if (req[p] && !grant_onehot[p] && warp_ctx[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
           waiting_next[c] = 1'b1;
         end
       end
@@ -156,7 +184,6 @@ module ceu_arbiter_share #(
   // that a context cannot save up credit while it is light or idle. Clear
   // the counts while no context takes part or there is no contention.
   reg contended_reg;
-  reg [CTXS-1:0] share_hold;
   reg [SERVED_W-1:0] served_reg[0:CTXS-1];
   reg [SERVED_W-1:0] served_next[0:CTXS-1];
   reg [SERVED_W-1:0] round[0:CTXS-1];
@@ -227,7 +254,6 @@ module ceu_arbiter_share #(
       active_reg <= {CTXS{1'b0}};
       part_reg <= {CTXS{1'b0}};
       contended_reg <= 1'b0;
-      share_hold <= {CTXS{1'b0}};
     end else begin
       for (c = 0; c < CTXS; c = c + 1) begin
         count_reg[c]  <= count_next[c];
@@ -240,7 +266,6 @@ module ceu_arbiter_share #(
       end else if (total_next < POOL_RELEASE) begin
         contended_reg <= 1'b0;
       end
-      share_hold <= hold_next;
     end
   end
 
@@ -265,8 +290,6 @@ module ceu_arbiter_share #(
   // SLM's instruction stage, faults in the address unit or retires at issue
   reg [CREDIT_W-1:0] slm_used_reg;
   reg [CREDIT_W-1:0] slm_used_next;
-  reg slm_full_reg;
-  reg slm_almost_reg;
 
   always @* begin
     slm_used_next = slm_used_reg + {{CREDIT_W - 1{1'b0}}, grant_slm} -
@@ -282,36 +305,57 @@ module ceu_arbiter_share #(
       (issue_drop_valid && (issue_drop_kind == KIND_SAMPLE));
   wire rt_done = (msg_take_valid && (msg_take_kind == KIND_RT)) ||
       (issue_drop_valid && (issue_drop_kind == KIND_RT));
+  wire sample_busy_next = grant_sample || (sample_busy_reg && !sample_done);
+  wire rt_busy_next = grant_rt || (rt_busy_reg && !rt_done);
 
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       slm_used_reg <= {CREDIT_W{1'b0}};
-      slm_full_reg <= 1'b0;
-      slm_almost_reg <= 1'b0;
       sample_busy_reg <= 1'b0;
       rt_busy_reg <= 1'b0;
     end else begin
       slm_used_reg <= slm_used_next;
-      slm_full_reg <= (slm_used_next >= CREDITS);
-      slm_almost_reg <= (slm_used_next + {{CREDIT_W - 1{1'b0}}, 1'b1} >= CREDITS);
-      sample_busy_reg <= grant_sample || (sample_busy_reg && !sample_done);
-      rt_busy_reg <= grant_rt || (rt_busy_reg && !rt_done);
+      sample_busy_reg <= sample_busy_next;
+      rt_busy_reg <= rt_busy_next;
     end
   end
 
-  // Hold an instruction whose destination has no room for it
-  wire slm_short = slm_full_reg || (grant_slm && slm_almost_reg);
-  wire sample_short = !sample_room || sample_busy_reg || grant_sample;
-  wire rt_short = !rt_room || rt_busy_reg || grant_rt;
+  // Hold, from the next cycle, an instruction whose destination has no room
+  // for it. The grant of that cycle is not known yet, so the arbiter holds a
+  // kind in the cycle after its grant while kind_serial marks it short by one.
+  // The rooms and the sampler tags are taken a cycle late. Each falls only
+  // when the message unit takes a message, which the busy flag covers until
+  // the take is seen.
+  wire slm_full_next = slm_used_next >= CREDITS;
+  wire slm_almost_next = slm_used_next + {{CREDIT_W - 1{1'b0}}, 1'b1} >= CREDITS;
+  wire sample_short_next = !sample_room || sample_busy_next;
+  wire rt_short_next = !rt_room || rt_busy_next;
+  reg [WARPS-1:0] warp_hold_reg;
+  reg [WARPS-1:0] warp_hold_next;
+  reg [3:0] kind_serial_reg;
+  reg [1:0] kind;
 
-  genvar w;
-  generate
-    for (w = 0; w < WARPS; w = w + 1) begin : g_hold
-      wire [1:0] kind = head_kind[w*2+:2];
-      wire dest_hold = ((kind == KIND_SLM) && slm_short) ||
-          ((kind == KIND_SAMPLE) && sample_short) || ((kind == KIND_RT) && rt_short);
-      assign warp_hold[w] = share_hold[warp_ctx[w*CTX_W+:CTX_W]] || dest_hold;
+  always @* begin
+    for (p = 0; p < WARPS; p = p + 1) begin
+      kind = head_kind[p*2+:2];
+      warp_hold_next[p] = hold_next[warp_ctx[p*CTX_W+:CTX_W]] ||
+          ((kind == KIND_SLM) && slm_full_next) ||
+          ((kind == KIND_SAMPLE) && (sample_short_next || sample_full[p])) ||
+          ((kind == KIND_RT) && rt_short_next);
     end
-  endgenerate
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      warp_hold_reg <= {WARPS{1'b0}};
+      kind_serial_reg <= 4'd0;
+    end else begin
+      warp_hold_reg <= warp_hold_next;
+      kind_serial_reg <= {1'b1, 1'b1, slm_almost_next, 1'b0};
+    end
+  end
+
+  assign warp_hold = warp_hold_reg;
+  assign kind_serial = kind_serial_reg;
 
 endmodule

@@ -112,13 +112,6 @@ module ceu_core #(
     output wire                                m_rt_tlast
 );
 
-  // Register the block's reset once for the inner units
-  reg rst_n_reg;
-
-  always @(posedge clk) begin
-    rst_n_reg <= rst_n;
-  end
-
   localparam WARPS = `CEU_WARPS;
   localparam CTXS = `CEU_CONTEXTS;
 
@@ -188,8 +181,8 @@ module ceu_core #(
   wire [WARPS-1:0]                    ibuf_pop;
 
   // Scoreboard
-  wire [WARPS-1:0]                    sb_ready;
   wire [WARPS-1:0]                    sb_idle;
+  wire [WARPS*2-1:0]                  head_kind;
   wire [WARPS*`CEU_SB_ID_W-1:0]       sb_free_id;
   wire [`CEU_RELS-1:0]                rel_valid;
   wire [`CEU_RELS*`CEU_SLOT_W-1:0]    rel_slot;
@@ -303,7 +296,6 @@ module ceu_core #(
   wire [`CEU_ISS_W-1:0]               int_alloc_bus;
   wire [`CEU_WQ_DEPTH-1:0]            int_buf_free;
 
-  genvar port;
   genvar slot;
 
   // Control block
@@ -352,14 +344,6 @@ module ceu_core #(
       .perf_fpu_busy      (fpu_feed_valid & fpu_feed_ready),
       .perf_int_busy      (int_feed_valid & int_feed_ready)
   );
-
-  // Context of each port's grant, for the counters
-  generate
-    for (port = 0; port < `CEU_PORTS; port = port + 1) begin : g_grant_ctx
-      assign perf_grant_ctx[port*`CEU_CTX_W+:`CEU_CTX_W] =
-          warp_ctx[grant_slot[port*`CEU_SLOT_W+:`CEU_SLOT_W]*`CEU_CTX_W+:`CEU_CTX_W];
-    end
-  endgenerate
 
   // Dispatch and warp table
   ceu_dispatch u_dispatch (
@@ -518,87 +502,55 @@ module ceu_core #(
       .mem_inc_slot    (mem_inc_slot),
       .mem_dec_valid   (mem_dec_valid),
       .mem_dec_slot    (mem_dec_slot),
-      .ready           (sb_ready),
+      .fault_valid     (fault_valid),
+      .fault_report    (fault_report),
+      .req             (port_req),
+      .head_kind       (head_kind),
       .idle            (sb_idle)
   );
 
-  // Hold a SAMPLE at issue while both sampler tags of its slot are in use
-  // A SAMPLE that waited for a tag in its collector would block the
-  // collector output for every warp until the sampler answers.
-  wire [WARPS-1:0] sample_held;
-
-  generate
-    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_sample_held
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [`CEU_INSTR_W-1:0] word = head_instr[slot*`CEU_INSTR_W+:`CEU_INSTR_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      assign sample_held[slot] = msg_slot_full[slot] & (word[`CEU_I_OP] == `CEU_OP_SAMPLE);
-    end
-  endgenerate
-
-  // Find the warps of enabled contexts
-  wire [WARPS-1:0] warp_enabled;
-
-  generate
-    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_enabled
-      wire [`CEU_CTX_W-1:0] ctx = warp_ctx[slot*`CEU_CTX_W+:`CEU_CTX_W];
-      assign warp_enabled[slot] = warp_valid[slot] & (ctx_state[ctx*2+:2] == `CEU_CTX_ENABLED);
-    end
-  endgenerate
-
-  // Requests per port
-  // The scoreboard's ready is registered, so it is still high in the grant
-  // cycle of its warp and in the first cycle of a drain of its context. Each
-  // arbiter drops the warp it granted, and the context state masks the
-  // drain here. A fault releases the entry of its instruction in the cycle
-  // in which it is reported, so without the mask a dependent of the
-  // faulting instruction could issue.
-  generate
-    for (port = 0; port < `CEU_PORTS; port = port + 1) begin : g_req
-      for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_slot
-        assign port_req[port*WARPS+slot] =
-            sb_ready[slot] & warp_enabled[slot] & ~sample_held[slot] &
-            (head_info[slot*`CEU_INFO_W+:`CEU_PORT_W] == port);
-      end
-    end
-  endgenerate
-
   // Arbiters
   ceu_arbiter u_arb_fpu (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .req           (port_req[`CEU_PORT_FPU*WARPS+:WARPS]),
-      .warp_ctx      (warp_ctx),
-      .cfg_weight    (cfg_weight),
-      .ctx_live      (ctx_live),
-      .port_ready    (port_ready[`CEU_PORT_FPU]),
-      .grant_valid   (grant_valid[`CEU_PORT_FPU]),
-      .grant_slot    (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .charge_valid  (charge_valid[`CEU_PORT_FPU]),
-      .charge_cycles (charge_cycles[`CEU_PORT_FPU*5+:5])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (port_req[`CEU_PORT_FPU*WARPS+:WARPS]),
+      .hold         ({WARPS{1'b0}}),
+      .kind         ({WARPS * 2{1'b0}}),
+      .kind_serial  (4'd0),
+      .warp_ctx     (warp_ctx),
+      .cfg_weight   (cfg_weight),
+      .ctx_live     (ctx_live),
+      .port_ready   (port_ready[`CEU_PORT_FPU]),
+      .grant_valid  (grant_valid[`CEU_PORT_FPU]),
+      .grant_slot   (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .grant_ctx    (perf_grant_ctx[`CEU_PORT_FPU*`CEU_CTX_W+:`CEU_CTX_W]),
+      .charge_valid (charge_valid[`CEU_PORT_FPU]),
+      .charge_cycles(charge_cycles[`CEU_PORT_FPU*5+:5])
   );
 
   ceu_arbiter u_arb_int (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .req           (port_req[`CEU_PORT_INT*WARPS+:WARPS]),
-      .warp_ctx      (warp_ctx),
-      .cfg_weight    (cfg_weight),
-      .ctx_live      (ctx_live),
-      .port_ready    (port_ready[`CEU_PORT_INT]),
-      .grant_valid   (grant_valid[`CEU_PORT_INT]),
-      .grant_slot    (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .charge_valid  (charge_valid[`CEU_PORT_INT]),
-      .charge_cycles (charge_cycles[`CEU_PORT_INT*5+:5])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (port_req[`CEU_PORT_INT*WARPS+:WARPS]),
+      .hold         ({WARPS{1'b0}}),
+      .kind         ({WARPS * 2{1'b0}}),
+      .kind_serial  (4'd0),
+      .warp_ctx     (warp_ctx),
+      .cfg_weight   (cfg_weight),
+      .ctx_live     (ctx_live),
+      .port_ready   (port_ready[`CEU_PORT_INT]),
+      .grant_valid  (grant_valid[`CEU_PORT_INT]),
+      .grant_slot   (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .grant_ctx    (perf_grant_ctx[`CEU_PORT_INT*`CEU_CTX_W+:`CEU_CTX_W]),
+      .charge_valid (charge_valid[`CEU_PORT_INT]),
+      .charge_cycles(charge_cycles[`CEU_PORT_INT*5+:5])
   );
 
   // Hold load-store requests by the share rule and the destination holds
   localparam LSU_SLM_QUEUE = 2;
 
   wire [WARPS-1:0] lsu_hold;
-  wire [WARPS*2-1:0] head_kind;
-  wire [3:0] lsu_done_valid;
-  wire [4*`CEU_CTX_W-1:0] lsu_done_ctx;
+  wire [3:0] lsu_kind_serial;
   wire slm_leave;
   wire sample_room;
   wire rt_room;
@@ -608,47 +560,30 @@ module ceu_core #(
   wire [`CEU_RET_W-1:0] lsu_wb_word = ret_bus[`CEU_RET_LSU_WB*`CEU_RET_W+:`CEU_RET_W];
   wire [`CEU_RET_W-1:0] msg_word = ret_bus[`CEU_RET_MSG*`CEU_RET_W+:`CEU_RET_W];
 
-  assign lsu_done_valid = {
-    ret_valid[`CEU_RET_MSG] & ~msg_word[`CEU_RET_PART],
-    ret_valid[`CEU_RET_LSU_WB] & ~lsu_wb_word[`CEU_RET_PART],
-    ret_valid[`CEU_RET_LSU_AGU],
-    ret_valid[`CEU_RET_LSU_ISS]
-  };
-  assign lsu_done_ctx = {
-    msg_word[`CEU_RET_CTX],
-    lsu_wb_word[`CEU_RET_CTX],
-    lsu_agu_word[`CEU_RET_CTX],
-    lsu_iss_word[`CEU_RET_CTX]
-  };
-
-  // Find the destination of each head: global, SLM, sampler or render target
-  generate
-    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_head_kind
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [`CEU_INSTR_W-1:0] word = head_instr[slot*`CEU_INSTR_W+:`CEU_INSTR_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire memory = (word[`CEU_I_OP] == `CEU_OP_LD) | (word[`CEU_I_OP] == `CEU_OP_ST) |
-          (word[`CEU_I_OP] == `CEU_OP_ATOM);
-      assign head_kind[slot*2+:2] =
-          (memory & word[`CEU_I_SPACE]) ? 2'd1 :
-          (word[`CEU_I_OP] == `CEU_OP_SAMPLE) ? 2'd2 :
-          (word[`CEU_I_OP] == `CEU_OP_RTWRITE) ? 2'd3 : 2'd0;
-    end
-  endgenerate
-
   ceu_arbiter_share #(
       .SLM_CREDITS(LSU_SLM_QUEUE + 1)
   ) u_share_lsu (
       .clk             (clk),
       .rst_n           (rst_n),
-      .req             (port_req[`CEU_PORT_LSU*WARPS+:WARPS] & ~ibuf_pop),
+      .req             (port_req[`CEU_PORT_LSU*WARPS+:WARPS]),
       .warp_ctx        (warp_ctx),
-      .head_kind       (head_kind),
+      .head_instr      (head_instr),
       .cfg_weight      (cfg_weight),
       .grant_valid     (grant_valid[`CEU_PORT_LSU]),
       .grant_slot      (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .done_valid      (lsu_done_valid),
-      .done_ctx        (lsu_done_ctx),
+      .done_valid      ({
+        ret_valid[`CEU_RET_MSG],
+        ret_valid[`CEU_RET_LSU_WB],
+        ret_valid[`CEU_RET_LSU_AGU],
+        ret_valid[`CEU_RET_LSU_ISS]
+      }),
+      .done_part       ({msg_word[`CEU_RET_PART], lsu_wb_word[`CEU_RET_PART], 2'b00}),
+      .done_ctx        ({
+        msg_word[`CEU_RET_CTX],
+        lsu_wb_word[`CEU_RET_CTX],
+        lsu_agu_word[`CEU_RET_CTX],
+        lsu_iss_word[`CEU_RET_CTX]
+      }),
       .issue_drop_valid(ret_valid[`CEU_RET_LSU_ISS]),
       .issue_drop_slot (lsu_iss_word[`CEU_RET_SLOT]),
       .agu_drop_valid  (ret_valid[`CEU_RET_LSU_AGU]),
@@ -658,47 +593,49 @@ module ceu_core #(
       .slm_leave       (slm_leave),
       .sample_room     (sample_room),
       .rt_room         (rt_room),
-      .warp_hold       (lsu_hold)
+      .sample_full     (msg_slot_full),
+      .warp_hold       (lsu_hold),
+      .kind_serial     (lsu_kind_serial)
   );
 
   ceu_arbiter u_arb_lsu (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .req           (port_req[`CEU_PORT_LSU*WARPS+:WARPS] & ~lsu_hold),
-      .warp_ctx      (warp_ctx),
-      .cfg_weight    (cfg_weight),
-      .ctx_live      (ctx_live),
-      .port_ready    (port_ready[`CEU_PORT_LSU]),
-      .grant_valid   (grant_valid[`CEU_PORT_LSU]),
-      .grant_slot    (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .charge_valid  (charge_valid[`CEU_PORT_LSU]),
-      .charge_cycles (charge_cycles[`CEU_PORT_LSU*5+:5])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (port_req[`CEU_PORT_LSU*WARPS+:WARPS]),
+      .hold         (lsu_hold),
+      .kind         (head_kind),
+      .kind_serial  (lsu_kind_serial),
+      .warp_ctx     (warp_ctx),
+      .cfg_weight   (cfg_weight),
+      .ctx_live     (ctx_live),
+      .port_ready   (port_ready[`CEU_PORT_LSU]),
+      .grant_valid  (grant_valid[`CEU_PORT_LSU]),
+      .grant_slot   (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .grant_ctx    (perf_grant_ctx[`CEU_PORT_LSU*`CEU_CTX_W+:`CEU_CTX_W]),
+      .charge_valid (charge_valid[`CEU_PORT_LSU]),
+      .charge_cycles(charge_cycles[`CEU_PORT_LSU*5+:5])
   );
 
+  // Control instructions are charged only the cycle of their grant
   ceu_arbiter u_arb_ctrl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .req           (port_req[`CEU_PORT_CTRL*WARPS+:WARPS]),
-      .warp_ctx      (warp_ctx),
-      .cfg_weight    (cfg_weight),
-      .ctx_live      (ctx_live),
-      .port_ready    (port_ready[`CEU_PORT_CTRL]),
-      .grant_valid   (grant_valid[`CEU_PORT_CTRL]),
-      .grant_slot    (grant_slot[`CEU_PORT_CTRL*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .charge_valid  (charge_valid[`CEU_PORT_CTRL]),
-      .charge_cycles (charge_cycles[`CEU_PORT_CTRL*5+:5])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (port_req[`CEU_PORT_CTRL*WARPS+:WARPS]),
+      .hold         ({WARPS{1'b0}}),
+      .kind         ({WARPS * 2{1'b0}}),
+      .kind_serial  (4'd0),
+      .warp_ctx     (warp_ctx),
+      .cfg_weight   (cfg_weight),
+      .ctx_live     (ctx_live),
+      .port_ready   (port_ready[`CEU_PORT_CTRL]),
+      .grant_valid  (grant_valid[`CEU_PORT_CTRL]),
+      .grant_slot   (grant_slot[`CEU_PORT_CTRL*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .grant_ctx    (perf_grant_ctx[`CEU_PORT_CTRL*`CEU_CTX_W+:`CEU_CTX_W]),
+      .charge_valid (charge_valid[`CEU_PORT_CTRL]),
+      .charge_cycles(charge_cycles[`CEU_PORT_CTRL*5+:5])
   );
 
-  // Control instructions take one cycle of the port
-  reg ctrl_charge_reg;
-  always @(posedge clk) begin
-    if (!rst_n_reg) begin
-      ctrl_charge_reg <= 1'b0;
-    end else begin
-      ctrl_charge_reg <= grant_valid[`CEU_PORT_CTRL];
-    end
-  end
-  assign charge_valid[`CEU_PORT_CTRL] = ctrl_charge_reg;
+  assign charge_valid[`CEU_PORT_CTRL] = 1'b0;
   assign charge_cycles[`CEU_PORT_CTRL*5+:5] = 5'd1;
   assign port_ready[`CEU_PORT_CTRL] = 1'b1;
 

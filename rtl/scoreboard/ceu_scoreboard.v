@@ -27,7 +27,10 @@ module ceu_scoreboard (
     input  wire [             `CEU_SLOT_W-1:0] mem_inc_slot,
     input  wire                                mem_dec_valid,
     input  wire [             `CEU_SLOT_W-1:0] mem_dec_slot,
-    output wire [              `CEU_WARPS-1:0] ready,
+    input  wire [                `CEU_FSRC-1:0] fault_valid,
+    input  wire [    `CEU_FSRC*`CEU_FREP_W-1:0] fault_report,
+    output wire [   `CEU_PORTS*`CEU_WARPS-1:0] req,
+    output wire [            `CEU_WARPS*2-1:0] head_kind,
     output wire [              `CEU_WARPS-1:0] idle
 );
 
@@ -44,7 +47,24 @@ module ceu_scoreboard (
   localparam [1:0] CTRL_PORT = `CEU_PORT_CTRL;
 
   genvar slot;
+  genvar port;
   integer p;
+
+  // Find the contexts that report a fault in this cycle
+  // The control block moves such a context to drain at the next edge. A
+  // fault releases the entry of its instruction in the cycle in which it is
+  // reported, so ready must not rise for a dependent in that edge.
+  reg [`CEU_CONTEXTS-1:0] faulted;
+
+  always @* begin
+    faulted = {`CEU_CONTEXTS{1'b0}};
+    for (p = 0; p < `CEU_FSRC; p = p + 1) begin
+      if (fault_valid[p]) begin
+        faulted = faulted | ({{`CEU_CONTEXTS - 1{1'b0}}, 1'b1} <<
+            fault_report[p*`CEU_FREP_W+8+:CTX_W]);
+      end
+    end
+  end
 
   generate
     for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_warp
@@ -53,7 +73,10 @@ module ceu_scoreboard (
       reg [`CEU_RELS-1:0] rel_hit;
       reg src_done;
       wire [CTX_W-1:0] ctx = warp_ctx[slot*CTX_W+:CTX_W];
-      wire live = warp_valid[slot] & (ctx_state[ctx*CTX_W+:CTX_W] == `CEU_CTX_ENABLED);
+      wire live = warp_valid[slot] & (ctx_state[ctx*CTX_W+:CTX_W] == `CEU_CTX_ENABLED) &
+          ~faulted[ctx];
+      wire ready;
+      wire [`CEU_PORT_W-1:0] ready_port;
 
       // Decode the slot-addressed pulses
       always @* begin
@@ -96,9 +119,16 @@ module ceu_scoreboard (
           .mem_inc      (mem_inc_valid && mem_inc_slot == slot),
           .mem_dec      (mem_dec_valid && mem_dec_slot == slot),
           .free_id      (free_id[slot*`CEU_SB_ID_W+:`CEU_SB_ID_W]),
-          .ready        (ready[slot]),
+          .ready        (ready),
+          .ready_port   (ready_port),
+          .ready_kind   (head_kind[slot*2+:2]),
           .idle         (idle[slot])
       );
+
+      // Request the port of the head
+      for (port = 0; port < `CEU_PORTS; port = port + 1) begin : g_port
+        assign req[port*WARPS+slot] = ready & (ready_port == port);
+      end
     end
   endgenerate
 

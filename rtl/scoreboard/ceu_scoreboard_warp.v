@@ -23,6 +23,8 @@ module ceu_scoreboard_warp (
     input  wire                              mem_dec,
     output wire [          `CEU_SB_ID_W-1:0] free_id,
     output wire                              ready,
+    output wire [           `CEU_PORT_W-1:0] ready_port,
+    output wire [                       1:0] ready_kind,
     output wire                              idle
 );
 
@@ -46,6 +48,8 @@ module ceu_scoreboard_warp (
   reg ctrl_wait_reg;
   reg [MEM_CNT_W-1:0] mem_count_reg;
   reg ready_reg;
+  reg [`CEU_PORT_W-1:0] port_reg;
+  reg [1:0] kind_reg;
   reg idle_reg;
 
   // Decode the head operands
@@ -67,6 +71,8 @@ module ceu_scoreboard_warp (
   };
   wire [REG_W-1:0] dst_index = head_instr[`CEU_I_DST];
   wire [1:0] gpred = head_instr[`CEU_I_GPRED];
+  wire memory = (head_instr[`CEU_I_OP] == `CEU_OP_LD) | (head_instr[`CEU_I_OP] == `CEU_OP_ST) |
+      (head_instr[`CEU_I_OP] == `CEU_OP_ATOM);
   wire [1:0] preg = head_instr[`CEU_I_PREG];
 
   // Size each operand as its last register offset: 0 single, 1 pair, 3 quad
@@ -211,9 +217,21 @@ module ceu_scoreboard_warp (
     end
   end
 
+  // Register the port and the destination kind of the judged head: global,
+  // SLM, sampler or render target. A warp that is ready keeps its head until
+  // it is granted, so both describe the head of the cycle of the request.
+  always @(posedge clk) begin
+    port_reg <= head_info[`CEU_INFO_PORT];
+    kind_reg <= (memory & head_instr[`CEU_I_SPACE]) ? 2'd1 :
+        (head_instr[`CEU_I_OP] == `CEU_OP_SAMPLE) ? 2'd2 :
+        (head_instr[`CEU_I_OP] == `CEU_OP_RTWRITE) ? 2'd3 : 2'd0;
+  end
+
   // A grant can still answer the request of this cycle or the next, so the
   // warp is not idle while either is high
   assign ready = ready_reg;
+  assign ready_port = port_reg;
+  assign ready_kind = kind_reg;
   assign idle  = idle_reg & ~ready_reg;
 
   // Record the destination of an allocated entry

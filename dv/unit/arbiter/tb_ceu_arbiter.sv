@@ -23,6 +23,7 @@ module tb;
   logic port_ready[Ports];
   logic grant_valid[Ports];
   logic [`CEU_SLOT_W-1:0] grant_slot[Ports];
+  logic [`CEU_CTX_W-1:0] grant_ctx[Ports];
   logic charge_valid[Ports];
   logic [4:0] charge_cycles[Ports];
 
@@ -31,12 +32,16 @@ module tb;
         .clk          (clk),
         .rst_n        (rst_n),
         .req          (req[p]),
+        .hold         ('0),
+        .kind         ('0),
+        .kind_serial  (4'd0),
         .warp_ctx     (warp_ctx),
         .cfg_weight   (cfg_weight),
         .ctx_live     (ctx_live),
         .port_ready   (port_ready[p]),
         .grant_valid  (grant_valid[p]),
         .grant_slot   (grant_slot[p]),
+        .grant_ctx    (grant_ctx[p]),
         .charge_valid (charge_valid[p]),
         .charge_cycles(charge_cycles[p])
     );
@@ -78,11 +83,11 @@ module tb;
 
   // Bound derived from the deficit rules, as stated in the checker
   function automatic int wait_bound(int c);
-    int total = 0;
-    int moves;
-    for (int d = 0; d < Ctxs; d++) total += quantum(d);
-    moves = 1 + (3 * (MaxCharge - 1) + quantum(c) - 1) / quantum(c);
-    return Warps + Warps * moves * Ctxs * (1 + total);
+    int others = 0;
+    int quanta;
+    for (int d = 0; d < Ctxs; d++) if (d != c) others += quantum(d);
+    quanta = 1 + (3 * (MaxCharge - 1)) / quantum(c);
+    return Warps * (3 + (quanta + 1) * (2 * others + 1));
   endfunction
 
   // Check one grant against the requests of the decision cycle
@@ -91,6 +96,7 @@ module tb;
     int c = ctx_of(g);
     if (!ready_seen[p]) fail($sformatf("port %0d granted while port_ready was low", p));
     if (!req_seen[p][g]) fail($sformatf("port %0d granted warp %0d that did not request", p, g));
+    if (grant_ctx[p] != c) fail($sformatf("port %0d granted context %0d for warp %0d", p, grant_ctx[p], g));
 
     // Least recently granted requester of its context
     for (int w = 0; w < Warps; w++) begin
@@ -201,7 +207,9 @@ module tb;
         if (grant_valid[p]) begin
           int g = grant_slot[p];
           check_grant(p);
+          // Random requests include instructions that take no pipe cycle
           if (scenario == S_TWO_PORT) grant_charge[p] = fixed_charge;
+          else if (scenario == S_RANDOM) grant_charge[p] = $urandom_range(0, 16);
           else grant_charge[p] = $urandom_range(1, 16);
           pending_charge[p] = g;
           if (t >= warmup) account(p, ctx_of(g), grant_charge[p]);

@@ -52,8 +52,20 @@ module tb;
   logic [SlotW-1:0] mem_inc_slot;
   logic mem_dec_valid;
   logic [SlotW-1:0] mem_dec_slot;
+  logic [`CEU_FSRC-1:0] fault_valid;
+  logic [`CEU_FSRC*`CEU_FREP_W-1:0] fault_report;
+  logic [Ports*Warps-1:0] req;
+  logic [Warps*2-1:0] head_kind;
   logic [Warps-1:0] ready;
   logic [Warps-1:0] idle;
+
+  // A warp is ready when it requests any port
+  always_comb begin
+    for (int w = 0; w < Warps; w++) begin
+      ready[w] = 1'b0;
+      for (int p = 0; p < Ports; p++) ready[w] |= req[p*Warps+w];
+    end
+  end
 
   ceu_scoreboard u_dut (
       .clk            (clk),
@@ -80,7 +92,10 @@ module tb;
       .mem_inc_slot   (mem_inc_slot),
       .mem_dec_valid  (mem_dec_valid),
       .mem_dec_slot   (mem_dec_slot),
-      .ready          (ready),
+      .fault_valid    (fault_valid),
+      .fault_report   (fault_report),
+      .req            (req),
+      .head_kind      (head_kind),
       .idle           (idle)
   );
 
@@ -120,6 +135,7 @@ module tb;
   int stat_ctrl_wait;
   int stat_fence_wait;
   int stat_ctx_off;
+  int stat_fault_off;
   int stat_quad_hazard;
   int stat_quad_heads;
 
@@ -197,9 +213,28 @@ module tb;
     return 0;
   endfunction
 
+  // A context that reports a fault in the cycle counts as off, because the
+  // control block moves it to drain at the edge
   function automatic bit context_enabled(int w);
     int ctx = int'(warp_ctx[w*CtxW+:CtxW]);
+    for (int s = 0; s < `CEU_FSRC; s++) begin
+      if (fault_valid[s] && int'(fault_report[s*`CEU_FREP_W+8+:CtxW]) == ctx) begin
+        stat_fault_off++;
+        return 0;
+      end
+    end
     return ctx_state[ctx*CtxW+:CtxW] == `CEU_CTX_ENABLED;
+  endfunction
+
+  // Destination kind of a head: global, SLM, sampler or render target
+  function automatic logic [1:0] kind_of(int w);
+    logic [InstrW-1:0] instr = instr_of(w);
+    logic [7:0] op = instr[`CEU_I_OP];
+    if ((op == `CEU_OP_LD || op == `CEU_OP_ST || op == `CEU_OP_ATOM) && instr[`CEU_I_SPACE])
+      return 2'd1;
+    if (op == `CEU_OP_SAMPLE) return 2'd2;
+    if (op == `CEU_OP_RTWRITE) return 2'd3;
+    return 2'd0;
   endfunction
 
   // Ready of one warp for the next cycle, counting which rule held it back
@@ -357,6 +392,14 @@ module tb;
       end
     end
 
+    // Report a fault of a random context now and then
+    fault_valid = '0;
+    if ($urandom_range(0, 149) == 0) begin
+      int source = $urandom_range(0, `CEU_FSRC - 1);
+      fault_valid[source] = 1'b1;
+      fault_report[source*`CEU_FREP_W+8+:CtxW] = CtxW'($urandom_range(0, Ctxs - 1));
+    end
+
     // Enable, drain or halt a context now and then
     if ($urandom_range(0, 299) == 0) begin
       int ctx = $urandom_range(0, Ctxs - 1);
@@ -394,6 +437,18 @@ module tb;
       checks++;
       if (ready[w] !== want_ready)
         fail($sformatf("warp %0d ready %b, expected %b", w, ready[w], want_ready));
+
+      // A ready warp requests the port of its head and gives its kind
+      if (want_ready) begin
+        for (int p = 0; p < Ports; p++) begin
+          checks++;
+          if (req[p*Warps+w] !== (int'(info_of(w) [`CEU_INFO_PORT]) == p))
+            fail($sformatf("warp %0d requests port %0d as %b", w, p, req[p*Warps+w]));
+        end
+        checks++;
+        if (head_kind[w*2+:2] !== kind_of(w))
+          fail($sformatf("warp %0d kind %0d, expected %0d", w, head_kind[w*2+:2], kind_of(w)));
+      end
 
       checks++;
       if (idle[w] !== (!any_entry && !collecting[w] && ctrl_timer[w] == 0 && mem_count[w] == 0 &&
@@ -517,6 +572,7 @@ module tb;
     mem_inc_valid = 1'b0;
     mem_dec_valid = 1'b0;
     launch_valid = 1'b0;
+    fault_valid = '0;
     for (int w = 0; w < Warps; w++) begin
       for (int e = 0; e < Entries; e++) entry_valid[w][e] = 0;
       collecting[w] = 0;
@@ -528,6 +584,9 @@ module tb;
     end
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
+
+    // Wait out the unit's own reset register, which leaves reset an edge later
+    @(negedge clk);
   endtask
 
   string seed_name;
@@ -560,6 +619,7 @@ module tb;
     mem_inc_slot = '0;
     mem_dec_slot = '0;
     launch_slot = '0;
+    fault_report = '0;
     apply_reset();
 
     // Check the outputs out of reset
@@ -595,13 +655,15 @@ module tb;
              stat_full, stat_collecting);
     $display("tb_ceu_scoreboard: held back by control %0d, fence %0d, context %0d", stat_ctrl_wait,
              stat_fence_wait, stat_ctx_off);
+    $display("tb_ceu_scoreboard: held back by a fault report %0d", stat_fault_off);
     $display("tb_ceu_scoreboard: %0d quad heads, %0d holds seen only through a quad operand",
              stat_quad_heads, stat_quad_hazard);
 
     // Every rule must have held a warp back at least once
     checks++;
     if (stat_hazard == 0 || stat_full == 0 || stat_collecting == 0 || stat_ctrl_wait == 0 ||
-        stat_fence_wait == 0 || stat_ctx_off == 0 || stat_launches == 0 || stat_quad_hazard == 0)
+        stat_fence_wait == 0 || stat_ctx_off == 0 || stat_fault_off == 0 || stat_launches == 0 ||
+        stat_quad_hazard == 0)
       fail("the stimulus did not reach every ready rule");
 
     $display("tb_ceu_scoreboard: %0d passed, %0d failed", checks - errors, errors);
