@@ -310,8 +310,8 @@ formal-share:
 	@CHECK_KIND=tool $(RUN) formal-share $(LOGS) formal/share/run.sh
 
 # Synthesis of every unit and of both tops
-SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfile wb ipu sfu ctrl \
-  lsu msg
+SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter arbiter_share simt issue opcoll regfile wb ipu sfu \
+  ctrl lsu msg
 LSU_PARTS := agu coal l1 axi slm ret
 L1_PARTS := ceu_lsu_l1_array ceu_lsu_wtab ceu_lsu_miss ceu_lsu_gatom ceu_lsu_fill ceu_lsu_l1_cmd \
   ceu_lsu_l1_piece ceu_lsu_l1_replay ceu_lsu_l1_input

@@ -32,14 +32,15 @@ Properties
      - SMT, combinational, complete
      - not run
      - ``ceu_compact_chk``, ``ceu_compact_inv_chk``
-   * - A warp that requests while the port is ready is granted within the
-       wait bound of its context. With it, each deficit stays between
-       ``-3K`` and its quantum, where ``K`` is the largest charge.
+   * - A warp that requests, and is not held, while the port is ready is
+       granted within the wait bound of its context. With it, each deficit
+       stays between ``-3(K-1)`` and two of its quanta, where ``K`` is the
+       largest charge.
      - ``ceu_arbiter`` at 4 warps in 2 contexts of 2 warps, weights 2:1,
-       ``QUANTUM_UNIT`` 1, charges 1 to 3
+       ``QUANTUM_UNIT`` 1, charges 0 to 3
      - PDR, unbounded
      - The granted warp is never aged, so its context picks the same warp
-       forever. The other warp exceeds its wait bound of 132 cycles.
+       forever, and the other warp exceeds its wait bound.
      - ``a_wait_bound``, ``a_deficit_range``
    * - At most one miss entry in use holds each context and 128-byte region.
      - ``ceu_lsu_miss``, full size (64 entries, 4 contexts) over 4 regions,
@@ -80,11 +81,14 @@ Sizes and reductions
 --------------------
 
 The arbiter takes its sizes from parameters. Its proof runs at 4 warps and
-2 contexts because PDR converges there in about a minute. The concurrent
-assertion keeps the bound derived for full size. The share hold of the
-load-store port removes a held warp from ``req`` before the arbiter sees it,
-so the bound covers only the wait at the arbiter. The bound at the proved
-size is 132 cycles for a context of weight 2 and 228 for one of weight 1.
+2 contexts, where PDR converges. The concurrent assertion keeps the bound
+derived for full size, which Microarchitecture, section Arbiter, states.
+The requests and the holds of the load-store port are free inputs, and a
+warp counts as waiting only while it requests and is not held, so the bound
+covers only the wait at the arbiter. A charge of 0 stands for an instruction
+with no enabled channel and for a control instruction, which cost one
+cycle. The bound at the proved size is 72 cycles for a context of weight 2
+and 172 for one of weight 1.
 
 The return unit, the miss table and the write table have no size
 parameters and are proved at full size. The payloads of the miss table and
@@ -111,7 +115,7 @@ Assumptions
 -----------
 
 Each harness assumes only what the neighbouring logic is meant to
-guarantee. Except for the arbiter's charges, the same facts are concurrent
+guarantee. Except for the arbiter's charges and weights, the same facts are concurrent
 assertions in the bound checker.
 
 .. list-table::
@@ -122,9 +126,11 @@ assertions in the bound checker.
      - Assumption
      - Checker assertion
    * - arbiter
-     - Each grant is charged two cycles later with 1 to ``K`` cycles, and
+     - Each grant is charged one cycle after its ``grant_valid`` pulse with 0
+       to ``K`` cycles, a warp that requests belongs to a live context, and
        the weights do not change.
-     - not asserted
+     - ``a_live_requester``. The charges and the weights are not
+       asserted.
    * - miss table
      - A line is allocated only when no entry matches the lookup key, and
        a line is added only to the matching entry.

@@ -247,13 +247,15 @@ Scoreboard
 
 ``ceu_scoreboard`` keeps eight pending-write entries per warp. An entry holds a
 destination register (one register, or a pair) or a predicate register.
-``ready`` and ``idle`` come from registers. At each edge the scoreboard
+``ready`` (presented per port as ``req``) and ``idle`` come from registers.
+At each edge the scoreboard
 applies the cycle's grants, releases, ``src_done``, ``ctrl_done`` and memory
 counts to its entries and waits, and sets ``ready`` for the next cycle when
 all of these hold:
 
-* the head of this cycle is valid, the warp is live and its context is
-  enabled in this cycle, and the warp is not launched in this cycle;
+* the head of this cycle is valid, the warp is live, its context is
+  enabled in this cycle and reports no fault in it, and the warp is not
+  launched in this cycle;
 * no source register, destination register or predicate that the head reads
   or writes matches an entry that is still pending after the edge;
 * the head writes nothing, or an entry is free after the edge;

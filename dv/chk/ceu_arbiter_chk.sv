@@ -77,9 +77,14 @@ module ceu_arbiter_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (|open_req) && port_ready && !refill |=> grant_valid);
 
-  // An open warp is granted within the bound
+  // An open warp is granted within the bound, and belongs to a live
+  // context, as the proof assumes
   generate
     for (genvar w = 0; w < WARPS; w++) begin : g_warp
+      a_live_requester :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          open_req[w] |-> ctx_live[warp_ctx[w*CTX_W+:CTX_W]]);
+
       a_wait_bound :
       assert property (@(posedge clk) disable iff (!rst_n) wait_count[w] <= wait_bound(
           int'(warp_ctx[w*CTX_W+:CTX_W])

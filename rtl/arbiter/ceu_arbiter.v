@@ -23,6 +23,9 @@ module ceu_arbiter #(
     output reg                    grant_valid,
     output reg  [     SLOT_W-1:0] grant_slot,
     output reg  [      CTX_W-1:0] grant_ctx,
+    output wire [            1:0] grant_kind,
+    output wire [       CTXS-1:0] grant_ctx_onehot,
+    output wire [      WARPS-1:0] grant_onehot,
     input  wire                   charge_valid,
     input  wire [            4:0] charge_cycles
 );
@@ -283,5 +286,9 @@ module ceu_arbiter #(
     grant_kind_reg <= winner_kind;
     charge_ctx_reg <= grant_ctx;
   end
+
+  assign grant_kind = grant_kind_reg;
+  assign grant_ctx_onehot = charged_reg;
+  assign grant_onehot = granted_reg;
 
 endmodule

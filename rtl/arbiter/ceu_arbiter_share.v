@@ -28,6 +28,9 @@ module ceu_arbiter_share #(
     input  wire [          CTXS*8-1:0] cfg_weight,
     input  wire                        grant_valid,
     input  wire [          SLOT_W-1:0] grant_slot,
+    input  wire [            CTXS-1:0] grant_ctx_onehot,
+    input  wire [           WARPS-1:0] grant_onehot,
+    input  wire [                 1:0] grant_kind,
     input  wire [      DONE_PORTS-1:0] done_valid,
     input  wire [      DONE_PORTS-1:0] done_part,
     input  wire [DONE_PORTS*CTX_W-1:0] done_ctx,
@@ -103,46 +106,53 @@ module ceu_arbiter_share #(
   end
 
   // Find the context and destination of the grant
-  wire [CTX_W-1:0] grant_ctx = warp_ctx[grant_slot*CTX_W+:CTX_W];
-  wire [1:0] grant_kind = head_kind[grant_slot*2+:2];
-  wire [WARPS-1:0] grant_onehot = {{WARPS - 1{1'b0}}, grant_valid} << grant_slot;
 
   // Count the instructions in flight and find the waiting and active contexts
   reg [COUNT_W-1:0] count_reg[0:CTXS-1];
+  reg [COUNT_W-1:0] count_settled[0:CTXS-1];
   reg [COUNT_W-1:0] count_next[0:CTXS-1];
-  reg [TOTAL_W-1:0] total_next;
+  reg [TOTAL_W-1:0] total_settled;
   reg [CTXS-1:0] waiting_next;
   reg [CTXS-1:0] active_next;
   reg [CTXS-1:0] grant_hit;
   reg [2:0] done_count;
 
   always @* begin
-    total_next = {TOTAL_W{1'b0}};
+    total_settled = {TOTAL_W{1'b0}};
     for (c = 0; c < CTXS; c = c + 1) begin
-      grant_hit[c] = grant_valid && (grant_ctx == c[CTX_W-1:0]);
+      grant_hit[c] = grant_ctx_onehot[c];
       done_count   = 3'd0;
       for (p = 0; p < DONE_PORTS; p = p + 1) begin
         if (done_valid_reg[p] && done_ctx_reg[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
           done_count = done_count + 3'd1;
         end
       end
-      count_next[c] = count_reg[c] + {{COUNT_W - 1{1'b0}}, grant_hit[c]} -
-          {{COUNT_W - 3{1'b0}}, done_count};
-      total_next = total_next + {{TOTAL_W - COUNT_W{1'b0}}, count_next[c]};
+      count_settled[c] = count_reg[c] - {{COUNT_W - 3{1'b0}}, done_count};
+      count_next[c] = count_settled[c] + {{COUNT_W - 1{1'b0}}, grant_hit[c]};
+      total_settled = total_settled + {{TOTAL_W - COUNT_W{1'b0}}, count_settled[c]};
       waiting_next[c] = 1'b0;
       for (p = 0; p < WARPS; p = p + 1) begin
         if (req[p] && !grant_onehot[p] && warp_ctx[p*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
           waiting_next[c] = 1'b1;
         end
       end
-      active_next[c] = waiting_next[c] || (count_next[c] != {COUNT_W{1'b0}});
+      active_next[c] = waiting_next[c] || (count_settled[c] != {COUNT_W{1'b0}}) || grant_hit[c];
     end
   end
 
-  // Register the weights, a weight of 0 taken as 1, and sum those of the active contexts
+  // Find the contention of the next cycle, a grant adding one to the total
+  wire full_settled = total_settled >= POOL_FULL;
+  wire full_granted = total_settled + {{TOTAL_W - 1{1'b0}}, 1'b1} >= POOL_FULL;
+  wire low_settled = total_settled < POOL_RELEASE;
+  wire low_granted = total_settled + {{TOTAL_W - 1{1'b0}}, 1'b1} < POOL_RELEASE;
+  wire pool_full = grant_valid ? full_granted : full_settled;
+  wire pool_low = grant_valid ? low_granted : low_settled;
+
+  // Register the weights, a weight of 0 taken as 1, and the sum of those of
+  // the active contexts, formed a cycle ahead from the next active contexts
   reg [CTXS*WEIGHT_W-1:0] weight_reg;
-  reg [CTXS-1:0] active_reg;
-  reg [WEIGHTS_W-1:0] weights_active;
+  reg [WEIGHTS_W-1:0] weights_active_reg;
+  reg [WEIGHTS_W-1:0] weights_active_next;
 
   always @(posedge clk) begin
     for (c = 0; c < CTXS; c = c + 1) begin
@@ -151,31 +161,54 @@ module ceu_arbiter_share #(
     end
   end
 
+  // Add the weights in a tree of pairs, because the active contexts come late
+  reg [WEIGHTS_W-1:0] weight_term[0:CTXS-1];
+  reg [WEIGHTS_W-1:0] pair_sum[0:CTXS/2-1];
+
   always @* begin
-    weights_active = {WEIGHTS_W{1'b0}};
     for (c = 0; c < CTXS; c = c + 1) begin
-      if (active_reg[c]) begin
-        weights_active = weights_active +
-            {{WEIGHTS_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*c+:WEIGHT_W]};
-      end
+      weight_term[c] = active_next[c] ?
+          {{WEIGHTS_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*c+:WEIGHT_W]} : {WEIGHTS_W{1'b0}};
+    end
+    for (c = 0; c < CTXS / 2; c = c + 1) begin
+      pair_sum[c] = weight_term[2*c] + weight_term[2*c+1];
+    end
+    weights_active_next = {WEIGHTS_W{1'b0}};
+    for (c = 0; c < CTXS / 2; c = c + 1) begin
+      weights_active_next = weights_active_next + pair_sum[c];
     end
   end
 
   // Take part in the comparison from half the context's quota of the pool in
   // flight until it falls below a quarter, so that a light context never
-  // holds a busy one
+  // holds a busy one. The count is settled with the retirements first. A
+  // grant adds the active weights to the product, so it is compared against
+  // thresholds lowered by them, and the grant, which comes late, only
+  // selects between the two results.
   reg [PRODUCT_W-1:0] product;
+  reg [PRODUCT_W-1:0] weights_wide;
   reg [PRODUCT_W-1:0] quarter_quota;
+  reg [PRODUCT_W-1:0] half_quota;
+  reg [PRODUCT_W-1:0] quarter_granted;
+  reg [PRODUCT_W-1:0] half_granted;
   reg [CTXS-1:0] part_reg;
   reg [CTXS-1:0] part_next;
+  reg [CTXS-1:0] part_settled;
+  reg [CTXS-1:0] part_granted;
 
   always @* begin
+    weights_wide = {{COUNT_W + 1{1'b0}}, weights_active_reg};
     for (c = 0; c < CTXS; c = c + 1) begin
-      product = {{WEIGHTS_W + 1{1'b0}}, count_next[c]} * {{COUNT_W + 1{1'b0}}, weights_active};
+      product = {{WEIGHTS_W + 1{1'b0}}, count_settled[c]} * weights_wide;
       quarter_quota = {{PRODUCT_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*c+:WEIGHT_W]} * (POOL / 4);
+      half_quota = {quarter_quota[PRODUCT_W-2:0], 1'b0};
+      quarter_granted = (weights_wide >= quarter_quota) ? {PRODUCT_W{1'b0}} :
+          quarter_quota - weights_wide;
+      half_granted = (weights_wide >= half_quota) ? {PRODUCT_W{1'b0}} : half_quota - weights_wide;
+      part_settled[c] = (product >= half_quota) || (part_reg[c] && product >= quarter_quota);
+      part_granted[c] = (product >= half_granted) || (part_reg[c] && product >= quarter_granted);
       part_next[c] = active_next[c] &&
-          ((product >= {quarter_quota[PRODUCT_W-2:0], 1'b0}) ||
-           (part_reg[c] && product >= quarter_quota));
+          ((grant_hit[c] && part_granted[c]) || (!grant_hit[c] && part_settled[c]));
     end
   end
 
@@ -251,7 +284,7 @@ module ceu_arbiter_share #(
         count_reg[c]  <= {COUNT_W{1'b0}};
         served_reg[c] <= {SERVED_W{1'b0}};
       end
-      active_reg <= {CTXS{1'b0}};
+      weights_active_reg <= {WEIGHTS_W{1'b0}};
       part_reg <= {CTXS{1'b0}};
       contended_reg <= 1'b0;
     end else begin
@@ -259,11 +292,11 @@ module ceu_arbiter_share #(
         count_reg[c]  <= count_next[c];
         served_reg[c] <= served_next[c];
       end
-      active_reg <= active_next;
+      weights_active_reg <= weights_active_next;
       part_reg   <= part_next;
-      if (total_next >= POOL_FULL) begin
+      if (pool_full) begin
         contended_reg <= 1'b1;
-      end else if (total_next < POOL_RELEASE) begin
+      end else if (pool_low) begin
         contended_reg <= 1'b0;
       end
     end
@@ -287,16 +320,24 @@ module ceu_arbiter_share #(
   wire [1:0] msg_take_kind = kind_reg[msg_take_slot];
 
   // Count the SLM credits in use, from grant until the instruction leaves the
-  // SLM's instruction stage, faults in the address unit or retires at issue
+  // SLM's instruction stage, faults in the address unit or retires at issue.
+  // The count is settled with the returns first, and the grant only selects
+  // between the compares.
   reg [CREDIT_W-1:0] slm_used_reg;
+  reg [CREDIT_W-1:0] slm_settled;
   reg [CREDIT_W-1:0] slm_used_next;
 
   always @* begin
-    slm_used_next = slm_used_reg + {{CREDIT_W - 1{1'b0}}, grant_slm} -
+    slm_settled = slm_used_reg -
         {{CREDIT_W - 1{1'b0}}, issue_drop_valid && (issue_drop_kind == KIND_SLM)} -
         {{CREDIT_W - 1{1'b0}}, agu_drop_valid && (agu_drop_kind == KIND_SLM)} -
         {{CREDIT_W - 1{1'b0}}, slm_leave};
+    slm_used_next = slm_settled + {{CREDIT_W - 1{1'b0}}, grant_slm};
   end
+
+  wire slm_settled_full = slm_settled >= CREDITS;
+  wire slm_settled_almost = slm_settled + {{CREDIT_W - 1{1'b0}}, 1'b1} >= CREDITS;
+  wire slm_settled_tight = slm_settled + {{CREDIT_W - 2{1'b0}}, 2'd2} >= CREDITS;
 
   // Mark a message in flight from grant until the message unit takes it
   reg sample_busy_reg;
@@ -326,8 +367,8 @@ module ceu_arbiter_share #(
   // The rooms and the sampler tags are taken a cycle late. Each falls only
   // when the message unit takes a message, which the busy flag covers until
   // the take is seen.
-  wire slm_full_next = slm_used_next >= CREDITS;
-  wire slm_almost_next = slm_used_next + {{CREDIT_W - 1{1'b0}}, 1'b1} >= CREDITS;
+  wire slm_full_next = (grant_slm && slm_settled_almost) || (!grant_slm && slm_settled_full);
+  wire slm_almost_next = (grant_slm && slm_settled_tight) || (!grant_slm && slm_settled_almost);
   wire sample_short_next = !sample_room || sample_busy_next;
   wire rt_short_next = !rt_room || rt_busy_next;
   reg [WARPS-1:0] warp_hold_reg;

@@ -200,6 +200,13 @@ module ceu_core #(
   wire [`CEU_PORTS*5-1:0]             charge_cycles;
   wire [`CEU_PORTS*WARPS-1:0]         port_req;
   wire [`CEU_PORTS*`CEU_CTX_W-1:0]    perf_grant_ctx;
+  // Only the share rule of the load-store port reads the kind and the
+  // one-hots of a grant
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_PORTS*2-1:0]             grant_kind;
+  wire [`CEU_PORTS*CTXS-1:0]          grant_ctx_onehot;
+  wire [`CEU_PORTS*WARPS-1:0]         grant_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SIMT state
   wire [WARPS*`CEU_CHANNELS-1:0]      active_mask;
@@ -524,6 +531,9 @@ module ceu_core #(
       .grant_valid  (grant_valid[`CEU_PORT_FPU]),
       .grant_slot   (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .grant_ctx    (perf_grant_ctx[`CEU_PORT_FPU*`CEU_CTX_W+:`CEU_CTX_W]),
+      .grant_kind   (grant_kind[`CEU_PORT_FPU*2+:2]),
+      .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_FPU*CTXS+:CTXS]),
+      .grant_onehot    (grant_onehot[`CEU_PORT_FPU*WARPS+:WARPS]),
       .charge_valid (charge_valid[`CEU_PORT_FPU]),
       .charge_cycles(charge_cycles[`CEU_PORT_FPU*5+:5])
   );
@@ -542,6 +552,9 @@ module ceu_core #(
       .grant_valid  (grant_valid[`CEU_PORT_INT]),
       .grant_slot   (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .grant_ctx    (perf_grant_ctx[`CEU_PORT_INT*`CEU_CTX_W+:`CEU_CTX_W]),
+      .grant_kind   (grant_kind[`CEU_PORT_INT*2+:2]),
+      .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_INT*CTXS+:CTXS]),
+      .grant_onehot    (grant_onehot[`CEU_PORT_INT*WARPS+:WARPS]),
       .charge_valid (charge_valid[`CEU_PORT_INT]),
       .charge_cycles(charge_cycles[`CEU_PORT_INT*5+:5])
   );
@@ -571,6 +584,9 @@ module ceu_core #(
       .cfg_weight      (cfg_weight),
       .grant_valid     (grant_valid[`CEU_PORT_LSU]),
       .grant_slot      (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_LSU*CTXS+:CTXS]),
+      .grant_onehot    (grant_onehot[`CEU_PORT_LSU*WARPS+:WARPS]),
+      .grant_kind      (grant_kind[`CEU_PORT_LSU*2+:2]),
       .done_valid      ({
         ret_valid[`CEU_RET_MSG],
         ret_valid[`CEU_RET_LSU_WB],
@@ -612,6 +628,9 @@ module ceu_core #(
       .grant_valid  (grant_valid[`CEU_PORT_LSU]),
       .grant_slot   (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .grant_ctx    (perf_grant_ctx[`CEU_PORT_LSU*`CEU_CTX_W+:`CEU_CTX_W]),
+      .grant_kind   (grant_kind[`CEU_PORT_LSU*2+:2]),
+      .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_LSU*CTXS+:CTXS]),
+      .grant_onehot    (grant_onehot[`CEU_PORT_LSU*WARPS+:WARPS]),
       .charge_valid (charge_valid[`CEU_PORT_LSU]),
       .charge_cycles(charge_cycles[`CEU_PORT_LSU*5+:5])
   );
@@ -631,6 +650,9 @@ module ceu_core #(
       .grant_valid  (grant_valid[`CEU_PORT_CTRL]),
       .grant_slot   (grant_slot[`CEU_PORT_CTRL*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .grant_ctx    (perf_grant_ctx[`CEU_PORT_CTRL*`CEU_CTX_W+:`CEU_CTX_W]),
+      .grant_kind   (grant_kind[`CEU_PORT_CTRL*2+:2]),
+      .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_CTRL*CTXS+:CTXS]),
+      .grant_onehot    (grant_onehot[`CEU_PORT_CTRL*WARPS+:WARPS]),
       .charge_valid (charge_valid[`CEU_PORT_CTRL]),
       .charge_cycles(charge_cycles[`CEU_PORT_CTRL*5+:5])
   );
