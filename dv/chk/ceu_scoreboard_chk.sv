@@ -22,6 +22,7 @@ module ceu_scoreboard_chk (
     input logic [                       7:0] mem_count_reg,
     input logic                              quad_dst,
     input logic [   `CEU_SB_ENTRIES*2-1:0] span_reg,
+    input logic                              live,
     input logic                              ready
 );
 
@@ -59,6 +60,10 @@ module ceu_scoreboard_chk (
   // Ready ends in the cycle after a grant
   a_ready_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n) granted_issue || granted_ctrl |=> !ready);
+
+  // A warp whose context is off or reports a fault is not requested next
+  a_ready_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !live |=> !ready);
 
   a_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(granted_issue && granted_ctrl));
@@ -109,5 +114,6 @@ bind ceu_scoreboard_warp ceu_scoreboard_chk u_scoreboard_chk (
     .mem_count_reg (mem_count_reg),
     .quad_dst      (quad_dst),
     .span_reg      (span_reg),
+    .live          (live),
     .ready         (ready)
 );
