@@ -440,10 +440,10 @@ destination is decoded from its opcode and ``space`` bit.
 The destination holds are registered. The unit computes them in the cycle
 before they apply, from the credits and flags after that cycle's grant, but
 the grant of the next cycle is not known yet. For that grant the unit
-marks, in ``kind_serial``, the destinations that a second instruction could
+marks, in ``serial``, the warps whose destination a second instruction could
 not enter (the SLM with one credit left, the sampler and the render target),
-and the arbiter ignores a warp of such a destination in the cycle after it
-granted one of the same destination. Two back-to-back decisions therefore
+and the arbiter ignores such a warp in the cycle after it granted one of the
+same destination. Two back-to-back decisions therefore
 never share one credit. ``sample_room``, ``rt_room`` and the sampler tags of
 each slot are taken one cycle late. Each of them falls only when the message
 unit takes a message, which the busy flag of its destination covers until

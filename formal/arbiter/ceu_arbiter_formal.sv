@@ -54,7 +54,7 @@ module ceu_arbiter_formal #(
       .req          (req),
       .hold         (hold),
       .kind         ('0),
-      .kind_serial  (4'd0),
+      .serial       ('0),
       .warp_ctx     (WarpCtx),
       .cfg_weight   ({8'(Weight1), 8'(Weight0)}),
       .ctx_live     (ctx_live),

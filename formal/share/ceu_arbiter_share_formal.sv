@@ -21,7 +21,7 @@ module ceu_arbiter_share_formal #(
   logic [      1:0] age = 2'd0;
   logic             rst_n;
   logic             unit_rst_n;
-  logic [      3:0] kind_serial;
+  logic [      1:0] serial;
   logic             grant_valid;
   logic             grant_slot;
   logic [      1:0] warp_hold;
@@ -75,7 +75,7 @@ module ceu_arbiter_share_formal #(
       .rt_room         (1'b1),
       .sample_full     (2'b00),
       .warp_hold       (warp_hold),
-      .kind_serial     (kind_serial)
+      .serial          (serial)
   );
 
   // Grant a requesting warp that is not held, one cycle after the decision,

@@ -15,7 +15,7 @@ module ceu_arbiter #(
     input  wire [      WARPS-1:0] req,
     input  wire [      WARPS-1:0] hold,
     input  wire [    WARPS*2-1:0] kind,
-    input  wire [            3:0] kind_serial,
+    input  wire [      WARPS-1:0] serial,
     input  wire [WARPS*CTX_W-1:0] warp_ctx,
     input  wire [     CTXS*8-1:0] cfg_weight,
     input  wire [       CTXS-1:0] ctx_live,
@@ -117,14 +117,14 @@ module ceu_arbiter #(
     end
   end
 
-  // Drop the last grant, held warps and warps of a kind that must wait a
-  // cycle after a grant of the same kind
+  // Drop the last grant, held warps and warps that must wait a cycle after a
+  // grant of their own kind
   reg  [WARPS-1:0] open_req;
 
   always @* begin
     for (i = 0; i < WARPS; i = i + 1) begin
       open_req[i] = req[i] && !hold[i] && !granted_reg[i] &&
-          !(grant_valid && kind_serial[grant_kind_reg] && kind[2*i+:2] == grant_kind_reg);
+          !(grant_valid && serial[i] && kind[2*i+:2] == grant_kind_reg);
     end
   end
 

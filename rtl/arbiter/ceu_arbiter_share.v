@@ -45,7 +45,7 @@ module ceu_arbiter_share #(
     input  wire                        rt_room,
     input  wire [           WARPS-1:0] sample_full,
     output wire [           WARPS-1:0] warp_hold,
-    output wire [                 3:0] kind_serial
+    output wire [           WARPS-1:0] serial
 );
 
   // Register the block's reset for this unit
@@ -363,7 +363,8 @@ module ceu_arbiter_share #(
 
   // Hold, from the next cycle, an instruction whose destination has no room
   // for it. The grant of that cycle is not known yet, so the arbiter holds a
-  // kind in the cycle after its grant while kind_serial marks it short by one.
+  // warp in the cycle after a grant of its kind while serial marks the kind
+  // short by one.
   // The rooms and the sampler tags are taken a cycle late. Each falls only
   // when the message unit takes a message, which the busy flag covers until
   // the take is seen.
@@ -373,7 +374,8 @@ module ceu_arbiter_share #(
   wire rt_short_next = !rt_room || rt_busy_next;
   reg [WARPS-1:0] warp_hold_reg;
   reg [WARPS-1:0] warp_hold_next;
-  reg [3:0] kind_serial_reg;
+  reg [WARPS-1:0] serial_reg;
+  reg [WARPS-1:0] serial_next;
   reg [1:0] kind;
 
   always @* begin
@@ -383,20 +385,22 @@ module ceu_arbiter_share #(
           ((kind == KIND_SLM) && slm_full_next) ||
           ((kind == KIND_SAMPLE) && (sample_short_next || sample_full[p])) ||
           ((kind == KIND_RT) && rt_short_next);
+      serial_next[p] = ((kind == KIND_SLM) && slm_almost_next) || (kind == KIND_SAMPLE) ||
+          (kind == KIND_RT);
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       warp_hold_reg <= {WARPS{1'b0}};
-      kind_serial_reg <= 4'd0;
+      serial_reg <= {WARPS{1'b0}};
     end else begin
       warp_hold_reg <= warp_hold_next;
-      kind_serial_reg <= {1'b1, 1'b1, slm_almost_next, 1'b0};
+      serial_reg <= serial_next;
     end
   end
 
   assign warp_hold = warp_hold_reg;
-  assign kind_serial = kind_serial_reg;
+  assign serial = serial_reg;
 
 endmodule

@@ -523,7 +523,7 @@ module ceu_core #(
       .req          (port_req[`CEU_PORT_FPU*WARPS+:WARPS]),
       .hold         ({WARPS{1'b0}}),
       .kind         ({WARPS * 2{1'b0}}),
-      .kind_serial  (4'd0),
+      .serial       ({WARPS{1'b0}}),
       .warp_ctx     (warp_ctx),
       .cfg_weight   (cfg_weight),
       .ctx_live     (ctx_live),
@@ -544,7 +544,7 @@ module ceu_core #(
       .req          (port_req[`CEU_PORT_INT*WARPS+:WARPS]),
       .hold         ({WARPS{1'b0}}),
       .kind         ({WARPS * 2{1'b0}}),
-      .kind_serial  (4'd0),
+      .serial       ({WARPS{1'b0}}),
       .warp_ctx     (warp_ctx),
       .cfg_weight   (cfg_weight),
       .ctx_live     (ctx_live),
@@ -563,7 +563,7 @@ module ceu_core #(
   localparam LSU_SLM_QUEUE = 2;
 
   wire [WARPS-1:0] lsu_hold;
-  wire [3:0] lsu_kind_serial;
+  wire [WARPS-1:0] lsu_serial;
   wire slm_leave;
   wire sample_room;
   wire rt_room;
@@ -611,7 +611,7 @@ module ceu_core #(
       .rt_room         (rt_room),
       .sample_full     (msg_slot_full),
       .warp_hold       (lsu_hold),
-      .kind_serial     (lsu_kind_serial)
+      .serial          (lsu_serial)
   );
 
   ceu_arbiter u_arb_lsu (
@@ -620,7 +620,7 @@ module ceu_core #(
       .req          (port_req[`CEU_PORT_LSU*WARPS+:WARPS]),
       .hold         (lsu_hold),
       .kind         (head_kind),
-      .kind_serial  (lsu_kind_serial),
+      .serial       (lsu_serial),
       .warp_ctx     (warp_ctx),
       .cfg_weight   (cfg_weight),
       .ctx_live     (ctx_live),
@@ -642,7 +642,7 @@ module ceu_core #(
       .req          (port_req[`CEU_PORT_CTRL*WARPS+:WARPS]),
       .hold         ({WARPS{1'b0}}),
       .kind         ({WARPS * 2{1'b0}}),
-      .kind_serial  (4'd0),
+      .serial       ({WARPS{1'b0}}),
       .warp_ctx     (warp_ctx),
       .cfg_weight   (cfg_weight),
       .ctx_live     (ctx_live),

@@ -34,7 +34,7 @@ module tb;
         .req          (req[p]),
         .hold         ('0),
         .kind         ('0),
-        .kind_serial  (4'd0),
+        .serial       ('0),
         .warp_ctx     (warp_ctx),
         .cfg_weight   (cfg_weight),
         .ctx_live     (ctx_live),
