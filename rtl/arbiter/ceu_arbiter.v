@@ -40,10 +40,10 @@ module ceu_arbiter #(
   localparam signed [DEFICIT_W-1:0] ONE = 1;
   localparam signed [DEFICIT_W-1:0] ZERO = 0;
 
-  integer c;
-  integer d;
-  integer i;
-  integer j;
+  integer                      c;
+  integer                      d;
+  integer                      i;
+  integer                      j;
 
   // Deficit state
   reg signed [  DEFICIT_W-1:0] deficit_reg         [0:CTXS-1];
@@ -64,7 +64,7 @@ module ceu_arbiter #(
   reg        [      WARPS-1:0] granted_reg;
 
   // Register the quanta, a weight of 0 taken as 1
-  reg        [            7:0] weight      [0:CTXS-1];
+  reg        [            7:0] weight              [0:CTXS-1];
 
   always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
@@ -95,8 +95,8 @@ module ceu_arbiter #(
   reg        [     CTXS-1:0] charged_reg;
   reg signed [DEFICIT_W-1:0] correction;
   reg signed [DEFICIT_W-1:0] settle;
-  reg signed [DEFICIT_W-1:0] base        [0:CTXS-1];
-  reg signed [DEFICIT_W-1:0] refilled    [0:CTXS-1];
+  reg signed [DEFICIT_W-1:0] base            [0:CTXS-1];
+  reg signed [DEFICIT_W-1:0] refilled        [0:CTXS-1];
   reg signed [DEFICIT_W-1:0] quanta_cap;
   reg        [     CTXS-1:0] positive;
   reg        [     CTXS-1:0] refill_positive;
@@ -119,7 +119,7 @@ module ceu_arbiter #(
 
   // Drop the last grant, held warps and warps that must wait a cycle after a
   // grant of their own kind
-  reg  [WARPS-1:0] open_req;
+  reg [WARPS-1:0] open_req;
 
   always @* begin
     for (i = 0; i < WARPS; i = i + 1) begin
@@ -129,8 +129,8 @@ module ceu_arbiter #(
   end
 
   // Group the requests by context
-  reg [CTXS-1:0] ctx_req;
-  reg [WARPS-1:0] in_ctx[0:CTXS-1];
+  reg [ CTXS-1:0] ctx_req;
+  reg [WARPS-1:0] in_ctx  [0:CTXS-1];
 
   always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
@@ -175,7 +175,7 @@ module ceu_arbiter #(
     for (c = 0; c < CTXS; c = c + 1) begin
       distance_c = c[CTX_W-1:0] - turn_reg;
       for (d = 0; d < CTXS; d = d + 1) begin
-        distance_d = d[CTX_W-1:0] - turn_reg;
+        distance_d  = d[CTX_W-1:0] - turn_reg;
         ahead[c][d] = distance_d < distance_c;
       end
     end

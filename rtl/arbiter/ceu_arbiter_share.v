@@ -293,7 +293,7 @@ module ceu_arbiter_share #(
         served_reg[c] <= served_next[c];
       end
       weights_active_reg <= weights_active_next;
-      part_reg   <= part_next;
+      part_reg <= part_next;
       if (pool_full) begin
         contended_reg <= 1'b1;
       end else if (pool_low) begin

@@ -27,8 +27,8 @@ module ceu_scoreboard (
     input  wire [             `CEU_SLOT_W-1:0] mem_inc_slot,
     input  wire                                mem_dec_valid,
     input  wire [             `CEU_SLOT_W-1:0] mem_dec_slot,
-    input  wire [                `CEU_FSRC-1:0] fault_valid,
-    input  wire [    `CEU_FSRC*`CEU_FREP_W-1:0] fault_report,
+    input  wire [               `CEU_FSRC-1:0] fault_valid,
+    input  wire [   `CEU_FSRC*`CEU_FREP_W-1:0] fault_report,
     output wire [   `CEU_PORTS*`CEU_WARPS-1:0] req,
     output wire [            `CEU_WARPS*2-1:0] head_kind,
     output wire [              `CEU_WARPS-1:0] idle

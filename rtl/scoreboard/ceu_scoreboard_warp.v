@@ -232,7 +232,7 @@ module ceu_scoreboard_warp (
   assign ready = ready_reg;
   assign ready_port = port_reg;
   assign ready_kind = kind_reg;
-  assign idle  = idle_reg & ~ready_reg;
+  assign idle = idle_reg & ~ready_reg;
 
   // Record the destination of an allocated entry
   always @(posedge clk) begin
