@@ -40,7 +40,7 @@ Properties
        ``QUANTUM_UNIT`` 1, charges 0 to 3
      - PDR, unbounded
      - The granted warp is never aged, so its context picks the same warp
-       forever. PDR finds the other warp over its wait bound at step 109.
+       forever. PDR finds the other warp over its wait bound at step 95.
      - ``a_wait_bound``, ``a_deficit_range``
    * - At most one miss entry in use holds each context and 128-byte region.
      - ``ceu_lsu_miss``, full size (64 entries, 4 contexts) over 4 regions,
