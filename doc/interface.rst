@@ -418,10 +418,27 @@ of its access phase, so the logic sees it from the next cycle on. A
 transfer whose setup or access phase falls in a cycle in which the logic is
 in reset is refused as "Clock and reset" says.
 
-A fault of the context, or a header accepted for it, in the setup cycle of a
-legal ``KILL`` or ``DISABLE`` wins over the command. The write is not
-refused. After a fault the context drains and halts with the fault recorded,
-and after a header a ``DISABLE`` leaves the context ENABLED.
+A ``DISABLE`` is also judged in its setup cycle against dispatch and the
+fault reports. It is refused with ``PSLVERR``, like a ``DISABLE`` of a
+context with a live warp, when in its setup cycle a header of the context
+waits at the head of dispatch's buffer or a unit reports a fault of the
+context. A waiting header counts because dispatch can place it in that same
+cycle, and the context then has a live warp from the access cycle on. When
+the buffer is empty and no packet is in progress, a header reaches the head
+in the cycle after the dispatch port accepts its beat, and it stays there
+until it is placed or dropped. Dispatch reports the quota fault of a dropped
+workgroup in the cycle after the header is dropped. A header that reaches
+the head in the access cycle of a legal ``DISABLE``, or later, is dropped,
+because the context reads DISABLED from the next cycle on. A fault reported
+in the access cycle of a legal ``DISABLE`` wins over it: the write ends
+without ``PSLVERR``, and the context drains and halts with the fault
+recorded.
+
+A ``KILL`` is not refused for a fault. A fault reported in its setup cycle
+starts the drain in the access cycle, where the ``KILL`` then finds the
+context DRAINING and has no effect, so the fault is recorded and the warps
+end FAULTED. A fault reported in its access cycle and the ``KILL`` both take
+effect: the fault is recorded and the warps end KILLED.
 
 A write is refused with ``PSLVERR``, and has no effect, when:
 
@@ -680,7 +697,8 @@ The commands of ``C_CTRL`` act as follows. A command refused with
        in flight so that they are not installed. ``C_CTRL`` bit 4 is set
        until this is done.
    * - DISABLE
-     - HALTED, or ENABLED with no live warp, and no ENABLE in progress
+     - HALTED, or ENABLED with no live warp, no waiting header and no fault
+       reported, and no ENABLE in progress
      - The state becomes DISABLED.
 
 A context in DRAINING becomes HALTED in the first cycle in which it has no
@@ -1234,16 +1252,23 @@ Where requests meet
    * - ``KILL`` or fault while a workgroup is half dispatched
      - Warps already accepted are launched and drained. The remaining warps
        are dropped.
-   * - ``KILL`` and a fault of one context in one cycle
+   * - ``KILL`` and a fault of one context, fault in the setup cycle
+     - The write is not refused. The fault starts the drain, the fault is
+       recorded, and the warps end FAULTED.
+   * - ``KILL`` and a fault of one context, fault in the access cycle
      - Both take effect. The fault is recorded, and the warps end KILLED.
-   * - ``DISABLE`` in the cycle a header of the context is accepted
-     - A header waiting to be placed counts as a live warp from the cycle
-       before it is placed, so a command whose setup cycle sees it is
-       refused. The first workgroup placed into a context with no live warp
-       therefore waits one cycle. A header accepted in the setup cycle of
-       the write lets the write pass without error, and the context stays
-       ENABLED.
-   * - ``DISABLE`` and a fault of one context in one cycle
+   * - ``DISABLE`` and a header of the context at the head of dispatch's
+       buffer in the setup cycle
+     - The write is refused with ``PSLVERR``, the context stays ENABLED, and
+       the header is placed or dropped by the workgroup rules.
+   * - ``DISABLE`` and a header of the context reaching the head of the
+       buffer in the access cycle
+     - The context becomes DISABLED, and the header is dropped with a
+       DROPPED completion beat.
+   * - ``DISABLE`` and a fault of one context, fault in the setup cycle
+     - The write is refused with ``PSLVERR``. The fault is recorded and the
+       context drains and then halts.
+   * - ``DISABLE`` and a fault of one context, fault in the access cycle
      - The write is not refused, but the fault wins. The fault is recorded
        and the context drains and then halts.
    * - Warp completion and a dropped warp in one cycle
