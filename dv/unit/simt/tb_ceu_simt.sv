@@ -964,6 +964,8 @@ module tb;
         bar_release = '0;
         repeat (3) @(negedge clk);
         rst_n = 1;
+        // Wait out the unit's own reset register before offering work
+        @(negedge clk);
         for (int w = 0; w < Warps; w++) ws[w] = W_IDLE;
         $display("tb_ceu_simt: reset in mid-traffic at cycle %0d, grants every cycle from here",
                  cycle);
