@@ -420,16 +420,18 @@ in reset is refused as "Clock and reset" says.
 
 A ``DISABLE`` is also judged in its setup cycle against dispatch and the
 fault reports. It is refused with ``PSLVERR``, like a ``DISABLE`` of a
-context with a live warp, when in its setup cycle a header of the context
-waits at the head of dispatch's buffer or a unit reports a fault of the
-context. A waiting header counts because dispatch can place it in that same
-cycle, and the context then has a live warp from the access cycle on. When
-the buffer is empty and no packet is in progress, a header reaches the head
-in the cycle after the dispatch port accepts its beat, and it stays there
-until it is placed or dropped. Dispatch reports the quota fault of a dropped
-workgroup in the cycle after the header is dropped. A header that reaches
-the head in the access cycle of a legal ``DISABLE``, or later, is dropped,
-because the context reads DISABLED from the next cycle on. A fault reported
+context with a live warp, when in its setup cycle dispatch is deciding on
+a header of the context or a unit reports a fault of the context. A header
+counts because dispatch can place it in that same cycle, and the context
+then has a live warp from the access cycle on. Dispatch decides on a header
+while it is at the head of dispatch's two-beat buffer, no packet is in
+progress and every earlier warp has been launched, until it is placed or
+dropped. When dispatch is idle and its buffer is empty, that starts in the
+cycle after the dispatch port accepts the header beat. Dispatch reports the
+quota fault of a dropped workgroup in the cycle after the header is dropped.
+A header that dispatch starts to decide on in the access cycle of a legal
+``DISABLE``, or later, is dropped, because the context reads DISABLED from
+the next cycle on. A fault reported
 in the access cycle of a legal ``DISABLE`` wins over it: the write ends
 without ``PSLVERR``, and the context drains and halts with the fault
 recorded.
@@ -697,8 +699,9 @@ The commands of ``C_CTRL`` act as follows. A command refused with
        in flight so that they are not installed. ``C_CTRL`` bit 4 is set
        until this is done.
    * - DISABLE
-     - HALTED, or ENABLED with no live warp, no waiting header and no fault
-       reported, and no ENABLE in progress
+     - HALTED, or ENABLED with no live warp, while no header of the context
+       is decided on, no fault of it is reported and no ENABLE is in
+       progress
      - The state becomes DISABLED.
 
 A context in DRAINING becomes HALTED in the first cycle in which it has no
@@ -1257,12 +1260,12 @@ Where requests meet
        recorded, and the warps end FAULTED.
    * - ``KILL`` and a fault of one context, fault in the access cycle
      - Both take effect. The fault is recorded, and the warps end KILLED.
-   * - ``DISABLE`` and a header of the context at the head of dispatch's
-       buffer in the setup cycle
+   * - ``DISABLE`` and a header of the context decided on in the setup
+       cycle
      - The write is refused with ``PSLVERR``, the context stays ENABLED, and
        the header is placed or dropped by the workgroup rules.
-   * - ``DISABLE`` and a header of the context reaching the head of the
-       buffer in the access cycle
+   * - ``DISABLE`` and a header of the context first decided on in the
+       access cycle
      - The context becomes DISABLED, and the header is dropped with a
        DROPPED completion beat.
    * - ``DISABLE`` and a fault of one context, fault in the setup cycle

@@ -20,7 +20,9 @@ module ceu_ctrl_chk (
     input logic [  `CEU_CONTEXTS-1:0] ctx_live,
     input logic [  `CEU_CONTEXTS-1:0] enabling_reg,
     input logic [  `CEU_CONTEXTS-1:0] ifetch_ctx_busy,
-    input logic [  `CEU_CONTEXTS-1:0] lsu_ctx_busy,
+    input logic [  `CEU_CONTEXTS-1:0] drain_busy,
+    input logic [  `CEU_CONTEXTS-1:0] ctx_header,
+    input logic [  `CEU_CONTEXTS-1:0] fault_hit,
     input logic [                1:0] cfg_mode
 );
 
@@ -90,12 +92,19 @@ module ceu_ctrl_chk (
       assert property (@(posedge clk) disable iff (!rst_n)
           `CHK_STATE == `CEU_CTX_DRAINING ##1 `CHK_STATE == `CEU_CTX_HALTED |->
           $past(
-          !ctx_live[ctx] && !ifetch_ctx_busy[ctx] && !lsu_ctx_busy[ctx]
+          !ctx_live[ctx] && !ifetch_ctx_busy[ctx] && !drain_busy[ctx]
       ));
       a_disable_empty :
       assert property (@(posedge clk) disable iff (!rst_n)
           rst_n && `CHK_STATE == `CEU_CTX_ENABLED ##1 rst_n && `CHK_STATE == `CEU_CTX_DISABLED |-> $past(
           !ctx_live[ctx]
+      ));
+      // The command's setup cycle saw no waiting header and no fault
+      a_disable_unclaimed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rst_n ##1 rst_n && `CHK_STATE == `CEU_CTX_ENABLED ##1 rst_n && `CHK_STATE == `CEU_CTX_DISABLED
+          |-> $past(
+          !ctx_header[ctx] && !fault_hit[ctx], 2
       ));
     end
   endgenerate
@@ -121,6 +130,8 @@ bind ceu_ctrl ceu_ctrl_chk u_ctrl_chk (
     .ctx_live       (ctx_live),
     .enabling_reg   (enabling_reg),
     .ifetch_ctx_busy(ifetch_ctx_busy),
-    .lsu_ctx_busy   (lsu_ctx_busy),
+    .drain_busy     (drain_busy),
+    .ctx_header     (ctx_header),
+    .fault_hit      (fault_hit),
     .cfg_mode       (cfg_mode)
 );

@@ -133,6 +133,7 @@ module ceu_core #(
   wire [CTXS*2-1:0]                   ctx_state;
   wire [CTXS-1:0]                     ctx_drain_kill;
   wire [CTXS-1:0]                     ctx_live;
+  wire [CTXS-1:0]                     ctx_header;
   wire [CTXS-1:0]                     drop_pulse;
   wire [CTXS-1:0]                     retire_pulse;
   wire [CTXS-1:0]                     inval_req;
@@ -206,7 +207,6 @@ module ceu_core #(
   wire [`CEU_PORTS-1:0]               charge_valid;
   wire [`CEU_PORTS*5-1:0]             charge_cycles;
   wire [`CEU_PORTS*WARPS-1:0]         port_req;
-  wire [`CEU_PORTS*`CEU_CTX_W-1:0]    perf_grant_ctx;
 
   // SIMT state
   wire [WARPS*`CEU_CHANNELS-1:0]      active_mask;
@@ -341,25 +341,22 @@ module ceu_core #(
       .slm_zero_req       (slm_zero_req),
       .slm_zero_busy      (slm_zero_busy),
       .ifetch_ctx_busy    (ifetch_ctx_busy),
-      .lsu_ctx_busy       (lsu_ctx_busy | msg_ctx_busy),
+      .lsu_ctx_busy       (lsu_ctx_busy),
+      .msg_ctx_busy       (msg_ctx_busy),
       .msg_error          (msg_error),
       .ctx_headroom_warps (ctx_headroom_warps),
       .ctx_headroom_blocks(ctx_headroom_blocks),
       .drop_pulse         (drop_pulse),
       .retire_pulse       (retire_pulse),
-      .perf_grant_valid   (grant_valid),
-      .perf_grant_ctx     (perf_grant_ctx),
-      .perf_fpu_busy      (fpu_feed_valid & fpu_feed_ready),
-      .perf_int_busy      (int_feed_valid & int_feed_ready)
+      .ctx_header         (ctx_header),
+      .grant_valid        (grant_valid),
+      .grant_slot         (grant_slot),
+      .warp_ctx           (warp_ctx),
+      .fpu_feed_valid     (fpu_feed_valid),
+      .fpu_feed_ready     (fpu_feed_ready),
+      .int_feed_valid     (int_feed_valid),
+      .int_feed_ready     (int_feed_ready)
   );
-
-  // Context of each port's grant, for the counters
-  generate
-    for (port = 0; port < `CEU_PORTS; port = port + 1) begin : g_grant_ctx
-      assign perf_grant_ctx[port*`CEU_CTX_W+:`CEU_CTX_W] =
-          warp_ctx[grant_slot[port*`CEU_SLOT_W+:`CEU_SLOT_W]*`CEU_CTX_W+:`CEU_CTX_W];
-    end
-  endgenerate
 
   // Dispatch and warp table
   ceu_dispatch u_dispatch (
@@ -399,6 +396,7 @@ module ceu_core #(
       .free_valid         (free_valid),
       .free_slot          (free_slot),
       .ctx_live           (ctx_live),
+      .ctx_header         (ctx_header),
       .ctx_headroom_warps (ctx_headroom_warps),
       .ctx_headroom_blocks(ctx_headroom_blocks),
       .drop_pulse         (drop_pulse),

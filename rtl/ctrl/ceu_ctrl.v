@@ -12,7 +12,10 @@ module ceu_ctrl #(
     input  wire                       s_apb_psel,
     input  wire                       s_apb_penable,
     input  wire                       s_apb_pwrite,
+    // Address bits 1:0 are ignored, because every register is a whole word
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`CEU_APB_ADDR_W-1:0] s_apb_paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [               31:0] s_apb_pwdata,
     input  wire [                3:0] s_apb_pstrb,
     // Protection is ignored
@@ -50,21 +53,26 @@ module ceu_ctrl #(
     input  wire [`CEU_CONTEXTS-1:0] slm_zero_busy,
     input  wire [`CEU_CONTEXTS-1:0] ifetch_ctx_busy,
     input  wire [`CEU_CONTEXTS-1:0] lsu_ctx_busy,
+    input  wire [`CEU_CONTEXTS-1:0] msg_ctx_busy,
 
     // Dispatch status
     input wire [`CEU_CONTEXTS*5-1:0] ctx_headroom_warps,
     input wire [`CEU_CONTEXTS*9-1:0] ctx_headroom_blocks,
     input wire [  `CEU_CONTEXTS-1:0] drop_pulse,
     input wire [  `CEU_CONTEXTS-1:0] retire_pulse,
+    input wire [  `CEU_CONTEXTS-1:0] ctx_header,
 
     // Message errors not tied to a context
     input wire msg_error,
 
     // Performance events
-    input wire [           `CEU_PORTS-1:0] perf_grant_valid,
-    input wire [`CEU_PORTS*`CEU_CTX_W-1:0] perf_grant_ctx,
-    input wire                             perf_fpu_busy,
-    input wire                             perf_int_busy
+    input wire [            `CEU_PORTS-1:0] grant_valid,
+    input wire [`CEU_PORTS*`CEU_SLOT_W-1:0] grant_slot,
+    input wire [`CEU_WARPS*`CEU_CTX_W-1:0] warp_ctx,
+    input wire                              fpu_feed_valid,
+    input wire                              fpu_feed_ready,
+    input wire                              int_feed_valid,
+    input wire                              int_feed_ready
 );
 
   // Register the block's reset at its edge
@@ -79,6 +87,7 @@ module ceu_ctrl #(
   localparam FSRC = `CEU_FSRC;
   localparam FREP_W = `CEU_FREP_W;
   localparam CTX_W = `CEU_CTX_W;
+  localparam SLOT_W = `CEU_SLOT_W;
   localparam SLM_W = 17;
   localparam [31:0] ID_G = 32'h43455547;
   localparam [31:0] ID_C = 32'h43455543;
@@ -100,9 +109,8 @@ module ceu_ctrl #(
   localparam integer PORT_LSU = {30'd0, `CEU_PORT_LSU};
   localparam integer PORT_CTRL = {30'd0, `CEU_PORT_CTRL};
 
-
-
   genvar ctx;
+  genvar other;
 
   // Configuration registers
   reg  [                1:0] mode_reg;
@@ -148,67 +156,122 @@ module ceu_ctrl #(
   assign access = rst_n_reg && s_apb_psel && s_apb_penable;
   assign wr_access = access && s_apb_pwrite;
   assign word = {s_apb_paddr[`CEU_APB_ADDR_W-1:2], 2'b00};
-  assign in_global = s_apb_paddr < `CEU_REG_CTX_BASE;
-  assign in_ctx    = (s_apb_paddr >= `CEU_REG_CTX_BASE) &&
-      (s_apb_paddr < (`CEU_REG_CTX_BASE + CTXS * `CEU_REG_CTX_STRIDE));
+  assign in_global = s_apb_paddr[`CEU_APB_ADDR_W-1:8] == 4'h0;
+  assign in_ctx = s_apb_paddr[`CEU_APB_ADDR_W-1:8] == 4'h1;
   assign sel_ctx = s_apb_paddr[7:6];
   assign sel_reg = {s_apb_paddr[5:2], 2'b00};
   assign strobe_ok = s_apb_pstrb == 4'hF;
 
-  // State of the selected context
+  // Find the faults of each context
+  reg [CTXS-1:0] fault_hit;
+  // The context field of a picked report is not stored
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CTXS*FREP_W-1:0] fault_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer source;
+  integer index;
+  always @(*) begin
+    fault_hit  = {CTXS{1'b0}};
+    fault_pick = {CTXS * FREP_W{1'b0}};
+    for (index = 0; index < CTXS; index = index + 1) begin
+      for (source = FSRC - 1; source >= 0; source = source - 1) begin
+        if (fault_valid[source] && (fault_report[source*FREP_W+8+:CTX_W] == index[CTX_W-1:0])) begin
+          fault_hit[index] = 1'b1;
+          fault_pick[index*FREP_W+:FREP_W] = fault_report[source*FREP_W+:FREP_W];
+        end
+      end
+    end
+  end
+
+  // Judge the commands of every context
+  // A DISABLE is refused while a header of the context waits in dispatch or a
+  // fault of it is reported, because either can make the context live or
+  // draining in the access cycle, after the response is registered.
+  wire [CTXS-1:0] stopped;
+  wire [CTXS-1:0] enable_ok;
+  wire [CTXS-1:0] kill_ok;
+  wire [CTXS-1:0] disable_ok;
+
+  generate
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_judge
+      wire [1:0] state = state_reg[ctx*2+:2];
+
+      assign stopped[ctx] = ((state == `CEU_CTX_DISABLED) || (state == `CEU_CTX_HALTED)) &&
+          !enabling_reg[ctx];
+      assign enable_ok[ctx] = stopped[ctx];
+      assign kill_ok[ctx] = state == `CEU_CTX_ENABLED;
+      assign disable_ok[ctx] = !enabling_reg[ctx] && !ctx_header[ctx] && !fault_hit[ctx] &&
+          ((state == `CEU_CTX_HALTED) || ((state == `CEU_CTX_ENABLED) && !ctx_live[ctx]));
+    end
+  endgenerate
+
   wire [1:0] sel_state;
-  wire       sel_enabling;
-  wire       sel_stopped;
   wire [3:0] command;
   wire       command_one;
-  wire       enable_ok;
-  wire       kill_ok;
-  wire       disable_ok;
   wire       command_ok;
 
   assign sel_state = state_reg[sel_ctx*2+:2];
-  assign sel_enabling = enabling_reg[sel_ctx];
-  assign sel_stopped  = ((sel_state == `CEU_CTX_DISABLED) || (sel_state == `CEU_CTX_HALTED)) &&
-      !sel_enabling;
   assign command = s_apb_pwdata[3:0];
   assign command_one = (command != 4'd0) && ((command & (command - 4'd1)) == 4'd0);
-  assign enable_ok = sel_stopped;
-  assign kill_ok = sel_state == `CEU_CTX_ENABLED;
-  assign disable_ok   = !sel_enabling && ((sel_state == `CEU_CTX_HALTED) ||
-      ((sel_state == `CEU_CTX_ENABLED) && !ctx_live[sel_ctx]));
   assign command_ok   = command_one &&
-      (!command[`CEU_CCTRL_ENABLE] || enable_ok) &&
-      (!command[`CEU_CCTRL_KILL] || kill_ok) &&
-      (!command[`CEU_CCTRL_DISABLE] || disable_ok);
+      (!command[`CEU_CCTRL_ENABLE] || enable_ok[sel_ctx]) &&
+      (!command[`CEU_CCTRL_KILL] || kill_ok[sel_ctx]) &&
+      (!command[`CEU_CCTRL_DISABLE] || disable_ok[sel_ctx]);
 
   // Check a new SLM window against the other contexts
+  // Every context's base and limit write is judged in parallel, and the
+  // address picks one result at the end to keep it off the compare chains.
   wire [     31:0] window_value;
   wire             window_value_ok;
-  wire [SLM_W-1:0] new_base;
-  wire [SLM_W-1:0] new_limit;
-  wire [ CTXS-1:0] window_clash;
+  wire [ CTXS-1:0] value_below_limit;
+  wire [ CTXS-1:0] value_above_base;
+  wire [ CTXS-1:0] window_set;
+  wire [ CTXS-1:0] base_ok;
+  wire [ CTXS-1:0] limit_ok;
   wire             window_ok;
 
   assign window_value = s_apb_pwdata;
   assign window_value_ok = (window_value <= SLM_MAX) && (window_value[6:0] == 7'd0);
-  assign new_base        = (sel_reg == `CEU_REG_C_SLM_BASE) ? window_value[SLM_W-1:0] :
-      slm_base_reg[sel_ctx*SLM_W+:SLM_W];
-  assign new_limit       = (sel_reg == `CEU_REG_C_SLM_LIMIT) ? window_value[SLM_W-1:0] :
-      slm_limit_reg[sel_ctx*SLM_W+:SLM_W];
 
   generate
-    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_clash
-      wire [SLM_W-1:0] other_base;
-      wire [SLM_W-1:0] other_limit;
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_window
+      wire [SLM_W-1:0] base = slm_base_reg[ctx*SLM_W+:SLM_W];
+      wire [SLM_W-1:0] limit = slm_limit_reg[ctx*SLM_W+:SLM_W];
 
-      assign other_base = slm_base_reg[ctx*SLM_W+:SLM_W];
-      assign other_limit = slm_limit_reg[ctx*SLM_W+:SLM_W];
-      assign window_clash[ctx] = (sel_ctx != ctx) && (new_base < new_limit) &&
-          (other_base < other_limit) && (new_base < other_limit) && (other_base < new_limit);
+      assign value_below_limit[ctx] = window_value[SLM_W-1:0] < limit;
+      assign value_above_base[ctx] = base < window_value[SLM_W-1:0];
+      assign window_set[ctx] = base < limit;
+    end
+
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_clash
+      wire [CTXS-1:0] base_clash;
+      wire [CTXS-1:0] limit_clash;
+
+      for (other = 0; other < CTXS; other = other + 1) begin : g_other
+        if (other == ctx) begin : g_self
+          assign base_clash[other]  = 1'b0;
+          assign limit_clash[other] = 1'b0;
+        end else begin : g_pair
+          wire [SLM_W-1:0] own_base = slm_base_reg[ctx*SLM_W+:SLM_W];
+          wire [SLM_W-1:0] own_limit = slm_limit_reg[ctx*SLM_W+:SLM_W];
+          wire [SLM_W-1:0] other_base = slm_base_reg[other*SLM_W+:SLM_W];
+          wire [SLM_W-1:0] other_limit = slm_limit_reg[other*SLM_W+:SLM_W];
+
+          // New base against the own limit, or the own base against a new limit
+          assign base_clash[other] = value_below_limit[ctx] && window_set[other] &&
+              value_below_limit[other] && (other_base < own_limit);
+          assign limit_clash[other] = value_above_base[ctx] && window_set[other] &&
+              (own_base < other_limit) && value_above_base[other];
+        end
+      end
+
+      assign base_ok[ctx]  = base_clash == {CTXS{1'b0}};
+      assign limit_ok[ctx] = limit_clash == {CTXS{1'b0}};
     end
   endgenerate
 
-  assign window_ok = sel_stopped && window_value_ok && (window_clash == {CTXS{1'b0}});
+  assign window_ok = stopped[sel_ctx] && window_value_ok &&
+      ((sel_reg == `CEU_REG_C_SLM_BASE) ? base_ok[sel_ctx] : limit_ok[sel_ctx]);
 
   // Refuse writes that break a rule
   reg wr_legal;
@@ -237,43 +300,36 @@ module ceu_ctrl #(
     end
   end
 
-  wire wr_accept;
-  wire wr_error;
-  reg write_ok_reg;
-  wire perf_clear;
-  wire irq_status_write;
-  wire [CTXS-1:0] ctx_write;
+  // Decode the write from the address taken in the setup phase
+  // APB holds the address through the access phase, and the register takes
+  // the address decode off the enables of the written registers.
+  reg  [`CEU_APB_ADDR_W-1:2] write_addr_reg;
+  reg                        write_ok_reg;
+  wire [`CEU_APB_ADDR_W-1:0] write_word;
+  wire                       write_global;
+  wire                       write_in_ctx;
+  wire [          CTX_W-1:0] write_ctx;
+  wire [                5:0] write_reg;
+  wire                       wr_accept;
+  wire                       wr_error;
+  wire                       perf_clear;
+  wire                       irq_status_write;
+  wire [           CTXS-1:0] ctx_write;
 
+  assign write_word       = {write_addr_reg, 2'b00};
+  assign write_global     = write_addr_reg[`CEU_APB_ADDR_W-1:8] == 4'h0;
+  assign write_in_ctx     = write_addr_reg[`CEU_APB_ADDR_W-1:8] == 4'h1;
+  assign write_ctx        = write_addr_reg[7:6];
+  assign write_reg        = {write_addr_reg[5:2], 2'b00};
   assign wr_accept        = wr_access && write_ok_reg;
   assign wr_error         = !(strobe_ok && wr_legal);
-  assign perf_clear       = wr_accept && in_global && (word == `CEU_REG_PERF_CLEAR);
-  assign irq_status_write = wr_accept && in_global && (word == `CEU_REG_IRQ_STATUS);
+  assign perf_clear       = wr_accept && write_global && (write_word == `CEU_REG_PERF_CLEAR);
+  assign irq_status_write = wr_accept && write_global && (write_word == `CEU_REG_IRQ_STATUS);
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_write
-      assign ctx_write[ctx] = wr_accept && in_ctx && (sel_ctx == ctx);
+      assign ctx_write[ctx] = wr_accept && write_in_ctx && (write_ctx == ctx);
     end
   endgenerate
-
-  // Select the first fault of each context by source number
-  reg [CTXS-1:0] fault_hit;
-  // The context field of a picked report is not stored
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [CTXS*FREP_W-1:0] fault_pick;
-  /* verilator lint_on UNUSEDSIGNAL */
-  integer source;
-  integer index;
-  always @(*) begin
-    fault_hit  = {CTXS{1'b0}};
-    fault_pick = {CTXS * FREP_W{1'b0}};
-    for (index = 0; index < CTXS; index = index + 1) begin
-      for (source = FSRC - 1; source >= 0; source = source - 1) begin
-        if (fault_valid[source] && (fault_report[source*FREP_W+8+:CTX_W] == index[CTX_W-1:0])) begin
-          fault_hit[index] = 1'b1;
-          fault_pick[index*FREP_W+:FREP_W] = fault_report[source*FREP_W+:FREP_W];
-        end
-      end
-    end
-  end
 
   // Context commands and state machine
   wire [CTXS-1:0] cmd_enable;
@@ -283,6 +339,9 @@ module ceu_ctrl #(
   wire [CTXS-1:0] kill_done;
   wire [CTXS-1:0] fault_new;
   wire [CTXS-1:0] ctx_busy;
+  wire [CTXS-1:0] drain_busy;
+
+  assign drain_busy = lsu_ctx_busy | msg_ctx_busy;
 
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_ctx
@@ -291,7 +350,7 @@ module ceu_ctrl #(
       wire       enable_done;
 
       assign state = state_reg[ctx*2+:2];
-      assign control_write = ctx_write[ctx] && (sel_reg == `CEU_REG_C_CTRL);
+      assign control_write = ctx_write[ctx] && (write_reg == `CEU_REG_C_CTRL);
       assign cmd_enable[ctx] = control_write && command[`CEU_CCTRL_ENABLE];
       assign cmd_kill[ctx] = control_write && command[`CEU_CCTRL_KILL];
       assign cmd_inval[ctx] = control_write && command[`CEU_CCTRL_INVAL];
@@ -300,7 +359,7 @@ module ceu_ctrl #(
       assign ctx_busy[ctx] = ifetch_inval_busy[ctx] || lsu_inval_busy[ctx] || slm_zero_busy[ctx];
       assign enable_done = enabling_reg[ctx] && !req_sent_reg[ctx] && !ctx_busy[ctx];
       assign kill_done[ctx] = (state == `CEU_CTX_DRAINING) && !ctx_live[ctx] &&
-          !ifetch_ctx_busy[ctx] && !lsu_ctx_busy[ctx];
+          !ifetch_ctx_busy[ctx] && !drain_busy[ctx];
 
       always @(posedge clk) begin
         if (!rst_n_reg) begin
@@ -319,9 +378,7 @@ module ceu_ctrl #(
               if (cmd_kill[ctx] || fault_hit[ctx]) begin
                 state_reg[ctx*2+:2] <= `CEU_CTX_DRAINING;
                 drain_kill_reg[ctx] <= cmd_kill[ctx];
-              end else if (cmd_disable[ctx] && !ctx_live[ctx]) begin
-                // A header accepted in the setup phase makes the context live after
-                // DISABLE was judged legal, so the command is dropped without error.
+              end else if (cmd_disable[ctx]) begin
                 state_reg[ctx*2+:2] <= `CEU_CTX_DISABLED;
               end
             end
@@ -382,14 +439,14 @@ module ceu_ctrl #(
       mode_reg       <= `CEU_MODE_SCC;
       retry_reg      <= RETRY_RESET;
       irq_enable_reg <= {IRQ_BITS{1'b0}};
-    end else if (wr_accept && in_global) begin
-      if (word == `CEU_REG_MODE) begin
+    end else if (wr_accept && write_global) begin
+      if (write_word == `CEU_REG_MODE) begin
         mode_reg <= s_apb_pwdata[1:0];
       end
-      if (word == `CEU_REG_RETRY) begin
+      if (write_word == `CEU_REG_RETRY) begin
         retry_reg <= s_apb_pwdata[7:0];
       end
-      if (word == `CEU_REG_IRQ_ENABLE) begin
+      if (write_word == `CEU_REG_IRQ_ENABLE) begin
         irq_enable_reg <= s_apb_pwdata[IRQ_BITS-1:0];
       end
     end
@@ -405,7 +462,7 @@ module ceu_ctrl #(
           slm_base_reg[ctx*SLM_W+:SLM_W]  <= {SLM_W{1'b0}};
           slm_limit_reg[ctx*SLM_W+:SLM_W] <= {SLM_W{1'b0}};
         end else if (ctx_write[ctx]) begin
-          case (sel_reg)
+          case (write_reg)
             `CEU_REG_C_QUOTA: begin
               quota_warps_reg[ctx*5+:5]  <= s_apb_pwdata[4:0];
               quota_blocks_reg[ctx*9+:9] <= s_apb_pwdata[24:16];
@@ -435,24 +492,38 @@ module ceu_ctrl #(
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       msg_errors_reg <= 32'd0;
-    end else begin
-      msg_errors_reg <= msg_errors_reg + {31'd0, msg_error};
+    end else if (msg_error) begin
+      msg_errors_reg <= msg_errors_reg + 32'd1;
     end
   end
 
-  // Count events, cleared together by PERF_CLEAR
+  // Find the context of each port's grant
   reg [CTXS*3-1:0] ctx_grants;
+  reg [ CTX_W-1:0] grant_ctx;
   integer port;
   always @(*) begin
     ctx_grants = {CTXS * 3{1'b0}};
-    for (index = 0; index < CTXS; index = index + 1) begin
-      for (port = 0; port < PORTS; port = port + 1) begin
-        if (perf_grant_valid[port] && (perf_grant_ctx[port*CTX_W+:CTX_W] == index[CTX_W-1:0])) begin
+    for (port = 0; port < PORTS; port = port + 1) begin
+      grant_ctx = warp_ctx[grant_slot[port*SLOT_W+:SLOT_W]*CTX_W+:CTX_W];
+      for (index = 0; index < CTXS; index = index + 1) begin
+        if (grant_valid[port] && (grant_ctx == index[CTX_W-1:0])) begin
           ctx_grants[index*3+:3] = ctx_grants[index*3+:3] + 3'd1;
         end
       end
     end
   end
+
+  // Count events, cleared together by PERF_CLEAR
+  // The grants of a cycle are added to C_ISSUED a cycle later, and a read
+  // adds the grants still held, so C_ISSUED reads as if counted at once.
+  wire [COUNTERS-1:0] counter_event;
+  reg  [CTXS*3-1:0] ctx_grants_reg;
+  wire [CTXS*32-1:0] ctx_issued_view;
+
+  assign counter_event[CNT_CYCLES] = 1'b1;
+  assign counter_event[CNT_FPU_BUSY] = fpu_feed_valid && fpu_feed_ready;
+  assign counter_event[CNT_INT_BUSY] = int_feed_valid && int_feed_ready;
+  assign counter_event[CNT_ISSUED+:PORTS] = grant_valid;
 
   always @(posedge clk) begin
     if (!rst_n_reg || perf_clear) begin
@@ -460,23 +531,32 @@ module ceu_ctrl #(
       ctx_dropped_reg <= {CTXS * 32{1'b0}};
       ctx_issued_reg  <= {CTXS * 32{1'b0}};
       ctx_retired_reg <= {CTXS * 32{1'b0}};
+      ctx_grants_reg  <= {CTXS * 3{1'b0}};
     end else begin
-      counter_reg[CNT_CYCLES*32+:32] <= counter_reg[CNT_CYCLES*32+:32] + 32'd1;
-      counter_reg[CNT_FPU_BUSY*32+:32] <= counter_reg[CNT_FPU_BUSY*32+:32] + {31'd0, perf_fpu_busy};
-      counter_reg[CNT_INT_BUSY*32+:32] <= counter_reg[CNT_INT_BUSY*32+:32] + {31'd0, perf_int_busy};
-      for (port = 0; port < PORTS; port = port + 1) begin
-        counter_reg[(CNT_ISSUED+port)*32+:32] <= counter_reg[(CNT_ISSUED+port)*32+:32] +
-            {31'd0, perf_grant_valid[port]};
+      ctx_grants_reg <= ctx_grants;
+      for (index = 0; index < COUNTERS; index = index + 1) begin
+        if (counter_event[index]) begin
+          counter_reg[index*32+:32] <= counter_reg[index*32+:32] + 32'd1;
+        end
       end
       for (index = 0; index < CTXS; index = index + 1) begin
-        ctx_dropped_reg[index*32+:32] <= ctx_dropped_reg[index*32+:32] + {31'd0, drop_pulse[index]};
-        ctx_issued_reg[index*32+:32] <= ctx_issued_reg[index*32+:32] +
-            {29'd0, ctx_grants[index*3+:3]};
-        ctx_retired_reg[index*32+:32] <= ctx_retired_reg[index*32+:32] +
-            {31'd0, retire_pulse[index]};
+        if (drop_pulse[index]) begin
+          ctx_dropped_reg[index*32+:32] <= ctx_dropped_reg[index*32+:32] + 32'd1;
+        end
+        if (retire_pulse[index]) begin
+          ctx_retired_reg[index*32+:32] <= ctx_retired_reg[index*32+:32] + 32'd1;
+        end
+        ctx_issued_reg[index*32+:32] <= ctx_issued_view[index*32+:32];
       end
     end
   end
+
+  generate
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_issued
+      assign ctx_issued_view[ctx*32+:32] = ctx_issued_reg[ctx*32+:32] +
+          {29'd0, ctx_grants_reg[ctx*3+:3]};
+    end
+  endgenerate
 
   // Read data
   reg [31:0] read_value;
@@ -536,7 +616,7 @@ module ceu_ctrl #(
           7'd0, ctx_headroom_blocks[sel_ctx*9+:9], 11'd0, ctx_headroom_warps[sel_ctx*5+:5]
         };
         `CEU_REG_C_DROPPED: read_value = ctx_dropped_reg[sel_ctx*32+:32];
-        `CEU_REG_C_ISSUED: read_value = ctx_issued_reg[sel_ctx*32+:32];
+        `CEU_REG_C_ISSUED: read_value = ctx_issued_view[sel_ctx*32+:32];
         `CEU_REG_C_RETIRED: read_value = ctx_retired_reg[sel_ctx*32+:32];
         default: read_legal = 1'b0;
       endcase
@@ -565,6 +645,12 @@ module ceu_ctrl #(
       prdata_reg   <= s_apb_pwrite ? 32'd0 : read_value;
       pslverr_reg  <= s_apb_pwrite ? wr_error : !read_legal;
       write_ok_reg <= s_apb_pwrite && !wr_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (setup) begin
+      write_addr_reg <= s_apb_paddr[`CEU_APB_ADDR_W-1:2];
     end
   end
 

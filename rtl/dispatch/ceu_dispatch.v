@@ -55,6 +55,7 @@ module ceu_dispatch (
 
     // Context status
     output wire [  `CEU_CONTEXTS-1:0] ctx_live,
+    output wire [  `CEU_CONTEXTS-1:0] ctx_header,
     output wire [`CEU_CONTEXTS*5-1:0] ctx_headroom_warps,
     output wire [`CEU_CONTEXTS*9-1:0] ctx_headroom_blocks,
     output wire [  `CEU_CONTEXTS-1:0] drop_pulse,
@@ -546,8 +547,7 @@ module ceu_dispatch (
 
   // Live warps per context, counting a header about to be placed
   // A header of a context with no live warp waits one cycle in which the
-  // context already reads as live, so that a DISABLE in the cycle of its
-  // placement is refused while ctx_live still comes from a register.
+  // context already reads as live, so that ctx_live can come from a register.
   genvar ctx;
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_ctx
@@ -562,6 +562,9 @@ module ceu_dispatch (
       wire               pend_here;
 
       assign fit_here = hdr_fit && (hdr_ctx == ctx);
+
+      // Show a waiting header, from registers alone, for the DISABLE check
+      assign ctx_header[ctx] = header_here && (hdr_ctx == ctx);
       assign finish_here = ret_finish && (ret_ctx == ctx);
 
       always @(posedge clk) begin
