@@ -476,10 +476,11 @@ module ceu_core #(
       .head_pc      (head_pc),
       .head_info    (head_info),
       .head_seq     (head_seq),
-      .pop          (ibuf_pop)
+      .grant_valid  (grant_valid),
+      .grant_slot   (grant_slot)
   );
 
-  // Pop the granted heads
+  // Find the heads granted this cycle, for the LSU share request
   generate
     for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_pop
       assign ibuf_pop[slot] =

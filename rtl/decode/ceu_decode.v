@@ -23,7 +23,8 @@ module ceu_decode #(
     output wire [   `CEU_WARPS*`CEU_PC_W-1:0] head_pc,
     output wire [ `CEU_WARPS*`CEU_INFO_W-1:0] head_info,
     output wire [  `CEU_WARPS*`CEU_SEQ_W-1:0] head_seq,
-    input  wire [             `CEU_WARPS-1:0] pop
+    input  wire [             `CEU_PORTS-1:0] grant_valid,
+    input  wire [ `CEU_PORTS*`CEU_SLOT_W-1:0] grant_slot
 );
 
   // Register the block's reset for this unit
@@ -39,6 +40,22 @@ module ceu_decode #(
   localparam INFO_W = `CEU_INFO_W;
   localparam SEQ_W = `CEU_SEQ_W;
   localparam INSTR_BYTES = INSTR_W / 8;
+  localparam PORTS = `CEU_PORTS;
+  localparam SLOT_W = `CEU_SLOT_W;
+
+  integer port;
+
+  // Pop the granted heads
+  reg [WARPS-1:0] pop;
+
+  always @* begin
+    pop = {WARPS{1'b0}};
+    for (port = 0; port < PORTS; port = port + 1) begin
+      if (grant_valid[port]) begin
+        pop[grant_slot[port*SLOT_W+:SLOT_W]] = 1'b1;
+      end
+    end
+  end
 
   wire [INSTR_W-1:0] first_instr = fetch_instr[INSTR_W-1:0];
   wire [INSTR_W-1:0] second_instr = fetch_instr[2*INSTR_W-1:INSTR_W];
