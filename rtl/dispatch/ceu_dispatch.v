@@ -448,6 +448,17 @@ module ceu_dispatch (
   end
 
   // Count warps and blocks held by each context
+  // The sums are formed ahead and the late placement only selects one.
+  reg [CTXS-1:0] ctx_add;
+  reg [CTXS-1:0] ctx_sub;
+
+  always @(*) begin
+    for (index = 0; index < CTXS; index = index + 1) begin
+      ctx_add[index] = hdr_place && (hdr_ctx == index[CTX_W-1:0]);
+      ctx_sub[index] = ret_finish && (ret_ctx == index[CTX_W-1:0]);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       for (index = 0; index < CTXS; index = index + 1) begin
@@ -456,12 +467,21 @@ module ceu_dispatch (
       end
     end else begin
       for (index = 0; index < CTXS; index = index + 1) begin
-        live_warps_reg[index] <= live_warps_reg[index] +
-            {{QWARP_W - 1{1'b0}}, hdr_place && (hdr_ctx == index[CTX_W-1:0])} -
-            {{QWARP_W - 1{1'b0}}, ret_finish && (ret_ctx == index[CTX_W-1:0])};
-        held_blocks_reg[index] <= held_blocks_reg[index] +
-            ((hdr_place && (hdr_ctx == index[CTX_W-1:0])) ? {3'b000, hdr_blocks} : {QBLK_W{1'b0}}) -
-            ((ret_finish && (ret_ctx == index[CTX_W-1:0])) ? {3'b000, ret_blocks} : {QBLK_W{1'b0}});
+        case ({ctx_add[index], ctx_sub[index]})
+          2'b10: begin
+            live_warps_reg[index]  <= live_warps_reg[index] + 1'b1;
+            held_blocks_reg[index] <= held_blocks_reg[index] + {3'b000, hdr_blocks};
+          end
+          2'b01: begin
+            live_warps_reg[index]  <= live_warps_reg[index] - 1'b1;
+            held_blocks_reg[index] <= held_blocks_reg[index] - {3'b000, ret_blocks};
+          end
+          2'b11: begin
+            held_blocks_reg[index] <= held_blocks_reg[index] + {3'b000, hdr_blocks} -
+                {3'b000, ret_blocks};
+          end
+          default: ;
+        endcase
       end
     end
   end
