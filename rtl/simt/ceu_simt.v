@@ -257,25 +257,38 @@ module ceu_simt (
   // Completions leave in round-robin order, so a released barrier is not
   // starved by a stream of control instructions from other warps. A warp has
   // at most one completion waiting, so the per-warp holding registers suffice.
-  wire              ex_completes = ex_valid_reg & ~(x_barrier & ~bar_release[ex_slot_reg]);
-  reg  [ WARPS-1:0] candidates;
+  // Take the barrier from the opcode alone, which keeps the pick off the stack
+  // checks and off bar_release. A BAR faults only by a decode fault, and a
+  // BAR released in its own execute cycle completes from the queue a cycle
+  // later.
+  wire              ex_bar = (ex_op_reg == `CEU_OP_BAR) && !ex_illegal_reg && !ex_fetch_error_reg;
+  wire              ex_completes = ex_valid_reg & ~ex_bar;
+  // Pick the first candidate after the last one sent, with the lowest set
+  // bit found by a carry rather than by a chain over the warps
+  wire [ WARPS-1:0] candidates;
+  wire [ WARPS-1:0] turn_after;
+  wire [ WARPS-1:0] candidates_after;
+  wire [ WARPS-1:0] pick_pool;
+  wire [ WARPS-1:0] pick_bit;
   reg  [SLOT_W-1:0] pick;
-  reg               pick_valid;
-  reg  [SLOT_W-1:0] probe;
+  wire              pick_valid;
+
+  assign candidates = pending_reg |
+      (ex_completes ? ({{(WARPS - 1) {1'b0}}, 1'b1} << ex_slot_reg) : {WARPS{1'b0}});
+  assign turn_after = ~(({{(WARPS - 1) {1'b0}}, 1'b1} << turn_reg) |
+      (({{(WARPS - 1) {1'b0}}, 1'b1} << turn_reg) - 1'b1));
+  assign candidates_after = candidates & turn_after;
+  assign pick_pool = (|candidates_after) ? candidates_after : candidates;
+  assign pick_bit = pick_pool & (~pick_pool + 1'b1);
+  assign pick_valid = |candidates;
 
   always @* begin
-    candidates = pending_reg;
-    if (ex_completes) begin
-      candidates[ex_slot_reg] = 1'b1;
+    pick = {SLOT_W{1'b0}};
+    for (k = 0; k < WARPS; k = k + 1) begin
+      pick = pick | (pick_bit[k] ? k[SLOT_W-1:0] : {SLOT_W{1'b0}});
     end
-    pick = turn_reg;
-    pick_valid = 1'b0;
-    for (k = WARPS; k >= 1; k = k - 1) begin
-      probe = turn_reg + k[SLOT_W-1:0];
-      if (candidates[probe]) begin
-        pick = probe;
-        pick_valid = 1'b1;
-      end
+    if (!pick_valid) begin
+      pick = turn_reg;
     end
   end
 
@@ -313,6 +326,7 @@ module ceu_simt (
       end
       if (x_barrier) begin
         bar_wait_next[ex_slot_reg] = ~bar_release[ex_slot_reg];
+        pending_next[ex_slot_reg]  = bar_release[ex_slot_reg];
       end
       if (ex_completes && !pick_direct) begin
         pending_next[ex_slot_reg] = 1'b1;
