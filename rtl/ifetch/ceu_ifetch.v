@@ -140,7 +140,12 @@ module ceu_ifetch #(
   reg [LINE_W-1:0] ar_line_reg;
   reg [ CTX_W-1:0] ar_ctx_reg;
 
-  // Registered read beat
+  // Read beat as taken from the bus, then as written to the data RAM
+  reg              rx_valid_reg;
+  reg [  ID_W-1:0] rx_id_reg;
+  reg [BEAT_W-1:0] rx_data_reg;
+  reg              rx_err_reg;
+  reg              rx_last_reg;
   reg              beat_valid_reg;
   reg [  ID_W-1:0] beat_id_reg;
   reg [BEAT_W-1:0] beat_data_reg;
@@ -149,6 +154,13 @@ module ceu_ifetch #(
 
   // Invalidation
   reg [  CTXS-1:0] inval_pending_reg;
+
+  // Data RAM access stage
+  reg              s0_valid_reg;
+  reg [SLOT_W-1:0] s0_slot_reg;
+  reg [ QPC_W-1:0] s0_pc_reg;
+  reg [ CTX_W-1:0] s0_ctx_reg;
+  reg              s0_err_reg;
 
   // Lookup stage
   reg              s1_valid_reg;
@@ -159,6 +171,7 @@ module ceu_ifetch #(
 
   // Fetch return
   reg              out_valid_reg;
+  reg              out_cancel_reg;
   reg [SLOT_W-1:0] out_slot_reg;
   reg [ QPC_W-1:0] out_pc_reg;
   reg [WORD_W-1:0] out_instr_reg;
@@ -192,17 +205,35 @@ module ceu_ifetch #(
     warp_event = launch_bits | redirect_bits | free_bits;
   end
 
+  // Register what the warp inputs allow
+  // The pick addresses the data RAMs through registers, so it is made from
+  // registers alone. An empty buffer stays empty while its warp is idle, and
+  // a launch, redirect or free in the pick cycle drops the pick after it.
+  reg [WARPS-1:0] warp_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      warp_ready_reg <= {WARPS{1'b0}};
+    end else begin
+      for (w = 0; w < WARPS; w = w + 1) begin
+        warp_ready_reg[w] <= warp_valid[w] &&
+            (ctx_state[2*warp_ctx[CTX_W*w+:CTX_W]+:2] == `CEU_CTX_ENABLED) &&
+            (ibuf_count[2*w+:2] == 2'd0);
+      end
+    end
+  end
+
   // Find the warps that may fetch
   always @* begin
     for (w = 0; w < WARPS; w = w + 1) begin
-      eligible[w] = (state_reg[w] == ST_IDLE) && warp_valid[w] && !warp_event[w] &&
-          (ctx_state[2*warp_ctx[CTX_W*w+:CTX_W]+:2] == `CEU_CTX_ENABLED) &&
-          (ibuf_count[2*w+:2] == 2'd0);
+      eligible[w] = (state_reg[w] == ST_IDLE) && warp_ready_reg[w];
       eligible_high[w] = eligible[w] && (w[SLOT_W-1:0] > last_pick_reg);
     end
   end
 
   // Pick round robin after the last warp served, the data RAM permitting
+  // The pick reads the RAM in the next cycle, which a beat taken in this
+  // cycle claims for its write.
   always @* begin
     pick_slot = {SLOT_W{1'b0}};
     for (w = WARPS - 1; w >= 0; w = w - 1) begin
@@ -215,31 +246,51 @@ module ceu_ifetch #(
         pick_slot = w[SLOT_W-1:0];
       end
     end
-    pick_fire = (|eligible) && !beat_valid_reg;
+    pick_fire = (|eligible) && !rx_valid_reg;
   end
 
   assign pick_bits = slot_bit(pick_fire, pick_slot);
   assign s1_bits   = slot_bit(s1_valid_reg, s1_slot_reg);
-  assign out_bits  = slot_bit(out_valid_reg, out_slot_reg);
+  assign out_bits  = slot_bit(out_valid_reg && !out_cancel_reg, out_slot_reg);
 
   wire [QPC_W-1:0] pick_pc = pc_reg[pick_slot];
   wire [CTX_W-1:0] pick_ctx = warp_ctx[CTX_W*pick_slot+:CTX_W];
 
   // Data RAMs, one per way, each word a 32-byte half line
-  wire [WAY_W-1:0] beat_way = fill_way_reg[beat_id_reg];
-  wire [1:0] beat_index = fill_beat_reg[beat_id_reg];
-  wire [SET_W-1:0] beat_set = fill_line_reg[beat_id_reg][SET_W-1:0];
-  wire [SET_W+WAY_W-1:0] beat_entry = {beat_set, beat_way};
+  // Every way takes its address, enable and write enables from registers of
+  // its own, loaded a cycle ahead, because one net from the pick to all 32
+  // macros would take most of the period.
+  wire [WAY_W-1:0] rx_way = fill_way_reg[rx_id_reg];
+  wire [1:0] rx_index = fill_beat_reg[rx_id_reg];
+  wire [SET_W-1:0] rx_set = fill_line_reg[rx_id_reg][SET_W-1:0];
   wire [RAM_ADDR_W-1:0] read_addr = pick_pc[OFFSET_W-4+SET_W-1:OFFSET_W-5];
-  wire [RAM_ADDR_W-1:0] write_addr = {beat_set, beat_index[1]};
-  wire [WORD_SLICES-1:0] write_slices = beat_index[0] ?
+  wire [RAM_ADDR_W-1:0] write_addr = {rx_set, rx_index[1]};
+  wire [WORD_SLICES-1:0] write_slices = rx_index[0] ?
       {{(WORD_SLICES / 2) {1'b1}}, {(WORD_SLICES / 2) {1'b0}}} :
       {{(WORD_SLICES / 2) {1'b0}}, {(WORD_SLICES / 2) {1'b1}}};
+  wire [WAY_W-1:0] beat_way = fill_way_reg[beat_id_reg];
+  wire [SET_W-1:0] beat_set = fill_line_reg[beat_id_reg][SET_W-1:0];
+  wire [SET_W+WAY_W-1:0] beat_entry = {beat_set, beat_way};
   wire [WAYS*WORD_W-1:0] way_rdata;
 
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_way
-      wire way_write = beat_valid_reg && (beat_way == way);
+      reg                   ram_en_reg;
+      reg [WORD_SLICES-1:0] ram_we_reg;
+      reg [ RAM_ADDR_W-1:0] ram_addr_reg;
+      wire                  way_write = rx_valid_reg && (rx_way == way);
+
+      // Load the next cycle's access
+      always @(posedge clk) begin
+        if (!rst_n_reg) begin
+          ram_en_reg <= 1'b0;
+          ram_we_reg <= {WORD_SLICES{1'b0}};
+        end else begin
+          ram_en_reg <= pick_fire || way_write;
+          ram_we_reg <= way_write ? write_slices : {WORD_SLICES{1'b0}};
+        end
+        ram_addr_reg <= rx_valid_reg ? write_addr : read_addr;
+      end
 
       ceu_ram_sp #(
           .DEPTH  (RAM_DEPTH),
@@ -248,9 +299,9 @@ module ceu_ifetch #(
           .ADDR_W (RAM_ADDR_W)
       ) u_data (
           .clk  (clk),
-          .en   (pick_fire || way_write),
-          .we   (way_write ? write_slices : {WORD_SLICES{1'b0}}),
-          .addr (beat_valid_reg ? write_addr : read_addr),
+          .en   (ram_en_reg),
+          .we   (ram_we_reg),
+          .addr (ram_addr_reg),
           .wdata({beat_data_reg, beat_data_reg}),
           .rdata(way_rdata[WORD_W*way+:WORD_W])
       );
@@ -312,7 +363,11 @@ module ceu_ifetch #(
   end
 
   // Resolve the lookup
-  wire s1_live = s1_valid_reg && warp_valid[s1_slot_reg] && !warp_event[s1_slot_reg];
+  // A launch, redirect or free of the warp in this cycle cancels the returned
+  // pair at the output rather than here, which keeps those inputs off the
+  // fill allocation. The warp's state and PC follow the event alone.
+  wire s1_live = s1_valid_reg;
+  wire s1_cancel = !warp_valid[s1_slot_reg] || warp_event[s1_slot_reg];
   wire s1_hit = |hit_way;
   wire s1_deliver = s1_live && (s1_err_reg || s1_hit);
   wire s1_miss = s1_live && !s1_err_reg && !s1_hit;
@@ -433,27 +488,37 @@ module ceu_ifetch #(
     end
   end
 
-  // Lookup stage register
+  // Access and lookup stage registers
+  // A launch, redirect or free of the warp in the pick cycle or while its RAM
+  // read is under way drops the lookup.
   always @(posedge clk) begin
     if (!rst_n_reg) begin
+      s0_valid_reg <= 1'b0;
       s1_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= pick_fire;
+      s0_valid_reg <= pick_fire && !warp_event[pick_slot];
+      s1_valid_reg <= s0_valid_reg && !warp_event[s0_slot_reg];
     end
-    s1_slot_reg <= pick_slot;
-    s1_pc_reg   <= pick_pc;
-    s1_ctx_reg  <= pick_ctx;
-    s1_err_reg  <= err_pending_reg[pick_slot];
+    s0_slot_reg <= pick_slot;
+    s0_pc_reg   <= pick_pc;
+    s0_ctx_reg  <= pick_ctx;
+    s0_err_reg  <= err_pending_reg[pick_slot];
+    s1_slot_reg <= s0_slot_reg;
+    s1_pc_reg   <= s0_pc_reg;
+    s1_ctx_reg  <= s0_ctx_reg;
+    s1_err_reg  <= s0_err_reg;
   end
 
   // Fetch return register
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       out_valid_reg  <= 1'b0;
+      out_cancel_reg <= 1'b0;
       out_second_reg <= 1'b0;
       out_error_reg  <= 1'b0;
     end else begin
       out_valid_reg <= s1_deliver;
+      out_cancel_reg <= s1_cancel;
       if (s1_deliver) begin
         out_second_reg <= !s1_err_reg && !s1_pc_reg[0];
         out_error_reg  <= s1_err_reg;
@@ -499,8 +564,11 @@ module ceu_ifetch #(
         end
       end
 
+      if (rx_valid_reg) begin
+        fill_beat_reg[rx_id_reg] <= rx_index + 1'b1;
+      end
+
       if (beat_valid_reg) begin
-        fill_beat_reg[beat_id_reg] <= beat_index + 1'b1;
         if (beat_err_reg) begin
           fill_err_reg[beat_id_reg] <= 1'b1;
         end
@@ -541,17 +609,23 @@ module ceu_ifetch #(
     end
   end
 
-  // Register each read beat, written to the data RAM in the next cycle
+  // Register each read beat, then write it to the data RAM a cycle later
   always @(posedge clk) begin
     if (!rst_n_reg) begin
+      rx_valid_reg   <= 1'b0;
       beat_valid_reg <= 1'b0;
     end else begin
-      beat_valid_reg <= m_axi_ifetch_rvalid;
+      rx_valid_reg   <= m_axi_ifetch_rvalid;
+      beat_valid_reg <= rx_valid_reg;
     end
-    beat_id_reg   <= m_axi_ifetch_rid;
-    beat_data_reg <= m_axi_ifetch_rdata;
-    beat_err_reg  <= m_axi_ifetch_rresp[1];
-    beat_last_reg <= m_axi_ifetch_rlast;
+    rx_id_reg     <= m_axi_ifetch_rid;
+    rx_data_reg   <= m_axi_ifetch_rdata;
+    rx_err_reg    <= m_axi_ifetch_rresp[1];
+    rx_last_reg   <= m_axi_ifetch_rlast;
+    beat_id_reg   <= rx_id_reg;
+    beat_data_reg <= rx_data_reg;
+    beat_err_reg  <= rx_err_reg;
+    beat_last_reg <= rx_last_reg;
   end
 
   // Install lines, and clear the valid bits of invalidated contexts
@@ -625,7 +699,7 @@ module ceu_ifetch #(
   assign m_axi_ifetch_aruser = ar_ctx_reg;
   assign m_axi_ifetch_rready = rst_n_reg;
 
-  assign fetch_valid = out_valid_reg;
+  assign fetch_valid = out_valid_reg && !out_cancel_reg;
   assign fetch_slot = out_slot_reg;
   assign fetch_pc = {out_pc_reg, 4'b0000};
   assign fetch_instr = out_instr_reg;
