@@ -226,12 +226,24 @@ nothing more for that warp until ``redirect_valid`` gives its next PC.
 it into an instruction that faults (``CEU_INFO_FETCH_ERR``) when it reaches
 the head, so the fault is precise.
 
+A fetch passes four stages. The pick chooses one warp per cycle, round robin,
+from registered copies of ``warp_valid``, the context state and
+``ibuf_count``, so a warp whose buffer empties is picked two cycles later at
+the earliest. Each way of the data RAM takes its address, enable and write
+enables from registers of its own, and the pick loads them for the RAM read
+in the next cycle. The tags are compared in the cycle after the read, and the
+pair leaves from the output register in the cycle after that. A read beat is
+registered, and a cycle later it is written to the RAM through the same
+registers, so a pick waits while a beat is registered. A launch, redirect or
+free of the warp while its fetch is in flight cancels the fetch.
+
 ``ceu_decode`` writes a fetched pair into the warp's two-entry buffer and drops
 whatever follows a control instruction in the pair. Each buffered instruction
 carries its PC, its decoded summary (``CEU_INFO_*``) and a per-warp sequence
 number that starts at 0 at launch and counts every buffered instruction.
 Illegal instructions and fetch errors are routed to the control port.
-``pop`` removes the head.
+A grant on any port (``grant_valid``, ``grant_slot``) removes the head of its
+warp.
 The head is presented from a register, so ``head_*`` are stable while
 ``head_valid`` is high. An illegal or fetch-error instruction carries only the
 control port and its fault bit in ``CEU_INFO_*``, and reads and writes no
@@ -462,7 +474,9 @@ Completions leave one per cycle in round-robin order of the slot, so
 ``ctrl_done`` can follow its grant by up to 18 cycles. A faulting instruction
 retires with ``NEXT_PC`` equal to its own PC, and an EXIT that ends the warp
 with PC + 16, neither with a redirect. ``bar_release`` is taken only while the
-slot waits at BAR, including the cycle in which the BAR executes. Dispatch
+slot waits at BAR, including the cycle in which the BAR executes. A BAR
+released in that cycle completes through the round-robin queue, like one
+released later, so the release does not reach the pick of the cycle. Dispatch
 pulses it only for slots whose arrival it has recorded, also when it releases
 the warps of a draining context. Frames are
 kept in a RAM and are never rewritten by BREAK, CONTINUE or EXIT: per-warp
@@ -627,6 +641,13 @@ outstanding.
 After an ``inval_req`` or ``slm_zero_req`` pulse, the matching busy input must
 be high from the following cycle until the work is done, and ``ceu_ctrl``
 samples it from the cycle after the pulse.
+
+``ceu_dispatch`` raises ``ctx_header`` for the context of the header it is
+deciding on, from registers alone, and ``ceu_ctrl`` refuses a ``DISABLE`` of
+that context in the setup cycle, as it does for a fault report. Either could
+otherwise make the context live or draining in the access cycle, after the
+response is registered. ``ceu_ctrl`` also keeps the APB address of the setup
+phase in a register and decodes its writes from it in the access phase.
 
 Load-store path
 ---------------
