@@ -223,7 +223,12 @@ module ceu_dispatch_build (
       cur_mask_reg     <= head_data[`CEU_DH_MASK];
       cur_npayload_reg <= head_data[`CEU_DH_NPAYLOAD];
       cur_blocks_reg   <= place_blocks;
-      assembly_reg     <= {`CEU_VEC_W{1'b0}};
+    end
+
+    // Clear the assembly while a header waits, which keeps the late placement
+    // off its 512 enables. Nothing is assembled between packets.
+    if (head_valid && !in_packet_reg && !cur_active_reg) begin
+      assembly_reg <= {`CEU_VEC_W{1'b0}};
     end else if (body_take && body_keep) begin
       assembly_reg <= body_commit ? {`CEU_VEC_W{1'b0}} : body_merged;
     end
