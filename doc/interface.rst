@@ -430,11 +430,11 @@ dropped. When dispatch is idle and its buffer is empty, that starts in the
 cycle after the dispatch port accepts the header beat. Dispatch reports the
 quota fault of a dropped workgroup in the cycle after the header is dropped.
 A header that dispatch starts to decide on in the access cycle of a legal
-``DISABLE``, or later, is dropped, because the context reads DISABLED from
-the next cycle on. A fault reported
-in the access cycle of a legal ``DISABLE`` wins over it: the write ends
-without ``PSLVERR``, and the context drains and halts with the fault
-recorded.
+``DISABLE``, or later, is never placed. It is dropped by rule 2 of the
+workgroup rules in the access cycle itself, or by rule 1 from the next
+cycle on, when the context reads DISABLED. A fault reported in the access
+cycle of a legal ``DISABLE`` wins over it: the write ends without
+``PSLVERR``, and the context drains and halts with the fault recorded.
 
 A ``KILL`` is not refused for a fault. A fault reported in its setup cycle
 starts the drain in the access cycle, where the ``KILL`` then finds the
@@ -1267,7 +1267,7 @@ Where requests meet
    * - ``DISABLE`` and a header of the context first decided on in the
        access cycle
      - The context becomes DISABLED, and the header is dropped with a
-       DROPPED completion beat.
+       DROPPED completion beat (see Control registers).
    * - ``DISABLE`` and a fault of one context, fault in the setup cycle
      - The write is refused with ``PSLVERR``. The fault is recorded and the
        context drains and then halts.
