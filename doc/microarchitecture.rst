@@ -476,7 +476,11 @@ retires with ``NEXT_PC`` equal to its own PC, and an EXIT that ends the warp
 with PC + 16, neither with a redirect. ``bar_release`` is taken only while the
 slot waits at BAR, including the cycle in which the BAR executes. A BAR
 released in that cycle completes through the round-robin queue, like one
-released later, so the release does not reach the pick of the cycle. Dispatch
+released later, so the release does not reach the pick of the cycle. The
+executing warp's masks, stack depths, top frame kind and predicates are
+read in the grant cycle, with the predicate writes of that cycle merged in.
+This relies on a warp having at most one control instruction in flight,
+which fetch ensures by stopping after it. Dispatch
 pulses it only for slots whose arrival it has recorded, also when it releases
 the warps of a draining context. Frames are
 kept in a RAM and are never rewritten by BREAK, CONTINUE or EXIT: per-warp

@@ -102,10 +102,19 @@ module ceu_simt (
   reg                              ex_fetch_error_reg;
   reg                              ex_gen_reg;
   reg                              ex_gneg_reg;
-  reg     [                   1:0] ex_gpred_reg;
   reg     [              PC_W-1:0] ex_pc_reg;
   reg     [              PC_W-1:0] ex_target_reg;
   reg     [             SEQ_W-1:0] ex_seq_reg;
+  reg     [                CH-1:0] ex_active_reg;
+  reg     [                CH-1:0] ex_alive_reg;
+  reg     [                CH-1:0] ex_removed_reg;
+  reg     [                CH-1:0] ex_cont_reg;
+  reg     [           DEPTH_W-1:0] ex_depth_reg;
+  reg     [           DEPTH_W-1:0] ex_loops_reg;
+  reg                              ex_top_loop_reg;
+  reg                              ex_top_in_else_reg;
+  reg     [                   1:0] ex_gpred_reg;
+  reg     [         PRED_BITS-1:0] ex_preds_reg;
 
   // Retire and fault fields
   reg     [            SLOT_W-1:0] ret_slot_reg;
@@ -136,6 +145,42 @@ module ceu_simt (
     end
   end
 
+  // Read the granted warp's state for the execute stage
+  // A warp has at most one control instruction in flight, so only a
+  // predicate write can change its state between the grant and the execute
+  // cycle, and the predicate writes of the grant cycle are merged here.
+  wire    [           LEVEL_W-1:0] grant_top_level = grant_depth[LEVEL_W-1:0] - 4'd1;
+  reg     [         PRED_BITS-1:0] grant_preds;
+  integer                          write_port;
+  integer                          channel;
+
+  always @* begin
+    grant_preds = pred_reg[grant_slot*PRED_BITS+:PRED_BITS];
+    for (write_port = 0; write_port < `CEU_PW_PORTS; write_port = write_port + 1) begin
+      if (pw_valid[write_port] && (pw_slot[write_port*SLOT_W+:SLOT_W] == grant_slot)) begin
+        for (channel = 0; channel < CH; channel = channel + 1) begin
+          if (pw_mask[write_port*CH+channel]) begin
+            grant_preds[pw_preg[2*write_port+:2]*CH+channel] = pw_value[write_port*CH+channel];
+          end
+        end
+      end
+    end
+  end
+
+  // Take the state every cycle, which keeps grant_valid off its enables
+  always @(posedge clk) begin
+    ex_active_reg <= active_reg[grant_slot*CH+:CH];
+    ex_alive_reg <= alive_reg[grant_slot*CH+:CH];
+    ex_removed_reg <= removed_reg[grant_slot*CH+:CH];
+    ex_cont_reg <= cont_reg[grant_slot*CH+:CH];
+    ex_depth_reg <= grant_depth;
+    ex_loops_reg <= loops_reg[grant_slot*DEPTH_W+:DEPTH_W];
+    ex_top_loop_reg <= kind_loop_reg[grant_slot*FRAMES+grant_top_level];
+    ex_top_in_else_reg <= in_else_reg[grant_slot*FRAMES+grant_top_level];
+    ex_gpred_reg <= grant_instr[`CEU_I_GPRED];
+    ex_preds_reg <= grant_preds;
+  end
+
   always @(posedge clk) begin
     if (grant_valid) begin
       ex_slot_reg <= grant_slot;
@@ -144,7 +189,6 @@ module ceu_simt (
       ex_fetch_error_reg <= grant_info[`CEU_INFO_FETCH_ERR];
       ex_gen_reg <= grant_instr[`CEU_I_GEN];
       ex_gneg_reg <= grant_instr[`CEU_I_GNEG];
-      ex_gpred_reg <= grant_instr[`CEU_I_GPRED];
       ex_pc_reg <= head_pc[grant_slot*PC_W+:PC_W];
       ex_target_reg <= grant_instr[`CEU_I_TARGET];
       ex_seq_reg <= head_seq[grant_slot*SEQ_W+:SEQ_W];
@@ -177,16 +221,16 @@ module ceu_simt (
   );
 
   // Read the executing warp
-  wire [          CH-1:0] ex_active = active_reg[ex_slot_reg*CH+:CH];
-  wire [          CH-1:0] ex_alive = alive_reg[ex_slot_reg*CH+:CH];
-  wire [          CH-1:0] ex_removed = removed_reg[ex_slot_reg*CH+:CH];
-  wire [          CH-1:0] ex_cont = cont_reg[ex_slot_reg*CH+:CH];
-  wire [     DEPTH_W-1:0] ex_depth = depth_reg[ex_slot_reg*DEPTH_W+:DEPTH_W];
-  wire [     DEPTH_W-1:0] ex_loops = loops_reg[ex_slot_reg*DEPTH_W+:DEPTH_W];
+  wire [          CH-1:0] ex_active = ex_active_reg;
+  wire [          CH-1:0] ex_alive = ex_alive_reg;
+  wire [          CH-1:0] ex_removed = ex_removed_reg;
+  wire [          CH-1:0] ex_cont = ex_cont_reg;
+  wire [     DEPTH_W-1:0] ex_depth = ex_depth_reg;
+  wire [     DEPTH_W-1:0] ex_loops = ex_loops_reg;
   wire [     LEVEL_W-1:0] ex_top_level = ex_depth[LEVEL_W-1:0] - 4'd1;
-  wire                    ex_top_loop = kind_loop_reg[ex_slot_reg*FRAMES+ex_top_level];
-  wire                    ex_top_in_else = in_else_reg[ex_slot_reg*FRAMES+ex_top_level];
-  wire [          CH-1:0] ex_guard_pred = pred_reg[{ex_slot_reg, ex_gpred_reg}*CH+:CH];
+  wire                    ex_top_loop = ex_top_loop_reg;
+  wire                    ex_top_in_else = ex_top_in_else_reg;
+  wire [          CH-1:0] ex_guard_pred = ex_preds_reg[ex_gpred_reg*CH+:CH];
 
   wire [          CH-1:0] x_exec;
   wire [          CH-1:0] x_active;
