@@ -79,16 +79,17 @@ module ceu_simt_miter #(
   always_ff @(posedge clk) if (!started) boot <= boot + 2'd1;
   always_comb if (!started) assume (!rst_n);
 
-  // Track the slots launched since reset
+  // Track the slots launched since reset, as the unit's own reset register
+  // sees them, because a grant in the first cycle of reset still executes
   logic [Warps-1:0] launched_reg;
   always_ff @(posedge clk) begin
-    if (!rst_n) launched_reg <= '0;
+    if (!gold.rst_n_reg) launched_reg <= '0;
     else if (launch_valid) launched_reg[launch_slot] <= 1'b1;
   end
 
   // The arbiter grants only a warp that was launched in an earlier cycle
   always_comb begin
-    if (LaunchRule && rst_n && started && grant_valid) assume (launched_reg[grant_slot]);
+    if (LaunchRule && gold.rst_n_reg && grant_valid) assume (launched_reg[grant_slot]);
   end
 
   // Equivalence at the ports
@@ -149,7 +150,15 @@ module ceu_simt_miter #(
     `SAME(ex_fetch_error_reg)
     `SAME(ex_gen_reg)
     `SAME(ex_gneg_reg)
+    `SAME(ex_active_reg)
+    `SAME(ex_alive_reg)
+    `SAME(ex_cont_reg)
+    `SAME(ex_depth_reg)
+    `SAME(ex_loops_reg)
+    `SAME(ex_top_loop_reg)
+    `SAME(ex_top_in_else_reg)
     `SAME(ex_gpred_reg)
+    `SAME(ex_preds_reg)
     `SAME(ex_pc_reg)
     `SAME(ex_target_reg)
     `SAME(ex_seq_reg)
@@ -175,6 +184,12 @@ module ceu_simt_miter #(
     `SAME(exit_slot)
     `SAME(fault_valid)
     `SAME(ret_valid)
+    `SAME(rst_n_reg)
+    if (boot == 2'd0 || !LaunchRule) begin
+      `SAME(ex_removed_reg)
+    end else if (gold.ex_valid_reg) begin
+      assert (gold.ex_removed_reg == gate.ex_removed_reg);
+    end
     if (LaunchRule && boot != 2'd0) begin
       if (gold.ex_valid_reg) assert (launched_reg[gold.ex_slot_reg]);
     end
