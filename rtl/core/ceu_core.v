@@ -126,6 +126,7 @@ module ceu_core #(
   wire [CTXS*2-1:0]                   ctx_state;
   wire [CTXS-1:0]                     ctx_drain_kill;
   wire [CTXS-1:0]                     ctx_live;
+  wire [CTXS-1:0]                     ctx_header;
   wire [CTXS-1:0]                     drop_pulse;
   wire [CTXS-1:0]                     retire_pulse;
   wire [CTXS-1:0]                     inval_req;
@@ -199,7 +200,6 @@ module ceu_core #(
   wire [`CEU_PORTS-1:0]               charge_valid;
   wire [`CEU_PORTS*5-1:0]             charge_cycles;
   wire [`CEU_PORTS*WARPS-1:0]         port_req;
-  wire [`CEU_PORTS*`CEU_CTX_W-1:0]    perf_grant_ctx;
   // Only the share rule of the load-store port reads the kind and the
   // one-hots of a grant
   /* verilator lint_off UNUSEDSIGNAL */
@@ -340,16 +340,21 @@ module ceu_core #(
       .slm_zero_req       (slm_zero_req),
       .slm_zero_busy      (slm_zero_busy),
       .ifetch_ctx_busy    (ifetch_ctx_busy),
-      .lsu_ctx_busy       (lsu_ctx_busy | msg_ctx_busy),
+      .lsu_ctx_busy       (lsu_ctx_busy),
+      .msg_ctx_busy       (msg_ctx_busy),
       .msg_error          (msg_error),
       .ctx_headroom_warps (ctx_headroom_warps),
       .ctx_headroom_blocks(ctx_headroom_blocks),
       .drop_pulse         (drop_pulse),
       .retire_pulse       (retire_pulse),
-      .perf_grant_valid   (grant_valid),
-      .perf_grant_ctx     (perf_grant_ctx),
-      .perf_fpu_busy      (fpu_feed_valid & fpu_feed_ready),
-      .perf_int_busy      (int_feed_valid & int_feed_ready)
+      .ctx_header         (ctx_header),
+      .grant_valid        (grant_valid),
+      .grant_slot         (grant_slot),
+      .warp_ctx           (warp_ctx),
+      .fpu_feed_valid     (fpu_feed_valid),
+      .fpu_feed_ready     (fpu_feed_ready),
+      .int_feed_valid     (int_feed_valid),
+      .int_feed_ready     (int_feed_ready)
   );
 
   // Dispatch and warp table
@@ -390,6 +395,7 @@ module ceu_core #(
       .free_valid         (free_valid),
       .free_slot          (free_slot),
       .ctx_live           (ctx_live),
+      .ctx_header         (ctx_header),
       .ctx_headroom_warps (ctx_headroom_warps),
       .ctx_headroom_blocks(ctx_headroom_blocks),
       .drop_pulse         (drop_pulse),
@@ -469,10 +475,11 @@ module ceu_core #(
       .head_pc      (head_pc),
       .head_info    (head_info),
       .head_seq     (head_seq),
-      .pop          (ibuf_pop)
+      .grant_valid  (grant_valid),
+      .grant_slot   (grant_slot)
   );
 
-  // Pop the granted heads
+  // Find the heads granted this cycle, for the LSU share request
   generate
     for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_pop
       assign ibuf_pop[slot] =
@@ -530,7 +537,7 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_FPU]),
       .grant_valid  (grant_valid[`CEU_PORT_FPU]),
       .grant_slot   (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .grant_ctx    (perf_grant_ctx[`CEU_PORT_FPU*`CEU_CTX_W+:`CEU_CTX_W]),
+      .grant_ctx    (),
       .grant_kind   (grant_kind[`CEU_PORT_FPU*2+:2]),
       .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_FPU*CTXS+:CTXS]),
       .grant_onehot    (grant_onehot[`CEU_PORT_FPU*WARPS+:WARPS]),
@@ -551,7 +558,7 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_INT]),
       .grant_valid  (grant_valid[`CEU_PORT_INT]),
       .grant_slot   (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .grant_ctx    (perf_grant_ctx[`CEU_PORT_INT*`CEU_CTX_W+:`CEU_CTX_W]),
+      .grant_ctx    (),
       .grant_kind   (grant_kind[`CEU_PORT_INT*2+:2]),
       .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_INT*CTXS+:CTXS]),
       .grant_onehot    (grant_onehot[`CEU_PORT_INT*WARPS+:WARPS]),
@@ -627,7 +634,7 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_LSU]),
       .grant_valid  (grant_valid[`CEU_PORT_LSU]),
       .grant_slot   (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .grant_ctx    (perf_grant_ctx[`CEU_PORT_LSU*`CEU_CTX_W+:`CEU_CTX_W]),
+      .grant_ctx    (),
       .grant_kind   (grant_kind[`CEU_PORT_LSU*2+:2]),
       .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_LSU*CTXS+:CTXS]),
       .grant_onehot    (grant_onehot[`CEU_PORT_LSU*WARPS+:WARPS]),
@@ -649,7 +656,7 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_CTRL]),
       .grant_valid  (grant_valid[`CEU_PORT_CTRL]),
       .grant_slot   (grant_slot[`CEU_PORT_CTRL*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .grant_ctx    (perf_grant_ctx[`CEU_PORT_CTRL*`CEU_CTX_W+:`CEU_CTX_W]),
+      .grant_ctx    (),
       .grant_kind   (grant_kind[`CEU_PORT_CTRL*2+:2]),
       .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_CTRL*CTXS+:CTXS]),
       .grant_onehot    (grant_onehot[`CEU_PORT_CTRL*WARPS+:WARPS]),

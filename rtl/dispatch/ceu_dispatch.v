@@ -55,6 +55,7 @@ module ceu_dispatch (
 
     // Context status
     output wire [  `CEU_CONTEXTS-1:0] ctx_live,
+    output wire [  `CEU_CONTEXTS-1:0] ctx_header,
     output wire [`CEU_CONTEXTS*5-1:0] ctx_headroom_warps,
     output wire [`CEU_CONTEXTS*9-1:0] ctx_headroom_blocks,
     output wire [  `CEU_CONTEXTS-1:0] drop_pulse,
@@ -447,6 +448,17 @@ module ceu_dispatch (
   end
 
   // Count warps and blocks held by each context
+  // The sums are formed ahead and the late placement only selects one.
+  reg [CTXS-1:0] ctx_add;
+  reg [CTXS-1:0] ctx_sub;
+
+  always @(*) begin
+    for (index = 0; index < CTXS; index = index + 1) begin
+      ctx_add[index] = hdr_place && (hdr_ctx == index[CTX_W-1:0]);
+      ctx_sub[index] = ret_finish && (ret_ctx == index[CTX_W-1:0]);
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       for (index = 0; index < CTXS; index = index + 1) begin
@@ -455,12 +467,21 @@ module ceu_dispatch (
       end
     end else begin
       for (index = 0; index < CTXS; index = index + 1) begin
-        live_warps_reg[index] <= live_warps_reg[index] +
-            {{QWARP_W - 1{1'b0}}, hdr_place && (hdr_ctx == index[CTX_W-1:0])} -
-            {{QWARP_W - 1{1'b0}}, ret_finish && (ret_ctx == index[CTX_W-1:0])};
-        held_blocks_reg[index] <= held_blocks_reg[index] +
-            ((hdr_place && (hdr_ctx == index[CTX_W-1:0])) ? {3'b000, hdr_blocks} : {QBLK_W{1'b0}}) -
-            ((ret_finish && (ret_ctx == index[CTX_W-1:0])) ? {3'b000, ret_blocks} : {QBLK_W{1'b0}});
+        case ({ctx_add[index], ctx_sub[index]})
+          2'b10: begin
+            live_warps_reg[index]  <= live_warps_reg[index] + 1'b1;
+            held_blocks_reg[index] <= held_blocks_reg[index] + {3'b000, hdr_blocks};
+          end
+          2'b01: begin
+            live_warps_reg[index]  <= live_warps_reg[index] - 1'b1;
+            held_blocks_reg[index] <= held_blocks_reg[index] - {3'b000, ret_blocks};
+          end
+          2'b11: begin
+            held_blocks_reg[index] <= held_blocks_reg[index] + {3'b000, hdr_blocks} -
+                {3'b000, ret_blocks};
+          end
+          default: ;
+        endcase
       end
     end
   end
@@ -546,8 +567,7 @@ module ceu_dispatch (
 
   // Live warps per context, counting a header about to be placed
   // A header of a context with no live warp waits one cycle in which the
-  // context already reads as live, so that a DISABLE in the cycle of its
-  // placement is refused while ctx_live still comes from a register.
+  // context already reads as live, so that ctx_live can come from a register.
   genvar ctx;
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_ctx
@@ -562,6 +582,9 @@ module ceu_dispatch (
       wire               pend_here;
 
       assign fit_here = hdr_fit && (hdr_ctx == ctx);
+
+      // Show a waiting header, from registers alone, for the DISABLE check
+      assign ctx_header[ctx] = header_here && (hdr_ctx == ctx);
       assign finish_here = ret_finish && (ret_ctx == ctx);
 
       always @(posedge clk) begin

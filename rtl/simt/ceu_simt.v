@@ -102,10 +102,19 @@ module ceu_simt (
   reg                              ex_fetch_error_reg;
   reg                              ex_gen_reg;
   reg                              ex_gneg_reg;
-  reg     [                   1:0] ex_gpred_reg;
   reg     [              PC_W-1:0] ex_pc_reg;
   reg     [              PC_W-1:0] ex_target_reg;
   reg     [             SEQ_W-1:0] ex_seq_reg;
+  reg     [                CH-1:0] ex_active_reg;
+  reg     [                CH-1:0] ex_alive_reg;
+  reg     [                CH-1:0] ex_removed_reg;
+  reg     [                CH-1:0] ex_cont_reg;
+  reg     [           DEPTH_W-1:0] ex_depth_reg;
+  reg     [           DEPTH_W-1:0] ex_loops_reg;
+  reg                              ex_top_loop_reg;
+  reg                              ex_top_in_else_reg;
+  reg     [                   1:0] ex_gpred_reg;
+  reg     [         PRED_BITS-1:0] ex_preds_reg;
 
   // Retire and fault fields
   reg     [            SLOT_W-1:0] ret_slot_reg;
@@ -136,6 +145,42 @@ module ceu_simt (
     end
   end
 
+  // Read the granted warp's state for the execute stage
+  // A warp has at most one control instruction in flight, so only a
+  // predicate write can change its state between the grant and the execute
+  // cycle, and the predicate writes of the grant cycle are merged here.
+  wire    [           LEVEL_W-1:0] grant_top_level = grant_depth[LEVEL_W-1:0] - 4'd1;
+  reg     [         PRED_BITS-1:0] grant_preds;
+  integer                          write_port;
+  integer                          channel;
+
+  always @* begin
+    grant_preds = pred_reg[grant_slot*PRED_BITS+:PRED_BITS];
+    for (write_port = 0; write_port < `CEU_PW_PORTS; write_port = write_port + 1) begin
+      if (pw_valid[write_port] && (pw_slot[write_port*SLOT_W+:SLOT_W] == grant_slot)) begin
+        for (channel = 0; channel < CH; channel = channel + 1) begin
+          if (pw_mask[write_port*CH+channel]) begin
+            grant_preds[pw_preg[2*write_port+:2]*CH+channel] = pw_value[write_port*CH+channel];
+          end
+        end
+      end
+    end
+  end
+
+  // Take the state every cycle, which keeps grant_valid off its enables
+  always @(posedge clk) begin
+    ex_active_reg <= active_reg[grant_slot*CH+:CH];
+    ex_alive_reg <= alive_reg[grant_slot*CH+:CH];
+    ex_removed_reg <= removed_reg[grant_slot*CH+:CH];
+    ex_cont_reg <= cont_reg[grant_slot*CH+:CH];
+    ex_depth_reg <= grant_depth;
+    ex_loops_reg <= loops_reg[grant_slot*DEPTH_W+:DEPTH_W];
+    ex_top_loop_reg <= kind_loop_reg[grant_slot*FRAMES+grant_top_level];
+    ex_top_in_else_reg <= in_else_reg[grant_slot*FRAMES+grant_top_level];
+    ex_gpred_reg <= grant_instr[`CEU_I_GPRED];
+    ex_preds_reg <= grant_preds;
+  end
+
   always @(posedge clk) begin
     if (grant_valid) begin
       ex_slot_reg <= grant_slot;
@@ -144,7 +189,6 @@ module ceu_simt (
       ex_fetch_error_reg <= grant_info[`CEU_INFO_FETCH_ERR];
       ex_gen_reg <= grant_instr[`CEU_I_GEN];
       ex_gneg_reg <= grant_instr[`CEU_I_GNEG];
-      ex_gpred_reg <= grant_instr[`CEU_I_GPRED];
       ex_pc_reg <= head_pc[grant_slot*PC_W+:PC_W];
       ex_target_reg <= grant_instr[`CEU_I_TARGET];
       ex_seq_reg <= head_seq[grant_slot*SEQ_W+:SEQ_W];
@@ -177,16 +221,16 @@ module ceu_simt (
   );
 
   // Read the executing warp
-  wire [          CH-1:0] ex_active = active_reg[ex_slot_reg*CH+:CH];
-  wire [          CH-1:0] ex_alive = alive_reg[ex_slot_reg*CH+:CH];
-  wire [          CH-1:0] ex_removed = removed_reg[ex_slot_reg*CH+:CH];
-  wire [          CH-1:0] ex_cont = cont_reg[ex_slot_reg*CH+:CH];
-  wire [     DEPTH_W-1:0] ex_depth = depth_reg[ex_slot_reg*DEPTH_W+:DEPTH_W];
-  wire [     DEPTH_W-1:0] ex_loops = loops_reg[ex_slot_reg*DEPTH_W+:DEPTH_W];
+  wire [          CH-1:0] ex_active = ex_active_reg;
+  wire [          CH-1:0] ex_alive = ex_alive_reg;
+  wire [          CH-1:0] ex_removed = ex_removed_reg;
+  wire [          CH-1:0] ex_cont = ex_cont_reg;
+  wire [     DEPTH_W-1:0] ex_depth = ex_depth_reg;
+  wire [     DEPTH_W-1:0] ex_loops = ex_loops_reg;
   wire [     LEVEL_W-1:0] ex_top_level = ex_depth[LEVEL_W-1:0] - 4'd1;
-  wire                    ex_top_loop = kind_loop_reg[ex_slot_reg*FRAMES+ex_top_level];
-  wire                    ex_top_in_else = in_else_reg[ex_slot_reg*FRAMES+ex_top_level];
-  wire [          CH-1:0] ex_guard_pred = pred_reg[{ex_slot_reg, ex_gpred_reg}*CH+:CH];
+  wire                    ex_top_loop = ex_top_loop_reg;
+  wire                    ex_top_in_else = ex_top_in_else_reg;
+  wire [          CH-1:0] ex_guard_pred = ex_preds_reg[ex_gpred_reg*CH+:CH];
 
   wire [          CH-1:0] x_exec;
   wire [          CH-1:0] x_active;
@@ -257,25 +301,38 @@ module ceu_simt (
   // Completions leave in round-robin order, so a released barrier is not
   // starved by a stream of control instructions from other warps. A warp has
   // at most one completion waiting, so the per-warp holding registers suffice.
-  wire              ex_completes = ex_valid_reg & ~(x_barrier & ~bar_release[ex_slot_reg]);
-  reg  [ WARPS-1:0] candidates;
+  // Take the barrier from the opcode alone, which keeps the pick off the stack
+  // checks and off bar_release. A BAR faults only by a decode fault, and a
+  // BAR released in its own execute cycle completes from the queue a cycle
+  // later.
+  wire              ex_bar = (ex_op_reg == `CEU_OP_BAR) && !ex_illegal_reg && !ex_fetch_error_reg;
+  wire              ex_completes = ex_valid_reg & ~ex_bar;
+  // Pick the first candidate after the last one sent, with the lowest set
+  // bit found by a carry rather than by a chain over the warps
+  wire [ WARPS-1:0] candidates;
+  wire [ WARPS-1:0] turn_after;
+  wire [ WARPS-1:0] candidates_after;
+  wire [ WARPS-1:0] pick_pool;
+  wire [ WARPS-1:0] pick_bit;
   reg  [SLOT_W-1:0] pick;
-  reg               pick_valid;
-  reg  [SLOT_W-1:0] probe;
+  wire              pick_valid;
+
+  assign candidates = pending_reg |
+      (ex_completes ? ({{(WARPS - 1) {1'b0}}, 1'b1} << ex_slot_reg) : {WARPS{1'b0}});
+  assign turn_after = ~(({{(WARPS - 1) {1'b0}}, 1'b1} << turn_reg) |
+      (({{(WARPS - 1) {1'b0}}, 1'b1} << turn_reg) - 1'b1));
+  assign candidates_after = candidates & turn_after;
+  assign pick_pool = (|candidates_after) ? candidates_after : candidates;
+  assign pick_bit = pick_pool & (~pick_pool + 1'b1);
+  assign pick_valid = |candidates;
 
   always @* begin
-    candidates = pending_reg;
-    if (ex_completes) begin
-      candidates[ex_slot_reg] = 1'b1;
+    pick = {SLOT_W{1'b0}};
+    for (k = 0; k < WARPS; k = k + 1) begin
+      pick = pick | (pick_bit[k] ? k[SLOT_W-1:0] : {SLOT_W{1'b0}});
     end
-    pick = turn_reg;
-    pick_valid = 1'b0;
-    for (k = WARPS; k >= 1; k = k - 1) begin
-      probe = turn_reg + k[SLOT_W-1:0];
-      if (candidates[probe]) begin
-        pick = probe;
-        pick_valid = 1'b1;
-      end
+    if (!pick_valid) begin
+      pick = turn_reg;
     end
   end
 
@@ -313,6 +370,7 @@ module ceu_simt (
       end
       if (x_barrier) begin
         bar_wait_next[ex_slot_reg] = ~bar_release[ex_slot_reg];
+        pending_next[ex_slot_reg]  = bar_release[ex_slot_reg];
       end
       if (ex_completes && !pick_direct) begin
         pending_next[ex_slot_reg] = 1'b1;
