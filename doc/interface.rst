@@ -1263,14 +1263,34 @@ Where requests meet
    * - SLM instructions of one or several contexts on one bank or word
      - Served in the order in which the SLM accepted them. Every access of
        an instruction takes effect before any access of the next one.
-   * - SLM and global accesses of one warp
-     - The order between them is free. A warp's SLM instructions take
-       effect in program order, and so do its global ones under the rules
-       above, but an SLM instruction can take effect after a younger global
-       instruction of the warp or before an older one. FENCE waits until
-       every memory operation of the warp has completed, so every access
-       after it takes effect after every access before it, and a later
-       instruction that reads a load's destination waits for that load.
+   * - SLM, global and message instructions of one warp
+     - A warp's LD, ST, ATOM, SAMPLE and RTWRITE instructions reach the
+       address check and the message unit in program order, and an
+       instruction is passed on only after the check of every older memory
+       instruction of the warp has passed, so an address fault stays
+       precise. After that the SLM, the L1 and the two message streams
+       proceed independently. A warp's SLM instructions take effect in
+       program order, its global ones in program order under the rules
+       above, and its messages leave each stream in program order. The
+       order between the SLM, the L1 and the message streams is free. An
+       SLM instruction or a message can take effect before an older global
+       instruction of the warp whose check has passed, and after a younger
+       one, and the same holds between SLM instructions and messages.
+       FENCE waits until every memory operation of the warp has completed,
+       so every access after it takes effect after every access before it.
+       A later instruction that reads the destination of a load or a SAMPLE
+       waits until that instruction has retired.
+   * - SLM or message instruction and a global instruction that the L1
+       cannot take
+     - A global instruction waits at the head of its warp's instruction
+       buffer while the path from the address check to the L1 is full, and
+       holds no collector and no stage of the address check. Global
+       instructions that have passed their check wait for the L1 in their
+       own queue, in the order of their checks. SLM and message
+       instructions of every context pass them, so the SLM and the
+       sampler are never held up by an L1 whose miss entries are all in
+       use. The context weights still apply to the load-store port as a
+       whole.
    * - SLM instruction of a context that starts draining
      - An instruction that has not yet made its first access completes with
        one piece that has ``ERR`` set, code ``CEU_FAULT_KILL`` and every
