@@ -21,6 +21,7 @@ module ceu_lsu_ret_formal (
   localparam int ItabW = `CEU_ITAB_W;
 
   logic                     started = 1'b0;
+  logic                     active = 1'b0;
   logic                     rst_n;
   logic                     itab_free;
   logic [        ItabW-1:0] itab_free_id;
@@ -43,7 +44,10 @@ module ceu_lsu_ret_formal (
   logic [  `CEU_FREP_W-1:0] fault_report;
   logic [`CEU_CONTEXTS-1:0] ctx_busy;
 
+  // Follow the unit's own reset register, which leaves reset a cycle after
+  // rst_n rises and clears the unit at the end of that cycle
   always_ff @(posedge clk) started <= 1'b1;
+  always_ff @(posedge clk) active <= started;
   assign rst_n = started;
 
   ceu_lsu_ret dut (
@@ -131,7 +135,7 @@ module ceu_lsu_ret_formal (
   always_comb assume (!take_here || (live && !complete && (piece_mask & ~(exec & ~sent)) == '0));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!active) begin
       live <= 1'b0;
       any_piece <= 1'b0;
       sent <= '0;
@@ -174,7 +178,7 @@ module ceu_lsu_ret_formal (
   // Properties: retirement only once and only after the last piece, no
   // channel written twice, and every channel written when nothing failed
   always_comb begin
-    if (rst_n) begin
+    if (active) begin
       if (retire_here) assert (live && complete && !s1_here);
       if (write_here && !dut.s2_second_reg) assert ((rf_wr_mask & written_lo) == '0);
       if (write_here && dut.s2_second_reg) assert ((rf_wr_mask & written_hi) == '0);
@@ -189,7 +193,7 @@ module ceu_lsu_ret_formal (
   logic [3:0] ready_wait;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !complete || retire_here) ready_wait <= '0;
+    if (!active || !complete || retire_here) ready_wait <= '0;
     else if (rf_wr_ready && ready_wait != 4'hf) ready_wait <= ready_wait + 1'b1;
   end
 
@@ -203,11 +207,11 @@ module ceu_lsu_ret_formal (
       s2_here ? 4'd1 + 4'(s2_writes_left) : 4'd0;
 
   // The entry retires within six such cycles
-  always_comb if (rst_n) assert (ready_wait <= 4'd6);
+  always_comb if (active) assert (ready_wait <= 4'd6);
 
   // Invariants that make the properties inductive
   always_comb begin
-    if (rst_n) begin
+    if (active) begin
       assert (dut.busy_reg[track] == live);
       assert (!(s1_here || s2_here) || live);
       assert (!live || pending == ((exec & ~sent) | in_unit));
