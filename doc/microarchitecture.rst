@@ -371,12 +371,16 @@ destination is decoded from its opcode and ``space`` bit.
    * - Destination
      - A warp whose head goes there is held while
    * - Coalescer (global LD, ST, ATOM)
-     - never. The L1 and the instruction table are shared by the share rule.
+     - six global instructions are between grant and the cycle after they
+       leave the global queue of ``ceu_lsu_agu`` for the coalescer, which
+       is the depth of that queue. An instruction that retires at issue or
+       faults in the address unit gives its credit back. The L1's miss
+       entries and the instruction table are shared by the share rule.
    * - SLM (LD, ST, ATOM with ``space`` 1)
      - three SLM instructions are between grant and the cycle after they
        leave the SLM's input: the two entries of the SLM queue in
-       ``ceu_lsu`` and the SLM's input. An instruction that retires at issue or faults
-       in the address unit gives its credit back.
+       ``ceu_lsu_agu`` and the SLM's input. An instruction that retires at
+       issue or faults in the address unit gives its credit back.
    * - Sampler (SAMPLE)
      - a SAMPLE is between grant and the message unit, or the unit's SAMPLE
        packet buffer is not empty (``sample_room`` low), or both sampler
@@ -411,8 +415,16 @@ catches only a hold that never ends, because the bound at full size depends
 on the memory latency.
 
 A warp held for its destination waits until that destination frees room:
-the SLM finishes an instruction, or the message unit sends its packet, which
-the sampler or render target must accept.
+the coalescer takes a global instruction, the SLM finishes an instruction, or
+the message unit sends its packet, which the sampler or render target must
+accept.
+
+The six global credits cover the round trip from a grant to the coalescer
+at the rate of the address unit, so they do not limit a context whose
+global instructions the L1 takes. With them ``make test-mem-bandwidth``
+measured 30.3 bytes per cycle and ``make test-drr-lsu`` 2.80% off the weight
+share, the figures of the design without credits. With four credits the
+same tests gave 27.1 bytes per cycle and 5.94%, outside the 5% limit.
 
 Issue
 -----
@@ -438,13 +450,13 @@ and does not change while it is live. The arbiter registers its grant, so
 grant in the next cycle. On the FPU and integer ports ``port_ready`` comes
 from a register and is high while at most one instruction is held, so a
 collector that takes one instruction per cycle lets the port grant in every
-cycle. The load-store port's ``port_ready`` is formed in ``ceu_core`` from
-the stage's ``held_count``, the instruction leaving the stage in this cycle
-(taken by the collector or retired at issue) and the grant of this cycle,
-and is high while at most one instruction would stay held. The load-store
-collectors take about one instruction every second cycle, so the port's
-grants follow each take, and a promise one cycle late moved the context
-shares of ``drr-lsu`` past the 5% limit.
+cycle. The load-store port's ``port_ready`` is formed in the same cycle from
+the held entries, the instruction leaving the stage (taken by the collector
+or retired at issue) and the grant of this cycle, and is high while at most
+one instruction would stay held. The load-store collectors take about one
+instruction every second cycle, so the port's grants follow each take, and
+a promise one cycle late moved the context shares of ``drr-lsu`` past the
+5% limit.
 
 SIMT control
 ------------
@@ -643,8 +655,9 @@ check cover four registers.
 scheduler. A unit gathers up to six 512-bit latches (``CEU_LSRC_*``: the
 low and high registers of ``src0``, ``src1`` and ``src2``) and offers them
 on ``lsu_coll_valid``/``lsu_coll_ready`` with its ``CEU_ISS_*`` word. It
-does not pulse ``src_done`` itself. Message instructions (``CEU_INFO_MSG``)
-go to ``ceu_msg`` and every other one to ``ceu_lsu_agu``.
+does not pulse ``src_done`` itself. ``ceu_lsu_agu`` steers message
+instructions (``CEU_INFO_MSG``, G only) to ``ceu_msg`` on ``msg_valid`` and
+``msg_ready`` and takes every other one itself.
 
 ``ceu_lsu_agu`` forms each channel's address, ``src0 + imm``, checks
 alignment and, for SLM, the context's window, and then either faults
@@ -655,16 +668,21 @@ precisely or accepts the instruction. In both cases it pulses ``src_done``
 instruction takes an entry of the instruction table in ``ceu_lsu_ret``
 (``itab_alloc_*``, the ``CEU_ISS_*`` word and the entry number), increments
 the warp's memory counter (``mem_inc``), and is passed as a ``CEU_LI_*``
-word to the coalescer (global) or, through the two-entry SLM queue of
-``ceu_lsu``, to ``ceu_lsu_slm``. The address unit registers the table's
-offer (``itab_free``, ``itab_free_id``) and allocates the offered entry in
-the next cycle, unless it allocated in the cycle of the offer, so it takes
-at most one entry every second cycle. It takes a new instruction while
-either of its two stages is empty. For SLM, ``CEU_LI_ADDR`` holds each
-channel's SLM byte address, base plus offset. Because issue grants an SLM
-instruction only when the queue or the SLM's input has room for it, the
-address unit never waits for the SLM, and a slow SLM instruction
-never holds a global one.
+word into one of two queues: the six-entry global queue, which passes a
+word straight to the coalescer while it is empty, or the two-entry SLM queue
+in front of ``ceu_lsu_slm``. The address unit registers the table's offer
+(``itab_free``, ``itab_free_id``) and allocates the offered entry in the
+next cycle, unless it allocated in the cycle of the offer, so it takes at
+most one entry every second cycle. It takes a new instruction while either
+of its two stages is empty and its reset register is high. For SLM,
+``CEU_LI_ADDR`` holds each channel's SLM byte address, base plus offset.
+Because issue grants a global or SLM instruction only when its queue has
+room for it, the address unit never waits for either destination. A global
+instruction that the L1 cannot take waits in the global queue, and SLM and
+message instructions of every context pass it. The unit pulses
+``glb_leave`` in the cycle after a word leaves the global queue and
+``slm_leave`` in the cycle after an instruction leaves the SLM's input, and
+each pulse returns a credit to issue.
 
 ``ceu_lsu_coal`` turns a global instruction into line requests
 (``CEU_LR_*``), one per cycle, in the order of the lowest channel of each
@@ -789,11 +807,12 @@ but the FP32 add's, which takes two more cycles, so an FP32 add takes three
 cycles per channel. On ``slm_zero_req`` it writes zeros over the context's
 window, every bank at once, and holds ``slm_zero_busy`` until done.
 
-``ceu_lsu`` joins these units. Its ``lsu_inval_busy`` and ``lsu_ctx_busy``
-outputs go to ``ceu_ctrl``. It pulses ``slm_leave`` in the cycle after an
-instruction leaves the SLM's input, which returns an SLM credit to issue.
-It tracks that input from the SLM's handshake, because ``ceu_lsu_slm`` keeps
-``in_ready`` high, once it has raised it, until it takes an instruction.
+``ceu_lsu`` joins these units and holds no logic of its own. Its
+``lsu_inval_busy`` and ``lsu_ctx_busy`` outputs go to ``ceu_ctrl``.
+``ceu_lsu_ret`` forms ``lsu_ctx_busy`` from its own table and the busy flags
+of the SLM, the L1 and the AXI master. The address unit tracks the SLM's
+input from the SLM's handshake, because ``ceu_lsu_slm`` keeps ``in_ready``
+high, once it has raised it, until it takes an instruction.
 ``ceu_lsu_slm`` holds an instruction it takes in an arrival register for at
 least a cycle before its instruction stage, and takes one while the arrival
 register or the stage is empty.

@@ -11,6 +11,7 @@ module ceu_arbiter_share_chk #(
     parameter int COUNT_W = 8,
     parameter int POOL = 64,
     parameter int SLM_CREDITS = 3,
+    parameter int GLB_CREDITS = 4,
     parameter int HOLD_BOUND = 1 << 20
 ) (
     input logic                        clk,
@@ -29,6 +30,7 @@ module ceu_arbiter_share_chk #(
     input logic [          SLOT_W-1:0] agu_drop_slot,
     input logic                        msg_take_valid,
     input logic [          SLOT_W-1:0] msg_take_slot,
+    input logic                        glb_leave,
     input logic                        slm_leave,
     input logic                        sample_room,
     input logic                        rt_room,
@@ -138,6 +140,7 @@ module ceu_arbiter_share_chk #(
 
   // Destinations of the instructions granted and not yet taken, from the heads
   logic [1:0] kind[WARPS];
+  int glb_used;
   int slm_used;
   int samples;
   int rts;
@@ -148,18 +151,22 @@ module ceu_arbiter_share_chk #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      glb_used <= 0;
       slm_used <= 0;
       samples <= 0;
       rts <= 0;
     end else begin
+      int glb;
       int slm;
       int sample;
       int rt;
+      glb = glb_used;
       slm = slm_used;
       sample = samples;
       rt = rts;
       if (grant_valid) begin
         case (head_kind[grant_slot*2+:2])
+          KindGlobal: glb++;
           KindSlm: slm++;
           KindSample: sample++;
           KindRt: rt++;
@@ -168,24 +175,32 @@ module ceu_arbiter_share_chk #(
       end
       if (issue_drop_valid) begin
         case (kind[issue_drop_slot])
+          KindGlobal: glb--;
           KindSlm: slm--;
           KindSample: sample--;
           KindRt: rt--;
           default: ;
         endcase
       end
+      if (agu_drop_valid && kind[agu_drop_slot] == KindGlobal) glb--;
       if (agu_drop_valid && kind[agu_drop_slot] == KindSlm) slm--;
       if (msg_take_valid && kind[msg_take_slot] == KindSample) sample--;
       if (msg_take_valid && kind[msg_take_slot] == KindRt) rt--;
+      if (glb_leave) glb--;
       if (slm_leave) slm--;
+      glb_used <= glb;
       slm_used <= slm;
       samples <= sample;
       rts <= rt;
     end
   end
 
-  // Destination credits: never more SLM instructions than the queue and the
-  // SLM stage hold, and at most one message per stream, sent into room
+  // Destination credits: never more global instructions than the global
+  // queue holds, never more SLM instructions than the queue and the SLM stage
+  // hold, and at most one message per stream, sent into room
+  a_glb_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_used >= 0 && glb_used <= GLB_CREDITS);
+
   a_slm_credits :
   assert property (@(posedge clk) disable iff (!rst_n) slm_used >= 0 && slm_used <= SLM_CREDITS);
 
@@ -203,15 +218,23 @@ module ceu_arbiter_share_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid && head_kind[grant_slot*2+:2] == KindRt |-> $past(rt_room));
 
-  // Global instructions and warps with no rule against them are never held
+  // A global instruction is held only by the share rule or while every
+  // global credit is in use, counting a global grant of this cycle
+  logic glb_grant;
+  assign glb_grant = grant_valid && head_kind[grant_slot*2+:2] == KindGlobal;
+
   generate
     for (genvar w = 0; w < WARPS; w++) begin : g_warp
       a_hold_reason :
       assert property (@(posedge clk) disable iff (!rst_n)
           warp_hold[w] |-> share_hold[warp_ctx[w*CTX_W+:CTX_W]] ||
-              head_kind[w*2+:2] != KindGlobal);
+              head_kind[w*2+:2] != KindGlobal || glb_used >= GLB_CREDITS ||
+              (glb_grant && glb_used + 1 >= GLB_CREDITS));
     end
   endgenerate
+
+  c_glb_full :
+  cover property (@(posedge clk) disable iff (!rst_n) glb_used == GLB_CREDITS);
 
   c_slm_full :
   cover property (@(posedge clk) disable iff (!rst_n) slm_used == SLM_CREDITS);
@@ -226,7 +249,8 @@ bind ceu_arbiter_share ceu_arbiter_share_chk #(
     .DONE_PORTS (DONE_PORTS),
     .COUNT_W    (COUNT_W),
     .POOL       (POOL),
-    .SLM_CREDITS(SLM_CREDITS)
+    .SLM_CREDITS(SLM_CREDITS),
+    .GLB_CREDITS(GLB_CREDITS)
 ) u_arbiter_share_chk (
     .clk             (clk),
     .rst_n           (rst_n_reg),
@@ -236,7 +260,7 @@ bind ceu_arbiter_share ceu_arbiter_share_chk #(
     .cfg_weight      (cfg_weight),
     .grant_valid     (grant_valid),
     .grant_slot      (grant_slot),
-    .done_valid      (done_valid),
+    .done_valid      (done_valid & ~done_part),
     .done_ctx        (done_ctx),
     .issue_drop_valid(issue_drop_valid),
     .issue_drop_slot (issue_drop_slot),
@@ -244,6 +268,7 @@ bind ceu_arbiter_share ceu_arbiter_share_chk #(
     .agu_drop_slot   (agu_drop_slot),
     .msg_take_valid  (msg_take_valid),
     .msg_take_slot   (msg_take_slot),
+    .glb_leave       (glb_leave),
     .slm_leave       (slm_leave),
     .sample_room     (sample_room),
     .rt_room         (rt_room),
@@ -252,7 +277,7 @@ bind ceu_arbiter_share ceu_arbiter_share_chk #(
 );
 
 // The load-store port is idle only when every ready warp is held or issue
-// has no room, and the address unit never waits for the SLM queue
+// has no room, and the address unit never waits for the global or SLM queue
 module ceu_lsu_port_chk (
     input logic                   clk,
     input logic                   rst_n,
@@ -260,6 +285,8 @@ module ceu_lsu_port_chk (
     input logic [`CEU_WARPS-1:0] hold,
     input logic                   port_ready,
     input logic                   grant_valid,
+    input logic                   glb_offer,
+    input logic                   glb_taken,
     input logic                   slm_offer,
     input logic                   slm_taken
 );
@@ -267,6 +294,9 @@ module ceu_lsu_port_chk (
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n)
       (|(req & ~hold)) && port_ready |=> grant_valid);
+
+  a_glb_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_offer |-> glb_taken);
 
   a_slm_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n) slm_offer |-> slm_taken);
@@ -283,6 +313,8 @@ bind ceu_core ceu_lsu_port_chk u_lsu_port_chk (
     .hold       (lsu_hold),
     .port_ready (port_ready[`CEU_PORT_LSU]),
     .grant_valid(grant_valid[`CEU_PORT_LSU]),
-    .slm_offer  (u_lsu.agu_slm_valid),
-    .slm_taken  (u_lsu.agu_slm_ready)
+    .glb_offer  (u_lsu.u_agu.pass_glb_valid),
+    .glb_taken  (u_lsu.u_agu.pass_glb_ready),
+    .slm_offer  (u_lsu.u_agu.pass_slm_valid),
+    .slm_taken  (u_lsu.u_agu.pass_slm_ready)
 );

@@ -39,20 +39,25 @@ module ceu_issue_chk (
   end
 
   // The arbiter's grant follows a cycle in which the stage promised room
-  // The load-store port takes the promise from the held count in the core.
   always_ff @(posedge clk) begin
     if (!rst_n) promised <= 1'b0;
     else promised <= port_ready;
   end
 
   a_grant_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !lsu_port && grant_valid |-> promised);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> promised);
 
   // Promise room whenever at most one instruction is held, so that a
   // collector that takes one instruction a cycle lets the port grant every
   // cycle
   a_ready_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) held_count <= 3'd1 |-> port_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !lsu_port && held_count <= 3'd1 |-> port_ready);
+
+  // The load-store port promises room exactly while at most one instruction
+  // stays held after this cycle
+  a_lsu_ready_after :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_port |-> port_ready == ((held_count + 3'(grant_valid) - 3'(leaves)) <= 3'd1));
 
   // At most three instructions are held, and each leaves exactly once
   a_held_bound :

@@ -37,6 +37,7 @@ module ceu_lsu_ret_chk (
     input logic [    `CEU_SLOT_W-1:0] rel_slot,
     input logic                       mem_dec_valid,
     input logic [    `CEU_SLOT_W-1:0] mem_dec_slot,
+    input logic [`CEU_CONTEXTS*3-1:0] unit_ctx_busy,
     input logic [  `CEU_CONTEXTS-1:0] ctx_busy,
     input logic                       s1_advance,
     input logic                       s1_err,
@@ -171,7 +172,9 @@ module ceu_lsu_ret_chk (
   end
 
   a_ctx_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_busy == ctx_held);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_busy == (ctx_held | unit_ctx_busy[CTXS-1:0] | unit_ctx_busy[2*CTXS-1:CTXS] |
+                   unit_ctx_busy[3*CTXS-1:2*CTXS]));
 
   // Pieces: only for a live entry, and only for channels still pending
   a_piece_live :
@@ -335,6 +338,7 @@ bind ceu_lsu_ret ceu_lsu_ret_chk u_lsu_ret_chk (
     .rel_slot        (rel_slot),
     .mem_dec_valid   (mem_dec_valid),
     .mem_dec_slot    (mem_dec_slot),
+    .unit_ctx_busy   (unit_ctx_busy),
     .ctx_busy        (ctx_busy),
     .s1_advance      (s1_advance),
     .s1_err          (s1_err),

@@ -83,6 +83,7 @@ module ceu_lsu_ret_formal (
       .mem_dec_slot    (mem_dec_slot),
       .fault_valid     (fault_valid),
       .fault_report    (fault_report),
+      .unit_ctx_busy   ('0),
       .ctx_busy        (ctx_busy)
   );
 

@@ -30,7 +30,9 @@ module ceu_arbiter_share_formal #(
   always_ff @(posedge clk) started <= 1'b1;
   assign rst_n = started;
 
-  // Warp 0 belongs to context 0 and warp 1 to context 1, every head global
+  // Warp 0 belongs to context 0 and warp 1 to context 1, every head global.
+  // Each global credit comes back with its grant, as from an empty queue, so
+  // that only the share rule holds a warp.
   ceu_arbiter_share #(
       .WARPS      (2),
       .SLOT_W     (1),
@@ -54,6 +56,7 @@ module ceu_arbiter_share_formal #(
       .grant_valid     (grant_valid),
       .grant_slot      (grant_slot),
       .done_valid      (done_valid),
+      .done_part       (1'b0),
       .done_ctx        (done_ctx),
       .issue_drop_valid(1'b0),
       .issue_drop_slot (1'b0),
@@ -61,6 +64,7 @@ module ceu_arbiter_share_formal #(
       .agu_drop_slot   (1'b0),
       .msg_take_valid  (1'b0),
       .msg_take_slot   (1'b0),
+      .glb_leave       (grant_valid),
       .slm_leave       (1'b0),
       .sample_room     (1'b1),
       .rt_room         (1'b1),

@@ -14,7 +14,8 @@ module ceu_arbiter_share #(
     parameter LEAD_SHIFT = 0,
     parameter ROUND_SHIFT = 4,
     parameter SERVED_W = 14,
-    parameter SLM_CREDITS = 3
+    parameter SLM_CREDITS = 3,
+    parameter GLB_CREDITS = 4
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -25,6 +26,7 @@ module ceu_arbiter_share #(
     input  wire                        grant_valid,
     input  wire [          SLOT_W-1:0] grant_slot,
     input  wire [      DONE_PORTS-1:0] done_valid,
+    input  wire [      DONE_PORTS-1:0] done_part,
     input  wire [DONE_PORTS*CTX_W-1:0] done_ctx,
     input  wire                        issue_drop_valid,
     input  wire [          SLOT_W-1:0] issue_drop_slot,
@@ -32,6 +34,7 @@ module ceu_arbiter_share #(
     input  wire [          SLOT_W-1:0] agu_drop_slot,
     input  wire                        msg_take_valid,
     input  wire [          SLOT_W-1:0] msg_take_slot,
+    input  wire                        glb_leave,
     input  wire                        slm_leave,
     input  wire                        sample_room,
     input  wire                        rt_room,
@@ -45,6 +48,7 @@ module ceu_arbiter_share #(
     rst_n_reg <= rst_n;
   end
 
+  localparam [1:0] KIND_GLB = 2'd0;
   localparam [1:0] KIND_SLM = 2'd1;
   localparam [1:0] KIND_SAMPLE = 2'd2;
   localparam [1:0] KIND_RT = 2'd3;
@@ -57,12 +61,15 @@ module ceu_arbiter_share #(
   localparam [TOTAL_W-1:0] POOL_RELEASE = POOL / 4;
   localparam CREDIT_W = 3;
   localparam [CREDIT_W-1:0] CREDITS = SLM_CREDITS;
+  localparam GLB_CREDIT_W = 4;
+  localparam [GLB_CREDIT_W-1:0] GLB_LIMIT = GLB_CREDITS;
 
   integer c;
   integer d;
   integer p;
 
-  // Register the retirements, which come late in their cycle
+  // Register the retirements, which come late in their cycle, without the
+  // partial writes
   reg [DONE_PORTS-1:0] done_valid_reg;
   reg [DONE_PORTS*CTX_W-1:0] done_ctx_reg;
 
@@ -70,7 +77,7 @@ module ceu_arbiter_share #(
     if (!rst_n_reg) begin
       done_valid_reg <= {DONE_PORTS{1'b0}};
     end else begin
-      done_valid_reg <= done_valid;
+      done_valid_reg <= done_valid & ~done_part;
     end
     done_ctx_reg <= done_ctx;
   end
@@ -254,6 +261,7 @@ module ceu_arbiter_share #(
     end
   end
 
+  wire grant_glb = grant_valid && (grant_kind == KIND_GLB);
   wire grant_slm = grant_valid && (grant_kind == KIND_SLM);
   wire grant_sample = grant_valid && (grant_kind == KIND_SAMPLE);
   wire grant_rt = grant_valid && (grant_kind == KIND_RT);
@@ -275,6 +283,20 @@ module ceu_arbiter_share #(
         {{CREDIT_W - 1{1'b0}}, slm_leave};
   end
 
+  // Count the global credits in use, from grant until the instruction leaves
+  // the address unit's global queue, faults there or retires at issue
+  reg [GLB_CREDIT_W-1:0] glb_used_reg;
+  reg [GLB_CREDIT_W-1:0] glb_used_next;
+  reg glb_full_reg;
+  reg glb_almost_reg;
+
+  always @* begin
+    glb_used_next = glb_used_reg + {{GLB_CREDIT_W - 1{1'b0}}, grant_glb} -
+        {{GLB_CREDIT_W - 1{1'b0}}, issue_drop_valid && (issue_drop_kind == KIND_GLB)} -
+        {{GLB_CREDIT_W - 1{1'b0}}, agu_drop_valid && (agu_drop_kind == KIND_GLB)} -
+        {{GLB_CREDIT_W - 1{1'b0}}, glb_leave};
+  end
+
   // Mark a message in flight from grant until the message unit takes it
   reg sample_busy_reg;
   reg rt_busy_reg;
@@ -287,11 +309,17 @@ module ceu_arbiter_share #(
     if (!rst_n_reg) begin
       slm_used_reg <= {CREDIT_W{1'b0}};
       slm_full_reg <= 1'b0;
+      glb_used_reg <= {GLB_CREDIT_W{1'b0}};
+      glb_full_reg <= 1'b0;
+      glb_almost_reg <= 1'b0;
       slm_almost_reg <= 1'b0;
       sample_busy_reg <= 1'b0;
       rt_busy_reg <= 1'b0;
     end else begin
       slm_used_reg <= slm_used_next;
+      glb_used_reg <= glb_used_next;
+      glb_full_reg <= (glb_used_next >= GLB_LIMIT);
+      glb_almost_reg <= (glb_used_next + {{GLB_CREDIT_W - 1{1'b0}}, 1'b1} >= GLB_LIMIT);
       slm_full_reg <= (slm_used_next >= CREDITS);
       slm_almost_reg <= (slm_used_next + {{CREDIT_W - 1{1'b0}}, 1'b1} >= CREDITS);
       sample_busy_reg <= grant_sample || (sample_busy_reg && !sample_done);
@@ -300,6 +328,7 @@ module ceu_arbiter_share #(
   end
 
   // Hold an instruction whose destination has no room for it
+  wire glb_short = glb_full_reg || (grant_glb && glb_almost_reg);
   wire slm_short = slm_full_reg || (grant_slm && slm_almost_reg);
   wire sample_short = !sample_room || sample_busy_reg || grant_sample;
   wire rt_short = !rt_room || rt_busy_reg || grant_rt;
@@ -308,7 +337,7 @@ module ceu_arbiter_share #(
   generate
     for (w = 0; w < WARPS; w = w + 1) begin : g_hold
       wire [1:0] kind = head_kind[w*2+:2];
-      wire dest_hold = ((kind == KIND_SLM) && slm_short) ||
+      wire dest_hold = ((kind == KIND_GLB) && glb_short) || ((kind == KIND_SLM) && slm_short) ||
           ((kind == KIND_SAMPLE) && sample_short) || ((kind == KIND_RT) && rt_short);
       assign warp_hold[w] = share_hold[warp_ctx[w*CTX_W+:CTX_W]] || dest_hold;
     end

@@ -233,9 +233,7 @@ module ceu_core #(
   wire                                lsu_coll_ready;
   wire [`CEU_ISS_W-1:0]               lsu_coll_bus;
   wire [`CEU_LSRC_N*`CEU_VEC_W-1:0]   lsu_coll_src;
-  wire                                coll_to_msg;
-  wire                                lsu_in_valid;
-  wire                                lsu_in_ready;
+  wire                                msg_in_valid;
   wire                                msg_in_ready;
 
   // Load-store and message unit state
@@ -594,11 +592,11 @@ module ceu_core #(
 
   // Hold load-store requests by the share rule and the destination holds
   localparam LSU_SLM_QUEUE = 2;
+  localparam LSU_GLB_QUEUE = 6;
 
   wire [WARPS-1:0] lsu_hold;
   wire [WARPS*2-1:0] head_kind;
-  wire [3:0] lsu_done_valid;
-  wire [4*`CEU_CTX_W-1:0] lsu_done_ctx;
+  wire glb_leave;
   wire slm_leave;
   wire sample_room;
   wire rt_room;
@@ -608,18 +606,6 @@ module ceu_core #(
   wire [`CEU_RET_W-1:0] lsu_wb_word = ret_bus[`CEU_RET_LSU_WB*`CEU_RET_W+:`CEU_RET_W];
   wire [`CEU_RET_W-1:0] msg_word = ret_bus[`CEU_RET_MSG*`CEU_RET_W+:`CEU_RET_W];
 
-  assign lsu_done_valid = {
-    ret_valid[`CEU_RET_MSG] & ~msg_word[`CEU_RET_PART],
-    ret_valid[`CEU_RET_LSU_WB] & ~lsu_wb_word[`CEU_RET_PART],
-    ret_valid[`CEU_RET_LSU_AGU],
-    ret_valid[`CEU_RET_LSU_ISS]
-  };
-  assign lsu_done_ctx = {
-    msg_word[`CEU_RET_CTX],
-    lsu_wb_word[`CEU_RET_CTX],
-    lsu_agu_word[`CEU_RET_CTX],
-    lsu_iss_word[`CEU_RET_CTX]
-  };
 
   // Find the destination of each head: global, SLM, sampler or render target
   generate
@@ -637,7 +623,8 @@ module ceu_core #(
   endgenerate
 
   ceu_arbiter_share #(
-      .SLM_CREDITS(LSU_SLM_QUEUE + 1)
+      .SLM_CREDITS(LSU_SLM_QUEUE + 1),
+      .GLB_CREDITS(LSU_GLB_QUEUE)
   ) u_share_lsu (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -647,14 +634,26 @@ module ceu_core #(
       .cfg_weight      (cfg_weight),
       .grant_valid     (grant_valid[`CEU_PORT_LSU]),
       .grant_slot      (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .done_valid      (lsu_done_valid),
-      .done_ctx        (lsu_done_ctx),
+      .done_valid      ({
+        ret_valid[`CEU_RET_MSG],
+        ret_valid[`CEU_RET_LSU_WB],
+        ret_valid[`CEU_RET_LSU_AGU],
+        ret_valid[`CEU_RET_LSU_ISS]
+      }),
+      .done_part       ({msg_word[`CEU_RET_PART], lsu_wb_word[`CEU_RET_PART], 2'b00}),
+      .done_ctx        ({
+        msg_word[`CEU_RET_CTX],
+        lsu_wb_word[`CEU_RET_CTX],
+        lsu_agu_word[`CEU_RET_CTX],
+        lsu_iss_word[`CEU_RET_CTX]
+      }),
       .issue_drop_valid(ret_valid[`CEU_RET_LSU_ISS]),
       .issue_drop_slot (lsu_iss_word[`CEU_RET_SLOT]),
       .agu_drop_valid  (ret_valid[`CEU_RET_LSU_AGU]),
       .agu_drop_slot   (lsu_agu_word[`CEU_RET_SLOT]),
       .msg_take_valid  (src_done_valid[`CEU_SD_MSG]),
       .msg_take_slot   (src_done_slot[`CEU_SD_MSG*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .glb_leave       (glb_leave),
       .slm_leave       (slm_leave),
       .sample_room     (sample_room),
       .rt_room         (rt_room),
@@ -702,28 +701,7 @@ module ceu_core #(
   assign charge_cycles[`CEU_PORT_CTRL*5+:5] = 5'd1;
   assign port_ready[`CEU_PORT_CTRL] = 1'b1;
 
-  // Let the load-store port grant while at most one instruction stays held
-  // at its issue stage after this cycle. The issue stage's own registered
-  // promise lags a collector's free by a cycle, which moved the load-store
-  // shares of the memory-bound weights test past their limit, so this port
-  // follows the collector in the same cycle.
-  wire [1:0] lsu_held_count;
-  // The stage's own registered promise is left unread on this port
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire lsu_issue_promise;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire lsu_issue_leave = ret_valid[`CEU_RET_LSU_ISS] | (lsu_iss_valid & lsu_iss_ready);
-  wire [1:0] lsu_held_after = lsu_held_count - {1'b0, lsu_issue_leave} +
-      {1'b0, grant_valid[`CEU_PORT_LSU]};
-
-  assign port_ready[`CEU_PORT_LSU] = lsu_held_after <= 2'd1;
-
   // Issue stages
-  // Only the load-store port reads the held count of its stage
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] fpu_held_count;
-  wire [1:0] int_held_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   ceu_issue #(
       .PORT(`CEU_PORT_FPU)
@@ -733,7 +711,6 @@ module ceu_core #(
       .grant_valid    (grant_valid[`CEU_PORT_FPU]),
       .grant_slot     (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_FPU]),
-      .held_count     (fpu_held_count),
       .head_instr     (head_instr),
       .head_pc        (head_pc),
       .head_info      (head_info),
@@ -769,7 +746,6 @@ module ceu_core #(
       .grant_valid    (grant_valid[`CEU_PORT_INT]),
       .grant_slot     (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .port_ready     (port_ready[`CEU_PORT_INT]),
-      .held_count     (int_held_count),
       .head_instr     (head_instr),
       .head_pc        (head_pc),
       .head_info      (head_info),
@@ -804,8 +780,7 @@ module ceu_core #(
       .rst_n          (rst_n),
       .grant_valid    (grant_valid[`CEU_PORT_LSU]),
       .grant_slot     (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .port_ready     (lsu_issue_promise),
-      .held_count     (lsu_held_count),
+      .port_ready     (port_ready[`CEU_PORT_LSU]),
       .head_instr     (head_instr),
       .head_pc        (head_pc),
       .head_info      (head_info),
@@ -1041,25 +1016,20 @@ module ceu_core #(
       .ret_bus     (ret_bus[`CEU_RET_INT_WB*`CEU_RET_W+:`CEU_RET_W])
   );
 
-  // Send message instructions to the message unit, the rest to the load-store unit
-  // Only the message flag of the summary routes the instruction
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`CEU_INFO_W-1:0] coll_info = lsu_coll_bus[`CEU_ISS_INFO];
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign coll_to_msg = (VARIANT == `CEU_VARIANT_G) & coll_info[`CEU_INFO_MSG];
-  assign lsu_in_valid = lsu_coll_valid & ~coll_to_msg;
-  assign lsu_coll_ready = coll_to_msg ? msg_in_ready : lsu_in_ready;
-
   // Load-store unit
   ceu_lsu #(
+      .VARIANT  (VARIANT),
+      .GLB_QUEUE(LSU_GLB_QUEUE),
       .SLM_QUEUE(LSU_SLM_QUEUE)
   ) u_lsu (
       .clk               (clk),
       .rst_n             (rst_n),
-      .in_valid          (lsu_in_valid),
-      .in_ready          (lsu_in_ready),
+      .in_valid          (lsu_coll_valid),
+      .in_ready          (lsu_coll_ready),
       .in_bus            (lsu_coll_bus),
       .in_src            (lsu_coll_src),
+      .msg_valid         (msg_in_valid),
+      .msg_ready         (msg_in_ready),
       .cfg_slm_base      (cfg_slm_base),
       .cfg_slm_limit     (cfg_slm_limit),
       .cfg_retry_limit   (cfg_retry_limit),
@@ -1069,6 +1039,7 @@ module ceu_core #(
       .slm_zero_req      (slm_zero_req),
       .slm_zero_busy     (slm_zero_busy),
       .lsu_ctx_busy      (lsu_ctx_busy),
+      .glb_leave         (glb_leave),
       .slm_leave         (slm_leave),
       .mem_inc_valid     (mem_inc_valid),
       .mem_inc_slot      (mem_inc_slot),
@@ -1143,7 +1114,7 @@ module ceu_core #(
       ceu_msg u_msg (
           .clk                 (clk),
           .rst_n               (rst_n),
-          .in_valid            (lsu_coll_valid & coll_to_msg),
+          .in_valid            (msg_in_valid),
           .in_ready            (msg_in_ready),
           .in_bus              (lsu_coll_bus),
           .in_src              (lsu_coll_src),

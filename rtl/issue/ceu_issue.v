@@ -10,7 +10,6 @@ module ceu_issue #(
     input  wire                                           grant_valid,
     input  wire [                        `CEU_SLOT_W-1:0] grant_slot,
     output wire                                           port_ready,
-    output wire [                                    1:0] held_count,
     input  wire [            `CEU_WARPS*`CEU_INSTR_W-1:0] head_instr,
     input  wire [               `CEU_WARPS*`CEU_PC_W-1:0] head_pc,
     input  wire [             `CEU_WARPS*`CEU_INFO_W-1:0] head_info,
@@ -295,18 +294,21 @@ module ceu_issue #(
   wire retire_now = held_reg & (bounds_fail | exec_empty);
   wire leave = retire_now | (iss_valid & iss_ready);
 
-  // The arbiter registers its grant, so port_ready promises room for a grant in
-  // the next cycle. It comes from the entries alone: with at most one held, a
-  // grant in this cycle and one in the next both fit in the three entries.
-  assign port_ready = ~spare_reg;
-  assign held_count = {1'b0, held_reg} + {1'b0, spare_reg} + {1'b0, reserve_reg};
-  assign charge_valid = fresh_reg;
-  assign charge_cycles = LSU ? 5'd1 : sched_charge;
-
   // Place a grant behind the entries that stay
   wire [1:0] stay_count = {1'b0, held_reg} + {1'b0, spare_reg} + {1'b0, reserve_reg} -
       {1'b0, leave};
   wire [1:0] fill_count = stay_count + {1'b0, grant_valid};
+
+  // The arbiter registers its grant, so port_ready promises room for a grant in
+  // the next cycle. On the ALU ports it comes from the entries alone: with at
+  // most one held, a grant in this cycle and one in the next both fit in the
+  // three entries. The load-store port promises room while at most one entry
+  // stays filled after this cycle, because its collectors take about one
+  // instruction every second cycle and a promise a cycle late moved the
+  // context shares of the memory-bound weights test past their limit.
+  assign port_ready = LSU ? ~fill_count[1] : ~spare_reg;
+  assign charge_valid = fresh_reg;
+  assign charge_cycles = LSU ? 5'd1 : sched_charge;
 
   always @(posedge clk) begin
     if (!rst_n_reg) begin

@@ -3,16 +3,20 @@
 `include "ceu_defs.vh"
 
 module ceu_lsu #(
+    parameter VARIANT   = `CEU_VARIANT_G,
+    parameter GLB_QUEUE = 4,
     parameter SLM_QUEUE = 2
 ) (
     input wire clk,
     input wire rst_n,
 
-    // Collected memory instructions
+    // Collected memory and message instructions
     input wire in_valid,
     output wire in_ready,
     input wire [`CEU_ISS_W-1:0] in_bus,
     input wire [`CEU_LSRC_N*`CEU_VEC_W-1:0] in_src,
+    output wire msg_valid,
+    input wire msg_ready,
 
     // Configuration and context state
     input wire [`CEU_CONTEXTS*17-1:0] cfg_slm_base,
@@ -26,6 +30,7 @@ module ceu_lsu #(
     output wire [`CEU_CONTEXTS-1:0] lsu_ctx_busy,
 
     // Issue holds
+    output wire glb_leave,
     output wire slm_leave,
 
     // Scoreboard
@@ -102,13 +107,6 @@ module ceu_lsu #(
     input wire m_axi_mem_rlast
 );
 
-  // Register the block's reset at its edge
-  reg rst_n_reg;
-
-  always @(posedge clk) begin
-    rst_n_reg <= rst_n;
-  end
-
   localparam CTXS = `CEU_CONTEXTS;
   localparam TAG_W = `CEU_AXI_TAG_W;
 
@@ -123,9 +121,6 @@ module ceu_lsu #(
   wire glb_valid;
   wire glb_ready;
   wire [`CEU_LI_W-1:0] glb_bus;
-  wire agu_slm_valid;
-  wire agu_slm_ready;
-  wire [`CEU_LI_W-1:0] agu_slm_bus;
   wire slm_valid;
   wire slm_ready;
   wire [`CEU_LI_W-1:0] slm_bus;
@@ -174,17 +169,20 @@ module ceu_lsu #(
   wire [CTXS-1:0] l1_ctx_busy;
   wire [CTXS-1:0] axi_ctx_busy;
   wire [CTXS-1:0] slm_ctx_busy;
-  wire [CTXS-1:0] ret_ctx_busy;
 
-  assign lsu_ctx_busy = l1_ctx_busy | axi_ctx_busy | slm_ctx_busy | ret_ctx_busy;
-
-  // Address check and table allocation
-  ceu_lsu_agu u_agu (
+  // Address check, table allocation and destination queues
+  ceu_lsu_agu #(
+      .VARIANT  (VARIANT),
+      .GLB_QUEUE(GLB_QUEUE),
+      .SLM_QUEUE(SLM_QUEUE)
+  ) u_agu (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(in_valid),
       .in_ready(in_ready),
       .in_bus(in_bus),
+      .msg_valid(msg_valid),
+      .msg_ready(msg_ready),
       .in_src(in_src),
       .cfg_slm_base(cfg_slm_base),
       .cfg_slm_limit(cfg_slm_limit),
@@ -198,9 +196,11 @@ module ceu_lsu #(
       .glb_valid(glb_valid),
       .glb_ready(glb_ready),
       .glb_bus(glb_bus),
-      .slm_valid(agu_slm_valid),
-      .slm_ready(agu_slm_ready),
-      .slm_bus(agu_slm_bus),
+      .glb_leave(glb_leave),
+      .slm_valid(slm_valid),
+      .slm_ready(slm_ready),
+      .slm_bus(slm_bus),
+      .slm_leave(slm_leave),
       .src_done_valid(src_done_valid),
       .src_done_slot(src_done_slot),
       .fault_valid(agu_fault_valid),
@@ -211,71 +211,6 @@ module ceu_lsu #(
       .rel_slot(agu_rel_slot),
       .rel_id(agu_rel_id)
   );
-
-  // SLM instruction queue
-  // Issue grants an SLM instruction only while this queue and the SLM's
-  // instruction stage have room for every SLM instruction in flight, so the
-  // address unit never waits here and a slow SLM holds no global instruction.
-  localparam SLM_COUNT_W = $clog2(SLM_QUEUE + 1);
-  localparam [SLM_COUNT_W-1:0] SLM_FULL = SLM_QUEUE;
-  localparam [SLM_COUNT_W-1:0] SLM_EMPTY = 0;
-
-  reg [`CEU_LI_W-1:0] slm_queue_reg[0:SLM_QUEUE-1];
-  reg [SLM_COUNT_W-1:0] slm_count_reg;
-  reg slm_busy_reg;
-
-  // Track the SLM's instruction stage, which takes a new instruction when it is
-  // empty or its instruction leaves in that cycle
-  wire slm_push = agu_slm_valid & agu_slm_ready;
-  wire slm_pop = slm_valid & slm_ready;
-  wire slm_pop_sure = ~slm_busy_reg & (slm_count_reg != SLM_EMPTY);
-
-  assign agu_slm_ready = (slm_count_reg != SLM_FULL) | slm_pop_sure;
-  assign slm_valid = (slm_count_reg != SLM_EMPTY);
-  assign slm_bus = slm_queue_reg[0];
-
-  // Return the credit a cycle late, which keeps the SLM's pass logic off the
-  // path to issue
-  reg slm_leave_reg;
-  assign slm_leave = slm_leave_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n_reg) begin
-      slm_count_reg <= SLM_EMPTY;
-      slm_busy_reg  <= 1'b0;
-      slm_leave_reg <= 1'b0;
-    end else begin
-      slm_count_reg <= slm_count_reg + {{SLM_COUNT_W - 1{1'b0}}, slm_push} -
-          {{SLM_COUNT_W - 1{1'b0}}, slm_pop};
-      slm_busy_reg <= slm_pop | (slm_busy_reg & ~slm_ready);
-      slm_leave_reg <= slm_busy_reg & slm_ready;
-    end
-  end
-
-  // Shift the queue on a pop and write behind the entries that stay
-  wire [SLM_COUNT_W-1:0] slm_write_at = slm_count_reg - {{SLM_COUNT_W - 1{1'b0}}, slm_pop};
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < SLM_QUEUE; entry = entry + 1) begin : g_slm_queue
-      wire [`CEU_LI_W-1:0] behind;
-      if (entry < SLM_QUEUE - 1) begin : g_shift
-        assign behind = slm_queue_reg[entry+1];
-      end else begin : g_last
-        assign behind = agu_slm_bus;
-      end
-
-      localparam [SLM_COUNT_W-1:0] INDEX = entry;
-
-      always @(posedge clk) begin
-        if (slm_push && (slm_write_at == INDEX)) begin
-          slm_queue_reg[entry] <= agu_slm_bus;
-        end else if (slm_pop) begin
-          slm_queue_reg[entry] <= behind;
-        end
-      end
-    end
-  endgenerate
 
   // Coalescer
   ceu_lsu_coal u_coal (
@@ -456,7 +391,8 @@ module ceu_lsu #(
       .mem_dec_slot(mem_dec_slot),
       .fault_valid(fault_valid),
       .fault_report(fault_report),
-      .ctx_busy(ret_ctx_busy)
+      .unit_ctx_busy({slm_ctx_busy, axi_ctx_busy, l1_ctx_busy}),
+      .ctx_busy(lsu_ctx_busy)
   );
 
 endmodule

@@ -2,12 +2,18 @@
 
 `include "ceu_defs.vh"
 
-module ceu_lsu_agu (
+module ceu_lsu_agu #(
+    parameter VARIANT   = `CEU_VARIANT_G,
+    parameter GLB_QUEUE = 4,
+    parameter SLM_QUEUE = 2
+) (
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire                              in_valid,
     output wire                              in_ready,
     input  wire [            `CEU_ISS_W-1:0] in_bus,
+    output wire                              msg_valid,
+    input  wire                              msg_ready,
     // The src2 high latch is never needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`CEU_LSRC_N*`CEU_VEC_W-1:0] in_src,
@@ -24,9 +30,11 @@ module ceu_lsu_agu (
     output wire                              glb_valid,
     input  wire                              glb_ready,
     output wire [             `CEU_LI_W-1:0] glb_bus,
+    output wire                              glb_leave,
     output wire                              slm_valid,
     input  wire                              slm_ready,
     output wire [             `CEU_LI_W-1:0] slm_bus,
+    output wire                              slm_leave,
     output wire                              src_done_valid,
     output wire [           `CEU_SLOT_W-1:0] src_done_slot,
     output wire                              fault_valid,
@@ -53,6 +61,17 @@ module ceu_lsu_agu (
   localparam WINDOW_W = 17;
   localparam ROOM_W = WINDOW_W + 1;
 
+  // Steer message instructions to the message unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_INFO_W-1:0] in_info = in_bus[`CEU_ISS_INFO];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire to_msg = (VARIANT == `CEU_VARIANT_G) & in_info[`CEU_INFO_MSG];
+  wire addr_in_valid = in_valid & ~to_msg;
+  wire addr_in_ready;
+
+  assign msg_valid = in_valid & to_msg;
+  assign in_ready  = to_msg ? msg_ready : addr_in_ready;
+
   // ---------------------------------------------------------------------------
   // Stage 1: channel addresses
   // ---------------------------------------------------------------------------
@@ -73,10 +92,11 @@ module ceu_lsu_agu (
 
   wire s1_move;
   reg s2_valid_reg;
-  wire s1_load = in_valid & in_ready;
-  // Take an instruction while either stage is empty. The ready then comes
-  // from registers, and stage 1 always moves on when stage 2 is empty.
-  assign in_ready = ~s1_valid_reg | ~s2_valid_reg;
+  wire s1_load = addr_in_valid & addr_in_ready;
+  // Take an instruction while either stage is empty and the unit is out of
+  // reset. The ready then comes from registers, and stage 1 always moves on
+  // when stage 2 is empty.
+  assign addr_in_ready = rst_n_reg & (~s1_valid_reg | ~s2_valid_reg);
 
   // Look up the window. Its span is formed for every context before the
   // context select, and the access size is taken off in the next stage, so
@@ -293,7 +313,11 @@ module ceu_lsu_agu (
   wire s2_slm = s2_li_reg[`CEU_LI_SPACE];
   assign s2_alloc = s2_pass & ~s2_alloc_reg & entry_ready;
   wire s2_offer = s2_pass & (s2_alloc_reg | entry_ready);
-  wire s2_taken = (glb_valid & glb_ready) | (slm_valid & slm_ready);
+  wire pass_glb_valid;
+  wire pass_glb_ready;
+  wire pass_slm_valid;
+  wire pass_slm_ready;
+  wire s2_taken = (pass_glb_valid & pass_glb_ready) | (pass_slm_valid & pass_slm_ready);
   wire s2_drop = s2_valid_reg & s2_fault_reg;
   assign s2_leave = s2_drop | s2_taken;
 
@@ -320,10 +344,8 @@ module ceu_lsu_agu (
     out_word[`CEU_LI_ITAB] = s2_itab;
   end
 
-  assign glb_valid = s2_offer & ~s2_slm;
-  assign slm_valid = s2_offer & s2_slm;
-  assign glb_bus = out_word;
-  assign slm_bus = out_word;
+  assign pass_glb_valid = s2_offer & ~s2_slm;
+  assign pass_slm_valid = s2_offer & s2_slm;
 
   assign itab_alloc_valid = s2_alloc;
   assign itab_alloc_id = entry_id_reg;
@@ -369,5 +391,136 @@ module ceu_lsu_agu (
 
   assign ret_valid = s2_drop;
   assign ret_bus   = retire_word;
+
+  // ---------------------------------------------------------------------------
+  // Global queue
+  // ---------------------------------------------------------------------------
+  // Issue grants a global instruction only while fewer than GLB_QUEUE are
+  // between their grant and the coalescer, so this queue always has room, and
+  // a global instruction that the L1 cannot take waits here and never holds
+  // the address unit or a collector.
+  localparam GLB_COUNT_W = $clog2(GLB_QUEUE + 1);
+  localparam [GLB_COUNT_W-1:0] GLB_FULL = GLB_QUEUE;
+  localparam [GLB_COUNT_W-1:0] GLB_EMPTY = 0;
+
+  reg [LI_W-1:0] glb_queue_reg[0:GLB_QUEUE-1];
+  reg [GLB_COUNT_W-1:0] glb_count_reg;
+  reg glb_leave_reg;
+
+  // Pass an instruction straight on while the queue is empty
+  wire glb_empty = (glb_count_reg == GLB_EMPTY);
+  wire glb_bypass = glb_empty & pass_glb_valid & glb_ready;
+  wire glb_store = pass_glb_valid & pass_glb_ready & ~glb_bypass;
+  wire glb_pop = ~glb_empty & glb_ready;
+
+  assign pass_glb_ready = (glb_count_reg != GLB_FULL);
+  assign glb_valid = ~glb_empty | pass_glb_valid;
+  assign glb_bus = glb_empty ? out_word : glb_queue_reg[0];
+
+  // Return the credit in the cycle after the instruction leaves
+  assign glb_leave = glb_leave_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      glb_count_reg <= GLB_EMPTY;
+      glb_leave_reg <= 1'b0;
+    end else begin
+      glb_count_reg <= glb_count_reg + {{GLB_COUNT_W - 1{1'b0}}, glb_store} -
+          {{GLB_COUNT_W - 1{1'b0}}, glb_pop};
+      glb_leave_reg <= glb_valid & glb_ready;
+    end
+  end
+
+  // Shift the queue on a pop and write behind the entries that stay
+  wire [GLB_COUNT_W-1:0] glb_write_at = glb_count_reg - {{GLB_COUNT_W - 1{1'b0}}, glb_pop};
+
+  genvar glb_entry;
+  generate
+    for (glb_entry = 0; glb_entry < GLB_QUEUE; glb_entry = glb_entry + 1) begin : g_glb_queue
+      wire [LI_W-1:0] behind;
+      if (glb_entry < GLB_QUEUE - 1) begin : g_shift
+        assign behind = glb_queue_reg[glb_entry+1];
+      end else begin : g_last
+        assign behind = out_word;
+      end
+
+      localparam [GLB_COUNT_W-1:0] INDEX = glb_entry;
+
+      always @(posedge clk) begin
+        if (glb_store && (glb_write_at == INDEX)) begin
+          glb_queue_reg[glb_entry] <= out_word;
+        end else if (glb_pop) begin
+          glb_queue_reg[glb_entry] <= behind;
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // SLM queue
+  // ---------------------------------------------------------------------------
+  // Issue grants an SLM instruction only while this queue and the SLM's
+  // instruction stage have room for every SLM instruction in flight, so the
+  // address unit never waits here and a slow SLM holds no global instruction.
+  localparam SLM_COUNT_W = $clog2(SLM_QUEUE + 1);
+  localparam [SLM_COUNT_W-1:0] SLM_FULL = SLM_QUEUE;
+  localparam [SLM_COUNT_W-1:0] SLM_EMPTY = 0;
+
+  reg [LI_W-1:0] slm_queue_reg[0:SLM_QUEUE-1];
+  reg [SLM_COUNT_W-1:0] slm_count_reg;
+  reg slm_busy_reg;
+
+  // Track the SLM's instruction stage, which takes a new instruction when it is
+  // empty or its instruction leaves in that cycle
+  wire slm_push = pass_slm_valid & pass_slm_ready;
+  wire slm_pop = slm_valid & slm_ready;
+  wire slm_pop_sure = ~slm_busy_reg & (slm_count_reg != SLM_EMPTY);
+
+  assign pass_slm_ready = (slm_count_reg != SLM_FULL) | slm_pop_sure;
+  assign slm_valid = (slm_count_reg != SLM_EMPTY);
+  assign slm_bus = slm_queue_reg[0];
+
+  // Return the credit a cycle late, which keeps the SLM's pass logic off the
+  // path to issue
+  reg slm_leave_reg;
+  assign slm_leave = slm_leave_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      slm_count_reg <= SLM_EMPTY;
+      slm_busy_reg  <= 1'b0;
+      slm_leave_reg <= 1'b0;
+    end else begin
+      slm_count_reg <= slm_count_reg + {{SLM_COUNT_W - 1{1'b0}}, slm_push} -
+          {{SLM_COUNT_W - 1{1'b0}}, slm_pop};
+      slm_busy_reg <= slm_pop | (slm_busy_reg & ~slm_ready);
+      slm_leave_reg <= slm_busy_reg & slm_ready;
+    end
+  end
+
+  // Shift the queue on a pop and write behind the entries that stay
+  wire [SLM_COUNT_W-1:0] slm_write_at = slm_count_reg - {{SLM_COUNT_W - 1{1'b0}}, slm_pop};
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < SLM_QUEUE; entry = entry + 1) begin : g_slm_queue
+      wire [LI_W-1:0] behind;
+      if (entry < SLM_QUEUE - 1) begin : g_shift
+        assign behind = slm_queue_reg[entry+1];
+      end else begin : g_last
+        assign behind = out_word;
+      end
+
+      localparam [SLM_COUNT_W-1:0] INDEX = entry;
+
+      always @(posedge clk) begin
+        if (slm_push && (slm_write_at == INDEX)) begin
+          slm_queue_reg[entry] <= out_word;
+        end else if (slm_pop) begin
+          slm_queue_reg[entry] <= behind;
+        end
+      end
+    end
+  endgenerate
 
 endmodule

@@ -38,6 +38,7 @@ module ceu_lsu_ret (
     output wire [    `CEU_SLOT_W-1:0] mem_dec_slot,
     output wire                       fault_valid,
     output wire [    `CEU_FREP_W-1:0] fault_report,
+    input  wire [`CEU_CONTEXTS*3-1:0] unit_ctx_busy,
     output wire [  `CEU_CONTEXTS-1:0] ctx_busy
 );
 
@@ -507,7 +508,10 @@ module ceu_lsu_ret (
         end
       end
 
-      assign ctx_busy[ctx_index] = (ctx_count_reg[ctx_index] != {COUNT_W{1'b0}});
+      // Join the busy flags of the SLM, the L1 and the AXI master
+      assign ctx_busy[ctx_index] = (ctx_count_reg[ctx_index] != {COUNT_W{1'b0}}) |
+          unit_ctx_busy[ctx_index] | unit_ctx_busy[CTXS+ctx_index] |
+          unit_ctx_busy[2*CTXS+ctx_index];
 
       // Once an error piece of a context is taken, no later piece of that
       // context writes. The context state lags the fault report by a few

@@ -40,6 +40,7 @@ module tb;
   logic slm_valid;
   logic slm_ready;
   logic [`CEU_LI_W-1:0] slm_bus;
+  logic glb_leave;
   logic src_done_valid;
   logic [`CEU_SLOT_W-1:0] src_done_slot;
   logic fault_valid;
@@ -64,6 +65,8 @@ module tb;
       .in_ready        (in_ready),
       .in_bus          (in_bus),
       .in_src          (in_src),
+      .msg_valid       (),
+      .msg_ready       (1'b0),
       .cfg_slm_base    (cfg_slm_base),
       .cfg_slm_limit   (cfg_slm_limit),
       .itab_free       (itab_free),
@@ -76,9 +79,11 @@ module tb;
       .glb_valid       (glb_valid),
       .glb_ready       (glb_ready),
       .glb_bus         (glb_bus),
+      .glb_leave       (glb_leave),
       .slm_valid       (slm_valid),
       .slm_ready       (slm_ready),
       .slm_bus         (slm_bus),
+      .slm_leave       (),
       .src_done_valid  (src_done_valid),
       .src_done_slot   (src_done_slot),
       .fault_valid     (fault_valid),
@@ -135,6 +140,10 @@ module tb;
   int checked;
   int faults_seen;
   int passes_seen;
+  int glb_left;
+  int glb_leaves;
+  logic [`CEU_LI_W-1:0] glb_queued[$];
+  logic [`CEU_LI_W-1:0] slm_queued[$];
   int requests_seen;
   int drops_seen;
   int src_done_seen;
@@ -401,6 +410,7 @@ module tb;
         error("allocation without its memory count");
     end
     if (src_done_valid) src_done_seen++;
+    if (glb_leave) glb_leaves++;
 
     // Faults
     if (ret_valid) begin
@@ -435,9 +445,10 @@ module tb;
       end
     end
 
-    // Hand-off to the coalescer or SLM
-    if ((glb_valid && glb_ready) || (slm_valid && slm_ready)) begin
-      seen = glb_valid ? glb_bus : slm_bus;
+    // Hand-off from the address check into the global or SLM queue
+    if ((u_agu.pass_glb_valid && u_agu.pass_glb_ready) ||
+        (u_agu.pass_slm_valid && u_agu.pass_slm_ready)) begin
+      seen = u_agu.out_word;
       if (expected.size() == 0 || allocated.size() == 0) error("hand-off with nothing expected");
       else begin
         t = expected.pop_front();
@@ -453,14 +464,35 @@ module tb;
                 $sformatf(
                 "pc %h word differs: got %h expected %h", t.iss[`CEU_ISS_PC], seen[63:0], t.li[63:0]
                 ));
-          if (glb_valid) begin
-            split(t.li, itab);
-            in_flight[itab] = 1'b1;
-            entry_ctx[itab] = t.li[`CEU_LI_CTX];
-          end else begin
-            release_entry(itab);
-          end
+          if (u_agu.pass_glb_valid != !t.li[`CEU_LI_SPACE])
+            error($sformatf("pc %h handed to the wrong queue", t.iss[`CEU_ISS_PC]));
+          seen[`CEU_LI_ITAB] = itab;
+          if (u_agu.pass_glb_valid) glb_queued.push_back(seen);
+          else slm_queued.push_back(seen);
         end
+      end
+    end
+
+    // Each queue passes its words on in the order they were handed in
+    if (glb_valid && glb_ready) begin
+      if (glb_queued.size() == 0) error("global word with nothing queued");
+      else begin
+        seen = glb_queued.pop_front();
+        itab = seen[`CEU_LI_ITAB];
+        if (glb_bus != seen) error($sformatf("global queue passes entry %0d altered", itab));
+        seen[`CEU_LI_ITAB] = '0;
+        split(seen, itab);
+        in_flight[itab] = 1'b1;
+        entry_ctx[itab] = seen[`CEU_LI_CTX];
+        glb_left++;
+      end
+    end
+    if (slm_valid && slm_ready) begin
+      if (slm_queued.size() == 0) error("SLM word with nothing queued");
+      else begin
+        seen = slm_queued.pop_front();
+        if (slm_bus != seen) error("SLM queue passes a word altered");
+        release_entry(seen[`CEU_LI_ITAB]);
       end
     end
 
@@ -579,6 +611,9 @@ module tb;
   task automatic reset_state();
     stimulus.delete();
     expected.delete();
+    glb_queued.delete();
+    slm_queued.delete();
+    glb_left = glb_leaves;
     allocated.delete();
     pool.delete();
     for (int e = 0; e < Entries; e++) begin
@@ -597,7 +632,8 @@ module tb;
     for (int t = 0; t < limit; t++) begin
       @(negedge clk);
       drive_inputs();
-      if (stimulus.size() == 0 && !current_valid && expected.size() == 0 && !req_valid &&
+      if (stimulus.size() == 0 && !current_valid && expected.size() == 0 &&
+          glb_queued.size() == 0 && slm_queued.size() == 0 && !req_valid &&
           !drop_valid && pool.size() == Entries)
         idle++;
       else idle = 0;
@@ -687,6 +723,8 @@ module tb;
       error($sformatf(
             "%0d source-done pulses for %0d instructions", src_done_seen, faults_seen + allocs_seen
             ));
+    if (glb_leaves != glb_left)
+      error($sformatf("%0d global credits returned for %0d words passed on", glb_leaves, glb_left));
     if (faults_seen == 0 || drops_seen == 0 || requests_seen == 0)
       error("a kind of outcome was never produced");
     $display("tb_ceu_lsu_front: %0d stalled requests", backpressure);
