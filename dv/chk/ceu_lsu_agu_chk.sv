@@ -194,8 +194,8 @@ endmodule
 bind ceu_lsu_agu ceu_lsu_agu_chk u_lsu_agu_chk (
     .clk             (clk),
     .rst_n           (rst_n_reg),
-    .in_valid        (addr_in_valid),
-    .in_ready        (addr_in_ready),
+    .in_valid        (in_valid),
+    .in_ready        (in_ready),
     .in_bus          (in_bus),
     .cfg_slm_base    (cfg_slm_base),
     .cfg_slm_limit   (cfg_slm_limit),

@@ -9,7 +9,6 @@ module ceu_lsu_chk (
     input logic                                 in_ready,
     input logic [              `CEU_ISS_W-1:0] in_bus,
     input logic [ `CEU_LSRC_N*`CEU_VEC_W-1:0] in_src,
-    input logic                                 msg_valid,
     input logic [       `CEU_CONTEXTS*2-1:0]  ctx_state,
     input logic [         `CEU_CONTEXTS-1:0]  inval_req,
     input logic [         `CEU_CONTEXTS-1:0]  lsu_inval_busy,
@@ -89,7 +88,7 @@ module ceu_lsu_chk (
   assign ar_take = m_axi_mem_arvalid && m_axi_mem_arready;
   assign b_take = m_axi_mem_bvalid && m_axi_mem_bready;
   assign r_take = m_axi_mem_rvalid && m_axi_mem_rready;
-  assign in_take = in_valid && in_ready && !msg_valid;
+  assign in_take = in_valid && in_ready;
   assign wb_final = wb_ret_valid && !wb_ret_bus[`CEU_RET_PART];
 
   // Fields of the instruction taken and of the retire events
@@ -404,7 +403,6 @@ bind ceu_lsu ceu_lsu_chk u_lsu_chk (
     .in_ready         (in_ready),
     .in_bus           (in_bus),
     .in_src           (in_src),
-    .msg_valid        (msg_valid),
     .ctx_state        (ctx_state),
     .inval_req        (inval_req),
     .lsu_inval_busy   (lsu_inval_busy),

@@ -60,9 +60,9 @@ module ceu_arbiter_share #(
   localparam [TOTAL_W-1:0] POOL_FULL = POOL;
   localparam [TOTAL_W-1:0] POOL_RELEASE = POOL / 4;
   localparam CREDIT_W = 3;
-  localparam [CREDIT_W-1:0] CREDITS = SLM_CREDITS;
+  localparam [CREDIT_W-1:0] CREDITS = SLM_CREDITS[CREDIT_W-1:0];
   localparam GLB_CREDIT_W = 4;
-  localparam [GLB_CREDIT_W-1:0] GLB_LIMIT = GLB_CREDITS;
+  localparam [GLB_CREDIT_W-1:0] GLB_LIMIT = GLB_CREDITS[GLB_CREDIT_W-1:0];
 
   integer c;
   integer d;

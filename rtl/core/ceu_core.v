@@ -233,7 +233,10 @@ module ceu_core #(
   wire                                lsu_coll_ready;
   wire [`CEU_ISS_W-1:0]               lsu_coll_bus;
   wire [`CEU_LSRC_N*`CEU_VEC_W-1:0]   lsu_coll_src;
+  // The compute variant has no message unit to read the offer
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                                msg_in_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                msg_in_ready;
 
   // Load-store and message unit state
@@ -860,6 +863,8 @@ module ceu_core #(
       .lsu_iss_bus      (lsu_iss_bus),
       .lsu_coll_valid   (lsu_coll_valid),
       .lsu_coll_ready   (lsu_coll_ready),
+      .msg_coll_valid   (msg_in_valid),
+      .msg_coll_ready   (msg_in_ready),
       .lsu_coll_bus     (lsu_coll_bus),
       .lsu_coll_src     (lsu_coll_src),
       .rd_req           (rf_rd_req),
@@ -1018,7 +1023,6 @@ module ceu_core #(
 
   // Load-store unit
   ceu_lsu #(
-      .VARIANT  (VARIANT),
       .GLB_QUEUE(LSU_GLB_QUEUE),
       .SLM_QUEUE(LSU_SLM_QUEUE)
   ) u_lsu (
@@ -1028,8 +1032,6 @@ module ceu_core #(
       .in_ready          (lsu_coll_ready),
       .in_bus            (lsu_coll_bus),
       .in_src            (lsu_coll_src),
-      .msg_valid         (msg_in_valid),
-      .msg_ready         (msg_in_ready),
       .cfg_slm_base      (cfg_slm_base),
       .cfg_slm_limit     (cfg_slm_limit),
       .cfg_retry_limit   (cfg_retry_limit),

@@ -3,20 +3,17 @@
 `include "ceu_defs.vh"
 
 module ceu_lsu #(
-    parameter VARIANT   = `CEU_VARIANT_G,
-    parameter GLB_QUEUE = 4,
+    parameter GLB_QUEUE = 6,
     parameter SLM_QUEUE = 2
 ) (
     input wire clk,
     input wire rst_n,
 
-    // Collected memory and message instructions
+    // Collected memory instructions
     input wire in_valid,
     output wire in_ready,
     input wire [`CEU_ISS_W-1:0] in_bus,
     input wire [`CEU_LSRC_N*`CEU_VEC_W-1:0] in_src,
-    output wire msg_valid,
-    input wire msg_ready,
 
     // Configuration and context state
     input wire [`CEU_CONTEXTS*17-1:0] cfg_slm_base,
@@ -172,7 +169,6 @@ module ceu_lsu #(
 
   // Address check, table allocation and destination queues
   ceu_lsu_agu #(
-      .VARIANT  (VARIANT),
       .GLB_QUEUE(GLB_QUEUE),
       .SLM_QUEUE(SLM_QUEUE)
   ) u_agu (
@@ -181,8 +177,6 @@ module ceu_lsu #(
       .in_valid(in_valid),
       .in_ready(in_ready),
       .in_bus(in_bus),
-      .msg_valid(msg_valid),
-      .msg_ready(msg_ready),
       .in_src(in_src),
       .cfg_slm_base(cfg_slm_base),
       .cfg_slm_limit(cfg_slm_limit),

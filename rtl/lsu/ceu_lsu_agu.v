@@ -3,8 +3,7 @@
 `include "ceu_defs.vh"
 
 module ceu_lsu_agu #(
-    parameter VARIANT   = `CEU_VARIANT_G,
-    parameter GLB_QUEUE = 4,
+    parameter GLB_QUEUE = 6,
     parameter SLM_QUEUE = 2
 ) (
     input  wire                              clk,
@@ -12,8 +11,6 @@ module ceu_lsu_agu #(
     input  wire                              in_valid,
     output wire                              in_ready,
     input  wire [            `CEU_ISS_W-1:0] in_bus,
-    output wire                              msg_valid,
-    input  wire                              msg_ready,
     // The src2 high latch is never needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`CEU_LSRC_N*`CEU_VEC_W-1:0] in_src,
@@ -61,17 +58,6 @@ module ceu_lsu_agu #(
   localparam WINDOW_W = 17;
   localparam ROOM_W = WINDOW_W + 1;
 
-  // Steer message instructions to the message unit
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`CEU_INFO_W-1:0] in_info = in_bus[`CEU_ISS_INFO];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire to_msg = (VARIANT == `CEU_VARIANT_G) & in_info[`CEU_INFO_MSG];
-  wire addr_in_valid = in_valid & ~to_msg;
-  wire addr_in_ready;
-
-  assign msg_valid = in_valid & to_msg;
-  assign in_ready  = to_msg ? msg_ready : addr_in_ready;
-
   // ---------------------------------------------------------------------------
   // Stage 1: channel addresses
   // ---------------------------------------------------------------------------
@@ -92,20 +78,22 @@ module ceu_lsu_agu #(
 
   wire s1_move;
   reg s2_valid_reg;
-  wire s1_load = addr_in_valid & addr_in_ready;
+  wire s1_load = in_valid & in_ready;
   // Take an instruction while either stage is empty and the unit is out of
   // reset. The ready then comes from registers, and stage 1 always moves on
   // when stage 2 is empty.
-  assign addr_in_ready = rst_n_reg & (~s1_valid_reg | ~s2_valid_reg);
+  assign in_ready = rst_n_reg & (~s1_valid_reg | ~s2_valid_reg);
 
-  // Look up the window. Its span is formed for every context before the
-  // context select, and the access size is taken off in the next stage, so
-  // that the select is the only logic behind in_bus here.
+  // Look up the window. Its span is formed for every context a cycle ahead
+  // in a register, and the access size is taken off in the next stage, so
+  // that the select is the only logic behind in_bus here. A window changes
+  // only while its context has no live warp, so the span a cycle late is
+  // never seen by an instruction.
   reg [`CEU_CONTEXTS*ROOM_W-1:0] span_of;
   integer window;
-  always @* begin
+  always @(posedge clk) begin
     for (window = 0; window < `CEU_CONTEXTS; window = window + 1) begin
-      span_of[ROOM_W*window+:ROOM_W] = {1'b0, cfg_slm_limit[WINDOW_W*window+:WINDOW_W]} -
+      span_of[ROOM_W*window+:ROOM_W] <= {1'b0, cfg_slm_limit[WINDOW_W*window+:WINDOW_W]} -
           {1'b0, cfg_slm_base[WINDOW_W*window+:WINDOW_W]};
     end
   end

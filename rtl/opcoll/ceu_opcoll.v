@@ -49,6 +49,8 @@ module ceu_opcoll (
     input  wire [            `CEU_ISS_W-1:0] lsu_iss_bus,
     output wire                              lsu_coll_valid,
     input  wire                              lsu_coll_ready,
+    output wire                              msg_coll_valid,
+    input  wire                              msg_coll_ready,
     output wire [            `CEU_ISS_W-1:0] lsu_coll_bus,
     output wire [`CEU_LSRC_N*`CEU_VEC_W-1:0] lsu_coll_src
 );
@@ -399,9 +401,18 @@ module ceu_opcoll (
   end
 
   wire [LSU_UNIT_W-1:0] lsu_unit = lsu_hold_reg ? lsu_hold_unit_reg : lsu_pick;
-  wire lsu_take = lsu_coll_valid & lsu_coll_ready;
 
-  assign lsu_coll_valid = lsu_hold_reg | (|lsu_latched);
+  // Offer a message instruction to the message unit and any other to the
+  // load-store unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_INFO_W-1:0] lsu_info = lsu_coll_bus[`CEU_ISS_INFO];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire lsu_offer = lsu_hold_reg | (|lsu_latched);
+  wire lsu_to_msg = lsu_info[`CEU_INFO_MSG];
+  wire lsu_take = lsu_offer & (lsu_to_msg ? msg_coll_ready : lsu_coll_ready);
+
+  assign lsu_coll_valid = lsu_offer & ~lsu_to_msg;
+  assign msg_coll_valid = lsu_offer & lsu_to_msg;
   assign lsu_coll_bus   = lsu_word[ISS_W*lsu_unit+:ISS_W];
   assign lsu_coll_src   = lsu_src[LSRC*VEC_W*lsu_unit+:LSRC*VEC_W];
 
@@ -416,7 +427,7 @@ module ceu_opcoll (
       lsu_hold_reg      <= 1'b0;
       lsu_hold_unit_reg <= {LSU_UNIT_W{1'b0}};
     end else begin
-      lsu_hold_reg      <= lsu_coll_valid & ~lsu_coll_ready;
+      lsu_hold_reg      <= lsu_offer & ~lsu_take;
       lsu_hold_unit_reg <= lsu_unit;
     end
   end

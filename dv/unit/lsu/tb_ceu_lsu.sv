@@ -113,8 +113,6 @@ module tb;
       .in_ready         (in_ready),
       .in_bus           (in_bus),
       .in_src           (in_src),
-      .msg_valid        (),
-      .msg_ready        (1'b0),
       .cfg_slm_base     (cfg_slm_base),
       .cfg_slm_limit    (cfg_slm_limit),
       .cfg_retry_limit  (cfg_retry_limit),

@@ -23,6 +23,8 @@ module tb_ceu_opcoll_lsu;
   logic [`CEU_ISS_W-1:0] lsu_iss_bus;
   logic lsu_coll_valid;
   logic lsu_coll_ready;
+  logic msg_coll_valid;
+  logic msg_coll_ready;
   logic [`CEU_ISS_W-1:0] lsu_coll_bus;
   logic [Lsrc*VecW-1:0] lsu_coll_src;
 
@@ -100,6 +102,8 @@ module tb_ceu_opcoll_lsu;
       .lsu_iss_bus       (lsu_iss_bus),
       .lsu_coll_valid    (lsu_coll_valid),
       .lsu_coll_ready    (lsu_coll_ready),
+      .msg_coll_valid    (msg_coll_valid),
+      .msg_coll_ready    (msg_coll_ready),
       .lsu_coll_bus      (lsu_coll_bus),
       .lsu_coll_src      (lsu_coll_src)
   );
@@ -223,7 +227,16 @@ module tb_ceu_opcoll_lsu;
   bit coll_taken;
   always @(posedge clk) begin
     iss_taken  = lsu_iss_valid && lsu_iss_ready;
-    coll_taken = lsu_coll_valid && lsu_coll_ready;
+    coll_taken = (lsu_coll_valid && lsu_coll_ready) || (msg_coll_valid && msg_coll_ready);
+    if (rst_n && (lsu_coll_valid || msg_coll_valid)) begin
+      logic [`CEU_INFO_W-1:0] offer_info;
+      offer_info = lsu_coll_bus[`CEU_ISS_INFO];
+      if (lsu_coll_valid == msg_coll_valid || msg_coll_valid != offer_info[`CEU_INFO_MSG]) begin
+        errors++;
+        $display("tb_ceu_opcoll_lsu: ERROR: word %h offered to the wrong unit",
+                 lsu_coll_bus[`CEU_ISS_PC]);
+      end
+    end
     if (rst_n && coll_taken) begin
       int found;
       found = -1;
@@ -270,6 +283,7 @@ module tb_ceu_opcoll_lsu;
     lsu_iss_valid = 1'b0;
     lsu_iss_bus = '0;
     lsu_coll_ready = 1'b0;
+    msg_coll_ready = 1'b0;
     rd_gnt = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -284,6 +298,7 @@ module tb_ceu_opcoll_lsu;
       lsu_iss_valid  = current_valid;
       lsu_iss_bus    = current.iss;
       lsu_coll_ready = ($urandom_range(0, 2) != 0);
+      msg_coll_ready = ($urandom_range(0, 2) != 0);
       for (int b = 0; b < Banks; b++) rd_gnt[b] = rd_req[b] && ($urandom_range(0, 4) != 0);
       if (t % 10000 == 0) $display("tb_ceu_opcoll_lsu: cycle %0d, %0d taken", t, taken);
     end
