@@ -654,10 +654,13 @@ check cover four registers.
 ``ceu_opcoll`` holds two collector units for the LSU port on the shared bank
 scheduler. A unit gathers up to six 512-bit latches (``CEU_LSRC_*``: the
 low and high registers of ``src0``, ``src1`` and ``src2``) and offers them
-on ``lsu_coll_valid``/``lsu_coll_ready`` with its ``CEU_ISS_*`` word. It
-does not pulse ``src_done`` itself. ``ceu_lsu_agu`` steers message
-instructions (``CEU_INFO_MSG``, G only) to ``ceu_msg`` on ``msg_valid`` and
-``msg_ready`` and takes every other one itself.
+with its ``CEU_ISS_*`` word, the oldest unit first. It does not pulse
+``src_done`` itself. A message instruction (``CEU_INFO_MSG``, set on G only)
+is offered to ``ceu_msg`` on ``msg_coll_valid`` and ``msg_coll_ready``, and
+every other one to ``ceu_lsu_agu`` on ``lsu_coll_valid`` and
+``lsu_coll_ready``. The choice is made in the collector, where the word is
+formed, because a ready that depends on the word would otherwise pass
+through the unit that makes the choice.
 
 ``ceu_lsu_agu`` forms each channel's address, ``src0 + imm``, checks
 alignment and, for SLM, the context's window, and then either faults
@@ -676,6 +679,9 @@ next cycle, unless it allocated in the cycle of the offer, so it takes at
 most one entry every second cycle. It takes a new instruction while either
 of its two stages is empty and its reset register is high. For SLM,
 ``CEU_LI_ADDR`` holds each channel's SLM byte address, base plus offset.
+The window spans (limit minus base) of the four contexts are registered
+every cycle, which is safe because a window changes only while its context
+has no live warp.
 Because issue grants a global or SLM instruction only when its queue has
 room for it, the address unit never waits for either destination. A global
 instruction that the L1 cannot take waits in the global queue, and SLM and
