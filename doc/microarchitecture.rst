@@ -423,8 +423,9 @@ The six global credits cover the round trip from a grant to the coalescer
 at the rate of the address unit, so they do not limit a context whose
 global instructions the L1 takes. With them ``make test-mem-bandwidth``
 measured 30.3 bytes per cycle and ``make test-drr-lsu`` 2.80% off the weight
-share, the figures of the design without credits. With four credits the
-same tests gave 27.1 bytes per cycle and 5.94%, outside the 5% limit.
+share, the figures of the design without credits. With five credits the
+same tests gave 30.1 bytes per cycle and 3.65%, and with four 27.1 bytes per
+cycle and 5.94%, outside the 5% limit.
 
 Issue
 -----
