@@ -609,7 +609,6 @@ module ceu_core #(
   wire [`CEU_RET_W-1:0] lsu_wb_word = ret_bus[`CEU_RET_LSU_WB*`CEU_RET_W+:`CEU_RET_W];
   wire [`CEU_RET_W-1:0] msg_word = ret_bus[`CEU_RET_MSG*`CEU_RET_W+:`CEU_RET_W];
 
-
   // Find the destination of each head: global, SLM, sampler or render target
   generate
     for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_head_kind
@@ -705,7 +704,6 @@ module ceu_core #(
   assign port_ready[`CEU_PORT_CTRL] = 1'b1;
 
   // Issue stages
-
   ceu_issue #(
       .PORT(`CEU_PORT_FPU)
   ) u_issue_fpu (
