@@ -171,10 +171,17 @@ module ceu_lsu_ret_chk (
     for (int entry = 0; entry < ENTRIES; entry++) if (busy[entry]) ctx_held[ctx_of[entry]] = 1'b1;
   end
 
+  // The other units' flags count from the cycle after they are seen
+  logic [CTXS-1:0] units_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) units_busy <= '0;
+    else units_busy <= unit_ctx_busy[CTXS-1:0] | unit_ctx_busy[2*CTXS-1:CTXS] |
+        unit_ctx_busy[3*CTXS-1:2*CTXS];
+  end
+
   a_ctx_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_busy == (ctx_held | unit_ctx_busy[CTXS-1:0] | unit_ctx_busy[2*CTXS-1:CTXS] |
-                   unit_ctx_busy[3*CTXS-1:2*CTXS]));
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_busy == (ctx_held | units_busy));
 
   // Pieces: only for a live entry, and only for channels still pending
   a_piece_live :

@@ -489,6 +489,21 @@ module ceu_lsu_ret (
   assign mem_dec_valid = retire;
   assign mem_dec_slot  = report_slot;
 
+  // Register the busy flags of the SLM, the L1 and the AXI master. Joining
+  // them unregistered would run a path through this unit from input to
+  // output, and the flag a cycle late only delays the end of a drain, because
+  // each of these units stays busy until the next one has taken its work.
+  reg [CTXS-1:0] unit_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      unit_busy_reg <= {CTXS{1'b0}};
+    end else begin
+      unit_busy_reg <= unit_ctx_busy[CTXS-1:0] | unit_ctx_busy[2*CTXS-1:CTXS] |
+          unit_ctx_busy[3*CTXS-1:2*CTXS];
+    end
+  end
+
   // Count entries per context
   genvar ctx_index;
 
@@ -508,10 +523,8 @@ module ceu_lsu_ret (
         end
       end
 
-      // Join the busy flags of the SLM, the L1 and the AXI master
       assign ctx_busy[ctx_index] = (ctx_count_reg[ctx_index] != {COUNT_W{1'b0}}) |
-          unit_ctx_busy[ctx_index] | unit_ctx_busy[CTXS+ctx_index] |
-          unit_ctx_busy[2*CTXS+ctx_index];
+          unit_busy_reg[ctx_index];
 
       // Once an error piece of a context is taken, no later piece of that
       // context writes. The context state lags the fault report by a few
