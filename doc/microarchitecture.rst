@@ -817,7 +817,8 @@ window, every bank at once, and holds ``slm_zero_busy`` until done.
 ``ceu_lsu`` joins these units and holds no logic of its own. Its
 ``lsu_inval_busy`` and ``lsu_ctx_busy`` outputs go to ``ceu_ctrl``.
 ``ceu_lsu_ret`` forms ``lsu_ctx_busy`` from its own table and the busy flags
-of the SLM, the L1 and the AXI master. The address unit tracks the SLM's
+of the SLM, the L1 and the AXI master, which it registers, so they count one
+cycle late and a drain can end a cycle later than without the register. The address unit tracks the SLM's
 input from the SLM's handshake, because ``ceu_lsu_slm`` keeps ``in_ready``
 high, once it has raised it, until it takes an instruction.
 ``ceu_lsu_slm`` holds an instruction it takes in an arrival register for at
