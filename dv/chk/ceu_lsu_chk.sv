@@ -398,7 +398,7 @@ endmodule
 
 bind ceu_lsu ceu_lsu_chk u_lsu_chk (
     .clk              (clk),
-    .rst_n            (rst_n_reg),
+    .rst_n            (u_agu.rst_n_reg),
     .in_valid         (in_valid),
     .in_ready         (in_ready),
     .in_bus           (in_bus),

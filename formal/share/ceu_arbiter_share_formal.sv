@@ -35,7 +35,9 @@ module ceu_arbiter_share_formal #(
   assign rst_n = age >= 2'd2;
   assign unit_rst_n = age == 2'd3 && dut.rst_n_reg;
 
-  // Warp 0 belongs to context 0 and warp 1 to context 1, every head global
+  // Warp 0 belongs to context 0 and warp 1 to context 1, every head global.
+  // Each global credit comes back with its grant, as from an empty queue, so
+  // that only the share rule holds a warp.
   ceu_arbiter_share #(
       .WARPS      (2),
       .SLOT_W     (1),
@@ -70,6 +72,7 @@ module ceu_arbiter_share_formal #(
       .agu_drop_slot   (1'b0),
       .msg_take_valid  (1'b0),
       .msg_take_slot   (1'b0),
+      .glb_leave       (grant_valid),
       .slm_leave       (1'b0),
       .sample_room     (1'b1),
       .rt_room         (1'b1),

@@ -15,6 +15,7 @@ module ceu_arbiter_share #(
     parameter ROUND_SHIFT = 4,
     parameter SERVED_W = 14,
     parameter SLM_CREDITS = 3,
+    parameter GLB_CREDITS = 4,
     parameter INSTR_W = `CEU_INSTR_W
 ) (
     input  wire                        clk,
@@ -40,6 +41,7 @@ module ceu_arbiter_share #(
     input  wire [          SLOT_W-1:0] agu_drop_slot,
     input  wire                        msg_take_valid,
     input  wire [          SLOT_W-1:0] msg_take_slot,
+    input  wire                        glb_leave,
     input  wire                        slm_leave,
     input  wire                        sample_room,
     input  wire                        rt_room,
@@ -55,6 +57,7 @@ module ceu_arbiter_share #(
     rst_n_reg <= rst_n;
   end
 
+  localparam [1:0] KIND_GLB = 2'd0;
   localparam [1:0] KIND_SLM = 2'd1;
   localparam [1:0] KIND_SAMPLE = 2'd2;
   localparam [1:0] KIND_RT = 2'd3;
@@ -66,7 +69,9 @@ module ceu_arbiter_share #(
   localparam [TOTAL_W-1:0] POOL_FULL = POOL;
   localparam [TOTAL_W-1:0] POOL_RELEASE = POOL / 4;
   localparam CREDIT_W = 3;
-  localparam [CREDIT_W-1:0] CREDITS = SLM_CREDITS;
+  localparam [CREDIT_W-1:0] CREDITS = SLM_CREDITS[CREDIT_W-1:0];
+  localparam GLB_CREDIT_W = 4;
+  localparam [GLB_CREDIT_W-1:0] GLB_LIMIT = GLB_CREDITS[GLB_CREDIT_W-1:0];
 
   integer c;
   integer d;
@@ -100,7 +105,7 @@ module ceu_arbiter_share #(
       end else if (opcode == `CEU_OP_RTWRITE) begin
         head_kind[p*2+:2] = KIND_RT;
       end else begin
-        head_kind[p*2+:2] = 2'd0;
+        head_kind[p*2+:2] = KIND_GLB;
       end
     end
   end
@@ -312,6 +317,7 @@ module ceu_arbiter_share #(
     end
   end
 
+  wire grant_glb = grant_valid && (grant_kind == KIND_GLB);
   wire grant_slm = grant_valid && (grant_kind == KIND_SLM);
   wire grant_sample = grant_valid && (grant_kind == KIND_SAMPLE);
   wire grant_rt = grant_valid && (grant_kind == KIND_RT);
@@ -339,6 +345,24 @@ module ceu_arbiter_share #(
   wire slm_settled_almost = slm_settled + {{CREDIT_W - 1{1'b0}}, 1'b1} >= CREDITS;
   wire slm_settled_tight = slm_settled + {{CREDIT_W - 2{1'b0}}, 2'd2} >= CREDITS;
 
+  // Count the global credits in use, from grant until the instruction leaves
+  // the address unit's global queue, faults there or retires at issue
+  reg [GLB_CREDIT_W-1:0] glb_used_reg;
+  reg [GLB_CREDIT_W-1:0] glb_settled;
+  reg [GLB_CREDIT_W-1:0] glb_used_next;
+
+  always @* begin
+    glb_settled = glb_used_reg -
+        {{GLB_CREDIT_W - 1{1'b0}}, issue_drop_valid && (issue_drop_kind == KIND_GLB)} -
+        {{GLB_CREDIT_W - 1{1'b0}}, agu_drop_valid && (agu_drop_kind == KIND_GLB)} -
+        {{GLB_CREDIT_W - 1{1'b0}}, glb_leave};
+    glb_used_next = glb_settled + {{GLB_CREDIT_W - 1{1'b0}}, grant_glb};
+  end
+
+  wire glb_settled_full = glb_settled >= GLB_LIMIT;
+  wire glb_settled_almost = glb_settled + {{GLB_CREDIT_W - 1{1'b0}}, 1'b1} >= GLB_LIMIT;
+  wire glb_settled_tight = glb_settled + {{GLB_CREDIT_W - 2{1'b0}}, 2'd2} >= GLB_LIMIT;
+
   // Mark a message in flight from grant until the message unit takes it
   reg sample_busy_reg;
   reg rt_busy_reg;
@@ -352,10 +376,12 @@ module ceu_arbiter_share #(
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       slm_used_reg <= {CREDIT_W{1'b0}};
+      glb_used_reg <= {GLB_CREDIT_W{1'b0}};
       sample_busy_reg <= 1'b0;
       rt_busy_reg <= 1'b0;
     end else begin
       slm_used_reg <= slm_used_next;
+      glb_used_reg <= glb_used_next;
       sample_busy_reg <= sample_busy_next;
       rt_busy_reg <= rt_busy_next;
     end
@@ -370,6 +396,8 @@ module ceu_arbiter_share #(
   // the take is seen.
   wire slm_full_next = (grant_slm && slm_settled_almost) || (!grant_slm && slm_settled_full);
   wire slm_almost_next = (grant_slm && slm_settled_tight) || (!grant_slm && slm_settled_almost);
+  wire glb_full_next = (grant_glb && glb_settled_almost) || (!grant_glb && glb_settled_full);
+  wire glb_almost_next = (grant_glb && glb_settled_tight) || (!grant_glb && glb_settled_almost);
   wire sample_short_next = !sample_room || sample_busy_next;
   wire rt_short_next = !rt_room || rt_busy_next;
   reg [WARPS-1:0] warp_hold_reg;
@@ -382,11 +410,11 @@ module ceu_arbiter_share #(
     for (p = 0; p < WARPS; p = p + 1) begin
       kind = head_kind[p*2+:2];
       warp_hold_next[p] = hold_next[warp_ctx[p*CTX_W+:CTX_W]] ||
-          ((kind == KIND_SLM) && slm_full_next) ||
+          ((kind == KIND_GLB) && glb_full_next) || ((kind == KIND_SLM) && slm_full_next) ||
           ((kind == KIND_SAMPLE) && (sample_short_next || sample_full[p])) ||
           ((kind == KIND_RT) && rt_short_next);
-      serial_next[p] = ((kind == KIND_SLM) && slm_almost_next) || (kind == KIND_SAMPLE) ||
-          (kind == KIND_RT);
+      serial_next[p] = ((kind == KIND_GLB) && glb_almost_next) ||
+          ((kind == KIND_SLM) && slm_almost_next) || (kind == KIND_SAMPLE) || (kind == KIND_RT);
     end
   end
 
