@@ -44,11 +44,12 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   launch-time msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset \
   mem-share-light mem-slm-block msg-sampler-block mem-kill-half mem-kill-atomic \
   cov-slm-conflict cov-occupancy cov-miss-full cov-kill-writes cov-kill-stores cov-decerr \
-  cov-inval-fill cov-kill-slm
+  cov-inval-fill cov-kill-slm drr-loops drr-empty drr-late
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
-  stack-limit kill-drain reset drr-alternate slm-window wg-cancel
+  stack-limit kill-drain reset drr-alternate slm-window wg-cancel \
+  apb-disable-header apb-kill-fault apb-disable-fault
 
 # Hand-written programs, each run under the reference model
 CASE_TESTS := $(addprefix case-,$(basename $(notdir $(wildcard dv/tests/cases/*.s))))

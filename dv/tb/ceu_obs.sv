@@ -102,3 +102,18 @@ class ceu_reset_obs;
   static int headroom_checks;
   static int faults;
 endclass
+
+// Longest waits seen at the arbiters, per arbiter instance and context
+class ceu_arb_obs;
+  // Cycles with port_ready high from a warp's request to its grant
+  static int unsigned max_wait[string][4];
+  // The same wait counted in every cycle
+  static int unsigned max_wait_raw[string][4];
+  static longint unsigned grants[string][4];
+
+  static function void clear();
+    max_wait.delete();
+    max_wait_raw.delete();
+    grants.delete();
+  endfunction
+endclass

@@ -394,18 +394,37 @@ class ceu_tests_system extends ceu_test_lib;
     endcase
   endfunction
 
+  // Pipe cycles charged for a retired ALU instruction, at least one for every grant: SCC takes
+  // max(1, ceil(n/4)) cycles, BCC one per non-empty quad and OFF four
+  static function int charged_cycles(ceu_retire_t ev, logic [1:0] mode);
+    int quads = 0;
+    int cycles;
+    for (int q = 0; q < 4; q++) if (ev.exec[4*q+:4] != 0) quads++;
+    case (mode)
+      `CEU_MODE_OFF: cycles = 4;
+      `CEU_MODE_BCC: cycles = quads;
+      default: cycles = ($countones(ev.exec) + 3) / 4;
+    endcase
+    return (cycles < 1) ? 1 : cycles;
+  endfunction
+
   // Check every window of `window` cycles, one starting at each cycle, on each port that issues
   // and that the test saturates. A context's share must lie within 5% of its weight share,
-  // relative to that share.
+  // relative to that share. A share counts instructions, or with `by_cycles` the pipe cycles
+  // charged to them under `mode`. With `check` clear the worst window is only reported.
   static function void check_fairness(ceu_retire_t history[$], longint unsigned first,
                                       longint unsigned last, int weights[4], int window,
-                                      bit [2:0] saturated = 3'b111);
+                                      bit [2:0] saturated = 3'b111, string label = "drr",
+                                      bit by_cycles = 0, logic [1:0] mode = `CEU_MODE_SCC,
+                                      bit check = 1);
     string names[3] = '{"FPU", "INT", "LSU"};
+    string unit = by_cycles ? "cycles charged" : "issued";
     int span = int'(last - first);
     int weight_sum = 0;
     foreach (weights[c]) weight_sum += weights[c];
     ceu_obs::check(span >= window, $sformatf(
-                   "saturation lasted %0d cycles, shorter than one window of %0d", span, window));
+                   "%s: saturation lasted %0d cycles, shorter than one window of %0d", label, span,
+                   window));
     if (span < window) return;
     for (int port = 0; port < 3; port++) begin
       int counts[4][];
@@ -422,18 +441,18 @@ class ceu_tests_system extends ceu_test_lib;
       foreach (history[i]) begin
         ceu_retire_t ev = history[i];
         if (issue_port(ev.port) != port || ev.cycle < first || ev.cycle >= last) continue;
-        counts[ev.ctx][ev.cycle-first]++;
+        counts[ev.ctx][ev.cycle-first] += by_cycles ? charged_cycles(ev, mode) : 1;
         grants++;
       end
       if (grants == 0) begin
-        $display("drr: %s port issued nothing, not checked", names[port]);
+        $display("%s: %s port issued nothing, not checked", label, names[port]);
         continue;
       end
       begin
         int totals[4] = '{0, 0, 0, 0};
         foreach (counts[c, i]) totals[c] += counts[c][i];
-        $display("drr: %s port, %0d issued in %0d cycles, per context %0d %0d %0d %0d",
-                 names[port], grants, span, totals[0], totals[1], totals[2], totals[3]);
+        $display("%s: %s port, %0d issued in %0d cycles, %s per context %0d %0d %0d %0d", label,
+                 names[port], grants, span, unit, totals[0], totals[1], totals[2], totals[3]);
       end
 
       // Slide the window one cycle at a time over running sums
@@ -458,12 +477,14 @@ class ceu_tests_system extends ceu_test_lib;
           foreach (sums[c]) sums[c] += counts[c][start+window] - counts[c][start];
       end
       $display(
-          "drr: %s port, %0d windows of %0d cycles, worst at cycle %0d: context %0d share %.4f against %.4f (%.2f%% off), %0d windows outside 5%%",
-          names[port], span - window + 1, window, first + worst_start, worst_ctx, worst_share,
-          real'(weights[worst_ctx]) / real'(weight_sum), 100.0 * worst, failing);
-      ceu_obs::check(failing == 0, $sformatf(
-                     "drr: %s port, %0d of %0d windows outside 5%% of the weight share, worst %.2f%% off",
-                     names[port], failing, span - window + 1, 100.0 * worst));
+          "%s: %s port, %s, %0d windows of %0d cycles, worst at cycle %0d: context %0d share %.4f against %.4f (%.2f%% off), %0d windows outside 5%%%s",
+          label, names[port], unit, span - window + 1, window, first + worst_start, worst_ctx,
+          worst_share, real'(weights[worst_ctx]) / real'(weight_sum), 100.0 * worst, failing,
+          check ? "" : ", reported only");
+      if (check)
+        ceu_obs::check(failing == 0, $sformatf(
+                       "%s: %s port, %0d of %0d windows outside 5%% of the weight share, worst %.2f%% off",
+                       label, names[port], failing, span - window + 1, 100.0 * worst));
     end
   endfunction
 

@@ -25,3 +25,25 @@ class ceu_dir_obs;
   static ceu_dir_fill_t fills[$];
   static int fills_open[4];
 endclass
+
+// Port log of the command race tests, one cycle number for every port
+typedef struct {
+  longint unsigned cycle;
+  int ctx;
+} ceu_dir_header_t;
+
+typedef struct {
+  longint unsigned setup;
+  logic [11:0] addr;
+  logic [31:0] data;
+  bit write;
+  bit done;
+  bit slverr;
+} ceu_dir_apb_t;
+
+class ceu_dir_race_obs;
+  static longint unsigned cycle;
+  static ceu_dir_header_t headers[$];
+  static ceu_dir_apb_t transfers[$];
+  static longint unsigned irq_rises[$];
+endclass

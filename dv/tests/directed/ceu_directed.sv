@@ -17,6 +17,9 @@ class ceu_directed;
       "reset": ceu_dir_system::reset(env);
       "drr-alternate": ceu_dir_system::drr_alternate(env);
       "wg-cancel": ceu_dir_cancel::wg_cancel(env);
+      "apb-disable-header": ceu_dir_race::disable_header(env);
+      "apb-kill-fault": ceu_dir_race::kill_fault(env);
+      "apb-disable-fault": ceu_dir_race::disable_fault(env);
       default: ceu_obs::error($sformatf("unknown directed test %s", name));
     endcase
     ceu_dir::final_checks(env);

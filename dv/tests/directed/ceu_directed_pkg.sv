@@ -14,6 +14,7 @@ package ceu_directed_pkg;
   `include "ceu_dir_apb.sv"
   `include "ceu_dir_system.sv"
   `include "ceu_dir_cancel.sv"
+  `include "ceu_dir_race.sv"
   `include "ceu_directed.sv"
 
 endpackage

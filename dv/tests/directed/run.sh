@@ -39,6 +39,9 @@ tests=(
   "drr-alternate:drr_4211_a"
   "slm-window:slm_extend_a"
   "wg-cancel:wg_cancel_sweep_a"
+  "apb-disable-header:apb_disable_header_a"
+  "apb-kill-fault:apb_kill_fault_a"
+  "apb-disable-fault:apb_disable_fault_a"
 )
 if [ $# -gt 0 ]; then
   selected=()
@@ -85,6 +88,7 @@ dv/tb/ceu_ret_mon.sv
 dv/tb/ceu_rfw_mon.sv
 dv/tb/ceu_reset_chk.sv
 dv/tests/directed/ceu_dir_side.sv
+dv/tests/directed/ceu_dir_race_mon.sv
 $build/tb_directed.sv
 FILES
 

@@ -1,0 +1,303 @@
+// Arbitration fairness tests
+
+class ceu_tests_fair extends ceu_test_lib;
+
+  // Short loops with a divergent branch under random 50% guards. Guards p0 to p2 come from the
+  // sign bits of r0 to r2, p3 holds the loop exit.
+  static function ceu_prog loop_program(ceu_env env, int unroll, int iterations);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    int if_at;
+    int else_at;
+    logic [31:0] body;
+    for (int p = 0; p < 3; p++)
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, p, p, 0, `CEU_CMP_LT)));
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < unroll; i++) begin
+      void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 8 + i % 4, 4, 5, 6), i % 3, 0)));
+      void'(prog.add(
+          ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IMAD, 16 + i % 4, 4, 5, 7), (i + 1) % 3, 0)
+      ));
+    end
+
+    // Divergent branch on p2, with guards inside both arms
+    if_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_IF), 2, 0));
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 12, 4, 5, 6), 0, 0)));
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IMAD, 20, 4, 5, 7), 1, 0)));
+    prog.set_target(if_at, prog.here());
+    else_at = prog.add(ceu_prog::ctrl(`CEU_OP_ELSE));
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 13, 4, 5, 6), 1, 0)));
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IMAD, 21, 4, 5, 7), 0, 0)));
+    prog.set_target(else_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDIF)));
+
+    // Count the iteration and leave after the last
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  // Loops of FFMA under guard p0, which a zero r0 leaves empty
+  static function ceu_prog empty_program(ceu_env env, int unroll, int iterations);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 0, 0, 0, `CEU_CMP_LT)));
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < unroll; i++)
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 8 + i % 8, 4, 5, 6), 0, 0)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  // Set the sign bits of r0 to r3 in every channel, so that guards p0 to p2 are full
+  static function void full_guards(ceu_warp_packet p);
+    for (int r = 0; r < 4; r++)
+    for (int c = 0; c < `CEU_CHANNELS; c++) p.payload[r][c] = 32'h8000_0000;
+  endfunction
+
+  // Wait bound of a ready warp of context c on one port, as the arbiter checker derives it for
+  // full size: WARPS + WARPS * moves * CONTEXTS * (1 + sum of quanta), with
+  // moves = 1 + ceil(3 * (K - 1) / Q(c)), quantum Q = 16 * weight and K = 31 the largest charge
+  static function int wait_bound(int weights[4], int c);
+    int total = 0;
+    int quantum = 16 * ((weights[c] == 0) ? 1 : weights[c]);
+    int moves = 1 + (3 * (31 - 1) + quantum - 1) / quantum;
+    foreach (weights[d]) total += 16 * ((weights[d] == 0) ? 1 : weights[d]);
+    return `CEU_WARPS + `CEU_WARPS * moves * `CEU_CONTEXTS * (1 + total);
+  endfunction
+
+  // Print the longest wait of every context at every arbiter, and check those of context c
+  static function void check_waits(string label, int weights[4], int c);
+    int bound = wait_bound(weights, c);
+    int worst = 0;
+    ceu_obs::check(ceu_arb_obs::max_wait.size() == 4, $sformatf(
+                   "%s: wait monitor bound to %0d arbiters, expected 4", label,
+                   ceu_arb_obs::max_wait.size()));
+    foreach (ceu_arb_obs::max_wait[name]) begin
+      $display(
+          "%s: %s: grants per context %0d %0d %0d %0d, longest wait %0d %0d %0d %0d cycles with the port ready (%0d %0d %0d %0d in all)",
+          label, name, ceu_arb_obs::grants[name][0], ceu_arb_obs::grants[name][1],
+          ceu_arb_obs::grants[name][2], ceu_arb_obs::grants[name][3],
+          ceu_arb_obs::max_wait[name][0], ceu_arb_obs::max_wait[name][1],
+          ceu_arb_obs::max_wait[name][2], ceu_arb_obs::max_wait[name][3],
+          ceu_arb_obs::max_wait_raw[name][0], ceu_arb_obs::max_wait_raw[name][1],
+          ceu_arb_obs::max_wait_raw[name][2], ceu_arb_obs::max_wait_raw[name][3]);
+      if (ceu_arb_obs::max_wait[name][c] > worst) worst = ceu_arb_obs::max_wait[name][c];
+    end
+    $display("%s: context %0d (weight %0d) waited at most %0d cycles with the port ready, bound %0d",
+             label, c, weights[c], worst, bound);
+    ceu_obs::check(worst <= bound, $sformatf(
+                   "%s: context %0d waited %0d cycles, above its bound of %0d", label, c, worst,
+                   bound));
+  endfunction
+
+  // Run until every warp is launched, keep the retirements until the first warp ends
+  static task saturate(ceu_env env, int warps, string label, output longint unsigned first,
+                       output longint unsigned last);
+    wait (env.scoreboard.launches == warps || ceu_obs::errors > 0);
+    env.scoreboard.history = {};
+    env.scoreboard.keep_history = 1;
+    first = ceu_obs::cycle;
+    wait (env.scoreboard.done_beats > 0 || ceu_obs::errors > 0);
+    last = ceu_obs::cycle;
+    env.scoreboard.keep_history = 0;
+    $display("%s: saturation from cycle %0d to %0d", label, first, last);
+  endtask
+
+  // Context 1 must be charged at least its weight share of the FPU cycles charged to contexts 0
+  // and 1 (1 of 5) in every window, less 5% of that share. Context 0 gets less than its weight
+  // share whenever its empty instructions cannot fill the port, so its side is not checked.
+  static function void check_low_share(ceu_retire_t history[$], longint unsigned first,
+                                       longint unsigned last, int window, string label);
+    int span = int'(last - first);
+    int charged[2][];
+    int sums[2] = '{0, 0};
+    int totals[2] = '{0, 0};
+    real lowest = 1.0;
+    int lowest_start = 0;
+    int failing = 0;
+    ceu_obs::check(span >= window, $sformatf("%s: saturation lasted %0d cycles, shorter than %0d",
+                                             label, span, window));
+    if (span < window) return;
+    foreach (charged[c]) charged[c] = new[span];
+    foreach (charged[c, i]) charged[c][i] = 0;
+    foreach (history[i]) begin
+      ceu_retire_t ev = history[i];
+      if (ceu_tests_system::issue_port(ev.port) != 0 || ev.ctx > 1) continue;
+      if (ev.cycle < first || ev.cycle >= last) continue;
+      charged[ev.ctx][ev.cycle-first] += ceu_tests_system::charged_cycles(ev, `CEU_MODE_BCC);
+    end
+    foreach (charged[c, i]) totals[c] += charged[c][i];
+    $display("%s: FPU port cycles charged in %0d cycles, context 0 %0d, context 1 %0d", label, span,
+             totals[0], totals[1]);
+    for (int i = 0; i < window; i++) foreach (sums[c]) sums[c] += charged[c][i];
+    for (int start = 0; start + window <= span; start++) begin
+      real share = (sums[0] + sums[1] == 0) ? 0.0 : real'(sums[1]) / real'(sums[0] + sums[1]);
+      if (share < lowest) begin
+        lowest = share;
+        lowest_start = start;
+      end
+      if (share < 0.95 * 0.2) failing++;
+      if (start + window < span) foreach (sums[c]) sums[c] += charged[c][start+window] - charged[c][start];
+    end
+    $display(
+        "%s: FPU port, %0d windows of %0d cycles, lowest share of context 1 %.4f at cycle %0d against 0.2000, %0d windows below 0.1900",
+        label, span - window + 1, window, lowest, first + lowest_start, failing);
+    ceu_obs::check(failing == 0, $sformatf(
+                   "%s: context 1 below 95%% of its weight share in %0d windows, lowest %.4f", label,
+                   failing, lowest));
+  endfunction
+
+  // ------------------------------------------------------------------
+  // drr-loops: four contexts at 4:2:1:1 running short divergent loops
+  // ------------------------------------------------------------------
+  static task drr_loops(ceu_env env);
+    int weights[4] = '{4, 2, 1, 1};
+    ceu_prog prog;
+    longint unsigned first;
+    longint unsigned last;
+    int iterations;
+    int unroll;
+    if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = 320;
+    if (!$value$plusargs("UNROLL=%d", unroll)) unroll = 4;
+    prog = loop_program(env, unroll, iterations);
+    $display("drr-loops: loop of %0d FFMA and %0d IMAD, an IF/ELSE of two each, %0d iterations",
+             unroll, unroll, iterations);
+    setup(env, 4, weights);
+    set_mode(env, `CEU_MODE_SCC);
+
+    // With +SOLO only context 0 runs, to show what four warps of the program can issue alone
+    if ($test$plusargs("SOLO")) begin
+      int charged[2] = '{0, 0};
+      for (int w = 0; w < 4; w++) env.send(arith_packet(env, 0, prog.base, 16'hFFFF, 4, 8));
+      saturate(env, 4, "drr-loops", first, last);
+      foreach (env.scoreboard.history[i]) begin
+        ceu_retire_t ev = env.scoreboard.history[i];
+        int port = ceu_tests_system::issue_port(ev.port);
+        if (port inside {0, 1}) charged[port] += ceu_tests_system::charged_cycles(ev, `CEU_MODE_SCC);
+      end
+      $display("drr-loops: context 0 alone, cycles charged in %0d cycles: FPU %0d (%.1f%%), INT %0d (%.1f%%)",
+               last - first, charged[0], 100.0 * charged[0] / (last - first), charged[1],
+               100.0 * charged[1] / (last - first));
+      env.wait_done();
+      return;
+    end
+    for (int w = 0; w < 16; w++) env.send(arith_packet(env, w % 4, prog.base, 16'hFFFF, 4, 8));
+    saturate(env, 16, "drr-loops", first, last);
+    ceu_tests_system::check_fairness(env.scoreboard.history, first, last, weights, 10000, 3'b011,
+                                     "drr-loops", 1);
+    ceu_tests_system::check_fairness(env.scoreboard.history, first, last, weights, 10000, 3'b011, "drr-loops", 0,
+                   `CEU_MODE_SCC, 0);
+    env.wait_done();
+  endtask
+
+  // ------------------------------------------------------------------
+  // drr-empty: empty instructions under BCC against a weight-1 context
+  // ------------------------------------------------------------------
+  static task drr_empty(ceu_env env);
+    int weights[4] = '{4, 1, 1, 1};
+    ceu_prog empty;
+    ceu_prog busy;
+    longint unsigned first;
+    longint unsigned last;
+    int iterations;
+    if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = 110;
+    empty = empty_program(env, 64, iterations);
+    busy = busy_program(env, 32, 4 * iterations);
+    setup(env, 2, weights);
+    set_mode(env, `CEU_MODE_BCC);
+    $display("drr-empty: context 0 (weight 4) runs empty FFMA on 12 warps, context 1 (weight 1) full FFMA and IMAD on 4");
+    ceu_arb_obs::clear();
+    for (int w = 0; w < 16; w++) begin
+      ceu_warp_packet p;
+      if (w % 4 == 3) begin
+        p = arith_packet(env, 1, busy.base, 16'hFFFF, 4, 8);
+        full_guards(p);
+      end else begin
+        p = arith_packet(env, 0, empty.base, 16'hFFFF, 4, 8);
+        for (int c = 0; c < `CEU_CHANNELS; c++) p.payload[0][c] = 0;
+      end
+      env.send(p);
+    end
+    saturate(env, 16, "drr-empty", first, last);
+    check_waits("drr-empty", weights, 1);
+
+    check_low_share(env.scoreboard.history, first, last, 10000, "drr-empty");
+    env.wait_done();
+  endtask
+
+  // ------------------------------------------------------------------
+  // drr-late: context 1 idle, then saturating from mid-run
+  // ------------------------------------------------------------------
+  static task drr_late(ceu_env env);
+    int weights[4] = '{4, 2, 1, 1};
+    ceu_prog prog;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned joined[2] = '{0, 0};
+    int iterations;
+    int delay;
+    if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = 60;
+    if (!$value$plusargs("LATE=%d", delay)) delay = 15000;
+    prog = busy_program(env, 32, iterations);
+    setup(env, 4, weights);
+    set_mode(env, `CEU_MODE_SCC);
+    for (int w = 0; w < 16; w++) begin
+      ceu_warp_packet p;
+      if (w % 4 == 1) continue;
+      p = arith_packet(env, w % 4, prog.base, 16'hFFFF, 4, 8);
+      full_guards(p);
+      env.send(p);
+    end
+    wait (env.scoreboard.launches == 12 || ceu_obs::errors > 0);
+    env.scoreboard.history = {};
+    env.scoreboard.keep_history = 1;
+    repeat (delay) @(posedge env.ctl_vif.clk);
+    $display("[%0d] drr-late: context 1 starts its four warps", ceu_obs::cycle);
+    for (int w = 0; w < 4; w++) begin
+      ceu_warp_packet p = arith_packet(env, 1, prog.base, 16'hFFFF, 4, 8);
+      full_guards(p);
+      env.send(p);
+    end
+    wait (env.scoreboard.done_beats > 0 || ceu_obs::errors > 0);
+    last = ceu_obs::cycle;
+    env.scoreboard.keep_history = 0;
+
+    // Check each port from the first grant of context 1 there, seen at its retirement
+    foreach (env.scoreboard.history[i]) begin
+      ceu_retire_t ev = env.scoreboard.history[i];
+      int port = ceu_tests_system::issue_port(ev.port);
+      if (ev.ctx == 1 && port inside {0, 1} && joined[port] == 0) joined[port] = ev.cycle;
+    end
+    for (int port = 0; port < 2; port++) begin
+      ceu_obs::check(joined[port] != 0, $sformatf("drr-late: context 1 never issued on port %0d",
+                                                  port));
+      if (joined[port] == 0) continue;
+      $display("drr-late: %s port, context 1 first retired at cycle %0d, saturation ends at %0d",
+               port ? "INT" : "FPU", joined[port], last);
+      ceu_tests_system::check_fairness(env.scoreboard.history, joined[port], last, weights, 10000,
+                                       3'(1 << port), "drr-late");
+    end
+    env.wait_done();
+  endtask
+endclass
