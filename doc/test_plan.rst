@@ -47,7 +47,9 @@ because they add no line, branch or bin to these (``kill``,
 ``mem-review-2``, ``mem-random-2`` and the directed ``r2-fragment``,
 ``barrier``, ``icache``, ``kill-drain`` and ``wg-cancel`` were measured to
 add none), or because they run for minutes under coverage (``occupancy``,
-``benchmark``, ``drr``, ``drr-lsu``, ``mem-bandwidth``, ``launch-time``).
+``benchmark``, ``drr``, ``drr-lsu``, ``mem-bandwidth``, ``launch-time``,
+``drr-loops``, ``drr-empty``, ``drr-late``). The directed ``apb-disable-header``,
+``apb-kill-fault`` and ``apb-disable-fault`` have not been run under coverage.
 
 .. list-table::
    :header-rows: 1
@@ -135,6 +137,135 @@ cycle with ``rst_n`` high. A fabric reset with the block cannot offer one in
 that cycle, and a response with nothing outstanding breaks the protocol that
 the data master's unit checker holds the fabric to. Those channels are judged
 by the port checker alone.
+
+Arbitration fairness
+--------------------
+
+The fairness tests run every context with four warps or more, fill both ALU
+ports, and keep the retirements from the cycle in which the last warp is
+launched until the first completion beat. A share is then checked over every
+window of 10,000 cycles that starts at a cycle of that span, one window per
+starting cycle, on the FPU and the integer port. A context's share must lie
+within 5% of its weight share, relative to that share (for weight 1 of 8,
+between 0.11875 and 0.13125).
+
+``drr`` counts instructions, because every instruction of its program costs
+the same pipe cycles. The other tests count the pipe cycles charged to each
+instruction, because their masks differ from warp to warp and the weights
+divide cycles, not instructions. The charge is computed by the testbench from
+the execution mask that the reference model checks: ``max(1,
+ceil(n/4))`` cycles under SCC, one per non-empty quad under BCC and four
+under OFF, and at least one cycle for every grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - Test
+     - Traffic
+     - Passes when
+   * - ``drr``
+     - Weights 4:2:1:1, four warps per context, a loop of 32 FFMA and 32 IMAD
+       under full guards.
+     - Every window of both ports holds every context's share of
+       instructions within 5%.
+   * - ``drr-loops``
+     - Weights 4:2:1:1, four warps per context, a loop of four FFMA and four
+       IMAD under random 50% guards, an IF/ELSE with one FFMA and one IMAD in
+       each arm, and the loop count, so that every warp waits for a
+       redirect five times an iteration. SCC.
+     - Every window of both ports holds every context's share of cycles
+       charged within 5%. The share of instructions is printed as well.
+   * - ``drr-empty``
+     - Weights 4 and 1 under BCC. Context 0 runs loops of 64 FFMA whose guard
+       is empty on 12 warps, so each grant costs no pipe cycle. Context 1
+       runs the loop of ``drr`` under full guards on four warps.
+     - The longest wait of a ready warp of context 1, counted in cycles with
+       the port ready, stays within the bound of the arbiter checker at
+       these weights, and in every window of the FPU port context 1 is
+       charged at least 95% of its weight share (one fifth) of the cycles
+       charged to both contexts. The longest wait of every context at every
+       arbiter is printed.
+   * - ``drr-late``
+     - Weights 4:2:1:1. Contexts 0, 2 and 3 run the loop of ``drr`` on four
+       warps each, and context 1 sends its four warps 15,000 cycles later.
+     - Every window that starts at or after the first retirement of
+       context 1 on a port holds every share of cycles charged within 5%.
+
+The wait bound of ``drr-empty`` is the one ``ceu_arbiter_chk`` asserts in
+every top-level test: ``W + W * M * C * (1 + Q0 + Q1 + Q2 + Q3)`` cycles with
+the port ready, for ``W`` warps, ``C`` contexts, quanta ``Qd`` of 16 times the
+weight, and ``M = 1 + ceil(3 * 30 / Q)`` for the waiting context's quantum
+``Q``. At weights 4:1:1:1 (the two idle contexts keep the reset weight) it is
+50,640 cycles for context 1. With a grant that charged nothing, context 0
+would never run out of deficit, and the test makes its empty instructions
+last longer than that bound.
+
+With ``+SOLO``, ``drr-loops`` runs context 0 alone and prints the share of
+each port that its four warps fill, which tells you whether the program lets
+a context use its weight share at all.
+
+Commands that meet a header or a fault
+--------------------------------------
+
+These directed tests place a dispatch header or a fault at a given cycle of
+a ``C_CTRL`` write. The cycle of each event cannot be chosen directly, so each
+test sweeps the distance between the write and the event over several
+trials, logs every header beat taken, every APB setup cycle and every rise of
+``irq`` on the ports, and judges each trial by the distance that the log
+shows. The fault's cycle is taken as the cycle before ``irq`` rises, with only
+that context's fault bit enabled in ``IRQ_ENABLE``. Fetch latency and
+dispatch gaps are fixed, so that a calibration run without the write gives
+the fault's distance from its header. A test fails when no trial hit the
+setup cycle, or the access cycle where the table asks for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Trials
+     - Outcome checked
+   * - ``apb-disable-header``
+     - A header of context 2, which has no live warp, taken from three
+       cycles before the setup cycle of a ``DISABLE`` of context 2 to two
+       cycles after it.
+     - Taken before the setup cycle: refused with ``PSLVERR``, context 2
+       ENABLED, the warp runs to an OK beat. Taken in the setup cycle or
+       later: no ``PSLVERR``, context 2 DISABLED, the header dropped with a
+       DROPPED beat and counted in ``C_DROPPED``. No trial may end without
+       ``PSLVERR`` with the context ENABLED. Both the setup cycle and the
+       cycle before it must be hit.
+   * - ``apb-kill-fault``
+     - A warp of context 1 whose thirteenth instruction reads a register
+       outside its allocation, beside a second warp of context 1, and a
+       ``KILL`` of context 1 set up from two cycles after the fault to three
+       cycles before it.
+     - Fault in the setup cycle: no ``PSLVERR``, register-bounds fault
+       recorded with its PC, warps end FAULTED. Fault in the access cycle:
+       no ``PSLVERR``, register-bounds fault recorded, warps end KILLED.
+       Fault before the setup cycle: refused. No fault recorded: the
+       ``KILL`` record. Every trial ends HALTED with kill-done set. Both
+       cycles must be hit.
+   * - ``apb-disable-fault``
+     - A workgroup header of context 3 above its quota of two register
+       blocks, so that dispatch drops it and reports a quota fault, and a
+       ``DISABLE`` of context 3 set up from two cycles after the fault back
+       to the cycle the header is taken.
+     - Fault in the setup cycle: refused with ``PSLVERR``, quota fault
+       recorded, context 3 HALTED. Header waiting at the head in the setup
+       cycle (the fault in the access cycle or later): refused. Setup cycle
+       in the drain: refused, or from HALTED accepted with the context
+       DISABLED. Header taken in the setup cycle or later: no ``PSLVERR``
+       and context 3 DISABLED. No trial may end without ``PSLVERR`` unless
+       the context is DISABLED. The setup cycle must be hit.
+
+A register-bounds fault needs a live warp, and a ``DISABLE`` of a context
+with a live warp is refused anyway, so only a quota fault can meet a legal
+``DISABLE``. A quota fault in the access cycle of a legal ``DISABLE`` cannot
+be placed either, because its header waits at the head of the buffer in the
+setup cycle, which refuses the write by itself. ``apb-disable-fault`` reports
+that trial as refused for the waiting header.
 
 Cover points
 ------------

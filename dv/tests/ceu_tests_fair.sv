@@ -296,7 +296,7 @@ class ceu_tests_fair extends ceu_test_lib;
       $display("drr-late: %s port, context 1 first retired at cycle %0d, saturation ends at %0d",
                port ? "INT" : "FPU", joined[port], last);
       ceu_tests_system::check_fairness(env.scoreboard.history, joined[port], last, weights, 10000,
-                                       3'(1 << port), "drr-late");
+                                       3'(1 << port), "drr-late", 1);
     end
     env.wait_done();
   endtask

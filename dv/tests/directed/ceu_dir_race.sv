@@ -247,17 +247,17 @@ class ceu_dir_race;
         want_refused = 0;
         want_code = `CEU_FAULT_KILL;
       end else if (relative < 0) begin
-        outcome = "fault before the setup cycle, the context was no longer ENABLED";
+        outcome = "fault before the setup cycle, to be refused";
         env.scoreboard.killed[1] = 0;
         want_refused = 1;
         want_code = `CEU_FAULT_REG_BOUNDS;
       end else if (relative == 0) begin
-        outcome = "fault in the setup cycle, the KILL has no effect and the warps end FAULTED";
+        outcome = "fault in the setup cycle, the KILL to have no effect and the warps to end FAULTED";
         env.scoreboard.killed[1] = 0;
         want_refused = 0;
         want_code = `CEU_FAULT_REG_BOUNDS;
       end else if (relative == 1) begin
-        outcome = "fault in the access cycle, both take effect and the warps end KILLED";
+        outcome = "fault in the access cycle, both to take effect and the warps to end KILLED";
         env.scoreboard.killed[1] = 1;
         want_refused = 0;
         want_code = `CEU_FAULT_REG_BOUNDS;
@@ -272,7 +272,7 @@ class ceu_dir_race;
       hit[int'(relative)] = 1;
       env.done.stall_percent = 0;
       ceu_dir::finish_all(env);
-      ceu_dir::note($sformatf("offset %0d: setup cycle %0d, fault %0d: %s, PSLVERR %0d", j,
+      ceu_dir::note($sformatf("offset %0d: setup cycle %0d, fault %0d: %s, seen PSLVERR %0d", j,
                               setup_at, fault_at, outcome, slverr));
 
       // Write response, record, state and interrupt status
@@ -366,14 +366,14 @@ class ceu_dir_race;
       // The header waits at the head from the cycle after it is taken until the cycle before
       // the fault report, so a setup cycle in that span is refused for the waiting header
       if (fault_at != 0 && relative == 0) begin
-        outcome = "fault in the setup cycle, refused";
+        outcome = "fault in the setup cycle, to be refused";
         ceu_dir::check(slverr && state != `CEU_CTX_DISABLED, "fault in the setup cycle: the DISABLE was not refused");
       end else if (fault_at != 0 && relative > 0 && after_header >= 1) begin
-        outcome = (relative == 1) ? "fault in the access cycle, header waiting in the setup cycle, refused" :
-                                    "header waiting in the setup cycle, refused";
+        outcome = (relative == 1) ? "fault in the access cycle, header waiting in the setup cycle, to be refused" :
+                                    "header waiting in the setup cycle, to be refused";
         ceu_dir::check(slverr && state != `CEU_CTX_DISABLED, "header waiting in the setup cycle: the DISABLE was not refused");
       end else if (fault_at != 0 && relative == -1) begin
-        outcome = "setup cycle while the context drains, refused";
+        outcome = "setup cycle while the context drains, to be refused";
         ceu_dir::check(slverr && state != `CEU_CTX_DISABLED, "DISABLE of a DRAINING context was not refused");
       end else if (fault_at != 0 && relative < -1) begin
         outcome = "setup cycle after the drain began";
@@ -389,12 +389,13 @@ class ceu_dir_race;
         ceu_dir::check(!slverr && state == `CEU_CTX_DISABLED, $sformatf(
                        "header in the access cycle: PSLVERR %0d, context 3 %s", slverr, state_name(state)));
       end
-      ceu_dir::note($sformatf("offset %0d: header %0d, setup cycle %0d, fault %0d: %s, PSLVERR %0d, context 3 %s",
+      ceu_dir::note($sformatf("offset %0d: header %0d, setup cycle %0d, fault %0d: %s, seen PSLVERR %0d, context 3 %s",
                               j, header_at, setup_at, fault_at, outcome, slverr, state_name(state)));
       ceu_dir::check(slverr || state == `CEU_CTX_DISABLED, $sformatf(
                      "offset %0d: DISABLE ended without PSLVERR and context 3 is %s", j,
                      state_name(state)));
-      if (fault_at != 0 && !in_setup_or_later) begin
+      // A context that the write left HALTED keeps the quota fault's record
+      if (fault_at != 0 && !in_setup_or_later && state != `CEU_CTX_DISABLED) begin
         ceu_dir::rd(env, ceu_dir::creg(3, `CEU_REG_C_FCAUSE), value);
         ceu_dir::check(value[31] && value[7:0] == `CEU_FAULT_QUOTA, $sformatf(
                        "offset %0d: C_FCAUSE %h, expected the quota fault", j, value));
