@@ -192,14 +192,15 @@ under OFF, and at least one cycle for every grant.
      - Every window that starts at or after the first retirement of
        context 1 on a port holds every share of cycles charged within 5%.
 
-The wait bound of ``drr-empty`` is the one ``ceu_arbiter_chk`` asserts in
-every top-level test: ``W + W * M * C * (1 + Q0 + Q1 + Q2 + Q3)`` cycles with
-the port ready, for ``W`` warps, ``C`` contexts, quanta ``Qd`` of 16 times the
-weight, and ``M = 1 + ceil(3 * 30 / Q)`` for the waiting context's quantum
-``Q``. At weights 4:1:1:1 (the two idle contexts keep the reset weight) it is
-50,640 cycles for context 1. With a grant that charged nothing, context 0
-would never run out of deficit, and the test makes its empty instructions
-last longer than that bound.
+The wait bound of ``drr-empty`` is the one that the Microarchitecture
+document gives for the arbiter and that ``ceu_arbiter_chk`` asserts in every
+top-level test: ``W * (3 + (R + 1) * (2 * (T - Q) + 1))`` cycles with the port
+ready, for ``W`` warps, the waiting context's quantum ``Q`` of 16 times its
+weight, the sum ``T`` of all quanta, and ``R = 1 + floor(3 * 30 / Q)``. At
+weights 4:1:1:1 (the two idle contexts keep the reset weight) it is 21,664
+cycles for context 1. With a grant that charged nothing, context 0 would
+never run out of deficit, and the test makes its empty instructions last
+longer than that bound.
 
 With ``+SOLO``, ``drr-loops`` runs context 0 alone and prints the share of
 each port that its four warps fill, which tells you whether the program lets

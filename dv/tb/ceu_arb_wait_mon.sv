@@ -22,6 +22,7 @@ module ceu_arb_wait_mon #(
   int unsigned waited[WARPS];
   int unsigned waited_raw[WARPS];
   int ctx;
+  bit [3:0] ready;
 
   initial name = $sformatf("%m");
 
@@ -37,9 +38,12 @@ module ceu_arb_wait_mon #(
         ceu_arb_obs::grants[name] = '{0, 0, 0, 0};
         ceu_arb_obs::max_wait[name] = '{0, 0, 0, 0};
         ceu_arb_obs::max_wait_raw[name] = '{0, 0, 0, 0};
+        ceu_arb_obs::ready_cycles[name] = '{0, 0, 0, 0};
       end
+      ready = 0;
       for (int w = 0; w < WARPS; w++) begin
         ctx = int'(warp_ctx[w*CTX_W+:CTX_W]);
+        if (req[w] && port_ready) ready[ctx] = 1;
         if (grant_valid && int'(grant_slot) == w) begin
           ceu_arb_obs::grants[name][ctx]++;
           waited[w] = 0;
@@ -55,6 +59,7 @@ module ceu_arb_wait_mon #(
         if (waited_raw[w] > ceu_arb_obs::max_wait_raw[name][ctx])
           ceu_arb_obs::max_wait_raw[name][ctx] = waited_raw[w];
       end
+      for (int c = 0; c < 4; c++) if (ready[c]) ceu_arb_obs::ready_cycles[name][c]++;
     end
   end
 

@@ -110,10 +110,13 @@ class ceu_arb_obs;
   // The same wait counted in every cycle
   static int unsigned max_wait_raw[string][4];
   static longint unsigned grants[string][4];
+  // Cycles with the port ready and a warp of the context requesting
+  static longint unsigned ready_cycles[string][4];
 
   static function void clear();
     max_wait.delete();
     max_wait_raw.delete();
     grants.delete();
+    ready_cycles.delete();
   endfunction
 endclass

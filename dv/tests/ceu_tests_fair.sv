@@ -75,15 +75,15 @@ class ceu_tests_fair extends ceu_test_lib;
     for (int c = 0; c < `CEU_CHANNELS; c++) p.payload[r][c] = 32'h8000_0000;
   endfunction
 
-  // Wait bound of a ready warp of context c on one port, as the arbiter checker derives it for
-  // full size: WARPS + WARPS * moves * CONTEXTS * (1 + sum of quanta), with
-  // moves = 1 + ceil(3 * (K - 1) / Q(c)), quantum Q = 16 * weight and K = 31 the largest charge
+  // Wait bound of a ready warp of context c on one port, in cycles with the port ready, from the
+  // arbiter rules: WARPS * (3 + (R + 1) * (2 * (T - Q) + 1)) with quantum Q = 16 * weight, T the
+  // sum of the quanta, R = 1 + floor(3 * (K - 1) / Q) and K = 31 the largest charge
   static function int wait_bound(int weights[4], int c);
-    int total = 0;
+    int others = 0;
     int quantum = 16 * ((weights[c] == 0) ? 1 : weights[c]);
-    int moves = 1 + (3 * (31 - 1) + quantum - 1) / quantum;
-    foreach (weights[d]) total += 16 * ((weights[d] == 0) ? 1 : weights[d]);
-    return `CEU_WARPS + `CEU_WARPS * moves * `CEU_CONTEXTS * (1 + total);
+    int quanta = 1 + (3 * (31 - 1)) / quantum;
+    foreach (weights[d]) if (d != c) others += 16 * ((weights[d] == 0) ? 1 : weights[d]);
+    return `CEU_WARPS * (3 + (quanta + 1) * (2 * others + 1));
   endfunction
 
   // Print the longest wait of every context at every arbiter, and check those of context c
@@ -111,6 +111,20 @@ class ceu_tests_fair extends ceu_test_lib;
                    bound));
   endfunction
 
+  // Print, per arbiter, the share of the cycles in which each context had a ready warp
+  static function void print_readiness(string label, longint unsigned cycles);
+    foreach (ceu_arb_obs::ready_cycles[name]) begin
+      if (ceu_arb_obs::grants[name][0] + ceu_arb_obs::grants[name][1] + ceu_arb_obs::grants[name][2] +
+          ceu_arb_obs::grants[name][3] == 0)
+        continue;
+      $display("%s: %s: cycles with a ready warp and the port ready, per context %.1f%% %.1f%% %.1f%% %.1f%% of %0d",
+               label, name, 100.0 * ceu_arb_obs::ready_cycles[name][0] / cycles,
+               100.0 * ceu_arb_obs::ready_cycles[name][1] / cycles,
+               100.0 * ceu_arb_obs::ready_cycles[name][2] / cycles,
+               100.0 * ceu_arb_obs::ready_cycles[name][3] / cycles, cycles);
+    end
+  endfunction
+
   // Run until every warp is launched, keep the retirements until the first warp ends
   static task saturate(ceu_env env, int warps, string label, output longint unsigned first,
                        output longint unsigned last);
@@ -118,10 +132,12 @@ class ceu_tests_fair extends ceu_test_lib;
     env.scoreboard.history = {};
     env.scoreboard.keep_history = 1;
     first = ceu_obs::cycle;
+    foreach (ceu_arb_obs::ready_cycles[name]) ceu_arb_obs::ready_cycles[name] = '{0, 0, 0, 0};
     wait (env.scoreboard.done_beats > 0 || ceu_obs::errors > 0);
     last = ceu_obs::cycle;
     env.scoreboard.keep_history = 0;
     $display("%s: saturation from cycle %0d to %0d", label, first, last);
+    print_readiness(label, last - first);
   endtask
 
   // Context 1 must be charged at least its weight share of the FPU cycles charged to contexts 0
