@@ -141,13 +141,12 @@ by the port checker alone.
 Arbitration fairness
 --------------------
 
-The fairness tests run every context with four warps or more, fill both ALU
-ports, and keep the retirements from the cycle in which the last warp is
-launched until the first completion beat. A share is then checked over every
-window of 10,000 cycles that starts at a cycle of that span, one window per
-starting cycle, on the FPU and the integer port. A context's share must lie
-within 5% of its weight share, relative to that share (for weight 1 of 8,
-between 0.11875 and 0.13125).
+Each fairness test keeps the retirements from the cycle in which the last
+warp of its first set is launched until the first completion beat. A share
+is then checked over every window of 10,000 cycles that starts at a cycle of
+that span, one window per starting cycle, on the ALU ports that the test
+fills. A context's share must lie within 5% of its weight share, relative to
+that share (for weight 1 of 8, between 0.11875 and 0.13125).
 
 ``drr`` counts instructions, because every instruction of its program costs
 the same pipe cycles. The other tests count the pipe cycles charged to each
@@ -202,9 +201,12 @@ cycles for context 1. With a grant that charged nothing, context 0 would
 never run out of deficit, and the test makes its empty instructions last
 longer than that bound.
 
-With ``+SOLO``, ``drr-loops`` runs context 0 alone and prints the share of
-each port that its four warps fill, which tells you whether the program lets
-a context use its weight share at all.
+``drr-loops`` and ``drr-empty`` also print, for each arbiter, the share of
+the cycles in which each context had a ready warp while the port was ready,
+which tells you whether a context that falls short of its share was not
+ready or was passed over. With ``+SOLO``, ``drr-loops`` runs context 0 alone
+and prints the share of each port that its four warps fill, which tells you
+whether the program lets a context use its weight share at all.
 
 Commands that meet a header or a fault
 --------------------------------------
@@ -254,8 +256,8 @@ setup cycle, or the access cycle where the table asks for it.
        ``DISABLE`` of context 3 set up from two cycles after the fault back
        to the cycle the header is taken.
      - Fault in the setup cycle: refused with ``PSLVERR``, quota fault
-       recorded, context 3 HALTED. Header waiting at the head in the setup
-       cycle (the fault in the access cycle or later): refused. Setup cycle
+       recorded, context 3 HALTED. Header decided on in the setup cycle
+       (the fault in the access cycle or later): refused. Setup cycle
        in the drain: refused, or from HALTED accepted with the context
        DISABLED. Header taken in the setup cycle or later: no ``PSLVERR``
        and context 3 DISABLED. No trial may end without ``PSLVERR`` unless
@@ -264,9 +266,9 @@ setup cycle, or the access cycle where the table asks for it.
 A register-bounds fault needs a live warp, and a ``DISABLE`` of a context
 with a live warp is refused anyway, so only a quota fault can meet a legal
 ``DISABLE``. A quota fault in the access cycle of a legal ``DISABLE`` cannot
-be placed either, because its header waits at the head of the buffer in the
-setup cycle, which refuses the write by itself. ``apb-disable-fault`` reports
-that trial as refused for the waiting header.
+be placed either, because dispatch decides on its header in the setup
+cycle, which refuses the write by itself. ``apb-disable-fault`` reports that
+trial as refused for the header.
 
 Cover points
 ------------

@@ -132,7 +132,7 @@ class ceu_tests_fair extends ceu_test_lib;
     env.scoreboard.history = {};
     env.scoreboard.keep_history = 1;
     first = ceu_obs::cycle;
-    foreach (ceu_arb_obs::ready_cycles[name]) ceu_arb_obs::ready_cycles[name] = '{0, 0, 0, 0};
+    foreach (ceu_arb_obs::ready_cycles[name, c]) ceu_arb_obs::ready_cycles[name][c] = 0;
     wait (env.scoreboard.done_beats > 0 || ceu_obs::errors > 0);
     last = ceu_obs::cycle;
     env.scoreboard.keep_history = 0;

@@ -127,9 +127,9 @@ class ceu_dir_race;
       offset = longint'(header_at) - longint'(setup_at);
       hit[int'(offset)] = 1;
 
-      // A header taken before the setup cycle waits at the head, or is placed, in the setup
-      // cycle, so the write is refused. One taken in the setup cycle or later reaches the head
-      // in the access cycle or later and is dropped.
+      // Dispatch decides on a header from the cycle after it is taken, so one taken before the
+      // setup cycle is decided on or placed by then and the write is refused. One taken in the
+      // setup cycle or later is first decided on in the access cycle or later and is dropped.
       want_refused = offset < 0;
       ceu_dir::finish_all(env);
       ceu_dir::note($sformatf(
@@ -363,15 +363,15 @@ class ceu_dir_race;
       state = state_of(value, 3);
       hit[int'(relative)] = 1;
 
-      // The header waits at the head from the cycle after it is taken until the cycle before
-      // the fault report, so a setup cycle in that span is refused for the waiting header
+      // Dispatch decides on the header from the cycle after it is taken until the cycle before
+      // the fault report, so a setup cycle in that span is refused for the header
       if (fault_at != 0 && relative == 0) begin
         outcome = "fault in the setup cycle, to be refused";
         ceu_dir::check(slverr && state != `CEU_CTX_DISABLED, "fault in the setup cycle: the DISABLE was not refused");
       end else if (fault_at != 0 && relative > 0 && after_header >= 1) begin
-        outcome = (relative == 1) ? "fault in the access cycle, header waiting in the setup cycle, to be refused" :
-                                    "header waiting in the setup cycle, to be refused";
-        ceu_dir::check(slverr && state != `CEU_CTX_DISABLED, "header waiting in the setup cycle: the DISABLE was not refused");
+        outcome = (relative == 1) ? "fault in the access cycle, header decided on in the setup cycle, to be refused" :
+                                    "header decided on in the setup cycle, to be refused";
+        ceu_dir::check(slverr && state != `CEU_CTX_DISABLED, "header decided on in the setup cycle: the DISABLE was not refused");
       end else if (fault_at != 0 && relative == -1) begin
         outcome = "setup cycle while the context drains, to be refused";
         ceu_dir::check(slverr && state != `CEU_CTX_DISABLED, "DISABLE of a DRAINING context was not refused");
