@@ -23,12 +23,15 @@ module ceu_arb_wait_mon #(
   int unsigned waited_raw[WARPS];
   int ctx;
   bit [3:0] ready;
+  bit [3:0] ready_before;
+  int granted_ctx;
 
   initial name = $sformatf("%m");
 
   // Count each requester's wait as the arbiter checker does, and keep the longest per context
   always @(posedge clk) begin
     if (!rst_n) begin
+      ready_before = 0;
       foreach (waited[w]) begin
         waited[w] = 0;
         waited_raw[w] = 0;
@@ -39,8 +42,10 @@ module ceu_arb_wait_mon #(
         ceu_arb_obs::max_wait[name] = '{0, 0, 0, 0};
         ceu_arb_obs::max_wait_raw[name] = '{0, 0, 0, 0};
         ceu_arb_obs::ready_cycles[name] = '{0, 0, 0, 0};
+        ceu_arb_obs::passed_cycles[name] = '{0, 0, 0, 0};
       end
       ready = 0;
+      granted_ctx = grant_valid ? int'(warp_ctx[grant_slot*CTX_W+:CTX_W]) : -1;
       for (int w = 0; w < WARPS; w++) begin
         ctx = int'(warp_ctx[w*CTX_W+:CTX_W]);
         if (req[w] && port_ready) ready[ctx] = 1;
@@ -59,7 +64,12 @@ module ceu_arb_wait_mon #(
         if (waited_raw[w] > ceu_arb_obs::max_wait_raw[name][ctx])
           ceu_arb_obs::max_wait_raw[name][ctx] = waited_raw[w];
       end
-      for (int c = 0; c < 4; c++) if (ready[c]) ceu_arb_obs::ready_cycles[name][c]++;
+      for (int c = 0; c < 4; c++) begin
+        if (ready[c]) ceu_arb_obs::ready_cycles[name][c]++;
+        if (ready_before[c] && granted_ctx >= 0 && granted_ctx != c)
+          ceu_arb_obs::passed_cycles[name][c]++;
+      end
+      ready_before = ready;
     end
   end
 

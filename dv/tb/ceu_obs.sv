@@ -112,11 +112,14 @@ class ceu_arb_obs;
   static longint unsigned grants[string][4];
   // Cycles with the port ready and a warp of the context requesting
   static longint unsigned ready_cycles[string][4];
+  // Of those cycles, the ones whose grant, a cycle later, went to another context
+  static longint unsigned passed_cycles[string][4];
 
   static function void clear();
     max_wait.delete();
     max_wait_raw.delete();
     grants.delete();
     ready_cycles.delete();
+    passed_cycles.delete();
   endfunction
 endclass

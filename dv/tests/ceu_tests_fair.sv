@@ -122,6 +122,11 @@ class ceu_tests_fair extends ceu_test_lib;
                100.0 * ceu_arb_obs::ready_cycles[name][1] / cycles,
                100.0 * ceu_arb_obs::ready_cycles[name][2] / cycles,
                100.0 * ceu_arb_obs::ready_cycles[name][3] / cycles, cycles);
+      $display("%s: %s: cycles with a ready warp passed over for another context, per context %.1f%% %.1f%% %.1f%% %.1f%%", label,
+               name, 100.0 * ceu_arb_obs::passed_cycles[name][0] / cycles,
+               100.0 * ceu_arb_obs::passed_cycles[name][1] / cycles,
+               100.0 * ceu_arb_obs::passed_cycles[name][2] / cycles,
+               100.0 * ceu_arb_obs::passed_cycles[name][3] / cycles);
     end
   endfunction
 
@@ -132,7 +137,10 @@ class ceu_tests_fair extends ceu_test_lib;
     env.scoreboard.history = {};
     env.scoreboard.keep_history = 1;
     first = ceu_obs::cycle;
-    foreach (ceu_arb_obs::ready_cycles[name, c]) ceu_arb_obs::ready_cycles[name][c] = 0;
+    foreach (ceu_arb_obs::ready_cycles[name, c]) begin
+      ceu_arb_obs::ready_cycles[name][c]  = 0;
+      ceu_arb_obs::passed_cycles[name][c] = 0;
+    end
     wait (env.scoreboard.done_beats > 0 || ceu_obs::errors > 0);
     last = ceu_obs::cycle;
     env.scoreboard.keep_history = 0;
