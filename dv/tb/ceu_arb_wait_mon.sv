@@ -38,11 +38,13 @@ module ceu_arb_wait_mon #(
       end
     end else begin
       if (!ceu_arb_obs::grants.exists(name)) begin
-        ceu_arb_obs::grants[name] = '{0, 0, 0, 0};
-        ceu_arb_obs::max_wait[name] = '{0, 0, 0, 0};
-        ceu_arb_obs::max_wait_raw[name] = '{0, 0, 0, 0};
-        ceu_arb_obs::ready_cycles[name] = '{0, 0, 0, 0};
-        ceu_arb_obs::passed_cycles[name] = '{0, 0, 0, 0};
+        for (int c = 0; c < 4; c++) begin
+          ceu_arb_obs::grants[name][c] = 0;
+          ceu_arb_obs::max_wait[name][c] = 0;
+          ceu_arb_obs::max_wait_raw[name][c] = 0;
+          ceu_arb_obs::ready_cycles[name][c] = 0;
+          ceu_arb_obs::passed_cycles[name][c] = 0;
+        end
       end
       ready = 0;
       granted_ctx = grant_valid ? int'(warp_ctx[grant_slot*CTX_W+:CTX_W]) : -1;
