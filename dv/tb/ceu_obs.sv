@@ -102,3 +102,24 @@ class ceu_reset_obs;
   static int headroom_checks;
   static int faults;
 endclass
+
+// Longest waits seen at the arbiters, per arbiter instance and context
+class ceu_arb_obs;
+  // Cycles with port_ready high from a warp's request to its grant
+  static int unsigned max_wait[string][4];
+  // The same wait counted in every cycle
+  static int unsigned max_wait_raw[string][4];
+  static longint unsigned grants[string][4];
+  // Cycles with the port ready and a warp of the context requesting
+  static longint unsigned ready_cycles[string][4];
+  // Of those cycles, the ones whose grant, a cycle later, went to another context
+  static longint unsigned passed_cycles[string][4];
+
+  static function void clear();
+    max_wait.delete();
+    max_wait_raw.delete();
+    grants.delete();
+    ready_cycles.delete();
+    passed_cycles.delete();
+  endfunction
+endclass
