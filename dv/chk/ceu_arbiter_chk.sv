@@ -22,6 +22,13 @@ module ceu_arbiter_chk #(
     input logic signed [  DEFICIT_W-1:0] deficit    [CTXS]
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   // Wait bound of a ready warp of context c, in cycles with port_ready high.
   // No deficit exceeds its quantum Q(d) outside a move, so at most sum(Q)
   // grants fall between two quantum moves. Moves go round robin, so c is
@@ -60,13 +67,13 @@ module ceu_arbiter_chk #(
 
   // Grant only a warp that requested while the port was ready
   a_grant_requester :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> requested_reg[grant_slot]);
+  assert property (@(posedge clk) disable iff (in_reset) grant_valid |-> requested_reg[grant_slot]);
 
   // A ready warp is granted within the bound
   generate
     for (genvar w = 0; w < WARPS; w++) begin : g_warp
       a_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_count[w] <= wait_bound(
+      assert property (@(posedge clk) disable iff (in_reset) wait_count[w] <= wait_bound(
           int'(warp_ctx[w*CTX_W+:CTX_W])
       ));
     end
@@ -78,7 +85,7 @@ module ceu_arbiter_chk #(
   generate
     for (genvar c = 0; c < CTXS; c++) begin : g_ctx
       a_deficit_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           int'(deficit[c]) >= -3 * MAX_CHARGE && int'(deficit[c]) <= 255 * QUANTUM_UNIT);
     end
   endgenerate

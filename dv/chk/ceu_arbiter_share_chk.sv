@@ -36,6 +36,13 @@ module ceu_arbiter_share_chk #(
     input logic [            CTXS-1:0] share_hold
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam logic [1:0] KindGlobal = 2'd0;
   localparam logic [1:0] KindSlm = 2'd1;
   localparam logic [1:0] KindSample = 2'd2;
@@ -116,23 +123,23 @@ module ceu_arbiter_share_chk #(
     for (genvar c = 0; c < CTXS; c++) begin : g_ctx
       // Retire only an instruction that was granted, and fit the counter
       a_retire_granted :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           retired_seen[c] <= seen[c] + granted[c]);
 
       a_count_fits :
-      assert property (@(posedge clk) disable iff (!rst_n) seen[c] < (1 << COUNT_W) - 1);
+      assert property (@(posedge clk) disable iff (in_reset) seen[c] < (1 << COUNT_W) - 1);
 
       // Hold only under contention and while another context takes part
       a_share_reason :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           share_hold[c] |-> $past(contended) && $past(|(part_seen & ~(CTXS'(1) << c))));
 
       // Wait bound, the property that the share proof proves at reduced size
       a_hold_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) hold_run[c] <= HOLD_BOUND);
+      assert property (@(posedge clk) disable iff (in_reset) hold_run[c] <= HOLD_BOUND);
 
       c_share_hold :
-      cover property (@(posedge clk) disable iff (!rst_n) share_hold[c]);
+      cover property (@(posedge clk) disable iff (in_reset) share_hold[c]);
     end
   endgenerate
 
@@ -187,34 +194,34 @@ module ceu_arbiter_share_chk #(
   // Destination credits: never more SLM instructions than the queue and the
   // SLM stage hold, and at most one message per stream, sent into room
   a_slm_credits :
-  assert property (@(posedge clk) disable iff (!rst_n) slm_used >= 0 && slm_used <= SLM_CREDITS);
+  assert property (@(posedge clk) disable iff (in_reset) slm_used >= 0 && slm_used <= SLM_CREDITS);
 
   a_one_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) samples >= 0 && samples <= 1);
+  assert property (@(posedge clk) disable iff (in_reset) samples >= 0 && samples <= 1);
 
   a_one_rt :
-  assert property (@(posedge clk) disable iff (!rst_n) rts >= 0 && rts <= 1);
+  assert property (@(posedge clk) disable iff (in_reset) rts >= 0 && rts <= 1);
 
   a_sample_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       grant_valid && head_kind[grant_slot*2+:2] == KindSample |-> $past(sample_room));
 
   a_rt_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       grant_valid && head_kind[grant_slot*2+:2] == KindRt |-> $past(rt_room));
 
   // Global instructions and warps with no rule against them are never held
   generate
     for (genvar w = 0; w < WARPS; w++) begin : g_warp
       a_hold_reason :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           warp_hold[w] |-> share_hold[warp_ctx[w*CTX_W+:CTX_W]] ||
               head_kind[w*2+:2] != KindGlobal);
     end
   endgenerate
 
   c_slm_full :
-  cover property (@(posedge clk) disable iff (!rst_n) slm_used == SLM_CREDITS);
+  cover property (@(posedge clk) disable iff (in_reset) slm_used == SLM_CREDITS);
 
 endmodule
 
@@ -264,15 +271,22 @@ module ceu_lsu_port_chk (
     input logic                   slm_taken
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (|(req & ~hold)) && port_ready |=> grant_valid);
 
   a_slm_never_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) slm_offer |-> slm_taken);
+  assert property (@(posedge clk) disable iff (in_reset) slm_offer |-> slm_taken);
 
   c_held_ready :
-  cover property (@(posedge clk) disable iff (!rst_n) (|(req & hold)) && port_ready);
+  cover property (@(posedge clk) disable iff (in_reset) (|(req & hold)) && port_ready);
 
 endmodule
 

@@ -19,6 +19,13 @@ module ceu_compact_chk (
     input logic [`CEU_CHANNELS*4-1:0] chan
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int Slots = `CEU_CHANNELS;
 
   function automatic int count_bits(input logic [15:0] bits);
@@ -63,32 +70,32 @@ module ceu_compact_chk (
 
   // Counts
   a_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(cycles) == expected_cycles(
+  assert property (@(posedge clk) disable iff (in_reset) int'(cycles) == expected_cycles(
       exec_mask, mode
   ));
 
   a_feed :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(feed_cycles) == expected_feed(
+  assert property (@(posedge clk) disable iff (in_reset) int'(feed_cycles) == expected_feed(
       exec_mask, mode, one_lane, quarter
   ));
 
   a_charge :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(charge) == expected_charge(
+  assert property (@(posedge clk) disable iff (in_reset) int'(charge) == expected_charge(
       exec_mask, mode, one_lane, quarter
   ));
 
   // Per-slot rules
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     a_datapath :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
       chan[4*s+:4] == {quad_sel[2*s+:2], swz_sel[8*quad_sel[2*s+:2]+2*(s%4)+:2]});
 
     a_in_mask :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
       lane_en[s] |-> exec_mask[chan[4*s+:4]] && (s / 4) < int'(cycles));
 
     a_scc_rank :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
       mode == `CEU_MODE_SCC |-> lane_en[s] == (s < count_bits(
         exec_mask
     )) && (!lane_en[s] || count_bits(
@@ -96,11 +103,11 @@ module ceu_compact_chk (
     ) == s));
 
     a_off_identity :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
       mode == `CEU_MODE_OFF |-> lane_en[s] == exec_mask[s] && int'(chan[4*s+:4]) == s);
 
     a_bcc_quad :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
       mode == `CEU_MODE_BCC && (s / 4) < int'(cycles) |->
         int'(chan[4*s+:2]) == s % 4 && |exec_mask[4*quad_sel[2*s+:2]+:4] &&
         nonempty_quads(
@@ -108,12 +115,12 @@ module ceu_compact_chk (
     ) == s / 4);
 
     a_swizzle_enable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
       swz_en[s] |-> exec_mask[4*(s/4)+int'(swz_sel[2*s+:2])]);
 
     // Every mask channel taken exactly once, and nothing else
     a_taken_once :
-    assert property (@(posedge clk) disable iff (!rst_n) taken_count(
+    assert property (@(posedge clk) disable iff (in_reset) taken_count(
         lane_en, chan, s
     ) == int'(exec_mask[s]));
   end

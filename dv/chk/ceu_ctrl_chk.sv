@@ -24,6 +24,13 @@ module ceu_ctrl_chk (
     input logic [                1:0] cfg_mode
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam CTXS = `CEU_CONTEXTS;
 
   // APB protocol
@@ -44,24 +51,24 @@ module ceu_ctrl_chk (
   // The response is decoded in the setup phase, so every access must follow one.
   // The sampled rst_n is repeated because disable iff sees the value after the edge.
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
   // An access phase that met reset waits, so only one whose previous cycle was out of reset
   // must follow a setup
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && $past(rst_n) && $past(rst_n, 2) && s_apb_psel && s_apb_penable |->
       $past(s_apb_psel && !s_apb_penable));
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
+  assert property (@(posedge clk) disable iff (in_reset) irq == |(irq_status_reg & irq_enable_reg));
   a_msg_error_sets_irq :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       msg_error |=> irq_status_reg[`CEU_IRQ_MSG_ERROR]);
   a_msg_errors_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n ##1 rst_n |-> msg_errors_reg == $past(msg_errors_reg) + {31'd0, $past(msg_error)});
   a_mode_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_mode != 2'd3);
+  assert property (@(posedge clk) disable iff (in_reset) cfg_mode != 2'd3);
 
   // Context state machine
   genvar ctx;
@@ -70,30 +77,30 @@ module ceu_ctrl_chk (
       `define CHK_STATE ctx_state[ctx*2+:2]
 
       a_from_disabled :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           `CHK_STATE == `CEU_CTX_DISABLED |=> `CHK_STATE inside {`CEU_CTX_DISABLED, `CEU_CTX_ENABLED});
       a_from_enabled :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           `CHK_STATE == `CEU_CTX_ENABLED |=> `CHK_STATE != `CEU_CTX_HALTED);
       a_from_draining :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           `CHK_STATE == `CEU_CTX_DRAINING |=> `CHK_STATE inside {`CEU_CTX_DRAINING, `CEU_CTX_HALTED});
       a_from_halted :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           `CHK_STATE == `CEU_CTX_HALTED |=> `CHK_STATE != `CEU_CTX_DRAINING);
       a_enable_after_inval :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           `CHK_STATE != `CEU_CTX_ENABLED ##1 `CHK_STATE == `CEU_CTX_ENABLED |-> $past(
           enabling_reg[ctx]
       ));
       a_halt_when_empty :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           `CHK_STATE == `CEU_CTX_DRAINING ##1 `CHK_STATE == `CEU_CTX_HALTED |->
           $past(
           !ctx_live[ctx] && !ifetch_ctx_busy[ctx] && !lsu_ctx_busy[ctx]
       ));
       a_disable_empty :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           rst_n && `CHK_STATE == `CEU_CTX_ENABLED ##1 rst_n && `CHK_STATE == `CEU_CTX_DISABLED |-> $past(
           !ctx_live[ctx]
       ));

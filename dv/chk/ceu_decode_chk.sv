@@ -22,6 +22,13 @@ module ceu_decode_chk (
     input logic [             `CEU_WARPS-1:0] pop
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int WARPS = `CEU_WARPS;
   localparam int INSTR_W = `CEU_INSTR_W;
   localparam int PC_W = `CEU_PC_W;
@@ -30,11 +37,11 @@ module ceu_decode_chk (
 
   // Fetched pairs arrive only into an empty buffer
   a_fetch_into_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       fetch_valid |-> (ibuf_count[2*fetch_slot+:2] == 2'd0));
 
   a_second_not_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       fetch_valid && fetch_error |-> !fetch_second);
 
   logic [WARPS-1:0] flush;
@@ -59,18 +66,18 @@ module ceu_decode_chk (
   generate
     for (genvar w = 0; w < WARPS; w++) begin : g_warp
       a_count_range :
-      assert property (@(posedge clk) disable iff (!rst_n) ibuf_count[2*w+:2] != 2'd3);
+      assert property (@(posedge clk) disable iff (in_reset) ibuf_count[2*w+:2] != 2'd3);
 
       a_head_valid :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           head_valid[w] == (ibuf_count[2*w+:2] != 2'd0));
 
       a_pop_head :
-      assert property (@(posedge clk) disable iff (!rst_n) pop[w] |-> head_valid[w]);
+      assert property (@(posedge clk) disable iff (in_reset) pop[w] |-> head_valid[w]);
 
       // The head holds still until popped
       property p_head_stable;
-        @(posedge clk) disable iff (!rst_n)
+        @(posedge clk) disable iff (in_reset)
         rst_n && head_valid[w] && !pop[w] && !flush[w] |=> head_valid[w] &&
             $stable(
             head_instr[INSTR_W*w+:INSTR_W]
@@ -87,33 +94,33 @@ module ceu_decode_chk (
 
       // Nothing is buffered behind a control-port instruction
       a_ctrl_last :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           head_valid[w] && ctrl_head[w] |->
           (ibuf_count[2*w+:2] == 2'd1));
 
       a_ctrl_drained :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           head_valid[w] && ctrl_head[w] && pop[w] && !written[w]
           |=> !head_valid[w]);
 
       // Faulting instructions go to the control port and claim nothing
       a_fault_port :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           head_valid[w] && faulting[w] |-> ctrl_head[w] && !claims[w]);
 
       a_fetch_err_head :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           written[w] && fetch_error && (ibuf_count[2*w+:2] == 2'd0) |=>
           head_valid[w] && head_info[INFO_W*w+`CEU_INFO_FETCH_ERR] &&
           (ibuf_count[2*w+:2] == 2'd1));
 
       // Sequence numbers restart at launch and step once per pop
       a_seq_launch :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           flush[w] |=> (head_seq[SEQ_W*w+:SEQ_W] == '0) && !head_valid[w]);
 
       a_seq_step :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           rst_n && pop[w] && !flush[w] |=>
           (head_seq[SEQ_W*w+:SEQ_W] == $past(
           head_seq[SEQ_W*w+:SEQ_W]
@@ -130,21 +137,21 @@ module ceu_decode_chk (
       assign src0  = instr[`CEU_I_SRC0];
 
       a_lsu_port :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           head_valid[w] && !faulting[w] |->
           ((info[`CEU_INFO_PORT] == `CEU_PORT_LSU) == (info[`CEU_INFO_MEM] || info[`CEU_INFO_MSG])));
 
       a_quad_msg :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           head_valid[w] && info[`CEU_INFO_QUAD] |-> info[`CEU_INFO_MSG] && !info[`CEU_INFO_MEM]);
 
       a_quad_aligned :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           head_valid[w] && info[`CEU_INFO_QUAD] |->
           (info[`CEU_INFO_DST_WR] ? (dst[1:0] == 2'b00) : (src0[1:0] == 2'b00)));
 
       c_two_deep :
-      cover property (@(posedge clk) disable iff (!rst_n) ibuf_count[2*w+:2] == 2'd2);
+      cover property (@(posedge clk) disable iff (in_reset) ibuf_count[2*w+:2] == 2'd2);
     end
   endgenerate
 

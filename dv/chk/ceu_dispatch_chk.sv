@@ -42,6 +42,13 @@ module ceu_dispatch_chk (
     input logic [       `CEU_CONTEXTS*9-1:0] held_blocks_flat
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam WARPS = `CEU_WARPS;
   localparam CTXS = `CEU_CONTEXTS;
   localparam BLOCKS = `CEU_BLOCKS;
@@ -100,16 +107,16 @@ module ceu_dispatch_chk (
   a_tready_reset :
   assert property (@(posedge clk) !rst_n |-> !s_dispatch_tready);
   a_done_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_done_tvalid && !m_done_tready |=> m_done_tvalid && $stable(
       m_done_tdata
   ));
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count_reg <= 2'd2);
+  assert property (@(posedge clk) disable iff (in_reset) fifo_count_reg <= 2'd2);
   // Hold each bank writer's request until it is taken
   for (genvar bank = 0; bank < `CEU_BANKS; bank++) begin : g_rf_bank
     a_rf_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
         rf_wr_valid[bank] && !rf_wr_ready[bank] |=>
         rf_wr_valid[bank] && $stable(
         rf_wr_row[bank*`CEU_ROW_W+:`CEU_ROW_W]
@@ -117,22 +124,22 @@ module ceu_dispatch_chk (
         rf_wr_data[bank*`CEU_VEC_W+:`CEU_VEC_W]
     ));
     a_rf_own_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
         rf_wr_bank[bank*2+:2] == bank);
   end
 
   // At most one payload register is in flight
   a_one_payload :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rf_wr_valid & wr_payload_reg));
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(rf_wr_valid & wr_payload_reg));
 
   // Pool conservation
   a_pool_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) pool_free == BLOCKS - in_flight)
+  assert property (@(posedge clk) disable iff (in_reset) pool_free == BLOCKS - in_flight)
   else $error("pool free %0d, blocks in maps %0d", pool_free, in_flight);
   a_pool_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_block |-> pool_any);
+  assert property (@(posedge clk) disable iff (in_reset) pop_block |-> pool_any);
   a_usage_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (live_warps_flat[0+:5] == ctx_warps[0]) && (live_warps_flat[5+:5] == ctx_warps[1]) &&
       (live_warps_flat[10+:5] == ctx_warps[2]) && (live_warps_flat[15+:5] == ctx_warps[3]) &&
       (held_blocks_flat[0+:9] == ctx_blocks[0]) && (held_blocks_flat[9+:9] == ctx_blocks[1]) &&
@@ -140,17 +147,17 @@ module ceu_dispatch_chk (
 
   // Slot lifetime
   a_place_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_place |-> !(&slot_busy_reg));
+  assert property (@(posedge clk) disable iff (in_reset) hdr_place |-> !(&slot_busy_reg));
   a_launch_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       launch_valid |-> !warp_valid[launch_slot] && slot_busy_reg[launch_slot]);
   a_launch_written :
-  assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> !rf_wr_valid);
+  assert property (@(posedge clk) disable iff (in_reset) launch_valid |-> !rf_wr_valid);
   a_free_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       free_valid |-> warp_valid_last[free_slot] && !slot_busy_reg[free_slot]);
   a_launch_free_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       launch_valid && free_valid |-> launch_slot != free_slot);
 
 endmodule

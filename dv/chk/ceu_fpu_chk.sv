@@ -17,6 +17,13 @@ module ceu_fpu_chk #(
     input logic [`CEU_PTAG_W-1:0] out_tag
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int SHORT_LAT = `CEU_FPU_LAT;
   localparam int LONG_LAT = `CEU_FP64_LAT;
   localparam int GAP = LONG_LAT - SHORT_LAT;
@@ -80,23 +87,23 @@ module ceu_fpu_chk #(
 
   // Ready is a register that falls only for a held FP32 operation
   a_ready_model :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == ready_model)
+  assert property (@(posedge clk) disable iff (in_reset) in_ready == ready_model)
   else
     $error("ceu_fpu_chk: in_ready is %0b, expected %0b", $sampled(in_ready), $sampled(ready_model));
 
   // Results land one latency after the operation leaves the input register
   a_result :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (short_due || long_due))
+  assert property (@(posedge clk) disable iff (in_reset) out_valid == (short_due || long_due))
   else $error("ceu_fpu_chk: result present %0b, expected %0b", $sampled(out_valid),
                 $sampled(short_due || long_due));
 
   a_short_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       short_due |-> {out_lane_en, out_tag} == short_line[SHORT_LAT-1][ENTRY_W-2:0])
   else $error("ceu_fpu_chk: FP32 result with the wrong tag or lanes");
 
   a_long_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       long_due |-> {out_lane_en, out_tag} == long_line[LONG_LAT-1][ENTRY_W-2:0])
   else $error("ceu_fpu_chk: FP64 result with the wrong tag or lanes");
 
@@ -104,14 +111,14 @@ module ceu_fpu_chk #(
   // The sampled rst_n is repeated because disable iff sees the value after the
   // edge, which misses a one-cycle reset.
   a_short_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && accept && !is_fp64 ##1 in_ready |-> ##(SHORT_LAT - 1) out_valid && out_tag == $past(
       in_tag, SHORT_LAT
   ))
   else $error("ceu_fpu_chk: FP32 result not %0d cycles after acceptance", SHORT_LAT);
 
   a_long_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && accept && is_fp64 |-> ##LONG_LAT out_valid && out_tag == $past(
       in_tag, LONG_LAT
   ))
@@ -119,12 +126,12 @@ module ceu_fpu_chk #(
 
   // Two results never share a writeback slot
   a_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) !(short_due && long_due))
+  assert property (@(posedge clk) disable iff (in_reset) !(short_due && long_due))
   else $error("ceu_fpu_chk: FP32 and FP64 results meet at the writeback slot");
 
   // FP64 operations use lane 0 only
   a_fp64_one_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) accept && is_fp64 |-> in_lane_en[3:1] == 3'b000)
+  assert property (@(posedge clk) disable iff (in_reset) accept && is_fp64 |-> in_lane_en[3:1] == 3'b000)
   else $error("ceu_fpu_chk: FP64 operation with lanes 1 to 3 enabled");
 
   // Control outputs are known out of reset
@@ -137,13 +144,13 @@ module ceu_fpu_chk #(
   else $error("ceu_fpu_chk: result or wait after a reset cycle");
 
   a_tag_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (in_reset) out_valid |-> !$isunknown(
       {out_tag, out_lane_en}
   ))
   else $error("ceu_fpu_chk: unknown tag or lane enables on a result");
 
   c_fp64_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready);
+  cover property (@(posedge clk) disable iff (in_reset) in_valid && !in_ready);
 
 endmodule
 

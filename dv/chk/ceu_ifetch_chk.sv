@@ -41,6 +41,13 @@ module ceu_ifetch_chk (
     input logic [  `CEU_CONTEXTS-1:0] ctx_busy
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int WARPS = `CEU_WARPS;
   localparam int IDS = 1 << `CEU_IF_ID_W;
   localparam int CTXS = `CEU_CONTEXTS;
@@ -117,7 +124,7 @@ module ceu_ifetch_chk (
 
   // AXI read address channel
   property p_ar_hold;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (in_reset)
     m_axi_ifetch_arvalid && !m_axi_ifetch_arready |=> m_axi_ifetch_arvalid &&
         $stable(
         m_axi_ifetch_arid
@@ -138,57 +145,57 @@ module ceu_ifetch_chk (
   assert property (@(posedge clk) !rst_n |-> !m_axi_ifetch_rready);
 
   a_ar_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_ifetch_arvalid |-> (m_axi_ifetch_arlen == 8'd3) && (m_axi_ifetch_arsize == 3'd4) &&
       (m_axi_ifetch_arburst == 2'b01) && (m_axi_ifetch_araddr[5:0] == 6'd0));
 
   a_ar_attr :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_ifetch_arvalid |-> $stable(
+  assert property (@(posedge clk) disable iff (in_reset) m_axi_ifetch_arvalid |-> $stable(
       m_axi_ifetch_arcache
   ) && $stable(
       m_axi_ifetch_arprot
   ));
 
   a_ar_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !burst_open[m_axi_ifetch_arid]);
+  assert property (@(posedge clk) disable iff (in_reset) ar_fire |-> !burst_open[m_axi_ifetch_arid]);
 
   // AXI read data channel, as the fabric must behave
   a_r_open :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> burst_open[m_axi_ifetch_rid]);
+  assert property (@(posedge clk) disable iff (in_reset) r_fire |-> burst_open[m_axi_ifetch_rid]);
 
   a_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       r_fire |-> (m_axi_ifetch_rlast == (burst_beats[m_axi_ifetch_rid] == 2'd3)));
 
   // Fetch return
   a_fetch_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       fetch_valid && !(free_valid && (free_slot == fetch_slot)) |-> warp_valid[fetch_slot]);
 
   a_fetch_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       fetch_valid |-> (ibuf_count[2*fetch_slot+:2] == 2'd0));
 
   a_fetch_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       fetch_valid |-> !fetch_open[fetch_slot] && !fetch_stopped[fetch_slot]);
 
   a_fetch_second :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       fetch_valid && fetch_second |-> !fetch_pc[4] && !fetch_error);
 
   a_fetch_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> (fetch_pc[3:0] == 4'd0));
+  assert property (@(posedge clk) disable iff (in_reset) fetch_valid |-> (fetch_pc[3:0] == 4'd0));
 
   // Invalidation and outstanding fills
   generate
     for (genvar ctx = 0; ctx < CTXS; ctx++) begin : g_ctx
       a_inval_busy :
-      assert property (@(posedge clk) disable iff (!rst_n) inval_req[ctx] |=> inval_busy[ctx]);
+      assert property (@(posedge clk) disable iff (in_reset) inval_req[ctx] |=> inval_busy[ctx]);
 
       for (genvar id = 0; id < IDS; id++) begin : g_id
         a_ctx_busy :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (in_reset)
             burst_open[id] && (burst_ctx[id] == ctx) |-> ctx_busy[ctx]);
       end
     end
@@ -196,14 +203,14 @@ module ceu_ifetch_chk (
 
   // Coverage of the cases the unit must handle
   c_fetch_error :
-  cover property (@(posedge clk) disable iff (!rst_n) fetch_valid && fetch_error);
+  cover property (@(posedge clk) disable iff (in_reset) fetch_valid && fetch_error);
   c_ar_stall :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (in_reset)
       m_axi_ifetch_arvalid && !m_axi_ifetch_arready);
   c_all_ids :
-  cover property (@(posedge clk) disable iff (!rst_n) &burst_open);
+  cover property (@(posedge clk) disable iff (in_reset) &burst_open);
   c_pair :
-  cover property (@(posedge clk) disable iff (!rst_n) fetch_valid && fetch_second);
+  cover property (@(posedge clk) disable iff (in_reset) fetch_valid && fetch_second);
 
 endmodule
 

@@ -15,6 +15,13 @@ module ceu_ipu_chk (
     input logic [`CEU_PTAG_W-1:0] out_tag
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int IntLat = `CEU_INT_LAT;
   localparam int SfuLat = `CEU_SFU_LAT;
   localparam int Gap = SfuLat - IntLat;
@@ -70,42 +77,42 @@ module ceu_ipu_chk (
 
   // The pipe holds back only an integer operation whose slot an SFU result takes
   a_ready_model :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == ready_model);
+  assert property (@(posedge clk) disable iff (in_reset) in_ready == ready_model);
 
   a_sfu_never_held :
-  assert property (@(posedge clk) disable iff (!rst_n) held_valid && held_sfu |-> in_ready);
+  assert property (@(posedge clk) disable iff (in_reset) held_valid && held_sfu |-> in_ready);
 
   // Every result leaves at its own latency with its own tag and lanes
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (int_due || sfu_due));
+  assert property (@(posedge clk) disable iff (in_reset) out_valid == (int_due || sfu_due));
 
   a_int_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     int_due |-> {out_lane_en, out_tag} == int_line[IntLat-1][EntryW-2:0]);
 
   a_sfu_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     sfu_due |-> {out_lane_en, out_tag} == sfu_line[SfuLat-1][EntryW-2:0]);
 
   a_int_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     accept && !op_is_sfu ##1 in_ready |-> ##(IntLat - 1) out_valid && out_tag == $past(
       in_tag, IntLat
   ));
 
   a_sfu_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     accept && op_is_sfu |-> ##SfuLat out_valid && out_tag == $past(
       in_tag, SfuLat
   ));
 
   a_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) !(int_due && sfu_due));
+  assert property (@(posedge clk) disable iff (in_reset) !(int_due && sfu_due));
 
   c_ready_low :
-  cover property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready);
+  cover property (@(posedge clk) disable iff (in_reset) in_valid && !in_ready);
 
   c_back_to_back_sfu :
-  cover property (@(posedge clk) disable iff (!rst_n) accept && op_is_sfu ##1 accept && op_is_sfu);
+  cover property (@(posedge clk) disable iff (in_reset) accept && op_is_sfu ##1 accept && op_is_sfu);
 
 endmodule

@@ -23,6 +23,13 @@ module ceu_issue_chk (
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   // Instructions held in the stage: granted, not yet issued or retired
   logic [2:0] held_count;
   logic       promised;
@@ -46,69 +53,69 @@ module ceu_issue_chk (
   end
 
   a_grant_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !lsu_port && grant_valid |-> promised);
+  assert property (@(posedge clk) disable iff (in_reset) !lsu_port && grant_valid |-> promised);
 
   // Promise room whenever at most one instruction is held, so that a
   // collector that takes one instruction a cycle lets the port grant every
   // cycle
   a_ready_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) held_count <= 3'd1 |-> port_ready);
+  assert property (@(posedge clk) disable iff (in_reset) held_count <= 3'd1 |-> port_ready);
 
   // At most three instructions are held, and each leaves exactly once
   a_held_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) (held_count + 3'(grant_valid)) <= 3'd3);
+  assert property (@(posedge clk) disable iff (in_reset) (held_count + 3'(grant_valid)) <= 3'd3);
 
   a_leave_held :
-  assert property (@(posedge clk) disable iff (!rst_n) leaves |-> (held_count != 3'd0));
+  assert property (@(posedge clk) disable iff (in_reset) leaves |-> (held_count != 3'd0));
 
   a_not_both :
-  assert property (@(posedge clk) disable iff (!rst_n) !(iss_valid && ret_valid));
+  assert property (@(posedge clk) disable iff (in_reset) !(iss_valid && ret_valid));
 
   // The charge follows every grant by exactly one cycle
   a_charge_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && grant_valid |=> charge_valid);
+  assert property (@(posedge clk) disable iff (in_reset) rst_n && grant_valid |=> charge_valid);
 
   a_charge_only_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> $past(grant_valid));
+  assert property (@(posedge clk) disable iff (in_reset) charge_valid |-> $past(grant_valid));
 
   a_charge_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> (charge_cycles <= 5'd16));
+  assert property (@(posedge clk) disable iff (in_reset) charge_valid |-> (charge_cycles <= 5'd16));
 
   // The issued word is held until the collector takes it. The sampled rst_n is repeated
   // because disable iff sees the value after the edge, which misses a one-cycle reset.
   a_iss_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (rst_n && iss_valid && !iss_ready) |=> (iss_valid && $stable(
       iss_bus
   )));
 
   // Only a non-empty instruction goes to the collector
   a_iss_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_valid |-> (|iss_bus[`CEU_ISS_EXEC]));
+  assert property (@(posedge clk) disable iff (in_reset) iss_valid |-> (|iss_bus[`CEU_ISS_EXEC]));
 
   // A retire here is a fault or an empty mask, and it completes its sources
   a_ret_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ret_valid |-> (ret_bus[`CEU_RET_FAULT] || (ret_bus[`CEU_RET_EXEC] == '0)));
 
   a_ret_src_done :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_valid == src_done_valid);
+  assert property (@(posedge clk) disable iff (in_reset) ret_valid == src_done_valid);
 
   a_ret_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ret_valid |-> (!ret_bus[`CEU_RET_DST_WR] && !ret_bus[`CEU_RET_PRED_WR] &&
                      (ret_bus[`CEU_RET_WMASK] == '0)));
 
   a_rel_with_ret :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> ret_valid);
+  assert property (@(posedge clk) disable iff (in_reset) rel_valid |-> ret_valid);
 
   a_fault_with_ret :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       fault_valid == (ret_valid && ret_bus[`CEU_RET_FAULT]));
 
   // The load-store port charges one cycle per instruction
   a_lsu_charge :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       lsu_port && charge_valid |-> charge_cycles == 5'd1);
 
   // A quad lies in one block, so its upper pair shares the row two banks on
@@ -133,23 +140,23 @@ module ceu_issue_chk (
   endfunction
 
   a_quad_phys :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_valid |-> quad_ok(iss_bus));
+  assert property (@(posedge clk) disable iff (in_reset) iss_valid |-> quad_ok(iss_bus));
 
   logic [`CEU_INFO_W-1:0] iss_info;
   assign iss_info = iss_bus[`CEU_ISS_INFO];
 
   a_quad_lsu_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       iss_valid && iss_info[`CEU_INFO_QUAD] |-> lsu_port);
 
   c_empty_retire :
-  cover property (@(posedge clk) disable iff (!rst_n) ret_valid && !ret_bus[`CEU_RET_FAULT]);
+  cover property (@(posedge clk) disable iff (in_reset) ret_valid && !ret_bus[`CEU_RET_FAULT]);
 
   c_fault :
-  cover property (@(posedge clk) disable iff (!rst_n) fault_valid);
+  cover property (@(posedge clk) disable iff (in_reset) fault_valid);
 
   c_backpressure :
-  cover property (@(posedge clk) disable iff (!rst_n) iss_valid && !iss_ready);
+  cover property (@(posedge clk) disable iff (in_reset) iss_valid && !iss_ready);
 
 endmodule
 

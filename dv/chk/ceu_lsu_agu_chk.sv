@@ -33,6 +33,13 @@ module ceu_lsu_agu_chk (
     input logic [     `CEU_SLOT_W-1:0] rel_slot
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int CHANNELS = `CEU_CHANNELS;
 
   logic glb_take;
@@ -61,32 +68,32 @@ module ceu_lsu_agu_chk (
   // because after a reset of one cycle the attempt begun in the reset cycle
   // is not disabled and would see the reset values.
   a_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && in_valid && !in_ready |=> in_valid && $stable(
       in_bus
   ));
 
   a_glb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && glb_valid && !glb_ready |=> glb_valid && $stable(
       glb_bus
   ));
 
   a_slm_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && slm_valid && !slm_ready |=> slm_valid && $stable(
       slm_bus
   ));
 
   a_one_target :
-  assert property (@(posedge clk) disable iff (!rst_n) !(glb_valid && slm_valid));
+  assert property (@(posedge clk) disable iff (in_reset) !(glb_valid && slm_valid));
 
   a_space_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (glb_valid |-> !glb_bus[`CEU_LI_SPACE]) and (slm_valid |-> slm_bus[`CEU_LI_SPACE]));
 
   a_held_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) held <= 2'd2);
+  assert property (@(posedge clk) disable iff (in_reset) held <= 2'd2);
 
   // A table entry is taken only when it was offered in the cycle before and
   // not taken then, once per instruction, with its count and source-done
@@ -101,45 +108,45 @@ module ceu_lsu_agu_chk (
   end
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       itab_alloc_valid |-> offered && !taken && (itab_alloc_id == offered_id));
 
   a_alloc_inc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (itab_alloc_valid == mem_inc_valid) &&
       (!itab_alloc_valid || (mem_inc_slot == itab_alloc_bus[`CEU_ISS_SLOT])));
 
   a_alloc_once :
-  assert property (@(posedge clk) disable iff (!rst_n) itab_alloc_valid |-> !handoff_open);
+  assert property (@(posedge clk) disable iff (in_reset) itab_alloc_valid |-> !handoff_open);
 
   a_handoff_after_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (glb_take || slm_take) |-> handoff_open || itab_alloc_valid);
 
   a_handoff_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (glb_valid && handoff_open |-> glb_bus[`CEU_LI_ITAB] == handoff_id) and
       (slm_valid && handoff_open |-> slm_bus[`CEU_LI_ITAB] == handoff_id));
 
   a_src_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (src_done_valid == (itab_alloc_valid || ret_valid)) &&
       (!itab_alloc_valid || (src_done_slot == itab_alloc_bus[`CEU_ISS_SLOT])) &&
       (!ret_valid || (src_done_slot == ret_bus[`CEU_RET_SLOT])));
 
   // A faulting instruction retires faulted, reports, and takes no entry
   a_fault_ret :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (fault_valid == ret_valid) && (!ret_valid || (ret_bus[`CEU_RET_FAULT] && !itab_alloc_valid)));
 
   a_fault_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       fault_valid |-> (fault_report[`CEU_FREP_CODE] inside {`CEU_FAULT_MISALIGNED,
                                                             `CEU_FAULT_SLM_BOUNDS}) &&
       fault_report[`CEU_FREP_CODE] == ret_bus[`CEU_RET_CODE]);
 
   a_rel_with_ret :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rel_valid |-> ret_valid && rel_slot == ret_bus[`CEU_RET_SLOT]);
 
   // Every channel handed on is aligned, and every SLM channel is inside its window
@@ -170,24 +177,24 @@ module ceu_lsu_agu_chk (
   endfunction
 
   a_glb_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) glb_valid |-> aligned(glb_bus));
+  assert property (@(posedge clk) disable iff (in_reset) glb_valid |-> aligned(glb_bus));
 
   a_slm_checked :
-  assert property (@(posedge clk) disable iff (!rst_n) slm_valid |-> aligned(slm_bus));
+  assert property (@(posedge clk) disable iff (in_reset) slm_valid |-> aligned(slm_bus));
 
   c_misaligned :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (in_reset)
       fault_valid && fault_report[`CEU_FREP_CODE] == `CEU_FAULT_MISALIGNED);
 
   c_slm_bounds :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (in_reset)
       fault_valid && fault_report[`CEU_FREP_CODE] == `CEU_FAULT_SLM_BOUNDS);
 
   c_itab_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) held != 0 && !itab_free);
+  cover property (@(posedge clk) disable iff (in_reset) held != 0 && !itab_free);
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) glb_take ##1 glb_take);
+  cover property (@(posedge clk) disable iff (in_reset) glb_take ##1 glb_take);
 
 endmodule
 

@@ -68,6 +68,13 @@ module ceu_lsu_axi_chk (
     input logic [   `CEU_AXI_TAG_W-1:0] wr_front_tag
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int IDS = 16;
   localparam int CTXS = `CEU_CONTEXTS;
   localparam int PLAIN_IDS = 12;
@@ -232,7 +239,7 @@ module ceu_lsu_axi_chk (
   // reset, because after a reset of one cycle the attempt begun in the reset
   // cycle is not disabled and would see the reset values.
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && m_axi_mem_arvalid && !m_axi_mem_arready |=> m_axi_mem_arvalid && $stable(
       m_axi_mem_arid
   ) && $stable(
@@ -245,7 +252,7 @@ module ceu_lsu_axi_chk (
       m_axi_mem_aruser
   ));
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && m_axi_mem_awvalid && !m_axi_mem_awready |=> m_axi_mem_awvalid && $stable(
       m_axi_mem_awid
   ) && $stable(
@@ -258,7 +265,7 @@ module ceu_lsu_axi_chk (
       m_axi_mem_awuser
   ));
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && m_axi_mem_wvalid && !m_axi_mem_wready |=> m_axi_mem_wvalid && $stable(
       m_axi_mem_wdata
   ) && $stable(
@@ -267,7 +274,7 @@ module ceu_lsu_axi_chk (
       m_axi_mem_wlast
   ));
   a_rd_rsp_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && rd_rsp_valid && !rd_rsp_ready |=> rd_rsp_valid && $stable(
       rd_rsp_tag
   ) && $stable(
@@ -278,7 +285,7 @@ module ceu_lsu_axi_chk (
 
   // Slave and command channels hold while waiting, as the other side must
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && m_axi_mem_rvalid && !m_axi_mem_rready |=> m_axi_mem_rvalid && $stable(
       m_axi_mem_rid
   ) && $stable(
@@ -289,14 +296,14 @@ module ceu_lsu_axi_chk (
       m_axi_mem_rlast
   ));
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && m_axi_mem_bvalid && !m_axi_mem_bready |=> m_axi_mem_bvalid && $stable(
       m_axi_mem_bid
   ) && $stable(
       m_axi_mem_bresp
   ));
   a_rd_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && rd_cmd_valid && !rd_cmd_ready |=> rd_cmd_valid && $stable(
       rd_cmd_tag
   ) && $stable(
@@ -309,7 +316,7 @@ module ceu_lsu_axi_chk (
       rd_cmd_ctx
   ));
   a_wr_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && wr_cmd_valid && !wr_cmd_ready |=> wr_cmd_valid && $stable(
       wr_cmd_tag
   ) && $stable(
@@ -326,55 +333,55 @@ module ceu_lsu_axi_chk (
 
   // Burst shapes and IDs
   a_ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_arvalid |-> (m_axi_mem_arlen == 8'd1 && m_axi_mem_araddr[5:0] == 6'd0) ||
       (m_axi_mem_arlen == 8'd3 && m_axi_mem_araddr[6:0] == 7'd0));
   a_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_awvalid |-> (m_axi_mem_awlen == 8'd1 && m_axi_mem_awaddr[5:0] == 6'd0) ||
       (m_axi_mem_awlen == 8'd0 && m_axi_mem_awaddr[4:0] == 5'd0));
   a_ar_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_arvalid |-> (m_axi_mem_arlock == (m_axi_mem_arid >= PLAIN_IDS)));
   a_aw_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_awvalid |-> (m_axi_mem_awlock == (m_axi_mem_awid >= PLAIN_IDS)));
   a_rd_excl_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rd_issue && rd_front_excl |-> rd_id == {2'b11, rd_front_tag[1:0]});
   a_wr_excl_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       wr_issue && wr_front_excl |-> wr_id == {2'b11, wr_front_tag[1:0]});
 
   // Tag queues: a command is taken only into a queue with room
   a_rd_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> !rd_full[rd_id]);
+  assert property (@(posedge clk) disable iff (in_reset) rd_issue |-> !rd_full[rd_id]);
   a_wr_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_issue |-> !wr_full[wr_id]);
+  assert property (@(posedge clk) disable iff (in_reset) wr_issue |-> !wr_full[wr_id]);
 
   // Responses only for IDs with a burst outstanding, rlast on the last beat
   a_r_open :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> r_open[m_axi_mem_rid] != 0);
+  assert property (@(posedge clk) disable iff (in_reset) r_fire |-> r_open[m_axi_mem_rid] != 0);
   a_b_open :
-  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> b_open[m_axi_mem_bid] != 0);
+  assert property (@(posedge clk) disable iff (in_reset) b_fire |-> b_open[m_axi_mem_bid] != 0);
   a_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       r_fire && r_open[m_axi_mem_rid] != 0 |->
       (m_axi_mem_rlast == (r_beats[m_axi_mem_rid] == head_len[m_axi_mem_rid])));
   a_w_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       w_fire |-> (w_head_len != 0) && (m_axi_mem_wlast == (w_beat == w_head_len - 1)));
   a_aw_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       aw_fire |-> (aw_head_len == int'(m_axi_mem_awlen) + 1));
 
   // Bursts outstanding per ID stay within the tag queues
   generate
     for (genvar id = 0; id < IDS; id++) begin : g_id
       a_rd_id_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) r_open[id] <= 16);
+      assert property (@(posedge clk) disable iff (in_reset) r_open[id] <= 16);
       a_wr_id_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) b_open[id] <= 8);
+      assert property (@(posedge clk) disable iff (in_reset) b_open[id] <= 8);
     end
   endgenerate
 
@@ -382,24 +389,24 @@ module ceu_lsu_axi_chk (
   generate
     for (genvar c = 0; c < CTXS; c++) begin : g_ctx
       a_ctx_busy :
-      assert property (@(posedge clk) disable iff (!rst_n) axi_ctx_open[c] |-> ctx_busy[c]);
+      assert property (@(posedge clk) disable iff (in_reset) axi_ctx_open[c] |-> ctx_busy[c]);
     end
   endgenerate
 
   // Cases the tests must reach
   c_interleave :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (in_reset)
       r_fire && !m_axi_mem_rlast ##1 r_fire && $changed(
       m_axi_mem_rid
   ));
   c_pair :
-  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && m_axi_mem_arlen == 8'd3);
+  cover property (@(posedge clk) disable iff (in_reset) ar_fire && m_axi_mem_arlen == 8'd3);
   c_single_beat :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && m_axi_mem_awlen == 8'd0);
+  cover property (@(posedge clk) disable iff (in_reset) aw_fire && m_axi_mem_awlen == 8'd0);
   c_w_before_aw :
-  cover property (@(posedge clk) disable iff (!rst_n) w_fire && w_owed <= 0 && !aw_fire);
+  cover property (@(posedge clk) disable iff (in_reset) w_fire && w_owed <= 0 && !aw_fire);
   c_excl :
-  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && m_axi_mem_arlock);
+  cover property (@(posedge clk) disable iff (in_reset) ar_fire && m_axi_mem_arlock);
 
 endmodule
 

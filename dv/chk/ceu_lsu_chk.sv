@@ -68,6 +68,13 @@ module ceu_lsu_chk (
     input logic                                 m_axi_mem_rlast
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int Ids = 1 << `CEU_MEM_ID_W;
   localparam int Slots = `CEU_WARPS;
   localparam int Ctxs = `CEU_CONTEXTS;
@@ -257,116 +264,116 @@ module ceu_lsu_chk (
   // Valid held until ready, payload stable meanwhile
   // ---------------------------------------------------------------------------
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_awvalid && !m_axi_mem_awready |=> m_axi_mem_awvalid &&
       $stable({m_axi_mem_awid, m_axi_mem_awaddr, m_axi_mem_awlen, m_axi_mem_awsize, m_axi_mem_awburst,
                m_axi_mem_awlock, m_axi_mem_awcache, m_axi_mem_awprot, m_axi_mem_awqos, m_axi_mem_awuser}));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_wvalid && !m_axi_mem_wready |=> m_axi_mem_wvalid &&
       $stable({m_axi_mem_wdata, m_axi_mem_wstrb, m_axi_mem_wlast}));
 
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_arvalid && !m_axi_mem_arready |=> m_axi_mem_arvalid &&
       $stable({m_axi_mem_arid, m_axi_mem_araddr, m_axi_mem_arlen, m_axi_mem_arsize, m_axi_mem_arburst,
                m_axi_mem_arlock, m_axi_mem_arcache, m_axi_mem_arprot, m_axi_mem_arqos, m_axi_mem_aruser}));
 
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_bvalid && !m_axi_mem_bready |=> m_axi_mem_bvalid && $stable({m_axi_mem_bid, m_axi_mem_bresp}));
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_rvalid && !m_axi_mem_rready |=> m_axi_mem_rvalid &&
       $stable({m_axi_mem_rid, m_axi_mem_rdata, m_axi_mem_rresp, m_axi_mem_rlast}));
 
   // One 64-byte line of two beats, or a 128-byte region of four; a write may
   // also be the one 32-byte half that its strobes touch
   a_ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_arvalid |-> m_axi_mem_arburst == BurstIncr && m_axi_mem_arsize == BeatSize &&
       (m_axi_mem_arlen == 8'd1 && m_axi_mem_araddr[5:0] == 6'd0 ||
        m_axi_mem_arlen == 8'd3 && m_axi_mem_araddr[6:0] == 7'd0 && !m_axi_mem_arlock));
 
   a_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_awvalid |-> m_axi_mem_awburst == BurstIncr && m_axi_mem_awsize == BeatSize &&
       (m_axi_mem_awlen == 8'd1 && m_axi_mem_awaddr[5:0] == 6'd0 ||
        m_axi_mem_awlen == 8'd0 && m_axi_mem_awaddr[4:0] == 5'd0));
 
   // Exclusive sequences on the top IDs, everything else below them
   a_ar_excl_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_arvalid |-> m_axi_mem_arlock == (int'(m_axi_mem_arid) >= FirstExclusiveId));
 
   a_aw_excl_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_awvalid |-> m_axi_mem_awlock == (int'(m_axi_mem_awid) >= FirstExclusiveId));
 
   // Beat counts and last flags
   a_w_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) !w_shape_bad);
+  assert property (@(posedge clk) disable iff (in_reset) !w_shape_bad);
 
   a_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n) !r_shape_bad);
+  assert property (@(posedge clk) disable iff (in_reset) !r_shape_bad);
 
   // Responses only for IDs with a burst open
   a_r_open :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_mem_rvalid |-> rd_open[m_axi_mem_rid] != 0);
+  assert property (@(posedge clk) disable iff (in_reset) m_axi_mem_rvalid |-> rd_open[m_axi_mem_rid] != 0);
 
   a_b_open :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_mem_bvalid |-> wr_open[m_axi_mem_bid] != 0);
+  assert property (@(posedge clk) disable iff (in_reset) m_axi_mem_bvalid |-> wr_open[m_axi_mem_bid] != 0);
 
   // Every request carries a context with an instruction or a command in the
   // unit. A store may retire before its write goes out, so busy counts too.
   a_aruser :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_arvalid |-> ctx_live[m_axi_mem_aruser] != 0 || lsu_ctx_busy[m_axi_mem_aruser]);
 
   a_awuser :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       m_axi_mem_awvalid |-> ctx_live[m_axi_mem_awuser] != 0 || lsu_ctx_busy[m_axi_mem_awuser]);
 
   // ---------------------------------------------------------------------------
   // Collector side, register writes and retirement
   // ---------------------------------------------------------------------------
   a_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       in_valid && !in_ready |=> in_valid && $stable({in_bus, in_src}));
 
   a_in_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> !in_flight[in_slot][in_seq]);
+  assert property (@(posedge clk) disable iff (in_reset) in_take |-> !in_flight[in_slot][in_seq]);
 
   a_rf_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rf_wr_valid && !rf_wr_ready |=> rf_wr_valid && $stable({rf_wr_bank, rf_wr_row, rf_wr_data, rf_wr_mask}));
 
   a_rf_exec :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rf_wr_valid |-> (rf_wr_mask & ~reg_exec[{rf_wr_bank, rf_wr_row}]) == '0);
 
   a_agu_retire_once :
-  assert property (@(posedge clk) disable iff (!rst_n) agu_ret_valid |-> in_flight[agu_slot][agu_seq]);
+  assert property (@(posedge clk) disable iff (in_reset) agu_ret_valid |-> in_flight[agu_slot][agu_seq]);
 
   a_wb_retire_once :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_ret_valid |-> in_flight[wb_slot][wb_seq]);
+  assert property (@(posedge clk) disable iff (in_reset) wb_ret_valid |-> in_flight[wb_slot][wb_seq]);
 
   a_retire_one_path :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       agu_ret_valid && wb_final |-> {agu_slot, agu_seq} != {wb_slot, wb_seq});
 
   a_src_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) src_done_valid |-> src_pending[src_done_slot] != 0);
+  assert property (@(posedge clk) disable iff (in_reset) src_done_valid |-> src_pending[src_done_slot] != 0);
 
   // Busy follows each invalidation and zeroing request from the next cycle
   for (genvar c = 0; c < Ctxs; c++) begin : g_ctx
     a_inval_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) inval_req[c] |=> lsu_inval_busy[c]);
+    assert property (@(posedge clk) disable iff (in_reset) inval_req[c] |=> lsu_inval_busy[c]);
 
     a_zero_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) slm_zero_req[c] |=> slm_zero_busy[c]);
+    assert property (@(posedge clk) disable iff (in_reset) slm_zero_req[c] |=> slm_zero_busy[c]);
   end
 
   // Ready outputs low at once in reset, valid outputs from its first edge
@@ -386,13 +393,13 @@ module ceu_lsu_chk (
   /* verilator lint_on UNUSEDSIGNAL */
 
   c_region_burst :
-  cover property (@(posedge clk) disable iff (!rst_n) ar_take && m_axi_mem_arlen == 8'd3);
+  cover property (@(posedge clk) disable iff (in_reset) ar_take && m_axi_mem_arlen == 8'd3);
 
   c_exclusive_write :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_take && m_axi_mem_awlock);
+  cover property (@(posedge clk) disable iff (in_reset) aw_take && m_axi_mem_awlock);
 
   c_write_data_first :
-  cover property (@(posedge clk) disable iff (!rst_n) w_take && w_count == aw_count);
+  cover property (@(posedge clk) disable iff (in_reset) w_take && w_count == aw_count);
 
 endmodule
 

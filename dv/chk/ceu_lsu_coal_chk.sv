@@ -17,6 +17,13 @@ module ceu_lsu_coal_chk (
     input logic [      `CEU_LP_W-1:0] drop_bus
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int CHANNELS = `CEU_CHANNELS;
   localparam int ENTRIES = `CEU_ITAB_ENTRIES;
 
@@ -160,53 +167,53 @@ module ceu_lsu_coal_chk (
   // because after a reset of one cycle the attempt begun in the reset cycle
   // is not disabled and would see the reset values.
   a_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && in_valid && !in_ready |=> in_valid && $stable(
       in_bus
   ));
 
   a_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && req_valid && !req_ready |=> req_valid && $stable(
       req_bus
   ));
 
   a_drop_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && drop_valid && !drop_ready |=> drop_valid && $stable(
       drop_bus
   ));
 
   // Only global instructions with channels, each on a table entry not in use
   a_in_global :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       in_valid |-> !in_bus[`CEU_LI_SPACE] && in_bus[`CEU_LI_EXEC] != '0);
 
   a_in_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> !open[in_itab]);
+  assert property (@(posedge clk) disable iff (in_reset) in_take |-> !open[in_itab]);
 
   // Every channel goes out in exactly one request or drop piece, lines in order
   a_req_content :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_ok);
+  assert property (@(posedge clk) disable iff (in_reset) req_valid |-> req_ok);
 
   a_drop_content :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> drop_ok);
+  assert property (@(posedge clk) disable iff (in_reset) drop_valid |-> drop_ok);
 
   a_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       req_take && drop_take && req_itab == drop_itab |-> (req_mask & drop_mask) == '0);
 
   c_two_lines :
-  cover property (@(posedge clk) disable iff (!rst_n) req_take && !req_bus[`CEU_LR_LAST]);
+  cover property (@(posedge clk) disable iff (in_reset) req_take && !req_bus[`CEU_LR_LAST]);
 
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) req_take && req_bus[`CEU_LR_FULL]);
+  cover property (@(posedge clk) disable iff (in_reset) req_take && req_bus[`CEU_LR_FULL]);
 
   c_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) drop_take);
+  cover property (@(posedge clk) disable iff (in_reset) drop_take);
 
   c_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready);
+  cover property (@(posedge clk) disable iff (in_reset) req_valid && !req_ready);
 
 endmodule
 

@@ -53,6 +53,13 @@ module ceu_lsu_l1_chk (
     input logic [                    2:0] fill_count
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int Tags = 1 << `CEU_AXI_TAG_W;
   localparam int Itabs = `CEU_ITAB_ENTRIES;
 
@@ -60,7 +67,7 @@ module ceu_lsu_l1_chk (
   // cycle out of reset, because after a reset of one cycle the attempt begun
   // in the reset cycle is not disabled and would see the reset values.
   a_rd_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (rst_n && rd_cmd_valid && !rd_cmd_ready) |=> (rd_cmd_valid && $stable(
       rd_cmd_tag
   ) && $stable(
@@ -74,7 +81,7 @@ module ceu_lsu_l1_chk (
   )));
 
   a_wr_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (rst_n && wr_cmd_valid && !wr_cmd_ready) |=> (wr_cmd_valid && $stable(
       wr_cmd_tag
   ) && $stable(
@@ -90,7 +97,7 @@ module ceu_lsu_l1_chk (
   )));
 
   a_piece_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (rst_n && piece_valid && !piece_ready) |=> (piece_valid && $stable(
       piece_bus
   )));
@@ -101,15 +108,15 @@ module ceu_lsu_l1_chk (
 
   // Commands are aligned, and exclusive tags name a sequence
   a_rd_align :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rd_cmd_valid |-> ((rd_cmd_addr[5:0] == 6'd0) && (!rd_cmd_pair || !rd_cmd_addr[6])));
 
   a_rd_excl_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rd_cmd_valid |-> (rd_cmd_excl == rd_cmd_tag[7]) && (!rd_cmd_excl || !rd_cmd_pair));
 
   a_wr_align :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       wr_cmd_valid |-> ((wr_cmd_addr[5:0] == 6'd0) && (wr_cmd_excl == wr_cmd_tag[7]) && (wr_cmd_strb != '0)));
 
   // Outstanding tags, lines of fills, marks and pieces owed per table entry
@@ -191,21 +198,21 @@ module ceu_lsu_l1_chk (
 
   // Every response and piece belongs to something outstanding
   a_rd_rsp_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> rsp_ok);
+  assert property (@(posedge clk) disable iff (in_reset) rsp_take |-> rsp_ok);
 
   a_wr_rsp_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> wrsp_ok);
+  assert property (@(posedge clk) disable iff (in_reset) wr_rsp_valid |-> wrsp_ok);
 
   a_piece_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) piece_take |-> piece_ok);
+  assert property (@(posedge clk) disable iff (in_reset) piece_take |-> piece_ok);
 
   a_rd_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_take |-> (rd_out[rd_cmd_tag] == 0));
+  assert property (@(posedge clk) disable iff (in_reset) rd_take |-> (rd_out[rd_cmd_tag] == 0));
 
   // No fill is installed once a write or an invalidation overtook it; the
   // cache installs a line two cycles after it takes it
   a_no_marked_install :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (in_reset) $past(
       rsp_take && rsp_fill && rsp_marked, 2
   ) |-> !install_now);
 
@@ -222,10 +229,10 @@ module ceu_lsu_l1_chk (
   end
 
   a_fill_entry_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !fill_entry_lost);
+  assert property (@(posedge clk) disable iff (in_reset) !fill_entry_lost);
 
   a_store_entry_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !store_entry_lost);
+  assert property (@(posedge clk) disable iff (in_reset) !store_entry_lost);
 
   // At most one started write per line (rule 5)
   logic two_open;
@@ -242,35 +249,35 @@ module ceu_lsu_l1_chk (
   end
 
   a_one_open_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !two_open);
+  assert property (@(posedge clk) disable iff (in_reset) !two_open);
 
   a_started_used :
-  assert property (@(posedge clk) disable iff (!rst_n) (write_started & ~write_used) == 0);
+  assert property (@(posedge clk) disable iff (in_reset) (write_started & ~write_used) == 0);
 
   // Exclusive sequences in flight stay within the limit
   a_excl_reads :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rd_take && rd_cmd_excl |-> (rd_cmd_tag[6:2] == 5'd0));
 
   // Queues and buffers stay within their depths
   a_piece_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) piece_count <= 4'd4);
+  assert property (@(posedge clk) disable iff (in_reset) piece_count <= 4'd4);
 
   a_read_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (in_reset) rd_count <= 3'd4);
 
   a_write_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_count <= 2'd2);
+  assert property (@(posedge clk) disable iff (in_reset) wr_count <= 2'd2);
 
   a_replay_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (in_reset) queue_count <= 3'd4);
 
   a_fill_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (in_reset) fill_count <= 3'd4);
 
   // A write completion that waited goes ahead of the lookup stage next cycle
   a_write_done_urgent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (rst_n && write_done_valid && !write_done_take) |=>
       (!write_done_valid || write_done_take || fill_piece || (piece_count >= 4'd4)));
 

@@ -13,14 +13,21 @@ module ceu_lsu_miss_chk (
     input logic [ `CEU_LINE_ADDR_W-2:0] entry_region[`CEU_MISS_ENTRIES]
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int Entries = `CEU_MISS_ENTRIES;
 
   // The lookup stage allocates only on a miss and adds a line only to the match
   a_alloc_on_miss :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !look_match);
+  assert property (@(posedge clk) disable iff (in_reset) alloc_valid |-> !look_match);
 
   a_add_on_match :
-  assert property (@(posedge clk) disable iff (!rst_n) add_valid |-> look_match);
+  assert property (@(posedge clk) disable iff (in_reset) add_valid |-> look_match);
 
   // At most one entry in use per context and region
   logic duplicate;
@@ -37,10 +44,10 @@ module ceu_lsu_miss_chk (
   end
 
   a_one_entry_per_region :
-  assert property (@(posedge clk) disable iff (!rst_n) !duplicate);
+  assert property (@(posedge clk) disable iff (in_reset) !duplicate);
 
   c_region_pair :
-  cover property (@(posedge clk) disable iff (!rst_n) add_valid);
+  cover property (@(posedge clk) disable iff (in_reset) add_valid);
 
 endmodule
 

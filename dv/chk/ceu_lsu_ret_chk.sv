@@ -45,6 +45,13 @@ module ceu_lsu_ret_chk (
     input logic [    `CEU_ITAB_W-1:0] s1_itab
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int ENTRIES = `CEU_ITAB_ENTRIES;
   localparam int CTXS = `CEU_CONTEXTS;
 
@@ -142,7 +149,7 @@ module ceu_lsu_ret_chk (
 
   // Occupancy: allocation names a free entry, and the table reports its own state
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) itab_alloc_valid |-> !busy[itab_alloc_id]);
+  assert property (@(posedge clk) disable iff (in_reset) itab_alloc_valid |-> !busy[itab_alloc_id]);
 
   // The address unit takes the entry offered in the cycle before
   logic offered;
@@ -154,14 +161,14 @@ module ceu_lsu_ret_chk (
   end
 
   a_alloc_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       itab_alloc_valid |-> offered && itab_alloc_id == offered_id);
 
   a_free_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) itab_free == (busy != '1));
+  assert property (@(posedge clk) disable iff (in_reset) itab_free == (busy != '1));
 
   a_free_id :
-  assert property (@(posedge clk) disable iff (!rst_n) itab_free |-> !busy[itab_free_id]);
+  assert property (@(posedge clk) disable iff (in_reset) itab_free |-> !busy[itab_free_id]);
 
   logic [CTXS-1:0] ctx_held;
 
@@ -171,36 +178,36 @@ module ceu_lsu_ret_chk (
   end
 
   a_ctx_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_busy == ctx_held);
+  assert property (@(posedge clk) disable iff (in_reset) ctx_busy == ctx_held);
 
   // Pieces: only for a live entry, and only for channels still pending
   a_piece_live :
-  assert property (@(posedge clk) disable iff (!rst_n) piece_take |-> busy[piece_itab]);
+  assert property (@(posedge clk) disable iff (in_reset) piece_take |-> busy[piece_itab]);
 
   a_piece_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       piece_take |-> ((piece_mask & ~pending_of[piece_itab]) == '0));
 
   // No piece follows the one that completes its entry
   a_piece_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) piece_take |-> !complete_of[piece_itab]);
+  assert property (@(posedge clk) disable iff (in_reset) piece_take |-> !complete_of[piece_itab]);
 
   // One retirement per entry, after its last piece
   a_retire_one :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> ret_matches == 1);
+  assert property (@(posedge clk) disable iff (in_reset) ret_valid |-> ret_matches == 1);
 
   a_retire_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ret_done |-> pending_of[ret_entry] == '0 && complete_of[ret_entry]);
 
   // No channel is written twice, and an entry that retires without a fault
   // has written every channel of its execution mask
   a_write_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ret_write |-> (ret_bus[`CEU_RET_WMASK] & written_of[ret_entry]) == '0);
 
   a_retire_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ret_done && dst_of[ret_entry] && !ret_bus[`CEU_RET_FAULT] |->
       (written_of[ret_entry] | (ret_write ? ret_bus[`CEU_RET_WMASK] : '0)) == exec_of[ret_entry]);
 
@@ -224,14 +231,14 @@ module ceu_lsu_ret_chk (
   end
 
   a_retire_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !retire_late);
+  assert property (@(posedge clk) disable iff (in_reset) !retire_late);
 
   a_retire_dec :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       mem_dec_valid == ret_done && (!ret_done || mem_dec_slot == ret_bus[`CEU_RET_SLOT]));
 
   a_release_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rel_valid |-> ret_done && rel_slot == ret_bus[`CEU_RET_SLOT]);
 
   // Writes: each one reported in the next cycle, inside the execution mask,
@@ -254,19 +261,19 @@ module ceu_lsu_ret_chk (
   end
 
   a_write_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) wrote_last == ret_write);
+  assert property (@(posedge clk) disable iff (in_reset) wrote_last == ret_write);
 
   // The low write of a pair is reported with the high one
   a_pair_low_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) wrote_low |-> !ret_valid);
+  assert property (@(posedge clk) disable iff (in_reset) wrote_low |-> !ret_valid);
 
   a_write_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ret_write |-> wrote_mask != '0 && wrote_mask == ret_bus[`CEU_RET_WMASK] &&
                     (wrote_mask & ~exec_of[ret_entry]) == '0);
 
   a_write_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ret_write |-> wrote_target == pa_of[ret_entry] ||
                     (pair_of[ret_entry] && wrote_target == pb_of[ret_entry]));
 
@@ -274,7 +281,7 @@ module ceu_lsu_ret_chk (
   // the attempt begun in the reset cycle is not disabled, and it would see
   // the reset values.
   a_write_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && rf_wr_valid && !rf_wr_ready |=> rf_wr_valid && $stable(
       rf_wr_bank
   ) && $stable(
@@ -284,24 +291,24 @@ module ceu_lsu_ret_chk (
   ));
 
   a_no_fault_part :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ret_valid && ret_bus[`CEU_RET_PART] |-> ret_bus[`CEU_RET_DST_WR] && !ret_bus[`CEU_RET_FAULT]);
 
   // No write is decided for a context after one of its error pieces, in the
   // order the unit takes pieces
   a_no_write_after_err :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       s1_move && s1_write |-> !err_seen[ctx_of[s1_itab]] &&
                               ctx_state[2*ctx_of[s1_itab]+:2] == `CEU_CTX_ENABLED);
 
   c_pair_write :
-  cover property (@(posedge clk) disable iff (!rst_n) ret_write && ret_bus[`CEU_RET_DST_PAIR]);
+  cover property (@(posedge clk) disable iff (in_reset) ret_write && ret_bus[`CEU_RET_DST_PAIR]);
 
   c_write_refused :
-  cover property (@(posedge clk) disable iff (!rst_n) rf_wr_valid && !rf_wr_ready);
+  cover property (@(posedge clk) disable iff (in_reset) rf_wr_valid && !rf_wr_ready);
 
   c_err_retire :
-  cover property (@(posedge clk) disable iff (!rst_n) ret_done && ret_bus[`CEU_RET_FAULT]);
+  cover property (@(posedge clk) disable iff (in_reset) ret_done && ret_bus[`CEU_RET_FAULT]);
 
 endmodule
 

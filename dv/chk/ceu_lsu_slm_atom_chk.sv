@@ -10,15 +10,22 @@ module ceu_lsu_slm_atom_chk (
     input logic [1:0] wait_reg
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   // The pass registers load in every free cycle, so a start comes only then
   a_start_free :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> banks_free);
+  assert property (@(posedge clk) disable iff (in_reset) start |-> banks_free);
 
   // An FP32 add step takes the ALU result two cycles after its operands
   a_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_reg <= 2'd2);
+  assert property (@(posedge clk) disable iff (in_reset) wait_reg <= 2'd2);
   a_float_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) piece_push && float_add |-> wait_reg == 2'd2);
+  assert property (@(posedge clk) disable iff (in_reset) piece_push && float_add |-> wait_reg == 2'd2);
 
 endmodule
 

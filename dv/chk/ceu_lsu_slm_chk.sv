@@ -38,6 +38,13 @@ module ceu_lsu_slm_chk (
     input logic [                 `CEU_CTX_W-1:0] zero_ctx_reg
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int CTXS = `CEU_CONTEXTS;
   localparam int FIFO_DEPTH = 4;
 
@@ -65,35 +72,35 @@ module ceu_lsu_slm_chk (
   // The load-store unit tracks the instruction stage from the handshake, so
   // a ready once shown must stay until an instruction is taken
   a_ready_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready && !in_valid |=> in_ready);
+  assert property (@(posedge clk) disable iff (in_reset) in_ready && !in_valid |=> in_ready);
   // A hold starts only in a cycle out of reset. After a reset of one cycle
   // the attempt begun in the reset cycle is not disabled, and it would see
   // the reset values.
   a_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && in_valid && !in_ready |=> in_valid && $stable(
       in_bus
   ));
   a_piece_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rst_n && piece_valid && !piece_ready |=> piece_valid && $stable(
       piece_bus
   ));
 
   // Piece queue occupancy
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count_reg <= FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (in_reset) fifo_count_reg <= FIFO_DEPTH);
   a_queue_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       d_piece_reg || atom_push |-> fifo_count_reg < FIFO_DEPTH);
   a_queue_one_push :
-  assert property (@(posedge clk) disable iff (!rst_n) !(d_piece_reg && atom_push));
+  assert property (@(posedge clk) disable iff (in_reset) !(d_piece_reg && atom_push));
   a_queue_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) piece_valid == (fifo_count_reg != 0));
+  assert property (@(posedge clk) disable iff (in_reset) piece_valid == (fifo_count_reg != 0));
 
   // No channel is served twice
   a_served_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       issue |-> (served & ~cur_remaining_reg) == '0);
 
   // Plan of the pass, recomputed from the remaining channels
@@ -137,43 +144,43 @@ module ceu_lsu_slm_chk (
 
   // The plan registered a cycle ahead matches it
   a_plan_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       cur_valid_reg |-> served == want_served && slot_used_reg == want_used &&
           slot_chan_reg == want_chan && slot_chain_reg == want_chain);
   a_piece_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       piece_fire |-> (piece_bus[`CEU_LP_MASK] & piece_seen) == '0);
   a_piece_not_raw :
-  assert property (@(posedge clk) disable iff (!rst_n) piece_valid |-> !piece_bus[`CEU_LP_RAW]);
+  assert property (@(posedge clk) disable iff (in_reset) piece_valid |-> !piece_bus[`CEU_LP_RAW]);
 
   // Zeroing writes only inside the window, and is seen as busy
   a_zero_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       zero_write |-> (zero_addr >= zero_base) && (zero_addr < zero_limit));
   a_zero_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) zero_write |-> slm_zero_busy[zero_ctx_reg]);
+  assert property (@(posedge clk) disable iff (in_reset) zero_write |-> slm_zero_busy[zero_ctx_reg]);
 
   generate
     for (genvar c = 0; c < CTXS; c++) begin : g_ctx
       a_zero_req_busy :
-      assert property (@(posedge clk) disable iff (!rst_n) slm_zero_req[c] |=> slm_zero_busy[c]);
+      assert property (@(posedge clk) disable iff (in_reset) slm_zero_req[c] |=> slm_zero_busy[c]);
       a_ctx_busy :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           cur_valid_reg && (cur_ctx_reg == c) |-> ctx_busy[c]);
     end
   endgenerate
 
   // Cases the tests must reach
   c_replay :
-  cover property (@(posedge clk) disable iff (!rst_n) issue && (cur_remaining_reg & ~served) != '0);
+  cover property (@(posedge clk) disable iff (in_reset) issue && (cur_remaining_reg & ~served) != '0);
   c_kill_piece :
-  cover property (@(posedge clk) disable iff (!rst_n) piece_fire && piece_bus[`CEU_LP_ERR]);
+  cover property (@(posedge clk) disable iff (in_reset) piece_fire && piece_bus[`CEU_LP_ERR]);
   c_zero_under_traffic :
-  cover property (@(posedge clk) disable iff (!rst_n) zero_write && cur_valid_reg);
+  cover property (@(posedge clk) disable iff (in_reset) zero_write && cur_valid_reg);
   c_atom_chain :
-  cover property (@(posedge clk) disable iff (!rst_n) atom_push [* 8]);
+  cover property (@(posedge clk) disable iff (in_reset) atom_push [* 8]);
   c_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) fifo_count_reg == FIFO_DEPTH);
+  cover property (@(posedge clk) disable iff (in_reset) fifo_count_reg == FIFO_DEPTH);
 
 endmodule
 

@@ -32,6 +32,13 @@ module ceu_lsu_wtab_chk (
     input logic [         `CEU_XSEQS-1:0] seq_busy
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int Writes = 32;
   localparam int LineW = `CEU_LINE_ADDR_W;
   localparam int CtxW = `CEU_CTX_W;
@@ -50,45 +57,45 @@ module ceu_lsu_wtab_chk (
   localparam logic [2:0] OP_XSEND = 3'd4;
 
   a_accept_free :
-  assert property (@(posedge clk) disable iff (!rst_n) accept_valid |-> free_valid);
+  assert property (@(posedge clk) disable iff (in_reset) accept_valid |-> free_valid);
 
   // Decisions of the lookup stage: a request of the pipeline, under its own
   // key, and a first pass is sent only with no write open on its line
   a_cmd_in_pipe :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       cmd_valid |-> (cmd_first ? state[cmd_index] == S_RES :
                                  state[cmd_index] inside {S_START, S_XPASS}));
 
   a_cmd_key :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       cmd_valid |-> look_ctx == entry_ctx_flat[CtxW*cmd_index+:CtxW] &&
                     look_line == entry_line_flat[LineW*cmd_index+:LineW]);
 
   a_cmd_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       cmd_valid |-> (cmd_op == OP_SEND ? !atom[cmd_index] :
                      cmd_op inside {OP_XSEND, OP_XBACK} ? atom[cmd_index] && !cmd_first : 1'b1));
 
   a_first_send_closed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       cmd_valid && cmd_first && cmd_op == OP_SEND |-> !open_this);
 
   a_done_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) done_take |-> done_valid);
+  assert property (@(posedge clk) disable iff (in_reset) done_take |-> done_valid);
 
   // Responses name a transaction that is outstanding
   wire wrsp_excl = wrsp_tag[`CEU_AXI_TAG_W-1];
 
   a_excl_rsp_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       excl_rsp_valid |-> seq_busy[excl_rsp_seq] && state[seq_entry[excl_rsp_seq]] == S_XRD);
 
   a_calc_done_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       calc_done_valid |-> seq_busy[calc_done_seq] && state[seq_entry[calc_done_seq]] == S_XCALC);
 
   a_wrsp_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       wrsp_valid |-> (wrsp_excl ? seq_busy[wrsp_tag[1:0]] && state[seq_entry[wrsp_tag[1:0]]] == S_XWR :
                                   state[wrsp_tag[4:0]] == S_SENT));
 
@@ -129,10 +136,10 @@ module ceu_lsu_wtab_chk (
   end
 
   a_oldest_write_runs :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_of_order);
+  assert property (@(posedge clk) disable iff (in_reset) !out_of_order);
 
   c_held_behind :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_first && open_this);
+  cover property (@(posedge clk) disable iff (in_reset) cmd_valid && cmd_first && open_this);
 
 endmodule
 

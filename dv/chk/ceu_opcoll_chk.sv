@@ -41,6 +41,13 @@ module ceu_opcoll_chk #(
     input logic [                 `CEU_LSRC_N*`CEU_VEC_W-1:0] lsu_coll_src
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int UNITS = PORTS * PORT_UNITS;
   localparam int ALL = UNITS + LSU_UNITS;
   localparam int BANKS = `CEU_BANKS;
@@ -87,17 +94,17 @@ module ceu_opcoll_chk #(
 
       // A unit is taken only when free
       a_alloc_free :
-      assert property (@(posedge clk) disable iff (!rst_n) unit_alloc[g_unit] |-> !unit_valid[g_unit]);
+      assert property (@(posedge clk) disable iff (in_reset) unit_alloc[g_unit] |-> !unit_valid[g_unit]);
 
       // A unit is freed only by the last cycle of its own instruction entering the pipe
       a_release_last :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           unit_release[g_unit] |-> (feed_valid[PORT] && feed_ready[PORT] &&
                                     feed_tag[`CEU_PTAG_W*PORT+`CEU_PTAG_LAST] &&
                                     (feed_unit[2*PORT+:2] == 2'(LOCAL))));
 
       a_fall_on_release :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $fell(
+      assert property (@(posedge clk) disable iff (in_reset) $past(rst_n) && $fell(
           unit_valid[g_unit]
       ) |-> $past(
           unit_release[g_unit]
@@ -105,29 +112,29 @@ module ceu_opcoll_chk #(
 
       // The feed takes only a unit that holds its sources
       a_feed_collected :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           (feed_valid[PORT] && (feed_unit[2*PORT+:2] == 2'(LOCAL))) |->
           (unit_valid[g_unit] && unit_collected[g_unit]));
 
       // Source-done exactly once per instruction, before the unit is freed
       a_sd_once :
-      assert property (@(posedge clk) disable iff (!rst_n) unit_sd_ack[g_unit] |-> !sd_seen[g_unit]);
+      assert property (@(posedge clk) disable iff (in_reset) unit_sd_ack[g_unit] |-> !sd_seen[g_unit]);
 
       a_sd_before_release :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           unit_release[g_unit] |-> (sd_seen[g_unit] || unit_sd_ack[g_unit]));
 
       a_sd_collected :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           unit_sd_ack[g_unit] |-> unit_collected[g_unit]);
 
       // Reads are requested only while the unit is live
       a_req_valid :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           (|unit_req[BANKS*g_unit+:BANKS]) |-> unit_valid[g_unit]);
 
       c_unit_reused :
-      cover property (@(posedge clk) disable iff (!rst_n) unit_release[g_unit] ##1 unit_alloc[g_unit]);
+      cover property (@(posedge clk) disable iff (in_reset) unit_release[g_unit] ##1 unit_alloc[g_unit]);
     end
   endgenerate
 
@@ -151,19 +158,19 @@ module ceu_opcoll_chk #(
       end
 
       a_one_grant :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gets));
+      assert property (@(posedge clk) disable iff (in_reset) $onehot0(gets));
 
       a_grant_oldest :
-      assert property (@(posedge clk) disable iff (!rst_n) older_wants == '0);
+      assert property (@(posedge clk) disable iff (in_reset) older_wants == '0);
 
       a_grant_with_file :
-      assert property (@(posedge clk) disable iff (!rst_n) (|gets) == (rd_gnt[g_bank] && rd_req[g_bank]));
+      assert property (@(posedge clk) disable iff (in_reset) (|gets) == (rd_gnt[g_bank] && rd_req[g_bank]));
 
       a_req_matches :
-      assert property (@(posedge clk) disable iff (!rst_n) (|wants) == rd_req[g_bank]);
+      assert property (@(posedge clk) disable iff (in_reset) (|wants) == rd_req[g_bank]);
 
       a_one_landing :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(land_unit[ALL*g_bank+:ALL]));
+      assert property (@(posedge clk) disable iff (in_reset) $onehot0(land_unit[ALL*g_bank+:ALL]));
 
       // Read data returns the cycle after the grant, to the granted unit
       always_ff @(posedge clk) begin
@@ -172,7 +179,7 @@ module ceu_opcoll_chk #(
       end
 
       a_landing_follows_grant :
-      assert property (@(posedge clk) disable iff (!rst_n) land_unit[ALL*g_bank+:ALL] == gets_reg);
+      assert property (@(posedge clk) disable iff (in_reset) land_unit[ALL*g_bank+:ALL] == gets_reg);
     end
   endgenerate
 
@@ -183,7 +190,7 @@ module ceu_opcoll_chk #(
       // repeated because disable iff sees the value after the edge, which misses a one-cycle
       // reset.
       a_feed_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           (rst_n && feed_valid[g_port] && !feed_ready[g_port]) |=>
           (feed_valid[g_port] &&
            $stable(
@@ -199,25 +206,25 @@ module ceu_opcoll_chk #(
       // Every instruction allocates exactly one free result buffer, while its
       // first cycle is offered and no later than the pipe takes it
       a_alloc_first :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           alloc_valid[g_port] |-> (feed_valid[g_port] &&
                                    feed_tag[`CEU_PTAG_W*g_port+`CEU_PTAG_FIRST]));
 
       a_first_allocated :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           (feed_valid[g_port] && feed_ready[g_port] && feed_tag[`CEU_PTAG_W*g_port+`CEU_PTAG_FIRST])
           |-> ((open_allocs[g_port] + 3'(alloc_valid[g_port])) == 3'd1));
 
       a_alloc_free_buffer :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           alloc_valid[g_port] |-> buf_free[`CEU_WQ_DEPTH*g_port+alloc_buf[`CEU_WQ_ID_W*g_port+:`CEU_WQ_ID_W]]);
 
       a_alloc_matched :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           (open_allocs[g_port] + 3'(alloc_valid[g_port])) <= 3'd1);
 
       a_release_matched :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           port_release[g_port] |-> ((open_allocs[g_port] + 3'(alloc_valid[g_port])) == 3'd1));
 
       // Every compressed cycle carries the buffer its instruction allocated
@@ -227,42 +234,42 @@ module ceu_opcoll_chk #(
       end
 
       a_tag_buffer :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           (feed_valid[g_port] && (open_allocs[g_port] + 3'(alloc_valid[g_port])) == 3'd1) |->
           (feed_tag[`CEU_PTAG_W*g_port+:`CEU_WQ_ID_W] ==
            (alloc_valid[g_port] ? alloc_buf[`CEU_WQ_ID_W*g_port+:`CEU_WQ_ID_W] : alloc_buf_reg)));
 
       // One source-done per port and cycle
       a_sd_port :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      assert property (@(posedge clk) disable iff (in_reset) $onehot0(
           unit_sd_ack[PORT_UNITS*g_port+:PORT_UNITS]
       ) && (src_done_valid[g_port] == (|unit_sd_ack[PORT_UNITS*g_port+:PORT_UNITS])));
 
       // An accepted instruction takes exactly one unit of its port
       a_iss_one_unit :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           (iss_valid[g_port] && iss_ready[g_port]) ==
           $onehot(
           unit_alloc[PORT_UNITS*g_port+:PORT_UNITS]
       ));
 
       a_iss_no_unit :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           !(iss_valid[g_port] && iss_ready[g_port]) |->
           (unit_alloc[PORT_UNITS*g_port+:PORT_UNITS] == '0));
 
       // The port accepts an instruction while a unit is free
       a_iss_ready :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           iss_ready[g_port] == !(&unit_valid[PORT_UNITS*g_port+:PORT_UNITS]));
 
       c_back_to_back :
-      cover property (@(posedge clk) disable iff (!rst_n)
+      cover property (@(posedge clk) disable iff (in_reset)
           (feed_valid[g_port] && feed_ready[g_port] && feed_tag[`CEU_PTAG_W*g_port+`CEU_PTAG_LAST])
           ##1 (feed_valid[g_port] && feed_ready[g_port]));
 
       c_pipe_stall :
-      cover property (@(posedge clk) disable iff (!rst_n) feed_valid[g_port] && !feed_ready[g_port]);
+      cover property (@(posedge clk) disable iff (in_reset) feed_valid[g_port] && !feed_ready[g_port]);
     end
   endgenerate
 
@@ -275,18 +282,18 @@ module ceu_opcoll_chk #(
   assign lsu_valid   = unit_valid[UNITS+:LSU_UNITS];
 
   a_lsu_iss_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) lsu_iss_ready == !(&lsu_valid));
+  assert property (@(posedge clk) disable iff (in_reset) lsu_iss_ready == !(&lsu_valid));
 
   a_lsu_iss_one_unit :
-  assert property (@(posedge clk) disable iff (!rst_n) (lsu_iss_valid && lsu_iss_ready) ? $onehot(
+  assert property (@(posedge clk) disable iff (in_reset) (lsu_iss_valid && lsu_iss_ready) ? $onehot(
       lsu_alloc
   ) : (lsu_alloc == '0));
 
   a_lsu_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (lsu_alloc & lsu_valid) == '0);
+  assert property (@(posedge clk) disable iff (in_reset) (lsu_alloc & lsu_valid) == '0);
 
   a_lsu_coll_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       lsu_coll_valid && !lsu_coll_ready |=>
       lsu_coll_valid && $stable(
       lsu_coll_bus
@@ -295,21 +302,21 @@ module ceu_opcoll_chk #(
   ));
 
   a_lsu_release_take :
-  assert property (@(posedge clk) disable iff (!rst_n) (lsu_coll_valid && lsu_coll_ready) ? $onehot(
+  assert property (@(posedge clk) disable iff (in_reset) (lsu_coll_valid && lsu_coll_ready) ? $onehot(
       lsu_release
   ) : (lsu_release == '0));
 
   a_lsu_release_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (lsu_release & ~lsu_valid) == '0);
+  assert property (@(posedge clk) disable iff (in_reset) (lsu_release & ~lsu_valid) == '0);
 
   a_lsu_offer_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) lsu_coll_valid |-> (|lsu_valid));
+  assert property (@(posedge clk) disable iff (in_reset) lsu_coll_valid |-> (|lsu_valid));
 
   c_lsu_both_units :
-  cover property (@(posedge clk) disable iff (!rst_n) &lsu_valid);
+  cover property (@(posedge clk) disable iff (in_reset) &lsu_valid);
 
   c_lsu_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) lsu_coll_valid && !lsu_coll_ready);
+  cover property (@(posedge clk) disable iff (in_reset) lsu_coll_valid && !lsu_coll_ready);
 
 endmodule
 

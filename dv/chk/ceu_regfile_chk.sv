@@ -21,6 +21,13 @@ module ceu_regfile_chk (
     input logic [     `CEU_BANKS*`CEU_CHANNELS-1:0] bank_mask
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int WRITERS = `CEU_RF_WRITERS;
   localparam int BANKS = `CEU_BANKS;
   localparam int ROW_W = `CEU_ROW_W;
@@ -109,22 +116,22 @@ module ceu_regfile_chk (
     for (g_bank = 0; g_bank < BANKS; g_bank = g_bank + 1) begin : g_banks
       // A bank takes a read exactly when it makes no write
       a_read_when_free :
-      assert property (@(posedge clk) disable iff (!rst_n) rd_gnt[g_bank] == !bank_write[g_bank]);
+      assert property (@(posedge clk) disable iff (in_reset) rd_gnt[g_bank] == !bank_write[g_bank]);
 
       // No read passes a write accepted in an earlier cycle
       a_no_read_past_write :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           (pending_count[g_bank] > 0) |-> !rd_gnt[g_bank]);
 
       a_write_mask :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           bank_write[g_bank] == (|bank_mask[CHANNELS*g_bank+:CHANNELS]));
 
       c_write_read_clash :
-      cover property (@(posedge clk) disable iff (!rst_n) rd_req[g_bank] && !rd_gnt[g_bank]);
+      cover property (@(posedge clk) disable iff (in_reset) rd_req[g_bank] && !rd_gnt[g_bank]);
 
       c_writes_wait :
-      cover property (@(posedge clk) disable iff (!rst_n) pending_count[g_bank] > 1);
+      cover property (@(posedge clk) disable iff (in_reset) pending_count[g_bank] > 1);
     end
   endgenerate
 
@@ -133,11 +140,11 @@ module ceu_regfile_chk (
   generate
     for (g_writer = 0; g_writer < WRITERS; g_writer = g_writer + 1) begin : g_writers
       a_mask_nonzero :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           wr_valid[g_writer] |-> (|wr_mask[`CEU_CHANNELS*g_writer+:`CEU_CHANNELS]));
 
       c_writer_held :
-      cover property (@(posedge clk) disable iff (!rst_n) wr_valid[g_writer] && !wr_ready[g_writer]);
+      cover property (@(posedge clk) disable iff (in_reset) wr_valid[g_writer] && !wr_ready[g_writer]);
     end
   endgenerate
 

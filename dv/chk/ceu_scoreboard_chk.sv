@@ -25,11 +25,18 @@ module ceu_scoreboard_chk (
     input logic                              ready
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int IdW = `CEU_SB_ID_W;
 
   // No allocation into a full warp or over a pending entry
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       allocate |-> !(&valid_reg) && !valid_reg[free_pick]);
 
   // Release only allocated entries, each once
@@ -40,7 +47,7 @@ module ceu_scoreboard_chk (
           rel_hit[k] |-> valid_reg[rel_id[k*IdW+:IdW]]);
       for (genvar j = k + 1; j < `CEU_RELS; j++) begin : g_pair
         a_release_once :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (in_reset)
             !(rel_hit[k] && rel_hit[j] && rel_id[k*IdW+:IdW] == rel_id[j*IdW+:IdW]));
       end
     end
@@ -48,30 +55,30 @@ module ceu_scoreboard_chk (
 
   // A grant follows a ready cycle, and never lands twice in a row
   a_grant_after_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) granted_issue || granted_ctrl |-> $past(
+  assert property (@(posedge clk) disable iff (in_reset) granted_issue || granted_ctrl |-> $past(
       ready
   ));
 
   a_no_regrant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       granted_issue || granted_ctrl |=> !granted_issue && !granted_ctrl);
 
   // Ready ends in the cycle after a grant
   a_ready_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) granted_issue || granted_ctrl |=> !ready);
+  assert property (@(posedge clk) disable iff (in_reset) granted_issue || granted_ctrl |=> !ready);
 
   a_one_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(granted_issue && granted_ctrl));
+  assert property (@(posedge clk) disable iff (in_reset) !(granted_issue && granted_ctrl));
 
   // Completions match what is outstanding
   a_src_done_collecting :
-  assert property (@(posedge clk) disable iff (!rst_n) src_done |-> collecting_reg);
+  assert property (@(posedge clk) disable iff (in_reset) src_done |-> collecting_reg);
 
   a_ctrl_done_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_done |-> ctrl_wait_reg);
+  assert property (@(posedge clk) disable iff (in_reset) ctrl_done |-> ctrl_wait_reg);
 
   a_ctrl_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) granted_ctrl |-> !ctrl_wait_reg);
+  assert property (@(posedge clk) disable iff (in_reset) granted_ctrl |-> !ctrl_wait_reg);
 
   // A SAMPLE entry covers four registers
   a_quad_entry :
@@ -80,11 +87,11 @@ module ceu_scoreboard_chk (
 
   // Memory counter stays in range
   a_mem_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       mem_dec && !mem_inc |-> mem_count_reg != 8'd0);
 
   a_mem_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       mem_inc && !mem_dec |-> mem_count_reg != 8'hFF);
 
 endmodule

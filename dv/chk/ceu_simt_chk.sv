@@ -31,6 +31,13 @@ module ceu_simt_chk #(
     input logic [`CEU_WARPS*5-1:0] loops_reg
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int Warps = `CEU_WARPS;
 
   logic [Warps-1:0] outstanding;
@@ -61,47 +68,47 @@ module ceu_simt_chk #(
 
   // At most one control instruction per warp
   a_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !outstanding[grant_slot]);
+  assert property (@(posedge clk) disable iff (in_reset) grant_valid |-> !outstanding[grant_slot]);
 
   // Every granted instruction retires exactly once
   a_retire_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> outstanding[ret_slot]);
+  assert property (@(posedge clk) disable iff (in_reset) ret_valid |-> outstanding[ret_slot]);
 
   a_done_with_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ctrl_done_valid == ret_valid && (!ret_valid || ctrl_done_slot == ret_slot));
 
   // Redirects, exits, arrivals and faults follow a grant
   a_redirect_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       redirect_valid |-> ret_valid && redirect_slot == ret_slot && !ret_bus[`CEU_RET_FAULT]);
 
   a_exit_with_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       exit_valid |-> ret_valid && exit_slot == ret_slot && !redirect_valid);
 
   a_fault_with_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       fault_valid |-> ret_valid && ret_bus[`CEU_RET_FAULT] && !redirect_valid);
 
   a_arrive_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       bar_arrive_valid |-> outstanding[bar_arrive_slot]);
 
   a_launch_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> !outstanding[launch_slot]);
+  assert property (@(posedge clk) disable iff (in_reset) launch_valid |-> !outstanding[launch_slot]);
 
   // Completion within the round-robin drain of all warps, except at a barrier
   generate
     for (genvar w = 0; w < Warps; w++) begin : g_warp
       a_done_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) age[w] <= DoneBound);
+      assert property (@(posedge clk) disable iff (in_reset) age[w] <= DoneBound);
 
       a_pending_outstanding :
-      assert property (@(posedge clk) disable iff (!rst_n) pending_reg[w] |-> outstanding[w]);
+      assert property (@(posedge clk) disable iff (in_reset) pending_reg[w] |-> outstanding[w]);
 
       a_depth_limit :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           depth_reg[5*w+:5] <= `CEU_STACK_DEPTH && loops_reg[5*w+:5] <= depth_reg[5*w+:5]);
     end
   endgenerate

@@ -33,6 +33,13 @@ module ceu_wb_chk (
     input logic [ `CEU_WQ_ID_W-1:0] retire_buf
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   localparam int DEPTH = `CEU_WQ_DEPTH;
 
   // Last result landed, per buffer
@@ -68,40 +75,40 @@ module ceu_wb_chk (
 
   // Allocation only of a free buffer, and results only into a live one
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> buf_free[alloc_buf]);
+  assert property (@(posedge clk) disable iff (in_reset) alloc_valid |-> buf_free[alloc_buf]);
 
   a_result_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       res_valid |-> !buf_free[res_tag[`CEU_PTAG_BUF]]);
 
   a_result_before_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       res_valid |-> !landed[res_tag[`CEU_PTAG_BUF]]);
 
   // A buffer writes only after its last result, and retires in the next
   // cycle, when it is free again
   a_write_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rf_wr_valid |-> (landed[head_buf] && !buf_free[head_buf]));
 
   a_retire_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (pw_valid || ret_valid) |-> (landed[retire_buf] && buf_free[retire_buf]));
 
   a_free_only_by_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) (!ret_valid && !$past(
+  assert property (@(posedge clk) disable iff (in_reset) (!ret_valid && !$past(
       !rst_n
   )) |-> ((buf_free & ~$past(
       buf_free
   )) == '0));
 
   a_retire_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (rf_wr_valid && rf_wr_ready) |=> (ret_valid || rf_wr_valid));
 
   // Register write handshake holds its request
   a_write_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (rf_wr_valid && !rf_wr_ready) |=>
       (rf_wr_valid && $stable(
       rf_wr_bank
@@ -115,34 +122,34 @@ module ceu_wb_chk (
 
   // Write and predicate masks are the execution mask
   a_write_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       rf_wr_valid |-> (rf_wr_mask == exec_of[head_buf] && rf_wr_mask != '0));
 
   a_pred_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> (pw_mask == exec_of[retire_buf]));
+  assert property (@(posedge clk) disable iff (in_reset) pw_valid |-> (pw_mask == exec_of[retire_buf]));
 
   a_pred_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) pw_valid |-> ret_valid);
+  assert property (@(posedge clk) disable iff (in_reset) pw_valid |-> ret_valid);
 
   a_ret_wmask :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ret_valid |-> (ret_bus[`CEU_RET_WMASK] ==
                      (ret_bus[`CEU_RET_DST_WR] ? ret_bus[`CEU_RET_EXEC] : '0)) &&
                     (ret_bus[`CEU_RET_EXEC] == exec_of[retire_buf]) && !ret_bus[`CEU_RET_FAULT]);
 
   a_ret_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       ret_valid |-> (ret_bus[`CEU_RET_PRED_WR] == pred_of[retire_buf]) &&
                     (ret_bus[`CEU_RET_DST_WR] == write_of[retire_buf]));
 
   a_rel_with_ret :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_valid |-> ret_valid);
+  assert property (@(posedge clk) disable iff (in_reset) rel_valid |-> ret_valid);
 
   c_write_refused :
-  cover property (@(posedge clk) disable iff (!rst_n) rf_wr_valid && !rf_wr_ready);
+  cover property (@(posedge clk) disable iff (in_reset) rf_wr_valid && !rf_wr_ready);
 
   c_all_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) buf_free == '0);
+  cover property (@(posedge clk) disable iff (in_reset) buf_free == '0);
 
 endmodule
 
