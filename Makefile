@@ -44,7 +44,8 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   launch-time msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset \
   mem-share-light mem-slm-block msg-sampler-block mem-kill-half mem-kill-atomic \
   cov-slm-conflict cov-occupancy cov-miss-full cov-kill-writes cov-kill-stores cov-decerr \
-  cov-inval-fill cov-kill-slm
+  cov-inval-fill cov-kill-slm mem-slm-miss-full mem-slm-miss-full-c msg-sample-miss-full \
+  reset-pulse reset-pulse-c
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \

@@ -43,6 +43,7 @@ class ceu_msg_model;
   // Render-target writes in program order per warp, taken by the render-target monitor
   static ceu_rt_expect_t rt_expected[$];
   static longint unsigned samples;
+  static longint unsigned samples_ctx[4];
   static longint unsigned rt_writes;
 
   // The sampler returns a fixed mix of its state index, both coordinates and the component
@@ -98,6 +99,7 @@ class ceu_msg_model;
       logic [31:0] u[16];
       logic [31:0] v[16];
       samples++;
+      samples_ctx[warp.ctx]++;
       for (int c = 0; c < `CEU_CHANNELS; c++) begin
         u[c] = warp.regs[instr[`CEU_I_SRC0]][c];
         v[c] = instr[`CEU_I_IMMEN] ? index : warp.regs[instr[`CEU_I_SRC1]][c];

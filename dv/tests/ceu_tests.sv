@@ -16,6 +16,7 @@ class ceu_tests;
       "case": ceu_tests_system::program_case(env);
       "faults": ceu_tests_system::faults(env);
       "reset": ceu_tests_system::reset_test(env);
+      "reset-pulse": ceu_tests_reset::reset_pulse(env);
       "dispatch": ceu_tests_system::dispatch_test(env);
       "kill": ceu_tests_system::kill_test(env);
       "apb": ceu_tests_system::apb_test(env);
@@ -36,6 +37,7 @@ class ceu_tests;
       "drr-lsu": ceu_tests_mem::drr_lsu(env);
       "mem-share-light": ceu_tests_mem::share_light(env);
       "mem-slm-block": ceu_tests_mem::slm_block(env);
+      "mem-slm-miss-full": ceu_tests_mem::slm_miss_full(env);
       "mem-kill-half": ceu_tests_mem::kill_half(env);
       "mem-kill-atomic": ceu_tests_mem::kill_atomic(env);
       "msg-sample": ceu_tests_msg::msg_sample(env);
@@ -45,6 +47,7 @@ class ceu_tests;
       "msg-errors": ceu_tests_msg::msg_errors(env);
       "msg-reset": ceu_tests_msg::msg_reset(env);
       "msg-sampler-block": ceu_tests_msg::msg_sampler_block(env);
+      "msg-sample-miss-full": ceu_tests_msg::msg_sample_miss_full(env);
       "cov-slm-conflict", "cov-occupancy", "cov-miss-full", "cov-kill-writes", "cov-kill-stores",
       "cov-decerr", "cov-inval-fill", "cov-kill-slm":
       ceu_tests_cov::run(env, name);

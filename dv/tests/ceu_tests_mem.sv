@@ -1089,9 +1089,27 @@ class ceu_tests_mem extends ceu_test_lib;
     env.dispatch.gap_percent = 0;
   endfunction
 
-  static function longint unsigned retired_of(ceu_env env, int ctx, bit loads_only);
-    if (loads_only) return env.scoreboard.loads_written[ctx] + env.scoreboard.loads_dropped[ctx];
-    return env.scoreboard.mem_retires_ctx[ctx];
+  // What a rate counts
+  typedef enum int {
+    COUNT_MEMORY  = 0,
+    COUNT_LOADS   = 1,
+    COUNT_SAMPLES = 2
+  } rate_kind_e;
+
+  static function longint unsigned retired_of(ceu_env env, int ctx, int kind);
+    case (kind)
+      COUNT_LOADS: return env.scoreboard.loads_written[ctx] + env.scoreboard.loads_dropped[ctx];
+      COUNT_SAMPLES: return ceu_msg_model::samples_ctx[ctx];
+      default: return env.scoreboard.mem_retires_ctx[ctx];
+    endcase
+  endfunction
+
+  static function string kind_name(int kind);
+    case (kind)
+      COUNT_LOADS: return "loads";
+      COUNT_SAMPLES: return "SAMPLEs";
+      default: return "memory instructions";
+    endcase
   endfunction
 
   static task wait_launches(ceu_env env, longint unsigned count, string what);
@@ -1101,19 +1119,19 @@ class ceu_tests_mem extends ceu_test_lib;
                    "%s: %0d warps launched, expected %0d", what, env.scoreboard.launches, count));
   endtask
 
-  // Memory instructions (or loads alone) of a context retired per cycle over a window that
+  // Memory instructions, loads or SAMPLEs of a context retired per cycle over a window that
   // starts `warmup` cycles after the call. No warp may end before the window closes, because
   // the rate must be that of a saturated run.
-  static task retire_rate(ceu_env env, int ctx, bit loads_only, string what, int warmup,
-                          int window, output real rate);
+  static task retire_rate(ceu_env env, int ctx, int kind, string what, int warmup, int window,
+                          output real rate);
     longint unsigned ended = env.scoreboard.done_beats;
     longint unsigned first;
     repeat (warmup) @(posedge env.ctl_vif.clk);
-    first = retired_of(env, ctx, loads_only);
+    first = retired_of(env, ctx, kind);
     repeat (window) @(posedge env.ctl_vif.clk);
-    rate = real'(retired_of(env, ctx, loads_only) - first) / real'(window);
+    rate = real'(retired_of(env, ctx, kind) - first) / real'(window);
     $display("[%0d] %s: context %0d retired %.4f %s per cycle over %0d cycles", ceu_obs::cycle,
-             what, ctx, rate, loads_only ? "loads" : "memory instructions", window);
+             what, ctx, rate, kind_name(kind), window);
     ceu_obs::check(env.scoreboard.done_beats == ended, $sformatf(
                    "%s: a warp ended inside the window, so the run was not saturated", what));
   endtask
@@ -1244,6 +1262,167 @@ class ceu_tests_mem extends ceu_test_lib;
     compare_rates("mem-slm-block", alone, shared);
     env.wait_done();
     slm_dump(env, 0, 0, 16);
+  endtask
+
+  // ------------------------------------------------------------------
+  // mem-slm-miss-full: SLM loads beside global loads that hold every miss entry
+  // ------------------------------------------------------------------
+
+  // Loads of one word from each of 16 regions, `unroll` to a pass, with channel c of load i at
+  // r0 + 2048 * i + 128 * c. Each line read is the only one of its region, so every
+  // instruction needs 16 miss entries, and each entry in use has exactly one read outstanding.
+  static function ceu_prog gather_loop(ceu_env env, int unroll, int iterations);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < unroll; i++)
+    void'(prog.add(ceu_prog::ld(8 + i, 0, 2048 * i, `CEU_SIZE_B32)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, 2048 * unroll)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  // Warps of the gather loop, each on a 64 KiB area of its own
+  static task send_gathers(ceu_env env, int ctx, ceu_prog prog, int warps, logic [31:0] base,
+                           int loads);
+    for (int w = 0; w < warps; w++) begin
+      logic [31:0] rows[$][16];
+      logic [31:0] row[16];
+      logic [31:0] area = base + 32'h1_0000 * w;
+      for (int l = 0; l < loads; l++)
+      for (int c = 0; c < 16; c++) begin
+        logic [31:0] addr = area + 2048 * l + 128 * c;
+        env.preload(addr, pattern(addr, 0));
+      end
+      lanes(row, area, 128);
+      rows.push_back(row);
+      env.send(rows_packet(env, ctx, prog, 16'hFFFF, 4, rows));
+    end
+  endtask
+
+  // Stores of r1 to the warp's own SLM area at r0, then SLM loads of 16 consecutive words
+  // from it, `unroll` to a pass
+  static function ceu_prog slm_load_loop(ceu_env env, int unroll, int iterations);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    for (int i = 0; i < unroll; i++)
+    void'(prog.add(ceu_prog::st(0, 64 * i, 1, `CEU_SIZE_B32, 1)));
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_FENCE)));
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < unroll; i++)
+    void'(prog.add(ceu_prog::ld(8 + i, 0, 64 * i, `CEU_SIZE_B32, 1)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  static task send_slm_loaders(ceu_env env, int ctx, ceu_prog prog, int warps, int unroll);
+    for (int w = 0; w < warps; w++) begin
+      logic [31:0] rows[$][16];
+      logic [31:0] row[16];
+      lanes(row, 64 * unroll * w, 4);
+      rows.push_back(row);
+      foreach (row[c]) row[c] = ceu_rand::next();
+      rows.push_back(row);
+      env.send(rows_packet(env, ctx, prog, 16'hFFFF, 4, rows));
+    end
+  endtask
+
+  // Wait until the reads of a context outstanding at the data port fill the miss entries
+  static task wait_entries_full(ceu_env env, int ctx, string what);
+    int waited = 0;
+    while (env.mem.reads_outstanding(ctx) < `CEU_MISS_ENTRIES && waited++ < 20000)
+      @(posedge env.ctl_vif.clk);
+    $display("[%0d] %s: context %0d has %0d reads outstanding", ceu_obs::cycle, what, ctx,
+             env.mem.reads_outstanding(ctx));
+    ceu_obs::check(env.mem.reads_outstanding(ctx) >= `CEU_MISS_ENTRIES, $sformatf(
+                   "%s: context %0d never had %0d reads outstanding", what, ctx,
+                   `CEU_MISS_ENTRIES));
+  endtask
+
+  // Reads of a context outstanding at the data port in every cycle of a window that starts
+  // `warmup` cycles on. With the gather loop each read is the only one of its miss entry, so
+  // the count is the number of entries that wait for memory. An entry is briefly free between
+  // the last beat of its fill and the next miss, so the mean stays a little under the limit.
+  static task watch_entries(ceu_env env, int ctx, string what, int warmup, int window);
+    int low = `CEU_MISS_ENTRIES;
+    int high = 0;
+    int full = 0;
+    longint unsigned sum = 0;
+    real mean;
+    repeat (warmup) @(posedge env.ctl_vif.clk);
+    repeat (window) begin
+      int count;
+      @(posedge env.ctl_vif.clk);
+      count = env.mem.reads_outstanding(ctx);
+      sum += count;
+      if (count < low) low = count;
+      if (count > high) high = count;
+      if (count >= `CEU_MISS_ENTRIES) full++;
+    end
+    mean = real'(sum) / real'(window);
+    $display("[%0d] %s: context %0d reads outstanding over %0d cycles: lowest %0d, mean %.1f, highest %0d, all %0d miss entries waiting in %0d cycles",
+             ceu_obs::cycle, what, ctx, window, low, mean, high, `CEU_MISS_ENTRIES, full);
+    ceu_obs::check(high <= `CEU_MISS_ENTRIES, $sformatf(
+                   "%s: %0d reads outstanding, more than the %0d miss entries allow", what, high,
+                   `CEU_MISS_ENTRIES));
+    ceu_obs::check(mean >= 0.9 * `CEU_MISS_ENTRIES, $sformatf(
+                   "%s: mean of %.1f reads outstanding, so the load did not hold every miss entry",
+                   what, mean));
+  endtask
+
+  static task slm_miss_full(ceu_env env);
+    int unroll = 8;
+    ceu_prog loaders = slm_load_loop(env, unroll, 120);
+    ceu_prog gathers = gather_loop(env, 4, 8);
+    real alone;
+    real shared;
+    rate_timing(env);
+    mem_setup(env, 2);
+
+    // Context 1 alone
+    $display("[%0d] mem-slm-miss-full: context 1 alone", ceu_obs::cycle);
+    send_slm_loaders(env, 1, loaders, 4, unroll);
+    wait_launches(env, 4, "mem-slm-miss-full");
+    retire_rate(env, 1, COUNT_LOADS, "mem-slm-miss-full alone", 1500, 5000, alone);
+    env.wait_done();
+    env.settle();
+
+    // Context 0 takes every miss entry before context 1 starts again
+    $display("[%0d] mem-slm-miss-full: context 1 beside global loads of context 0",
+             ceu_obs::cycle);
+    send_gathers(env, 0, gathers, 12, stream_base, 4 * 8);
+    wait_launches(env, 16, "mem-slm-miss-full");
+    wait_entries_full(env, 0, "mem-slm-miss-full");
+    send_slm_loaders(env, 1, loaders, 4, unroll);
+    wait_launches(env, 20, "mem-slm-miss-full");
+    fork
+      retire_rate(env, 1, COUNT_LOADS, "mem-slm-miss-full shared", 1500, 5000, shared);
+      watch_entries(env, 0, "mem-slm-miss-full shared", 1500, 5000);
+    join
+    compare_rates("mem-slm-miss-full", alone, shared);
+    env.wait_done();
   endtask
 
   // ------------------------------------------------------------------

@@ -445,4 +445,68 @@ class ceu_tests_msg extends ceu_test_lib;
                              ceu_msg_model::samples, ceu_msg_agents::sampler.responses));
     msg_final("msg-sampler-block");
   endtask
+
+  // ------------------------------------------------------------------
+  // msg-sample-miss-full: SAMPLEs beside global loads that hold every miss entry
+  // ------------------------------------------------------------------
+
+  // SAMPLEs into r8, r12 and on from the coordinates in r0 and r1, `unroll` to a pass
+  static function ceu_prog sample_loop(ceu_env env, int unroll, int iterations);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int break_at;
+    logic [31:0] body;
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+    for (int i = 0; i < unroll; i++) void'(prog.add(sample(8 + 4 * i, 0, 1, ceu_rand::next())));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+    return prog;
+  endfunction
+
+  static task msg_sample_miss_full(ceu_env env);
+    ceu_prog sampling = sample_loop(env, 4, 64);
+    ceu_prog gathers = ceu_tests_mem::gather_loop(env, 4, 8);
+    real alone;
+    real shared;
+    msg_setup(env, 2);
+    ceu_tests_mem::rate_timing(env);
+    ceu_msg_agents::sampler.req_stall_percent = 0;
+    ceu_msg_agents::sampler.rsp_gap_percent = 0;
+    ceu_msg_agents::sampler.min_latency = 40;
+    ceu_msg_agents::sampler.max_latency = 80;
+
+    // Context 1 alone
+    $display("[%0d] msg-sample-miss-full: context 1 alone", ceu_obs::cycle);
+    for (int w = 0; w < 4; w++) env.send(env.packet(1, sampling.base, 16'hFFFF, 4, 2));
+    ceu_tests_mem::wait_launches(env, 4, "msg-sample-miss-full");
+    ceu_tests_mem::retire_rate(env, 1, ceu_tests_mem::COUNT_SAMPLES, "msg-sample-miss-full alone",
+                               1500, 5000, alone);
+    env.wait_done();
+    env.settle();
+
+    // Context 0 takes every miss entry before context 1 starts again
+    $display("[%0d] msg-sample-miss-full: context 1 beside global loads of context 0",
+             ceu_obs::cycle);
+    ceu_tests_mem::send_gathers(env, 0, gathers, 12, ceu_tests_mem::stream_base, 4 * 8);
+    ceu_tests_mem::wait_launches(env, 16, "msg-sample-miss-full");
+    ceu_tests_mem::wait_entries_full(env, 0, "msg-sample-miss-full");
+    for (int w = 0; w < 4; w++) env.send(env.packet(1, sampling.base, 16'hFFFF, 4, 2));
+    ceu_tests_mem::wait_launches(env, 20, "msg-sample-miss-full");
+    fork
+      ceu_tests_mem::retire_rate(env, 1, ceu_tests_mem::COUNT_SAMPLES,
+                                 "msg-sample-miss-full shared", 1500, 5000, shared);
+      ceu_tests_mem::watch_entries(env, 0, "msg-sample-miss-full shared", 1500, 5000);
+    join
+    ceu_tests_mem::compare_rates("msg-sample-miss-full", alone, shared);
+    env.wait_done();
+    msg_final("msg-sample-miss-full");
+  endtask
 endclass
