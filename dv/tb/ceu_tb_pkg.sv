@@ -23,6 +23,7 @@ package ceu_tb_pkg;
   `include "ceu_tests_system.sv"
   `include "ceu_tests_mem.sv"
   `include "ceu_tests_msg.sv"
+  `include "ceu_tests_reset.sv"
   `include "ceu_tests_cov.sv"
   `include "ceu_tests.sv"
 
