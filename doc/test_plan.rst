@@ -47,7 +47,9 @@ because they add no line, branch or bin to these (``kill``,
 ``mem-review-2``, ``mem-random-2`` and the directed ``r2-fragment``,
 ``barrier``, ``icache``, ``kill-drain`` and ``wg-cancel`` were measured to
 add none), or because they run for minutes under coverage (``occupancy``,
-``benchmark``, ``drr``, ``drr-lsu``, ``mem-bandwidth``, ``launch-time``).
+``benchmark``, ``drr``, ``drr-lsu``, ``mem-bandwidth``, ``launch-time``,
+``mem-slm-miss-full``, ``msg-sample-miss-full``). ``reset-pulse`` has not yet
+been run under coverage.
 
 .. list-table::
    :header-rows: 1
@@ -118,6 +120,16 @@ then resumes and is checked by the reference model.
    * - ``msg-reset``
      - A sampler request, a sampler response and a render-target packet in
        mid-transfer, one round each.
+   * - ``reset-pulse``, ``reset-pulse-c``
+     - Exactly one cycle with ``rst_n`` low, in each of two rounds. Random
+       load, store and atomic programs run on the memory contexts, dispatch
+       waits for free slots, APB reads run beside them, and on G contexts 2
+       and 3 run SAMPLE and RTWRITE programs. The pulse comes once every
+       port (dispatch, the fetch and data masters, APB and on G the three
+       message streams) has had a valid high within the last 64 cycles, with
+       data transactions and on G sampler requests outstanding. The fabric
+       models must hold no transaction after the pulse, and the APB transfer
+       is a read or a write set up in the first cycle with ``rst_n`` high.
    * - ``reset``, ``reset-randinit`` (directed)
      - Fetch bursts open, a completion beat pending, and a payload beat and an
        APB access phase held into reset. Only a header and an APB read are
@@ -130,11 +142,52 @@ readies through logic, these checks failed as they should: every ready was
 high in the first cycle with ``rst_n`` high, the header and the sampler beat
 were taken at its end, and the APB transfers ended without ``PSLVERR``.
 
+The unit checkers bound in the RTL are off while their unit's reset register
+is low and also in the next cycle. After a one-cycle pulse the register is
+low for one cycle, and the unit's state is cleared only at the edge that ends
+it, so a property that started at that edge would see the state from before
+the reset.
+
 No test offers a beat on the AXI read or write response channels in the first
 cycle with ``rst_n`` high. A fabric reset with the block cannot offer one in
 that cycle, and a response with nothing outstanding breaks the protocol that
 the data master's unit checker holds the fabric to. Those channels are judged
 by the port checker alone.
+
+SLM and messages beside a full L1
+---------------------------------
+
+These tests measure how fast context 1 runs its SLM loads or SAMPLEs while
+context 0 holds every miss entry of the L1. Memory returns the first beat of
+every read 170 cycles after taking its address, with no stall. Context 1
+first runs four warps alone, and its rate is the number of its SLM loads or
+SAMPLEs retired in a window of 5,000 cycles that starts 1,500 cycles after
+its last warp was launched. Context 0
+then starts twelve warps whose every load reads one word from each of 16
+regions, so that each load instruction needs 16 miss entries. Once 64 reads
+of context 0 are outstanding at the data port, context 1 starts the same
+four warps again and its rate is measured over a window of the same length.
+No warp may end inside either window.
+
+Each read of context 0 is the only one of its region, so the reads
+outstanding at the port count the miss entries that wait for memory. The
+count is sampled in every cycle of the shared window and may not exceed 64,
+and its mean must be at least 90% of 64, because an entry is free for a few
+cycles between its fill and the next miss. The test passes when the shared
+rate is at least 75% of the rate alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Context 1 runs
+   * - ``mem-slm-miss-full``, ``mem-slm-miss-full-c``
+     - Eight SLM stores of its own area and a FENCE, then 120 passes of
+       eight unit-stride SLM loads per warp.
+   * - ``msg-sample-miss-full``
+     - 64 passes of four SAMPLEs per warp, answered by the sampler after 40
+       to 80 cycles.
 
 Cover points
 ------------
