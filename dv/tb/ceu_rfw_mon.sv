@@ -16,9 +16,13 @@ module ceu_rfw_mon (
 
   // Record every accepted write; writes in flight at reset are dropped with their instructions.
   // Writes before the first reset come from the state at power-up, which nothing observes.
+  // The logic is in reset up to the first cycle with rst_n high, so a write there is dropped too.
   bit seen_reset = 0;
+  logic rst_seen = 1'b0;
+  always @(posedge clk) rst_seen <= rst_n;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !rst_seen) begin
       ceu_rfw_check::clear();
       seen_reset = 1;
     end else if (seen_reset) begin

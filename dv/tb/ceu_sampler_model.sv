@@ -253,13 +253,15 @@ class ceu_sampler_model;
              ceu_obs::cycle, request.id, request.ctx, change.err, change.beats);
   endfunction
 
-  // Send one packet, beat by beat, held until taken; a reset cuts it off
+  // Send one packet, beat by beat, held until taken; a reset cuts it off. Look at rst_n after
+  // every edge, because after a one-cycle pulse it is high again at the next one.
   task send(ceu_msg_beat_t beats[$], bit lasts[$]);
     sending = 1;
     foreach (beats[i]) begin
       while (ceu_rand::timing_percent(rsp_gap_percent)) begin
         rsp_vif.tvalid <= 0;
         @(posedge rsp_vif.clk);
+        if (ctl_vif.rst_n !== 1'b1) break;
       end
       if (ctl_vif.rst_n !== 1'b1) break;
       rsp_vif.tvalid <= 1;

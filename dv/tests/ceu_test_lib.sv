@@ -298,6 +298,7 @@ class ceu_test_lib;
   static task leave_reset(ceu_env env, string test, ceu_warp_packet late, reset_apb_e apb);
     localparam int LIMIT = 200;
     logic [31:0] rdata;
+    logic [255:0] stray;
     bit slverr;
     bit message_ports = !env.variant_c;
     virtual ceu_stream_if rsp_vif = ceu_msg_agents::sampler.rsp_vif;
@@ -313,8 +314,9 @@ class ceu_test_lib;
     if (apb == APB_WRITE_IN_RESET) env.apb_vif.penable <= 1;
     else apb_setup(env, apb);
     if (message_ports) begin
+      stray = 256'(8'(ceu_rand::range(0, 255)));
       rsp_vif.tvalid <= 1;
-      rsp_vif.tdata  <= 256'(8'(ceu_rand::range(0, 255)));
+      rsp_vif.tdata  <= stray;
       rsp_vif.tlast  <= 1;
     end
 
@@ -345,6 +347,12 @@ class ceu_test_lib;
       begin
         int edges = 0;
         if (message_ports) begin
+          // The sampler agent drops a response it was sending at the edge that ends a
+          // one-cycle reset, possibly after the offer above, so make the offer again
+          @(negedge env.ctl_vif.clk);
+          rsp_vif.tvalid <= 1;
+          rsp_vif.tdata  <= stray;
+          rsp_vif.tlast  <= 1;
           do begin
             @(posedge env.ctl_vif.clk);
             edges++;

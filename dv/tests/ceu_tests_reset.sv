@@ -152,7 +152,7 @@ class ceu_tests_reset extends ceu_test_lib;
       process senders[$];
       ceu_warp_packet late;
       int waited = 0;
-      int start = ceu_rand::range(200, 1500);
+      int busy_cycles = ceu_rand::range(1, 100);
 
       // Traffic on every port
       $display("[%0d] %s: round %0d, traffic on every port", ceu_obs::cycle, test, round);
@@ -166,8 +166,11 @@ class ceu_tests_reset extends ceu_test_lib;
           apb_reads(env);
         end
       join_none
-      repeat (start) @(posedge env.ctl_vif.clk);
-      while (!all_busy(env, 64) && waited++ < 20000) @(posedge env.ctl_vif.clk);
+      // Pulse in a random one of the first 100 cycles in which every port is busy
+      while (busy_cycles > 0 && waited++ < 20000) begin
+        @(posedge env.ctl_vif.clk);
+        if (all_busy(env, 64)) busy_cycles--;
+      end
       $display("[%0d] %s: rst_n low for one cycle with %0d data transactions and %0d sampler requests outstanding; cycles since each port was busy:%s",
                ceu_obs::cycle, test, env.mem.outstanding(),
                ceu_msg_agents::sampler.waiting.size(), busy_text(env));
