@@ -124,12 +124,13 @@ then resumes and is checked by the reference model.
      - Exactly one cycle with ``rst_n`` low, in each of two rounds. Random
        load, store and atomic programs run on the memory contexts, dispatch
        waits for free slots, APB reads run beside them, and on G contexts 2
-       and 3 run SAMPLE and RTWRITE programs. The pulse comes once every
-       port (dispatch, the fetch and data masters, APB and on G the three
-       message streams) has had a valid high within the last 64 cycles, with
-       data transactions and on G sampler requests outstanding. The fabric
-       models must hold no transaction after the pulse, and the APB transfer
-       is a read or a write set up in the first cycle with ``rst_n`` high.
+       and 3 run SAMPLE and RTWRITE programs. The pulse falls in a random
+       one of the first 100 cycles in which every port (dispatch, the fetch
+       and data masters, APB and on G the three message streams) has had a
+       valid high within the last 64 cycles, with data transactions and on
+       G sampler requests outstanding. The fabric models must hold no
+       transaction after the pulse, and the APB transfer is a read or a
+       write set up in the first cycle with ``rst_n`` high.
    * - ``reset``, ``reset-randinit`` (directed)
      - Fetch bursts open, a completion beat pending, and a payload beat and an
        APB access phase held into reset. Only a header and an APB read are
