@@ -171,9 +171,10 @@ class ceu_tests_reset extends ceu_test_lib;
         @(posedge env.ctl_vif.clk);
         if (all_busy(env, 64)) busy_cycles--;
       end
-      $display("[%0d] %s: rst_n low for one cycle with %0d data transactions and %0d sampler requests outstanding; cycles since each port was busy:%s",
-               ceu_obs::cycle, test, env.mem.outstanding(),
-               ceu_msg_agents::sampler.waiting.size(), busy_text(env));
+      $display("[%0d] %s: rst_n low for one cycle with %0d data transactions%s outstanding; cycles since each port was busy:%s",
+               ceu_obs::cycle, test, env.mem.outstanding(), env.variant_c ? "" : $sformatf(
+               " and %0d sampler requests", ceu_msg_agents::sampler.waiting.size()),
+               busy_text(env));
       ceu_obs::check(all_busy(env, 64), $sformatf(
                      "%s: the ports were never all busy at once in round %0d", test, round));
 
