@@ -25,6 +25,13 @@ module ceu_arbiter_chk #(
     input logic signed [  DEFICIT_W-1:0] deficit    [CTXS]
 );
 
+  // Also skip attempts that sample the cycle in which the reset register is low, because the
+  // state is cleared only at the edge that ends it, where the register is high again
+  logic rst_n_prev;
+  wire  in_reset = !rst_n || !rst_n_prev;
+
+  always @(posedge clk) rst_n_prev <= rst_n;
+
   // Wait bound of an open warp of context c, in cycles with port_ready high.
   // After a grant of c, its last charges land within three cycles (K is the
   // largest charge), which leaves c at most 3(K-1) in debt, so it needs at
@@ -66,15 +73,15 @@ module ceu_arbiter_chk #(
 
   // Grant only an open warp of the granted context, in a cycle with the port ready
   a_grant_requester :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> requested_reg[grant_slot]);
+  assert property (@(posedge clk) disable iff (in_reset) grant_valid |-> requested_reg[grant_slot]);
 
   a_grant_ctx :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       grant_valid |-> grant_ctx == warp_ctx[grant_slot*CTX_W+:CTX_W]);
 
   // The port idles with an open warp only in a cycle that adds the quanta
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       (|open_req) && port_ready && !refill |=> grant_valid);
 
   // An open warp is granted within the bound, and belongs to a live
@@ -82,11 +89,11 @@ module ceu_arbiter_chk #(
   generate
     for (genvar w = 0; w < WARPS; w++) begin : g_warp
       a_live_requester :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           open_req[w] |-> ctx_live[warp_ctx[w*CTX_W+:CTX_W]]);
 
       a_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_count[w] <= wait_bound(
+      assert property (@(posedge clk) disable iff (in_reset) wait_count[w] <= wait_bound(
           int'(warp_ctx[w*CTX_W+:CTX_W])
       ));
     end
@@ -99,16 +106,16 @@ module ceu_arbiter_chk #(
   generate
     for (genvar c = 0; c < CTXS; c++) begin : g_ctx
       a_deficit_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (in_reset)
           int'(deficit[c]) >= -3 * (MAX_CHARGE - 1) && int'(deficit[c]) <= 2 * 255 * QUANTUM_UNIT);
 
       a_deficit_dead :
-      assert property (@(posedge clk) disable iff (!rst_n) !$past(ctx_live[c]) |-> deficit[c] == 0);
+      assert property (@(posedge clk) disable iff (in_reset) !$past(ctx_live[c]) |-> deficit[c] == 0);
     end
   endgenerate
 
   c_refill :
-  cover property (@(posedge clk) disable iff (!rst_n) refill && open_req != '0);
+  cover property (@(posedge clk) disable iff (in_reset) refill && open_req != '0);
 
 endmodule
 
