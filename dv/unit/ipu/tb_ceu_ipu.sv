@@ -39,6 +39,8 @@ module tb_ceu_ipu;
   bit held_valid = 1'b0;
   bit held_sfu = 1'b0;
   bit reset_seen = 1'b0;
+  // The unit registers rst_n, so its logic sees reset one edge later
+  bit unit_rst_n = 1'b0;
   int passed = 0;
   int failed = 0;
   int int_count = 0;
@@ -67,7 +69,7 @@ module tb_ceu_ipu;
 
   bind ceu_ipu ceu_ipu_chk u_ipu_chk (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n_reg),
       .in_valid(in_valid),
       .in_ready(in_ready),
       .in_op(in_op),
@@ -299,7 +301,7 @@ module tb_ceu_ipu;
 
   // Count cycles and take operations at each edge
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       check_output();
       if (held_valid && in_ready) leave();
       if (in_valid && in_ready) take();
@@ -311,11 +313,14 @@ module tb_ceu_ipu;
         $error("cycle %0d: result during reset", cycle);
       end
       held_valid = 1'b0;
+      expected.delete();
+      sfu_accepts.delete();
       reset_seen = 1'b1;
     end
     while (sfu_accepts.size() != 0 && sfu_accepts[0] + 2 * `CEU_SFU_LAT < cycle) begin
       void'(sfu_accepts.pop_front());
     end
+    unit_rst_n = rst_n;
     cycle++;
   end
 
@@ -328,6 +333,7 @@ module tb_ceu_ipu;
     draw(0);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
 
     $display("tb_ceu_ipu: back-to-back integer operations");
     traffic(3000, 100, 0);
@@ -345,10 +351,10 @@ module tb_ceu_ipu;
       @(negedge clk);
       rst_n = 1'b0;
       in_valid = 1'b0;
-      expected.delete();
-      sfu_accepts.delete();
       repeat ($urandom_range(1, 3)) @(negedge clk);
       rst_n = 1'b1;
+      // Offer in the first cycle after the unit's own reset register clears
+      @(negedge clk);
       in_valid = 1'b1;
       draw(50);
       traffic(20, 100, 40);
