@@ -41,6 +41,11 @@ module ceu_ipu (
   wire [7:0] opcode = in_op[`CEU_POP_OP];
   wire op_is_sfu = (opcode >= `CEU_OP_RCP) && (opcode <= `CEU_OP_COS);
 
+  // Decode the adder and multiplier controls ahead of the input register
+  wire op_subtract = (opcode == `CEU_OP_ISUB);
+  wire [3:0] func = in_op[`CEU_POP_FUNC];
+  wire op_signed_high = (opcode == `CEU_OP_IMULHI) & ~func[`CEU_FUNC_UNSIGNED];
+
   // Input register, which holds an integer operation while its slot is taken
 
   reg ready_reg;
@@ -49,6 +54,8 @@ module ceu_ipu (
   reg [7:0] held_opcode_reg;
   reg [3:0] held_func_reg;
   reg held_imm_reg;
+  reg held_subtract_reg;
+  reg held_signed_high_reg;
   reg [LANES-1:0] held_lane_en_reg;
   reg [`CEU_QUAD_W-1:0] held_a_reg;
   reg [`CEU_QUAD_W-1:0] held_b_reg;
@@ -93,15 +100,17 @@ module ceu_ipu (
 
   always @(posedge clk) begin
     if (ready_reg) begin
-      held_opcode_reg  <= opcode;
-      held_func_reg    <= in_op[`CEU_POP_FUNC];
-      held_imm_reg     <= in_op[`CEU_POP_IMM];
-      held_lane_en_reg <= in_lane_en;
-      held_a_reg       <= in_a;
-      held_b_reg       <= in_b;
-      held_c_reg       <= in_c;
-      held_pred_reg    <= in_pred;
-      held_tag_reg     <= in_tag;
+      held_opcode_reg      <= opcode;
+      held_func_reg        <= func;
+      held_imm_reg         <= in_op[`CEU_POP_IMM];
+      held_subtract_reg    <= op_subtract;
+      held_signed_high_reg <= op_signed_high;
+      held_lane_en_reg     <= in_lane_en;
+      held_a_reg           <= in_a;
+      held_b_reg           <= in_b;
+      held_c_reg           <= in_c;
+      held_pred_reg        <= in_pred;
+      held_tag_reg         <= in_tag;
     end
   end
 
@@ -136,6 +145,8 @@ module ceu_ipu (
           .in_opcode(held_opcode_reg),
           .in_func(held_func_reg),
           .in_imm(held_imm_reg),
+          .in_subtract(held_subtract_reg),
+          .in_signed_high(held_signed_high_reg),
           .in_a(held_a_reg[WORD*lane+:WORD]),
           .in_b(held_b_reg[WORD*lane+:WORD]),
           .in_c(held_c_reg[WORD*lane+:WORD]),
