@@ -62,6 +62,12 @@ module tb_ceu_lsu_slm;
   always #5 clk = ~clk;
   always @(posedge clk) cycle++;
 
+  // Follow the unit's own register of rst_n, whose logic leaves reset one
+  // edge after rst_n rises
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   ceu_lsu_slm u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -321,7 +327,7 @@ module tb_ceu_lsu_slm;
     in_bus   <= encode(ins);
     in_valid <= 1'b1;
     sent.push_back(ins);
-    do @(posedge clk); while (!(in_ready && rst_n));
+    do @(posedge clk); while (!(in_ready && unit_rst_n));
     in_valid <= 1'b0;
     in_bus   <= 'x;
   endtask
@@ -340,7 +346,7 @@ module tb_ceu_lsu_slm;
   // ---------------------------------------------------------------------
 
   always @(posedge clk) begin
-    piece_ready <= rst_n && ($urandom_range(0, 99) < ready_percent);
+    piece_ready <= unit_rst_n && ($urandom_range(0, 99) < ready_percent);
   end
 
   // Note which outstanding instructions saw their context draining
@@ -353,7 +359,7 @@ module tb_ceu_lsu_slm;
 
   always @(posedge clk) begin
     logic [15:0] mask;
-    if (rst_n && piece_valid && piece_ready) begin
+    if (unit_rst_n && piece_valid && piece_ready) begin
       pieces++;
       mask = piece_bus[`CEU_LP_MASK];
       if (!current_open) begin
@@ -473,6 +479,7 @@ module tb_ceu_lsu_slm;
     sent.delete();
     current_open = 0;
     rst_n <= 1'b1;
+    @(posedge clk);
   endtask
 
   initial begin
