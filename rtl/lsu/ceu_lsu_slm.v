@@ -206,6 +206,43 @@ module ceu_lsu_slm (
     end
   endfunction
 
+  // Count the leaders below each channel, saturating at four, as a
+  // thermometer code (bit k set for more than k leaders). The counts are a
+  // prefix tree of saturating adds, because a running count over sixteen
+  // channels took most of the period in the tops.
+  function [3:0] rank_add;
+    input [3:0] low;
+    input [3:0] high;
+    begin
+      rank_add[0] = low[0] | high[0];
+      rank_add[1] = low[1] | high[1] | (low[0] & high[0]);
+      rank_add[2] = low[2] | high[2] | (low[1] & high[0]) | (low[0] & high[1]);
+      rank_add[3] = low[3] | high[3] | (low[2] & high[0]) | (low[1] & high[1]) |
+          (low[0] & high[2]);
+    end
+  endfunction
+
+  function [CHANS*4-1:0] lead_ranks;
+    input [CHANS-1:0] lead;
+    reg [CHANS*4-1:0] level;
+    reg [CHANS*4-1:0] next;
+    integer m;
+    integer span;
+    begin
+      for (m = 0; m < CHANS; m = m + 1) begin
+        level[m*4+:4] = {3'b000, lead[m]};
+      end
+      for (span = 1; span < CHANS; span = span * 2) begin
+        next = level;
+        for (m = span; m < CHANS; m = m + 1) begin
+          next[m*4+:4] = rank_add(level[(m-span)*4+:4], level[m*4+:4]);
+        end
+        level = next;
+      end
+      lead_ranks = {level[(CHANS-1)*4-1:0], 4'b0000};
+    end
+  endfunction
+
   // Plan a pass from its eligible channels and leaders. The first four
   // leaders start atomic chains, and each chain takes the eligible channels
   // of its leader's bank. The plan is packed as {chains, leaders, slots
@@ -216,11 +253,12 @@ module ceu_lsu_slm (
     input [CHANS*BANK_W-1:0] bank;
     input atomic;
     reg [CHANS*CHANS-1:0] lead_chain;
+    reg [CHANS*4-1:0] rank;
     reg [CHANS-1:0] chained;
     reg [SLOTS-1:0] used;
     reg [SLOTS*4-1:0] chan;
     reg [SLOTS*CHANS-1:0] chain;
-    reg [4:0] earlier;
+    reg [4:0] at_least;
     reg pick;
     integer m;
     integer n;
@@ -237,23 +275,21 @@ module ceu_lsu_slm (
       // Give the leader with j earlier leaders slot j. Each slot has at
       // most one leader, so the slot fields are ORed rather than muxed to
       // keep the counts off a priority chain.
+      rank = lead_ranks(lead);
       used = {SLOTS{1'b0}};
       chan = {SLOTS * 4{1'b0}};
       chain = {SLOTS * CHANS{1'b0}};
       chained = {CHANS{1'b0}};
       for (m = 0; m < CHANS; m = m + 1) begin
-        earlier = 5'd0;
-        for (n = 0; n < m; n = n + 1) begin
-          earlier = earlier + {4'd0, lead[n]};
-        end
+        at_least = {rank[m*4+:4], 1'b1};
         for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-          pick = lead[m] && (earlier == slot[4:0]);
+          pick = lead[m] && at_least[slot] && !at_least[slot+1];
           used[slot] = used[slot] | pick;
           chan[slot*4+:4] = chan[slot*4+:4] | ({4{pick}} & m[3:0]);
           chain[slot*CHANS+:CHANS] = chain[slot*CHANS+:CHANS] |
               ({CHANS{pick}} & lead_chain[m*CHANS+:CHANS]);
         end
-        if (earlier < 5'd4) begin
+        if (!rank[m*4+3]) begin
           chained = chained | lead_chain[m*CHANS+:CHANS];
         end
       end
@@ -429,11 +465,16 @@ module ceu_lsu_slm (
     end
   end
 
+  // Keep the late kill term off the enable. A last pass with no arrival
+  // waiting loads the stale first plan, which is never read, because the
+  // plan is read only while the instruction stage is valid.
+  wire plan_load = (arrival_valid_reg && !cur_valid_reg) || issue;
+  wire plan_pick_first = !cur_valid_reg || last_pass;
+
   always @(posedge clk) begin
-    if (arrival_move) begin
-      {slot_chain_reg, slot_chan_reg, slot_used_reg, served_reg} <= plan_first;
-    end else if (issue) begin
-      {slot_chain_reg, slot_chan_reg, slot_used_reg, served_reg} <= plan_after;
+    if (plan_load) begin
+      {slot_chain_reg, slot_chan_reg, slot_used_reg, served_reg} <=
+          plan_pick_first ? plan_first : plan_after;
     end
   end
 
