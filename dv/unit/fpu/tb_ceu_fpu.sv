@@ -443,16 +443,19 @@ module tb;
       end
       holding = 1'b0;
     end
+    // The unit registers rst_n, so its logic runs one more edge after rst_n
+    // falls and stays in reset one edge after rst_n rises
     rst_n = 1'b0;
     idle_inputs();
     for (int k = 0; k < cycles; k++) begin
       @(negedge clk);
-      if (out_valid !== 1'b0) begin
+      if (k != 0 && out_valid !== 1'b0) begin
         $error("tb_ceu_fpu: out_valid %b during reset at cycle %0d", out_valid, cycle);
         other_failed++;
       end
     end
     rst_n = 1'b1;
+    @(negedge clk);
   endtask
 
   function automatic bit any_work();
@@ -489,6 +492,7 @@ module tb;
     idle_inputs();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
 
     // The first operation arrives in the first cycle after reset
     while (any_work() || holding || pending_count != 0) begin
