@@ -76,8 +76,10 @@ module ceu_fpu_dp (
       .result(fma_result)
   );
 
-  // Register the conversion source, so that the conversion has a stage of
-  // its own and the total delay still matches the fused datapath
+  // Register the conversion source, so that the conversion has two stages
+  // of its own and the total delay still matches the fused datapath. The
+  // narrowing registers its shifted mantissa, and the widened value waits
+  // beside it.
   reg [63:0] convert_source_reg;
   reg convert_widen_reg;
 
@@ -103,27 +105,38 @@ module ceu_fpu_dp (
       .IN_EXP_W  (11),
       .IN_FRAC_W (52),
       .OUT_EXP_W (8),
-      .OUT_FRAC_W(23)
+      .OUT_FRAC_W(23),
+      .DEEP      (1)
   ) u_narrow (
+      .clk   (clk),
       .value (convert_source_reg),
       .result(narrow_result)
   );
 
+  reg [63:0] widen_late_reg;
+  reg convert_widen_late_reg;
+
+  always @(posedge clk) begin
+    widen_late_reg         <= widen_result;
+    convert_widen_late_reg <= convert_widen_reg;
+  end
+
   // Delay the conversion result beside the fused datapath
   wire is_convert = (opcode == `CEU_OP_F2D) | (opcode == `CEU_OP_D2F);
-  wire [63:0] convert_result = convert_widen_reg ? widen_result : {32'd0, narrow_result};
+  wire [63:0] convert_result = convert_widen_late_reg ? widen_late_reg : {32'd0, narrow_result};
 
-  reg [63:0] convert_pipe_reg[1:FMA_DEPTH-1];
+  reg [63:0] convert_pipe_reg[2:FMA_DEPTH-1];
   reg [FMA_DEPTH-1:0] is_convert_pipe_reg;
   integer stage;
 
   always @(posedge clk) begin
     is_convert_pipe_reg[0] <= is_convert;
-    convert_pipe_reg[1]    <= convert_result;
-    is_convert_pipe_reg[1] <= is_convert_pipe_reg[0];
-    for (stage = 2; stage < FMA_DEPTH; stage = stage + 1) begin
-      convert_pipe_reg[stage]    <= convert_pipe_reg[stage-1];
+    convert_pipe_reg[2]    <= convert_result;
+    for (stage = 1; stage < FMA_DEPTH; stage = stage + 1) begin
       is_convert_pipe_reg[stage] <= is_convert_pipe_reg[stage-1];
+    end
+    for (stage = 3; stage < FMA_DEPTH; stage = stage + 1) begin
+      convert_pipe_reg[stage] <= convert_pipe_reg[stage-1];
     end
   end
 

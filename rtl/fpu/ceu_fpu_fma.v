@@ -20,7 +20,6 @@ module ceu_fpu_fma #(
   localparam WIN_W = 3 * MAN_W + 3 + GUARD_W;
   localparam EXT_W = 2 * WIN_W;
   localparam SLICES = (MAN_W + SLICE_W - 1) / SLICE_W;
-  localparam PAIRS = (SLICES + 1) / 2;
   localparam XW = EXP_W + 3;
   localparam SH_W = $clog2(EXT_W + 1);
   localparam LZ_W = $clog2(WIN_W + 1);
@@ -28,6 +27,9 @@ module ceu_fpu_fma #(
 
   localparam signed [XW-1:0] ALIGN_BASE = MAN_W + 4 - BIAS;
   localparam signed [XW-1:0] TOP_BASE = WIN_W - 1 - GUARD_W - BIAS - 2 * FRAC_W;
+  localparam signed [XW-1:0] LEAD_BASE = TOP_BASE - ALIGN_BASE;
+  localparam [XW-1:0] ALIGN_ONE = ALIGN_BASE + 1;
+  localparam DROP = EXT_W - MAN_W - WIN_W;
   localparam signed [XW-1:0] MAX_ALIGN = EXT_W - MAN_W;
   localparam signed [XW-1:0] EXP_MAX = (1 << EXP_W) - 1;
   localparam signed [XW-1:0] WIN_X = WIN_W;
@@ -120,46 +122,75 @@ module ceu_fpu_fma #(
     end
   end
 
-  // Multiply by slices of the second mantissa
-  wire [SLICES*PROD_W-1:0] partial_s1;
+  // Multiply by slices of the second mantissa. Each slice stays in
+  // carry-save form, so that no carry runs along the word before the last
+  // stage of the product.
+  wire [2*SLICES*PROD_W-1:0] partial_s1;
 
   genvar slice;
+  genvar row;
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
       localparam LOW = slice * SLICE_W;
       localparam PART_W = (MAN_W - LOW < SLICE_W) ? MAN_W - LOW : SLICE_W;
-      wire [MAN_W+PART_W-1:0] part_product;
+      wire [PART_W*PROD_W-1:0] rows;
 
-      ceu_fpu_mul #(
-          .A_W(MAN_W),
-          .B_W(PART_W)
-      ) u_mul (
-          .a      (man_a),
-          .b      (man_b[LOW+:PART_W]),
-          .product(part_product)
-      );
-
-      if (MAN_W + PART_W < PROD_W) begin : g_pad
-        wire [PROD_W-1:0] part_wide = {{(PROD_W - MAN_W - PART_W) {1'b0}}, part_product};
-        assign partial_s1[slice*PROD_W+:PROD_W] = part_wide << LOW;
-      end else begin : g_full
-        assign partial_s1[slice*PROD_W+:PROD_W] = part_product;
+      for (row = 0; row < PART_W; row = row + 1) begin : g_row
+        wire [PROD_W-1:0] multiplicand = {{(PROD_W - MAN_W) {1'b0}}, man_a};
+        assign rows[row*PROD_W+:PROD_W] = (multiplicand & {PROD_W{man_b[LOW+row]}}) << (LOW + row);
       end
+
+      ceu_fpu_csa #(
+          .ROWS (PART_W),
+          .WIDTH(PROD_W)
+      ) u_tree (
+          .rows (rows),
+          .sum  (partial_s1[2*slice*PROD_W+:PROD_W]),
+          .carry(partial_s1[(2*slice+1)*PROD_W+:PROD_W])
+      );
     end
   endgenerate
 
-  // Compute the addend shift and the window exponent
-  wire signed [XW-1:0] exp_sum_s1 = $signed({3'b000, exp_a}) + $signed({3'b000, exp_b});
-  wire signed [XW-1:0] align_s1 = exp_sum_s1 - $signed({3'b000, exp_c}) + ALIGN_BASE;
-  wire signed [XW-1:0] top_s1 = exp_sum_s1 + TOP_BASE;
+  // Compute the addend shift as a + b + ~c + ALIGN_BASE + 1 in one prefix
+  // adder. When the addend leads, the window exponent top - align reduces to
+  // c + TOP_BASE - ALIGN_BASE, which needs no shift.
+  wire [XW-1:0] exp_a_x = {3'b000, exp_a};
+  wire [XW-1:0] exp_b_x = {3'b000, exp_b};
+  wire [XW-1:0] exp_c_x = {3'b000, exp_c};
+  wire [XW-1:0] align_sum;
+  wire [XW-1:0] align_carry;
+  wire [XW-1:0] align_raw;
+
+  ceu_fpu_csa #(
+      .ROWS (4),
+      .WIDTH(XW)
+  ) u_align_tree (
+      .rows ({ALIGN_ONE, ~exp_c_x, exp_b_x, exp_a_x}),
+      .sum  (align_sum),
+      .carry(align_carry)
+  );
+
+  ceu_fpu_add #(
+      .WIDTH(XW)
+  ) u_align (
+      .a       (align_sum),
+      .b       (align_carry),
+      .carry_in(1'b0),
+      .sum     (align_raw)
+  );
+
+  wire signed [XW-1:0] align_s1 = $signed(align_raw);
+  wire signed [XW-1:0] top_s1 = $signed(exp_a_x) + $signed(exp_b_x) + TOP_BASE;
+  wire signed [XW-1:0] lead_top_s1 = $signed(exp_c_x) + LEAD_BASE;
 
   // Register the partial products in the deep pipeline only
-  localparam EARLY_W = SLICES * PROD_W + MAN_W + 2 * XW + 5 + FP_W;
+  localparam EARLY_W = 2 * SLICES * PROD_W + MAN_W + 3 * XW + 5 + FP_W;
 
-  wire [SLICES*PROD_W-1:0] partial_s2;
+  wire [2*SLICES*PROD_W-1:0] partial_s2;
   wire [MAN_W-1:0] man_c_s2;
   wire signed [XW-1:0] align_s2;
   wire signed [XW-1:0] top_s2;
+  wire signed [XW-1:0] lead_top_s2;
   wire sub_s2;
   wire prod_sign_s2;
   wire sign_c_s2;
@@ -177,6 +208,7 @@ module ceu_fpu_fma #(
         man_c,
         align_s1,
         top_s1,
+        lead_top_s1,
         prod_sign ^ sign_c,
         prod_sign,
         sign_c,
@@ -189,6 +221,7 @@ module ceu_fpu_fma #(
         man_c_s2,
         align_s2,
         top_s2,
+        lead_top_s2,
         sub_s2,
         prod_sign_s2,
         sign_c_s2,
@@ -198,43 +231,49 @@ module ceu_fpu_fma #(
       })
   );
 
-  // Sum the partial products in pairs
+  // Reduce the slices to two rows
+  wire [PROD_W-1:0] prod_sum_s2;
+  wire [PROD_W-1:0] prod_carry_s2;
 
-  wire [PAIRS*PROD_W-1:0] pair_sum_s2;
+  ceu_fpu_csa #(
+      .ROWS (2 * SLICES),
+      .WIDTH(PROD_W)
+  ) u_slice_tree (
+      .rows (partial_s2),
+      .sum  (prod_sum_s2),
+      .carry(prod_carry_s2)
+  );
 
-  genvar pair;
+  // Shift the addend by the raw shift and clamp after the shifter. A
+  // negative shift keeps the addend at the top of the window, and the
+  // window exponent then follows the addend.
+  wire align_neg = align_s2[XW-1];
+  wire align_big = align_s2 > MAX_ALIGN;
+  wire [EXT_W-1:0] addend_ext = {man_c_s2, {(EXT_W - MAN_W) {1'b0}}} >> align_s2[SH_W-1:0];
+  wire [WIN_W-1:0] addend_win_s2 = align_neg ? {man_c_s2, {(WIN_W - MAN_W) {1'b0}}} :
+      align_big ? {WIN_W{1'b0}} : addend_ext[EXT_W-1:WIN_W];
+  wire signed [XW-1:0] top_adj_s2 = (align_neg & ~zero_c_s2) ? lead_top_s2 : top_s2;
+
+  // Take the sticky bit from the addend bits that the clamped shift moves
+  // below the window. Bit k falls there when the shift passes k + DROP, which
+  // compares against constants instead of waiting for the shifter.
+  wire [MAN_W-1:0] addend_lost;
+
+  genvar bit_index;
   generate
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
-      if (2 * pair + 1 < SLICES) begin : g_add
-        ceu_fpu_add #(
-            .WIDTH(PROD_W)
-        ) u_add (
-            .a       (partial_s2[2*pair*PROD_W+:PROD_W]),
-            .b       (partial_s2[(2*pair+1)*PROD_W+:PROD_W]),
-            .carry_in(1'b0),
-            .sum     (pair_sum_s2[pair*PROD_W+:PROD_W])
-        );
-      end else begin : g_single
-        assign pair_sum_s2[pair*PROD_W+:PROD_W] = partial_s2[2*pair*PROD_W+:PROD_W];
-      end
+    for (bit_index = 0; bit_index < MAN_W; bit_index = bit_index + 1) begin : g_lost
+      localparam signed [XW-1:0] EDGE = bit_index + DROP;
+      assign addend_lost[bit_index] = man_c_s2[bit_index] & (align_s2 > EDGE);
     end
   endgenerate
 
-  // Clamp the addend shift. A negative shift keeps the addend at the top
-  // of the window, and the window exponent then follows the addend.
-  wire align_neg = align_s2[XW-1];
-  wire align_big = align_s2 > MAX_ALIGN;
-  wire [SH_W-1:0] align_amount = align_neg ? {SH_W{1'b0}} :
-      align_big ? MAX_ALIGN[SH_W-1:0] : align_s2[SH_W-1:0];
-  wire [EXT_W-1:0] addend_ext = {man_c_s2, {(EXT_W - MAN_W) {1'b0}}} >> align_amount;
-  wire [WIN_W-1:0] addend_win_s2 = addend_ext[EXT_W-1:WIN_W];
-  wire addend_sticky_s2 = |addend_ext[WIN_W-1:0];
-  wire signed [XW-1:0] top_adj_s2 = (align_neg & ~zero_c_s2) ? top_s2 - align_s2 : top_s2;
+  wire addend_sticky_s2 = |addend_lost;
 
   // Split the product sum for the deep pipeline
-  localparam MID_W = PAIRS * PROD_W + WIN_W + 1 + XW + 4 + FP_W;
+  localparam MID_W = 2 * PROD_W + WIN_W + 1 + XW + 4 + FP_W;
 
-  wire [PAIRS*PROD_W-1:0] pair_sum_mid;
+  wire [PROD_W-1:0] prod_sum_mid;
+  wire [PROD_W-1:0] prod_carry_mid;
   wire [WIN_W-1:0] addend_win_mid;
   wire addend_sticky_mid;
   wire [XW-1:0] top_adj_mid;
@@ -250,7 +289,8 @@ module ceu_fpu_fma #(
   ) u_stage_mid (
       .clk(clk),
       .d({
-        pair_sum_s2,
+        prod_sum_s2,
+        prod_carry_s2,
         addend_win_s2,
         addend_sticky_s2,
         top_adj_s2,
@@ -261,7 +301,8 @@ module ceu_fpu_fma #(
         special_value_s2
       }),
       .q({
-        pair_sum_mid,
+        prod_sum_mid,
+        prod_carry_mid,
         addend_win_mid,
         addend_sticky_mid,
         top_adj_mid,
@@ -273,25 +314,17 @@ module ceu_fpu_fma #(
       })
   );
 
-  // Add the pair sums in a chain
-  wire [PAIRS*PROD_W-1:0] prod_chain;
+  // Add the two product rows
+  wire [PROD_W-1:0] prod_mid;
 
-  assign prod_chain[PROD_W-1:0] = pair_sum_mid[PROD_W-1:0];
-
-  generate
-    for (pair = 1; pair < PAIRS; pair = pair + 1) begin : g_chain
-      ceu_fpu_add #(
-          .WIDTH(PROD_W)
-      ) u_add (
-          .a       (prod_chain[(pair-1)*PROD_W+:PROD_W]),
-          .b       (pair_sum_mid[pair*PROD_W+:PROD_W]),
-          .carry_in(1'b0),
-          .sum     (prod_chain[pair*PROD_W+:PROD_W])
-      );
-    end
-  endgenerate
-
-  wire [PROD_W-1:0] prod_mid = prod_chain[(PAIRS-1)*PROD_W+:PROD_W];
+  ceu_fpu_add #(
+      .WIDTH(PROD_W)
+  ) u_prod (
+      .a       (prod_sum_mid),
+      .b       (prod_carry_mid),
+      .carry_in(1'b0),
+      .sum     (prod_mid)
+  );
 
   reg [PROD_W-1:0] prod_s3_reg;
   reg [WIN_W-1:0] addend_win_s3_reg;
@@ -451,13 +484,22 @@ module ceu_fpu_fma #(
   wire guard_s4 = norm_s4[WIN_W-MAN_W-1];
   wire rest_s4 = (|norm_s4[WIN_W-MAN_W-2:0]) | sticky_s4_reg | lost_s4;
 
-  localparam ROUND_W = MAN_W + 3 + XW + FP_W + 3;
+  // Form both exponents the rounding can give, and their overflow, ahead of
+  // the register, so that the rounding carry only selects
+  wire signed [XW-1:0] exp_up_s4 = exp_norm_s4_reg + ONE_X;
+  wire overflow_keep_s4 = exp_norm_s4_reg >= EXP_MAX;
+  wire overflow_up_s4 = exp_up_s4 >= EXP_MAX;
+
+  localparam ROUND_W = MAN_W + 3 + 2 * XW + FP_W + 5;
 
   wire [MAN_W-1:0] man_trunc;
   wire guard;
   wire rest;
   wire sign_round;
   wire [XW-1:0] exp_norm_round;
+  wire [XW-1:0] exp_up_round;
+  wire overflow_keep_round;
+  wire overflow_up_round;
   wire [FP_W-1:0] special_value_round;
   wire special_round;
   wire zero_round;
@@ -474,6 +516,9 @@ module ceu_fpu_fma #(
         rest_s4,
         sign_s4_reg,
         exp_norm_s4_reg,
+        exp_up_s4,
+        overflow_keep_s4,
+        overflow_up_s4,
         special_value_s4_reg,
         special_s4_reg,
         zero_s4_reg,
@@ -485,6 +530,9 @@ module ceu_fpu_fma #(
         rest,
         sign_round,
         exp_norm_round,
+        exp_up_round,
+        overflow_keep_round,
+        overflow_up_round,
         special_value_round,
         special_round,
         zero_round,
@@ -492,17 +540,14 @@ module ceu_fpu_fma #(
       })
   );
 
-  // Round to nearest even
+  // Round to nearest even. The carry out of the mantissa is taken from its
+  // all-ones test rather than from the incrementer.
   wire round_up = guard & (rest | man_trunc[0]);
-  wire [MAN_W:0] man_round = {1'b0, man_trunc} + {{MAN_W{1'b0}}, round_up};
-  wire signed [XW-1:0] exp_round = normal_round ? $signed(
-      exp_norm_round
-  ) + $signed(
-      {{(XW - 1) {1'b0}}, man_round[MAN_W]}
-  ) : $signed(
-      {{(XW - 1) {1'b0}}, man_round[MAN_W-1]}
-  );
-  wire overflow = exp_round >= EXP_MAX;
+  wire [MAN_W-1:0] man_round = man_trunc + {{(MAN_W - 1) {1'b0}}, round_up};
+  wire round_carry = round_up & (&man_trunc);
+  wire [XW-1:0] exp_round = !normal_round ? {{(XW - 1) {1'b0}}, man_round[MAN_W-1]} :
+      round_carry ? exp_up_round : exp_norm_round;
+  wire overflow = normal_round & (round_carry ? overflow_up_round : overflow_keep_round);
 
   reg [FP_W-1:0] result_round;
 

@@ -157,6 +157,7 @@ module ceu_fpu_lane (
       .OUT_EXP_W (5),
       .OUT_FRAC_W(10)
   ) u_narrow_lo (
+      .clk   (clk),
       .value (a),
       .result(narrow16[15:0])
   );
@@ -167,6 +168,7 @@ module ceu_fpu_lane (
       .OUT_EXP_W (5),
       .OUT_FRAC_W(10)
   ) u_narrow_hi (
+      .clk   (clk),
       .value (b),
       .result(narrow16[31:16])
   );
