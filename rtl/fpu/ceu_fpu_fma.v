@@ -249,9 +249,10 @@ module ceu_fpu_fma #(
   // window exponent then follows the addend.
   wire align_neg = align_s2[XW-1];
   wire align_big = align_s2 > MAX_ALIGN;
-  wire [EXT_W-1:0] addend_ext = {man_c_s2, {(EXT_W - MAN_W) {1'b0}}} >> align_s2[SH_W-1:0];
-  wire [WIN_W-1:0] addend_win_s2 = align_neg ? {man_c_s2, {(WIN_W - MAN_W) {1'b0}}} :
-      align_big ? {WIN_W{1'b0}} : addend_ext[EXT_W-1:WIN_W];
+  wire [WIN_W-1:0] addend_top = {man_c_s2, {(WIN_W - MAN_W) {1'b0}}};
+  wire [WIN_W-1:0] addend_shifted = addend_top >> align_s2[SH_W-1:0];
+  wire [WIN_W-1:0] addend_win_s2 = align_neg ? addend_top :
+      align_big ? {WIN_W{1'b0}} : addend_shifted;
   wire signed [XW-1:0] top_adj_s2 = (align_neg & ~zero_c_s2) ? lead_top_s2 : top_s2;
 
   // Take the sticky bit from the addend bits that the clamped shift moves
@@ -490,14 +491,14 @@ module ceu_fpu_fma #(
   wire overflow_keep_s4 = exp_norm_s4_reg >= EXP_MAX;
   wire overflow_up_s4 = exp_up_s4 >= EXP_MAX;
 
-  localparam ROUND_W = MAN_W + 3 + 2 * XW + FP_W + 5;
+  localparam ROUND_W = MAN_W + 3 + 2 * EXP_W + FP_W + 5;
 
   wire [MAN_W-1:0] man_trunc;
   wire guard;
   wire rest;
   wire sign_round;
-  wire [XW-1:0] exp_norm_round;
-  wire [XW-1:0] exp_up_round;
+  wire [EXP_W-1:0] exp_norm_round;
+  wire [EXP_W-1:0] exp_up_round;
   wire overflow_keep_round;
   wire overflow_up_round;
   wire [FP_W-1:0] special_value_round;
@@ -515,8 +516,8 @@ module ceu_fpu_fma #(
         guard_s4,
         rest_s4,
         sign_s4_reg,
-        exp_norm_s4_reg,
-        exp_up_s4,
+        exp_norm_s4_reg[EXP_W-1:0],
+        exp_up_s4[EXP_W-1:0],
         overflow_keep_s4,
         overflow_up_s4,
         special_value_s4_reg,
@@ -545,7 +546,7 @@ module ceu_fpu_fma #(
   wire round_up = guard & (rest | man_trunc[0]);
   wire [MAN_W-1:0] man_round = man_trunc + {{(MAN_W - 1) {1'b0}}, round_up};
   wire round_carry = round_up & (&man_trunc);
-  wire [XW-1:0] exp_round = !normal_round ? {{(XW - 1) {1'b0}}, man_round[MAN_W-1]} :
+  wire [EXP_W-1:0] exp_round = !normal_round ? {{(EXP_W - 1) {1'b0}}, man_round[MAN_W-1]} :
       round_carry ? exp_up_round : exp_norm_round;
   wire overflow = normal_round & (round_carry ? overflow_up_round : overflow_keep_round);
 

@@ -31,7 +31,10 @@ module ceu_fpu_lzc #(
   generate
     for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
       localparam NODES = PAD >> level;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // The root's flag is never read, because the count's top bit stands for it.
       wire [NODES-1:0] any;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [NODES*(level+1)-1:0] zeros;
 
       for (node = 0; node < NODES; node = node + 1) begin : g_node
