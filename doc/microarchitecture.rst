@@ -101,9 +101,13 @@ An FP64 operand of a channel is ``{hi, lo}`` in bits 63:0 of ``in_a``,
 ``out_data``. F2D takes FP32 in lane 0 and returns FP64; D2F takes FP64 and
 returns FP32 in lane 0.
 
-Both pipes drop the results in flight at the first edge in reset, after
-which ``out_valid`` is low and ``in_ready`` high. SFU operations take no
-source modifiers.
+Each pipe registers ``rst_n`` itself, so its logic is in reset from the
+second edge with ``rst_n`` low up to and including the first edge after
+``rst_n`` rises. The pipe drops the results in flight at the first edge of
+its own reset, after which ``out_valid`` is low and ``in_ready`` high. An
+operation offered at an edge in the pipe's own reset is lost, so the first
+operation may be offered in the cycle after that edge. SFU operations take
+no source modifiers.
 
 S2R reaches the integer pipe with its value already in ``in_a`` (the collector
 fills the source latch with the channel numbers, the slot or the context), and
