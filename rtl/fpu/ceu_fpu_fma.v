@@ -244,6 +244,33 @@ module ceu_fpu_fma #(
       .carry(prod_carry_s2)
   );
 
+  // Add the low half of the product rows ahead of the deep pipeline's
+  // register, so that each of its stages takes half of the carry
+  localparam LOW_W = PROD_W / 2;
+  localparam HIGH_W = PROD_W - LOW_W;
+  localparam PROD_PART_W = DEEP ? 2 * HIGH_W + LOW_W + 1 : 2 * PROD_W;
+
+  wire [PROD_PART_W-1:0] prod_part_s2;
+
+  generate
+    if (DEEP != 0) begin : g_low_add
+      wire [LOW_W:0] low_total;
+
+      ceu_fpu_add #(
+          .WIDTH(LOW_W + 1)
+      ) u_low (
+          .a       ({1'b0, prod_sum_s2[LOW_W-1:0]}),
+          .b       ({1'b0, prod_carry_s2[LOW_W-1:0]}),
+          .carry_in(1'b0),
+          .sum     (low_total)
+      );
+
+      assign prod_part_s2 = {prod_sum_s2[PROD_W-1:LOW_W], prod_carry_s2[PROD_W-1:LOW_W], low_total};
+    end else begin : g_rows
+      assign prod_part_s2 = {prod_sum_s2, prod_carry_s2};
+    end
+  endgenerate
+
   // Shift the addend by the raw shift and clamp after the shifter. A
   // negative shift keeps the addend at the top of the window, and the
   // window exponent then follows the addend.
@@ -271,10 +298,9 @@ module ceu_fpu_fma #(
   wire addend_sticky_s2 = |addend_lost;
 
   // Split the product sum for the deep pipeline
-  localparam MID_W = 2 * PROD_W + WIN_W + 1 + XW + 4 + FP_W;
+  localparam MID_W = PROD_PART_W + WIN_W + 1 + XW + 4 + FP_W;
 
-  wire [PROD_W-1:0] prod_sum_mid;
-  wire [PROD_W-1:0] prod_carry_mid;
+  wire [PROD_PART_W-1:0] prod_part_mid;
   wire [WIN_W-1:0] addend_win_mid;
   wire addend_sticky_mid;
   wire [XW-1:0] top_adj_mid;
@@ -290,8 +316,7 @@ module ceu_fpu_fma #(
   ) u_stage_mid (
       .clk(clk),
       .d({
-        prod_sum_s2,
-        prod_carry_s2,
+        prod_part_s2,
         addend_win_s2,
         addend_sticky_s2,
         top_adj_s2,
@@ -302,8 +327,7 @@ module ceu_fpu_fma #(
         special_value_s2
       }),
       .q({
-        prod_sum_mid,
-        prod_carry_mid,
+        prod_part_mid,
         addend_win_mid,
         addend_sticky_mid,
         top_adj_mid,
@@ -315,17 +339,37 @@ module ceu_fpu_fma #(
       })
   );
 
-  // Add the two product rows
+  // Finish the product
   wire [PROD_W-1:0] prod_mid;
 
-  ceu_fpu_add #(
-      .WIDTH(PROD_W)
-  ) u_prod (
-      .a       (prod_sum_mid),
-      .b       (prod_carry_mid),
-      .carry_in(1'b0),
-      .sum     (prod_mid)
-  );
+  generate
+    if (DEEP != 0) begin : g_high_add
+      wire [HIGH_W-1:0] high_sum = prod_part_mid[2*HIGH_W+LOW_W:HIGH_W+LOW_W+1];
+      wire [HIGH_W-1:0] high_carry = prod_part_mid[HIGH_W+LOW_W:LOW_W+1];
+      wire [LOW_W:0] low_total = prod_part_mid[LOW_W:0];
+      wire [HIGH_W-1:0] high_total;
+
+      ceu_fpu_add #(
+          .WIDTH(HIGH_W)
+      ) u_high (
+          .a       (high_sum),
+          .b       (high_carry),
+          .carry_in(low_total[LOW_W]),
+          .sum     (high_total)
+      );
+
+      assign prod_mid = {high_total, low_total[LOW_W-1:0]};
+    end else begin : g_full_add
+      ceu_fpu_add #(
+          .WIDTH(PROD_W)
+      ) u_prod (
+          .a       (prod_part_mid[2*PROD_W-1:PROD_W]),
+          .b       (prod_part_mid[PROD_W-1:0]),
+          .carry_in(1'b0),
+          .sum     (prod_mid)
+      );
+    end
+  endgenerate
 
   reg [PROD_W-1:0] prod_s3_reg;
   reg [WIN_W-1:0] addend_win_s3_reg;
@@ -446,8 +490,16 @@ module ceu_fpu_fma #(
   wire signed [XW-1:0] lead_zeros_x = $signed({{(XW - LZ_W) {1'b0}}, lead_zeros});
   wire signed [XW-1:0] exp_norm_late = $signed(top_adj_late) - lead_zeros_x;
   wire normal_late = exp_norm_late > $signed({XW{1'b0}});
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The bits between the count and the sign copy the sign.
   wire signed [XW-1:0] shift_late = normal_late ? lead_zeros_x : $signed(top_adj_late) - ONE_X;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire zero_late = ~|magnitude_late & ~sticky_late;
+
+  // Decode both shift amounts ahead of the register. A right shift comes only
+  // from the minimum exponent, by 1 - top, so its amount waits for no count.
+  wire signed [XW-1:0] right_late = ONE_X - $signed(top_adj_late);
+  wire [LZ_W-1:0] right_amount_late = (right_late > WIN_X) ? WIN_W[LZ_W-1:0] : right_late[LZ_W-1:0];
 
   reg [WIN_W-1:0] magnitude_s4_reg;
   reg sticky_s4_reg;
@@ -456,7 +508,9 @@ module ceu_fpu_fma #(
   reg zero_s4_reg;
   reg normal_s4_reg;
   reg signed [XW-1:0] exp_norm_s4_reg;
-  reg signed [XW-1:0] shift_s4_reg;
+  reg shift_right_s4_reg;
+  reg [LZ_W-1:0] left_amount_s4_reg;
+  reg [LZ_W-1:0] right_amount_s4_reg;
   reg [FP_W-1:0] special_value_s4_reg;
 
   always @(posedge clk) begin
@@ -467,16 +521,17 @@ module ceu_fpu_fma #(
     zero_s4_reg          <= zero_late;
     normal_s4_reg        <= normal_late;
     exp_norm_s4_reg      <= exp_norm_late;
-    shift_s4_reg         <= shift_late;
+    shift_right_s4_reg   <= shift_late[XW-1];
+    left_amount_s4_reg   <= shift_late[LZ_W-1:0];
+    right_amount_s4_reg  <= right_amount_late;
     special_value_s4_reg <= special_value_late;
   end
 
   // Normalise below the leading one
 
-  wire shift_right = shift_s4_reg[XW-1];
-  wire signed [XW-1:0] shift_neg = -shift_s4_reg;
-  wire [LZ_W-1:0] left_amount = shift_s4_reg[LZ_W-1:0];
-  wire [LZ_W-1:0] right_amount = (shift_neg > WIN_X) ? WIN_W[LZ_W-1:0] : shift_neg[LZ_W-1:0];
+  wire shift_right = shift_right_s4_reg;
+  wire [LZ_W-1:0] left_amount = left_amount_s4_reg;
+  wire [LZ_W-1:0] right_amount = right_amount_s4_reg;
   wire [2*WIN_W-1:0] right_ext = {magnitude_s4_reg, {WIN_W{1'b0}}} >> right_amount;
   wire [WIN_W-1:0] left_norm = magnitude_s4_reg << left_amount;
   wire [WIN_W-1:0] norm_s4 = shift_right ? right_ext[2*WIN_W-1:WIN_W] : left_norm;
