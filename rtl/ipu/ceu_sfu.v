@@ -407,8 +407,8 @@ module ceu_sfu (
   // Split the second multiply on the offset halves
   localparam HALF_OFFSET = OFFSET_W / 2;
   localparam PART_W = C1_W + HALF_OFFSET + 2;
-  wire signed [HALF_OFFSET:0] offset_high = {1'b0, offset7_reg[OFFSET_W-1:HALF_OFFSET]};
-  wire signed [HALF_OFFSET:0] offset_low = {1'b0, offset7_reg[HALF_OFFSET-1:0]};
+  wire [HALF_OFFSET-1:0] offset_high = offset7_reg[OFFSET_W-1:HALF_OFFSET];
+  wire [HALF_OFFSET-1:0] offset_low = offset7_reg[HALF_OFFSET-1:0];
 
   reg         [          2:0] fn8_reg;
   reg signed  [     C0_W-1:0] c0_8_reg;
@@ -419,11 +419,68 @@ module ceu_sfu (
   reg                         sign8_reg;
   reg         [          2:0] special8_reg;
 
+  // Multiply in carry-save trees, because synthesis built "*" as a ripple
+  // array that missed the clock in the tops. The rows take the slope sign
+  // extended, so the sum modulo 2^PART_W is the signed product.
+  wire [PART_W-1:0] slope_wide = {{(PART_W - C1_W - 1) {slope7_reg[C1_W]}}, slope7_reg};
+  wire [HALF_OFFSET*PART_W-1:0] high_rows;
+  wire [HALF_OFFSET*PART_W-1:0] low_rows;
+  wire [PART_W-1:0] high_sum;
+  wire [PART_W-1:0] high_carry;
+  wire [PART_W-1:0] low_sum;
+  wire [PART_W-1:0] low_carry;
+  wire [PART_W-1:0] high_product;
+  wire [PART_W-1:0] low_product;
+
+  genvar row;
+  generate
+    for (row = 0; row < HALF_OFFSET; row = row + 1) begin : g_row
+      assign high_rows[row*PART_W+:PART_W] = (slope_wide & {PART_W{offset_high[row]}}) << row;
+      assign low_rows[row*PART_W+:PART_W] = (slope_wide & {PART_W{offset_low[row]}}) << row;
+    end
+  endgenerate
+
+  ceu_fpu_csa #(
+      .ROWS (HALF_OFFSET),
+      .WIDTH(PART_W)
+  ) u_high_tree (
+      .rows (high_rows),
+      .sum  (high_sum),
+      .carry(high_carry)
+  );
+
+  ceu_fpu_csa #(
+      .ROWS (HALF_OFFSET),
+      .WIDTH(PART_W)
+  ) u_low_tree (
+      .rows (low_rows),
+      .sum  (low_sum),
+      .carry(low_carry)
+  );
+
+  ceu_fpu_add #(
+      .WIDTH(PART_W)
+  ) u_high_add (
+      .a       (high_sum),
+      .b       (high_carry),
+      .carry_in(1'b0),
+      .sum     (high_product)
+  );
+
+  ceu_fpu_add #(
+      .WIDTH(PART_W)
+  ) u_low_add (
+      .a       (low_sum),
+      .b       (low_carry),
+      .carry_in(1'b0),
+      .sum     (low_product)
+  );
+
   always @(posedge clk) begin
     fn8_reg <= fn7_reg;
     c0_8_reg <= c0_7_reg;
-    part_high8_reg <= slope7_reg * offset_high;
-    part_low8_reg <= slope7_reg * offset_low;
+    part_high8_reg <= high_product;
+    part_low8_reg <= low_product;
     scale8_reg <= scale7_reg;
     unbiased8_reg <= unbiased7_reg;
     sign8_reg <= sign7_reg;
