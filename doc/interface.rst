@@ -17,8 +17,9 @@ Clock and reset
 
 ``rst_n`` is a synchronous, active-low reset. It is sampled at the rising
 edge of ``clk`` like any other input, so it must be held low for at least one
-rising edge. The block registers it once at its edge before any logic sees
-it, so the logic is in reset one cycle after ``rst_n``. Counting the first
+rising edge. Each unit of the block registers it once before any logic sees
+it, and every unit's register is loaded at the same edge, so the logic is in
+reset one cycle after ``rst_n``. Counting the first
 cycle in which ``rst_n`` is low as cycle 0, the logic is in reset from cycle 1
 up to and including the first cycle in which ``rst_n`` is high again, and it
 returns every control state to its reset value at each rising edge that ends

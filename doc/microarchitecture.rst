@@ -9,18 +9,22 @@ are high at a rising edge. Pulses are one cycle wide.
 Reset
 -----
 
-``ceu_core`` registers the block's ``rst_n`` once and gives that register to
-every unit as its ``rst_n``, so the whole core leaves and enters reset in the
-same cycle. A unit that owns one of the block's own ports (the control block,
-dispatch, instruction fetch, the load-store unit's AXI master and the message
-unit) takes the block's ``rst_n`` instead and registers it itself, so that its
-ready outputs come from a register and no port of the block is gated by
-``rst_n`` through logic. Both registers are loaded from the same input at the
-same edge, so they agree in every cycle. These units also gate every valid
-and response output of the block with their register, so that no transfer
-leaves the block while its logic is in reset. Interfaces between units are not
-gated by reset, because both ends of each are reset at the same edge, and a
-transfer that completes at that edge is lost on both sides.
+Every unit registers the block's ``rst_n`` itself, and its logic takes its
+reset from that register (``rst_n_reg``). The levels that assemble units
+(``ceu_core``, ``ceu_lsu`` and the tops) only pass ``rst_n`` on, so no reset
+register drives more than one unit, and the reset net of each unit is buffered
+inside that unit's own layout. Every unit's register is loaded from the same
+input at the same edge, so all units enter reset one edge after ``rst_n``
+falls and leave it one edge after ``rst_n`` rises, in the same cycle. The
+parts of a unit (the L1's tables, the collector units, the SFU inside the
+integer pipe) take the unit's register. A unit that owns one of the block's
+own ports (the control block, dispatch, instruction fetch, the load-store
+unit's AXI master and the message unit) also gates every valid and response
+output of the block with its register, so that no transfer leaves the block
+while its logic is in reset, and its ready outputs come from a register.
+Interfaces between units are not gated by reset, because both ends of each
+are reset at the same edge, and a transfer that completes at that edge is lost
+on both sides.
 
 Pipe feed and result
 --------------------
