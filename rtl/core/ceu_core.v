@@ -179,7 +179,6 @@ module ceu_core #(
   wire [WARPS*`CEU_PC_W-1:0]          head_pc;
   wire [WARPS*`CEU_INFO_W-1:0]        head_info;
   wire [WARPS*`CEU_SEQ_W-1:0]         head_seq;
-  wire [WARPS-1:0]                    ibuf_pop;
 
   // Scoreboard
   wire [WARPS-1:0]                    sb_idle;
@@ -201,8 +200,10 @@ module ceu_core #(
   wire [`CEU_PORTS*5-1:0]             charge_cycles;
   wire [`CEU_PORTS*WARPS-1:0]         port_req;
   // Only the share rule of the load-store port reads the kind and the
-  // one-hots of a grant
+  // one-hots of a grant. The control block finds a grant's context from its
+  // slot, so the arbiters' grant context is read by their checkers alone.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_PORTS*`CEU_CTX_W-1:0]    grant_ctx;
   wire [`CEU_PORTS*2-1:0]             grant_kind;
   wire [`CEU_PORTS*CTXS-1:0]          grant_ctx_onehot;
   wire [`CEU_PORTS*WARPS-1:0]         grant_onehot;
@@ -303,8 +304,6 @@ module ceu_core #(
   wire [`CEU_WQ_ID_W-1:0]            int_alloc_buf;
   wire [`CEU_ISS_W-1:0]               int_alloc_bus;
   wire [`CEU_WQ_DEPTH-1:0]            int_buf_free;
-
-  genvar slot;
 
   // Control block
   ceu_ctrl #(
@@ -480,17 +479,6 @@ module ceu_core #(
       .grant_slot   (grant_slot)
   );
 
-  // Find the heads granted this cycle, for the LSU share request
-  generate
-    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_pop
-      assign ibuf_pop[slot] =
-          (grant_valid[`CEU_PORT_FPU] & (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W] == slot)) |
-          (grant_valid[`CEU_PORT_INT] & (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W] == slot)) |
-          (grant_valid[`CEU_PORT_LSU] & (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W] == slot)) |
-          (grant_valid[`CEU_PORT_CTRL] & (grant_slot[`CEU_PORT_CTRL*`CEU_SLOT_W+:`CEU_SLOT_W] == slot));
-    end
-  endgenerate
-
   // Scoreboard
   ceu_scoreboard u_scoreboard (
       .clk             (clk),
@@ -538,7 +526,7 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_FPU]),
       .grant_valid  (grant_valid[`CEU_PORT_FPU]),
       .grant_slot   (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .grant_ctx    (),
+      .grant_ctx    (grant_ctx[`CEU_PORT_FPU*`CEU_CTX_W+:`CEU_CTX_W]),
       .grant_kind   (grant_kind[`CEU_PORT_FPU*2+:2]),
       .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_FPU*CTXS+:CTXS]),
       .grant_onehot    (grant_onehot[`CEU_PORT_FPU*WARPS+:WARPS]),
@@ -559,7 +547,7 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_INT]),
       .grant_valid  (grant_valid[`CEU_PORT_INT]),
       .grant_slot   (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .grant_ctx    (),
+      .grant_ctx    (grant_ctx[`CEU_PORT_INT*`CEU_CTX_W+:`CEU_CTX_W]),
       .grant_kind   (grant_kind[`CEU_PORT_INT*2+:2]),
       .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_INT*CTXS+:CTXS]),
       .grant_onehot    (grant_onehot[`CEU_PORT_INT*WARPS+:WARPS]),
@@ -639,7 +627,7 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_LSU]),
       .grant_valid  (grant_valid[`CEU_PORT_LSU]),
       .grant_slot   (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .grant_ctx    (),
+      .grant_ctx    (grant_ctx[`CEU_PORT_LSU*`CEU_CTX_W+:`CEU_CTX_W]),
       .grant_kind   (grant_kind[`CEU_PORT_LSU*2+:2]),
       .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_LSU*CTXS+:CTXS]),
       .grant_onehot    (grant_onehot[`CEU_PORT_LSU*WARPS+:WARPS]),
@@ -661,7 +649,7 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_CTRL]),
       .grant_valid  (grant_valid[`CEU_PORT_CTRL]),
       .grant_slot   (grant_slot[`CEU_PORT_CTRL*`CEU_SLOT_W+:`CEU_SLOT_W]),
-      .grant_ctx    (),
+      .grant_ctx    (grant_ctx[`CEU_PORT_CTRL*`CEU_CTX_W+:`CEU_CTX_W]),
       .grant_kind   (grant_kind[`CEU_PORT_CTRL*2+:2]),
       .grant_ctx_onehot(grant_ctx_onehot[`CEU_PORT_CTRL*CTXS+:CTXS]),
       .grant_onehot    (grant_onehot[`CEU_PORT_CTRL*WARPS+:WARPS]),
