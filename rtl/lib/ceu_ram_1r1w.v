@@ -3,7 +3,8 @@
 module ceu_ram_1r1w #(
     parameter DEPTH  = 64,
     parameter WIDTH  = 64,
-    parameter ADDR_W = 6
+    parameter ADDR_W = 6,
+    parameter SHALLOW = 0
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -23,9 +24,12 @@ module ceu_ram_1r1w #(
   localparam USE_MACROS = 0;
 `endif
 
-  // Macro shape: 128 x 64, unused columns tied off
-  localparam MACRO_W = 64;
-  localparam MACRO_ADDR_W = 7;
+  // Macro shape: 128 x 64, or 32 x 46 where SHALLOW is set, unused columns
+  // tied off. A table of 32 entries in 128-row macros leaves three quarters
+  // of every macro empty and twice the macro area to route past, so such a
+  // table asks for the shallow shape.
+  localparam MACRO_W = SHALLOW ? 46 : 64;
+  localparam MACRO_ADDR_W = SHALLOW ? 5 : 7;
   localparam MACRO_DEPTH = 1 << MACRO_ADDR_W;
   localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
@@ -55,9 +59,14 @@ module ceu_ram_1r1w #(
           assign wr_hit[row] = (wr_addr[ADDR_W-1:MACRO_ADDR_W] == row);
           assign rd_hit[row] = (rd_addr[ADDR_W-1:MACRO_ADDR_W] == row);
         end
-      end else begin : g_one_row
+      end else if (ADDR_W < MACRO_ADDR_W) begin : g_one_row
         assign macro_wr_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
         assign macro_rd_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+        assign wr_hit = 1'b1;
+        assign rd_hit = 1'b1;
+      end else begin : g_full_row
+        assign macro_wr_addr = wr_addr;
+        assign macro_rd_addr = rd_addr;
         assign wr_hit = 1'b1;
         assign rd_hit = 1'b1;
       end
@@ -65,17 +74,31 @@ module ceu_ram_1r1w #(
       // Macro tiles
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
-          fakeregfile_128x64 u_macro (
-              .wclk     (clk),
-              .wen_in   (wr_en && wr_hit[row]),
-              .waddr_in (macro_wr_addr),
-              .wdata_in (pad_wr_data[column*MACRO_W+:MACRO_W]),
-              .wmask_in (pad_mask[column*MACRO_W+:MACRO_W]),
-              .rclk     (clk),
-              .ren_in   (rd_en && rd_hit[row]),
-              .raddr_in (macro_rd_addr),
-              .rdata_out(row_rd_data[row*PAD_W+column*MACRO_W+:MACRO_W])
-          );
+          if (SHALLOW) begin : g_shallow
+            fakeregfile_32x46 u_macro (
+                .wclk     (clk),
+                .wen_in   (wr_en && wr_hit[row]),
+                .waddr_in (macro_wr_addr),
+                .wdata_in (pad_wr_data[column*MACRO_W+:MACRO_W]),
+                .wmask_in (pad_mask[column*MACRO_W+:MACRO_W]),
+                .rclk     (clk),
+                .ren_in   (rd_en && rd_hit[row]),
+                .raddr_in (macro_rd_addr),
+                .rdata_out(row_rd_data[row*PAD_W+column*MACRO_W+:MACRO_W])
+            );
+          end else begin : g_deep
+            fakeregfile_128x64 u_macro (
+                .wclk     (clk),
+                .wen_in   (wr_en && wr_hit[row]),
+                .waddr_in (macro_wr_addr),
+                .wdata_in (pad_wr_data[column*MACRO_W+:MACRO_W]),
+                .wmask_in (pad_mask[column*MACRO_W+:MACRO_W]),
+                .rclk     (clk),
+                .ren_in   (rd_en && rd_hit[row]),
+                .raddr_in (macro_rd_addr),
+                .rdata_out(row_rd_data[row*PAD_W+column*MACRO_W+:MACRO_W])
+            );
+          end
         end
       end
 

@@ -538,9 +538,10 @@ module ceu_lsu_wtab #(
 
   // Payload RAM, one row per entry
   ceu_ram_1r1w #(
-      .DEPTH (WRITES),
-      .WIDTH (PAY_W),
-      .ADDR_W(INDEX_W)
+      .DEPTH  (WRITES),
+      .WIDTH  (PAY_W),
+      .ADDR_W (INDEX_W),
+      .SHALLOW(1)
   ) u_payload (
       .clk    (clk),
       .wr_en  (accept_valid),

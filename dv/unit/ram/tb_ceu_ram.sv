@@ -21,6 +21,11 @@ module tb_ceu_ram;
   localparam int TwoWidth = 80;
   localparam int TwoAddrW = 8;
 
+  // Shallow two port: 32 x 100 in 32 x 46 macros, padded columns
+  localparam int ShallowDepth = 32;
+  localparam int ShallowWidth = 100;
+  localparam int ShallowAddrW = 5;
+
   logic clk = 1'b0;
   int   passed = 0;
   int   failed = 0;
@@ -101,6 +106,32 @@ module tb_ceu_ram;
       .rd_data(two_rd_data)
   );
 
+  // Shallow two port
+  logic shallow_wr_en;
+  logic [ShallowAddrW-1:0] shallow_wr_addr;
+  logic [ShallowWidth-1:0] shallow_wr_data;
+  logic shallow_rd_en;
+  logic [ShallowAddrW-1:0] shallow_rd_addr;
+  logic [ShallowWidth-1:0] shallow_rd_data;
+  logic [ShallowWidth-1:0] shallow_ref[ShallowDepth];
+  logic [ShallowWidth-1:0] shallow_expect;
+  bit shallow_read;
+
+  ceu_ram_1r1w #(
+      .DEPTH  (ShallowDepth),
+      .WIDTH  (ShallowWidth),
+      .ADDR_W (ShallowAddrW),
+      .SHALLOW(1)
+  ) u_shallow (
+      .clk    (clk),
+      .wr_en  (shallow_wr_en),
+      .wr_addr(shallow_wr_addr),
+      .wr_data(shallow_wr_data),
+      .rd_en  (shallow_rd_en),
+      .rd_addr(shallow_rd_addr),
+      .rd_data(shallow_rd_data)
+  );
+
   // Compare one output with its expectation, X in every bit after no read
   task automatic check(string name, bit was_read, logic [255:0] expected, logic [255:0] actual,
                        int width);
@@ -179,6 +210,17 @@ module tb_ceu_ram;
     two_read = two_rd_en;
     two_expect = two_ref[two_rd_addr];
     if (two_wr_en) two_ref[two_wr_addr] = two_wr_data;
+
+    shallow_rd_en = ($urandom_range(99) < 60);
+    shallow_rd_addr = pick_address(ShallowDepth);
+    shallow_wr_en = ($urandom_range(99) < 50);
+    address = ($urandom_range(99) < 30) ? shallow_rd_addr : pick_address(ShallowDepth);
+    shallow_wr_addr = address[ShallowAddrW-1:0];
+    data = random_word();
+    shallow_wr_data = data[ShallowWidth-1:0];
+    shallow_read = shallow_rd_en;
+    shallow_expect = shallow_ref[shallow_rd_addr];
+    if (shallow_wr_en) shallow_ref[shallow_wr_addr] = shallow_wr_data;
   endtask
 
   initial begin
@@ -195,6 +237,8 @@ module tb_ceu_ram;
     narrow_en = 1'b0;
     two_rd_en = 1'b0;
     two_wr_en = 1'b0;
+    shallow_rd_en = 1'b0;
+    shallow_wr_en = 1'b0;
     for (int word = 0; word < NarrowDepth; word++) begin
       @(negedge clk);
       data_fill(word);
@@ -203,18 +247,21 @@ module tb_ceu_ram;
     wide_en   = 1'b0;
     narrow_en = 1'b0;
     two_wr_en = 1'b0;
+    shallow_wr_en = 1'b0;
     $display("tb_ceu_ram: arrays filled, running %0d random cycles", Cycles);
 
     // Check each cycle's output against the last cycle's access
     wide_read = 1'b0;
     narrow_read = 1'b0;
     two_read = 1'b0;
+    shallow_read = 1'b0;
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
       if (cycle > 0) begin
         check("wide", wide_read, 256'(wide_expect), 256'(wide_rdata), WideWidth);
         check("narrow", narrow_read, 256'(narrow_expect), 256'(narrow_rdata), NarrowWidth);
         check("two-port", two_read, 256'(two_expect), 256'(two_rd_data), TwoWidth);
+        check("shallow", shallow_read, 256'(shallow_expect), 256'(shallow_rd_data), ShallowWidth);
       end
       drive();
       if (cycle % 5000 == 4999) begin
@@ -244,6 +291,10 @@ module tb_ceu_ram;
     two_wr_addr = word[TwoAddrW-1:0];
     two_wr_data = data[TwoWidth-1:0];
     if (two_wr_en) two_ref[word] = two_wr_data;
+    shallow_wr_en = (word < ShallowDepth);
+    shallow_wr_addr = word[ShallowAddrW-1:0];
+    shallow_wr_data = data[ShallowWidth-1:0];
+    if (shallow_wr_en) shallow_ref[word] = shallow_wr_data;
   endtask
 
 endmodule
