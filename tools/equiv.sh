@@ -10,7 +10,7 @@ fi
 block="$1" top="$2" netlist="$3" work="$4"
 shift 4
 lib_dir="${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM"
-macros=(fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64)
+macros=(fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64 fakeregfile_32x46)
 cell_libs=(asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)

@@ -91,7 +91,7 @@ set cell_libs [list \
     $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
     $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
     $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
-set macros {fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64}
+set macros {fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64 fakeregfile_32x46}
 set macro_libs {}
 set macro_lefs {}
 foreach macro $macros {
