@@ -313,9 +313,7 @@ formal-share:
 SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter simt issue opcoll regfile wb ipu sfu ctrl \
   lsu msg
 LSU_PARTS := agu coal l1 axi slm ret
-L1_PARTS := ceu_lsu_l1_array ceu_lsu_wtab ceu_lsu_miss ceu_lsu_gatom ceu_lsu_fill ceu_lsu_l1_cmd \
-  ceu_lsu_l1_piece ceu_lsu_l1_replay ceu_lsu_l1_input
-SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) $(L1_PARTS) \
+SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
   ceu_fpu_g ceu_fpu_c ceu_fpu_lane ceu_fpu_dp ceu_g_top ceu_c_top
 
 # The operand collector is laid out whole, because cutting it into its
@@ -326,10 +324,10 @@ OPCOLL_SCHED_UNITS := 10
 
 # The whole design is past 40,000 cells, so it is laid out unit by unit. The
 # load-store unit alone is past 300,000, so its parts are laid out one by one,
-# the L1 as its own parts. The C variant's FPU is laid out as its FP32 lane
-# and its FP64 datapath.
+# the L1 whole. The C variant's FPU is laid out as its FP32 lane and its FP64
+# datapath.
 PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) \
-  $(addprefix ceu_lsu_,$(filter-out l1,$(LSU_PARTS))) $(L1_PARTS) \
+  $(addprefix ceu_lsu_,$(LSU_PARTS)) \
   ceu_fpu_g ceu_fpu_lane ceu_fpu_dp
 
 # Gate-level tests of the synthesized tops, one per variant

@@ -18,7 +18,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros behind the wrappers
-CEU_MACROS = fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64
+CEU_MACROS = fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(CEU_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CEU_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # Macro channels
@@ -54,6 +54,14 @@ endif
 # than a 40 % core of its area holds
 ifeq ($(DESIGN_NICKNAME),ceu_lsu_slm)
 export CORE_UTILIZATION = 25
+endif
+# The whole L1's 60 macros stand in pairs with every pin edge on a channel
+ifeq ($(DESIGN_NICKNAME),ceu_lsu_l1)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+export MACRO_PLACEMENT_TCL = $(CEU_HOME)/syn/pnr/l1_macros.tcl
+export MACRO_ROWS_HALO_X = 5
+export MACRO_ROWS_HALO_Y = 2
 endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
