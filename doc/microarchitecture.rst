@@ -539,7 +539,11 @@ enable per slice) or ``ceu_ram_1r1w`` (one read and one write port). An array
 of up to 4,096 bits is built from flops. A larger array is built from the
 PDK's RAM macros when ``CEU_RAM_MACROS`` is defined, as synthesis does:
 ``fakeregfile_128x64`` for ``ceu_ram_1r1w``, and ``fakeram7_128x64`` or
-``fakeram7_256x32`` for ``ceu_ram_sp``.
+``fakeram7_256x32`` for ``ceu_ram_sp``. An instance of ``ceu_ram_1r1w`` with
+``SHALLOW`` set takes ``fakeregfile_32x46`` instead. The write table's payload
+(32 entries of 1,188 bits) is built that way, as 26 macros with every row
+used, where the default shape would take 19 macros of 128 rows with three
+quarters of each empty.
 
 Read data are valid only in the cycle after a read. In any other cycle, such
 as the one after a write to ``ceu_ram_sp`` or after an idle cycle, the macros
@@ -549,7 +553,7 @@ that relies on held data fails its tests without the macros too. A read of
 ``ceu_ram_1r1w`` at the address that the same edge writes returns the old
 data.
 
-The simulation models of the three macros are in ``dv/macros/``. A build
+The simulation models of the four macros are in ``dv/macros/``. A build
 with ``+define+CEU_RAM_MACROS`` and the file list ``dv/macros/macros.f``
 simulates the macro bodies of the wrappers. ``make test-macros`` runs the
 top-level tests that way, with their logs in ``build/logs-macros/``, and the
