@@ -69,6 +69,12 @@ fi
   else
     echo "clock: []"
   fi
+  # A block whose units register its reset names the reset and holds it
+  # long enough to pass through that register (EQUIV_RESET, EQUIV_RESET_CYCLES)
+  if [ -n "${EQUIV_RESET:-}" ]; then
+    echo "reset: {${EQUIV_RESET}: 0}"
+    echo "reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
+  fi
   echo "budget_wall_s: ${EQUIV_WALL_S:-1800}"
   echo "threads: ${EQUIV_THREADS:-2}"
   echo "report_json: 'report.json'"
