@@ -413,6 +413,11 @@ equiv-ceu_fpu_lane:
 equiv-ceu_fpu_dp:
 	$(call equiv_run,ceu_fpu_dp,ceu_fpu_dp,-f rtl/ceu_c.f)
 
+# The L1's units register its reset, so the proof starts from a reset of
+# two cycles
+equiv-ceu_lsu_l1: export EQUIV_RESET := rst_n
+equiv-ceu_lsu_l1: export EQUIV_RESET_CYCLES := 2
+
 equiv-%:
 	$(call equiv_run,$*,$*,-f rtl/ceu_g.f)
 
