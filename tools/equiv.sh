@@ -75,6 +75,10 @@ fi
     echo "reset: {${EQUIV_RESET}: 0}"
     echo "reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
   fi
+  # Registers that no reset sets may power up as what the reset leaves
+  if [ -n "${EQUIV_UNSET:-}" ]; then
+    echo "unset_registers: ${EQUIV_UNSET}"
+  fi
   echo "budget_wall_s: ${EQUIV_WALL_S:-1800}"
   echo "threads: ${EQUIV_THREADS:-2}"
   echo "report_json: 'report.json'"
