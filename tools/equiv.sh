@@ -10,7 +10,7 @@ fi
 block="$1" top="$2" netlist="$3" work="$4"
 shift 4
 lib_dir="${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM"
-macros=(fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64)
+macros=(fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64 fakeregfile_32x46)
 cell_libs=(asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
@@ -68,6 +68,16 @@ fi
     echo "clock: ['$clocks']"
   else
     echo "clock: []"
+  fi
+  # A block whose units register its reset names the reset and holds it
+  # long enough to pass through that register (EQUIV_RESET, EQUIV_RESET_CYCLES)
+  if [ -n "${EQUIV_RESET:-}" ]; then
+    echo "reset: {${EQUIV_RESET}: 0}"
+    echo "reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
+  fi
+  # Registers that no reset sets may power up as what the reset leaves
+  if [ -n "${EQUIV_UNSET:-}" ]; then
+    echo "unset_registers: ${EQUIV_UNSET}"
   fi
   echo "budget_wall_s: ${EQUIV_WALL_S:-1800}"
   echo "threads: ${EQUIV_THREADS:-2}"
