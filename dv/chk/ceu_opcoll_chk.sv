@@ -139,6 +139,7 @@ module ceu_opcoll_chk #(
       logic [ALL-1:0] gets;
       logic [ALL-1:0] older_wants;
       logic [ALL-1:0] gets_reg;
+      logic [ALL-1:0] access_reg;
       always_comb begin
         for (int unit = 0; unit < ALL; unit++) begin
           wants[unit] = unit_req[BANKS*unit+g_bank];
@@ -165,10 +166,15 @@ module ceu_opcoll_chk #(
       a_one_landing :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(land_unit[ALL*g_bank+:ALL]));
 
-      // Read data returns the cycle after the grant, to the granted unit
+      // Read data returns two cycles after the grant, to the granted unit
       always_ff @(posedge clk) begin
-        if (!rst_n) gets_reg <= '0;
-        else gets_reg <= gets;
+        if (!rst_n) begin
+          access_reg <= '0;
+          gets_reg   <= '0;
+        end else begin
+          access_reg <= gets;
+          gets_reg   <= access_reg;
+        end
       end
 
       a_landing_follows_grant :

@@ -22,6 +22,7 @@ module ceu_opcoll_bank_sched #(
 
   reg [UNITS-1:0] bank_req;
   reg [UNITS-1:0] bank_win[0:BANKS-1];
+  reg [BANKS*UNITS-1:0] access_unit_reg;
   reg [BANKS*UNITS-1:0] land_unit_reg;
   integer bank;
   integer unit;
@@ -54,15 +55,19 @@ module ceu_opcoll_bank_sched #(
     end
   end
 
-  // Remember whose data returns on each bank
+  // Remember whose read each bank makes, then whose data returns. The
+  // register file loads a promised read into its macro registers, so the
+  // data return two cycles after the grant.
   integer land_bank;
   always @(posedge clk) begin
     if (!rst_n) begin
-      land_unit_reg <= {(BANKS * UNITS) {1'b0}};
+      access_unit_reg <= {(BANKS * UNITS) {1'b0}};
+      land_unit_reg   <= {(BANKS * UNITS) {1'b0}};
     end else begin
       for (land_bank = 0; land_bank < BANKS; land_bank = land_bank + 1) begin
-        land_unit_reg[UNITS*land_bank+:UNITS] <= bank_win[land_bank] & {UNITS{rd_gnt[land_bank]}};
+        access_unit_reg[UNITS*land_bank+:UNITS] <= bank_win[land_bank] & {UNITS{rd_gnt[land_bank]}};
       end
+      land_unit_reg <= access_unit_reg;
     end
   end
 

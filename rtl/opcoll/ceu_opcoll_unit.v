@@ -51,6 +51,7 @@ module ceu_opcoll_unit #(
   reg     [  CHANNELS*4-1:0] chan_reg;
   reg     [             4:0] feed_cycles_reg;
   reg     [       READS-1:0] need_reg;
+  reg     [       READS-1:0] access_reg;
   reg     [       READS-1:0] land_reg;
   reg                        sd_sent_reg;
   reg     [       VEC_W-1:0] latch_reg                                           [0:READS-1];
@@ -146,7 +147,7 @@ module ceu_opcoll_unit #(
 
   // Count the unit collected while its last read lands, because the feed reads
   // the latch a cycle later
-  assign collected  = valid_reg & ~|need_reg;
+  assign collected  = valid_reg & ~|need_reg & ~|access_reg;
   assign latched    = collected & ~|land_reg;
   assign sd_pending = collected & ~sd_sent_reg;
 
@@ -154,6 +155,7 @@ module ceu_opcoll_unit #(
     if (!rst_n) begin
       valid_reg   <= 1'b0;
       need_reg    <= {READS{1'b0}};
+      access_reg  <= {READS{1'b0}};
       land_reg    <= {READS{1'b0}};
       sd_sent_reg <= 1'b0;
     end else begin
@@ -170,7 +172,8 @@ module ceu_opcoll_unit #(
           sd_sent_reg <= 1'b1;
         end
       end
-      land_reg <= granted;
+      access_reg <= granted;
+      land_reg   <= access_reg;
     end
   end
 

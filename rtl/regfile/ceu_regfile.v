@@ -32,8 +32,8 @@ module ceu_regfile (
   localparam WORD = `CEU_DATA_W;
 
   // Each bank is built as four arrays of four channels, and each array has
-  // its own write flag and row, so that no address net carries the load of a
-  // whole bank. An array whose channels are all disabled is not written.
+  // its own enable and row register, so that no address net carries the load
+  // of a whole bank. An array whose channels are all disabled is not written.
   localparam GROUPS = 4;
   localparam GROUP_CHANNELS = CHANNELS / GROUPS;
   localparam GROUP_W = GROUP_CHANNELS * WORD;
@@ -46,10 +46,9 @@ module ceu_regfile (
   reg     [       CHANNELS-1:0] stage_mask_reg  [     0:WRITERS-1];
   reg     [WRITERS*WRITERS-1:0] stage_older_reg;
 
-  // Bank operations of this cycle
-  reg     [          BANKS-1:0] busy_reg;
-  reg     [   BANKS*GROUPS-1:0] write_reg;
-  reg     [          ROW_W-1:0] write_row_reg   [0:BANKS*GROUPS-1];
+  // Bank accesses of this cycle, which drive every macro pin
+  reg     [   BANKS*GROUPS-1:0] access_reg;
+  reg     [          ROW_W-1:0] access_row_reg  [0:BANKS*GROUPS-1];
   reg     [          VEC_W-1:0] write_data_reg  [       0:BANKS-1];
   reg     [       CHANNELS-1:0] write_mask_reg  [       0:BANKS-1];
 
@@ -58,61 +57,29 @@ module ceu_regfile (
   integer                       bank;
   integer                       group;
 
-  // A writer is ready while its stage is empty
-  assign wr_ready = ~stage_valid_reg;
-
-  // Candidates: the staged write, else the offered one
-  reg [ WRITERS-1:0] candidate_valid;
-  reg [         1:0] candidate_bank  [0:WRITERS-1];
-  reg [   ROW_W-1:0] candidate_row   [0:WRITERS-1];
-  reg [   VEC_W-1:0] candidate_data  [0:WRITERS-1];
-  reg [CHANNELS-1:0] candidate_mask  [0:WRITERS-1];
-
+  // Pick the oldest staged write of every bank, ties by writer number, so
+  // that every bank takes its writes in the order they were accepted
+  reg     [        WRITERS-1:0] win;
   always @* begin
     for (writer = 0; writer < WRITERS; writer = writer + 1) begin
-      if (stage_valid_reg[writer]) begin
-        candidate_valid[writer] = 1'b1;
-        candidate_bank[writer]  = stage_bank_reg[writer];
-        candidate_row[writer]   = stage_row_reg[writer];
-        candidate_data[writer]  = stage_data_reg[writer];
-        candidate_mask[writer]  = stage_mask_reg[writer];
-      end else begin
-        candidate_valid[writer] = wr_valid[writer];
-        candidate_bank[writer]  = wr_bank[2*writer+:2];
-        candidate_row[writer]   = wr_row[ROW_W*writer+:ROW_W];
-        candidate_data[writer]  = wr_data[VEC_W*writer+:VEC_W];
-        candidate_mask[writer]  = wr_mask[CHANNELS*writer+:CHANNELS];
-      end
-    end
-  end
-
-  // Pick one candidate per bank. Staged writes go first, oldest first, then
-  // offered ones by writer number, so that every bank takes its writes in
-  // the order they were accepted.
-  reg [WRITERS-1:0] win;
-  reg               ahead;
-  always @* begin
-    for (writer = 0; writer < WRITERS; writer = writer + 1) begin
-      win[writer] = candidate_valid[writer];
+      win[writer] = stage_valid_reg[writer];
       for (other = 0; other < WRITERS; other = other + 1) begin
-        if (stage_valid_reg[other] && !stage_valid_reg[writer]) begin
-          ahead = 1'b1;
-        end else if (stage_valid_reg[other] && stage_valid_reg[writer]) begin
-          ahead = stage_older_reg[WRITERS*writer+other];
-        end else if (!stage_valid_reg[other] && !stage_valid_reg[writer]) begin
-          ahead = (other < writer);
-        end else begin
-          ahead = 1'b0;
-        end
-        if ((other != writer) && candidate_valid[other] && ahead &&
-            (candidate_bank[other] == candidate_bank[writer])) begin
+        if ((other != writer) && stage_valid_reg[other] &&
+            stage_older_reg[WRITERS*writer+other] &&
+            (stage_bank_reg[other] == stage_bank_reg[writer])) begin
           win[writer] = 1'b0;
         end
       end
     end
   end
 
-  // Next bank operations
+  // A writer is ready while its stage is empty or leaves this cycle
+  wire [WRITERS-1:0] accept = wr_valid & wr_ready;
+  wire [WRITERS-1:0] remain = stage_valid_reg & ~win;
+
+  assign wr_ready = {WRITERS{rst_n_reg}} & ~remain;
+
+  // Next bank writes, taken only from the stages
   reg [   BANKS-1:0] write_next;
   reg [   ROW_W-1:0] write_row_next [0:BANKS-1];
   reg [   VEC_W-1:0] write_data_next[0:BANKS-1];
@@ -124,28 +91,35 @@ module ceu_regfile (
       write_data_next[bank] = {VEC_W{1'b0}};
       write_mask_next[bank] = {CHANNELS{1'b0}};
       for (writer = 0; writer < WRITERS; writer = writer + 1) begin
-        if (win[writer] && (candidate_bank[writer] == bank[1:0])) begin
+        if (win[writer] && (stage_bank_reg[writer] == bank[1:0])) begin
           write_next[bank]      = 1'b1;
-          write_row_next[bank]  = write_row_next[bank] | candidate_row[writer];
-          write_data_next[bank] = write_data_next[bank] | candidate_data[writer];
-          write_mask_next[bank] = write_mask_next[bank] | candidate_mask[writer];
+          write_row_next[bank]  = write_row_next[bank] | stage_row_reg[writer];
+          write_data_next[bank] = write_data_next[bank] | stage_data_reg[writer];
+          write_mask_next[bank] = write_mask_next[bank] | stage_mask_reg[writer];
         end
       end
     end
   end
 
-  // Stage the offered writes that lost their bank
+  // Promise a read only to a bank that no staged write waits for. Every
+  // write is staged for at least one cycle, so the promise is known from
+  // registers and the write that follows it still goes first.
+  assign rd_gnt = {BANKS{rst_n_reg}} & ~write_next;
+
+  wire [BANKS-1:0] read_next = rd_req & rd_gnt;
+
+  // Stage the accepted writes
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       stage_valid_reg <= {WRITERS{1'b0}};
     end else begin
-      stage_valid_reg <= candidate_valid & ~win;
+      stage_valid_reg <= accept | remain;
     end
   end
 
   always @(posedge clk) begin
     for (writer = 0; writer < WRITERS; writer = writer + 1) begin
-      if (!stage_valid_reg[writer]) begin
+      if (accept[writer]) begin
         stage_bank_reg[writer] <= wr_bank[2*writer+:2];
         stage_row_reg[writer]  <= wr_row[ROW_W*writer+:ROW_W];
         stage_data_reg[writer] <= wr_data[VEC_W*writer+:VEC_W];
@@ -154,17 +128,17 @@ module ceu_regfile (
     end
   end
 
-  // Age of the staged writes: a new one is younger than those already
-  // staged and older than those staged later, and ties go by writer number
+  // Age of the staged writes: a new one is younger than those that stay and
+  // older than those staged later, and ties go by writer number
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       stage_older_reg <= {(WRITERS * WRITERS) {1'b0}};
     end else begin
       for (writer = 0; writer < WRITERS; writer = writer + 1) begin
         for (other = 0; other < WRITERS; other = other + 1) begin
-          if (!stage_valid_reg[writer]) begin
-            stage_older_reg[WRITERS*writer+other] <= stage_valid_reg[other] || (other < writer);
-          end else if (!stage_valid_reg[other]) begin
+          if (accept[writer]) begin
+            stage_older_reg[WRITERS*writer+other] <= remain[other] || (accept[other] && (other < writer));
+          end else if (accept[other]) begin
             stage_older_reg[WRITERS*writer+other] <= 1'b0;
           end
         end
@@ -172,17 +146,15 @@ module ceu_regfile (
     end
   end
 
-  // Load the bank operations of the next cycle
+  // Load the bank accesses of the next cycle
   always @(posedge clk) begin
     if (!rst_n_reg) begin
-      busy_reg  <= {BANKS{1'b0}};
-      write_reg <= {(BANKS * GROUPS) {1'b0}};
+      access_reg <= {(BANKS * GROUPS) {1'b0}};
     end else begin
-      busy_reg <= write_next;
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         for (group = 0; group < GROUPS; group = group + 1) begin
-          write_reg[GROUPS*bank+group] <=
-              |write_mask_next[bank][GROUP_CHANNELS*group+:GROUP_CHANNELS];
+          access_reg[GROUPS*bank+group] <= read_next[bank] ||
+              (|write_mask_next[bank][GROUP_CHANNELS*group+:GROUP_CHANNELS]);
         end
       end
     end
@@ -202,15 +174,14 @@ module ceu_regfile (
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       write_data_reg[bank] <= write_data_next[bank];
       for (group = 0; group < GROUPS; group = group + 1) begin
-        if (|write_mask_next[bank][GROUP_CHANNELS*group+:GROUP_CHANNELS]) begin
-          write_row_reg[GROUPS*bank+group] <= write_row_next[bank];
+        if (write_next[bank]) begin
+          access_row_reg[GROUPS*bank+group] <= write_row_next[bank];
+        end else if (read_next[bank]) begin
+          access_row_reg[GROUPS*bank+group] <= rd_row[ROW_W*bank+:ROW_W];
         end
       end
     end
   end
-
-  // A bank that is written this cycle takes no read
-  assign rd_gnt = ~busy_reg;
 
   // Bank arrays
   genvar g_bank;
@@ -220,9 +191,6 @@ module ceu_regfile (
       for (g_group = 0; g_group < GROUPS; g_group = g_group + 1) begin : g_groups
         localparam INDEX = GROUPS * g_bank + g_group;
 
-        wire             write = write_reg[INDEX];
-        wire [ROW_W-1:0] row = write ? write_row_reg[INDEX] : rd_row[ROW_W*g_bank+:ROW_W];
-
         ceu_ram_sp #(
             .DEPTH  (`CEU_BANK_ROWS),
             .WIDTH  (GROUP_W),
@@ -230,9 +198,9 @@ module ceu_regfile (
             .ADDR_W (ROW_W)
         ) u_bank (
             .clk  (clk),
-            .en   (write | rd_req[g_bank]),
+            .en   (access_reg[INDEX]),
             .we   (write_mask_reg[g_bank][GROUP_CHANNELS*g_group+:GROUP_CHANNELS]),
-            .addr (row),
+            .addr (access_row_reg[INDEX]),
             .wdata(write_data_reg[g_bank][GROUP_W*g_group+:GROUP_W]),
             .rdata(rd_data[VEC_W*g_bank+GROUP_W*g_group+:GROUP_W])
         );

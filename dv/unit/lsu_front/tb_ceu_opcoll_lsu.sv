@@ -111,6 +111,8 @@ module tb_ceu_opcoll_lsu;
     return data;
   endfunction
 
+  logic [Banks-1:0] access_reg;
+  logic [Banks*`CEU_ROW_W-1:0] access_row_reg;
   logic [Banks-1:0] grant_reg;
   logic [Banks*`CEU_ROW_W-1:0] row_reg;
   int reads;
@@ -122,8 +124,12 @@ module tb_ceu_opcoll_lsu;
   end
 
   always @(posedge clk) begin
-    grant_reg <= rd_gnt;
-    row_reg   <= rd_row;
+    // The register file makes a promised read in the next cycle, and its
+    // data return in the cycle after that
+    access_reg     <= rd_gnt & rd_req;
+    access_row_reg <= rd_row;
+    grant_reg      <= access_reg;
+    row_reg        <= access_row_reg;
     if (rst_n) reads += $countones(rd_gnt);
   end
 
