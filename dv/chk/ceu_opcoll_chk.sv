@@ -117,9 +117,10 @@ module ceu_opcoll_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           unit_release[g_unit] |-> (sd_seen[g_unit] || unit_sd_ack[g_unit]));
 
-      a_sd_collected :
+      // Source-done only once every read of the unit is promised
+      a_sd_promised :
       assert property (@(posedge clk) disable iff (!rst_n)
-          unit_sd_ack[g_unit] |-> unit_collected[g_unit]);
+          unit_sd_ack[g_unit] |-> (unit_valid[g_unit] && !(|unit_req[BANKS*g_unit+:BANKS])));
 
       // Reads are requested only while the unit is live
       a_req_valid :

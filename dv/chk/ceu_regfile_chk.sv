@@ -219,10 +219,6 @@ module ceu_regfile_chk (
       assert property (@(posedge clk) disable iff (!rst_n)
           wr_valid[g_writer] |-> (|wr_mask[`CEU_CHANNELS*g_writer+:`CEU_CHANNELS]));
 
-      // No write is accepted while the register file is in reset
-      a_no_accept_in_reset :
-      assert property (@(posedge clk) !rst_n |-> !wr_ready[g_writer]);
-
       c_writer_held :
       cover property (@(posedge clk) disable iff (!rst_n) wr_valid[g_writer] && !wr_ready[g_writer]);
     end

@@ -149,7 +149,11 @@ module ceu_opcoll_unit #(
   // the latch a cycle later
   assign collected  = valid_reg & ~|need_reg & ~|access_reg;
   assign latched    = collected & ~|land_reg;
-  assign sd_pending = collected & ~sd_sent_reg;
+
+  // Report the sources done once every read is promised. The register file
+  // makes a promised read before any write accepted from the promise on, so
+  // a younger instruction of the warp can no longer overwrite a source.
+  assign sd_pending = valid_reg & ~|need_reg & ~sd_sent_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

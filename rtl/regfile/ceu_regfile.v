@@ -77,7 +77,7 @@ module ceu_regfile (
   wire [WRITERS-1:0] accept = wr_valid & wr_ready;
   wire [WRITERS-1:0] remain = stage_valid_reg & ~win;
 
-  assign wr_ready = {WRITERS{rst_n_reg}} & ~remain;
+  assign wr_ready = ~remain;
 
   // Next bank writes, taken only from the stages
   reg [   BANKS-1:0] write_next;
