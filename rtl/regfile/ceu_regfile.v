@@ -57,27 +57,69 @@ module ceu_regfile (
   integer                       bank;
   integer                       group;
 
-  // Pick the oldest staged write of every bank, ties by writer number, so
-  // that every bank takes its writes in the order they were accepted
-  reg     [        WRITERS-1:0] win;
+  // Winners and bank claims of this cycle, loaded a cycle ahead so that
+  // rd_gnt and wr_ready leave the unit straight from registers
+  reg     [        WRITERS-1:0] win_reg;
+  reg     [          BANKS-1:0] claim_reg;
+
+  // A writer is ready while its stage is empty or leaves this cycle
+  wire    [        WRITERS-1:0] remain = stage_valid_reg & ~win_reg;
+  wire    [        WRITERS-1:0] accept = wr_valid & wr_ready;
+
+  assign wr_ready = ~remain;
+
+  // Stage contents and age order of the next cycle. A new write is younger
+  // than those that stay and older than those staged later, and ties go by
+  // writer number.
+  reg     [        WRITERS-1:0] stage_valid_next;
+  reg     [                1:0] stage_bank_next [     0:WRITERS-1];
+  reg     [WRITERS*WRITERS-1:0] stage_older_next;
   always @* begin
+    stage_valid_next = accept | remain;
     for (writer = 0; writer < WRITERS; writer = writer + 1) begin
-      win[writer] = stage_valid_reg[writer];
+      stage_bank_next[writer] = accept[writer] ? wr_bank[2*writer+:2] : stage_bank_reg[writer];
       for (other = 0; other < WRITERS; other = other + 1) begin
-        if ((other != writer) && stage_valid_reg[other] &&
-            stage_older_reg[WRITERS*writer+other] &&
-            (stage_bank_reg[other] == stage_bank_reg[writer])) begin
-          win[writer] = 1'b0;
+        if (accept[writer]) begin
+          stage_older_next[WRITERS*writer+other] = remain[other] || (accept[other] && (other < writer));
+        end else if (accept[other]) begin
+          stage_older_next[WRITERS*writer+other] = 1'b0;
+        end else begin
+          stage_older_next[WRITERS*writer+other] = stage_older_reg[WRITERS*writer+other];
         end
       end
     end
   end
 
-  // A writer is ready while its stage is empty or leaves this cycle
-  wire [WRITERS-1:0] accept = wr_valid & wr_ready;
-  wire [WRITERS-1:0] remain = stage_valid_reg & ~win;
+  // Pick the oldest staged write of every bank for the next cycle, so that
+  // every bank takes its writes in the order they were accepted
+  reg [WRITERS-1:0] win_next;
+  reg [  BANKS-1:0] claim_next;
+  always @* begin
+    claim_next = {BANKS{1'b0}};
+    for (writer = 0; writer < WRITERS; writer = writer + 1) begin
+      win_next[writer] = stage_valid_next[writer];
+      for (other = 0; other < WRITERS; other = other + 1) begin
+        if ((other != writer) && stage_valid_next[other] &&
+            stage_older_next[WRITERS*writer+other] &&
+            (stage_bank_next[other] == stage_bank_next[writer])) begin
+          win_next[writer] = 1'b0;
+        end
+      end
+      if (stage_valid_next[writer]) begin
+        claim_next[stage_bank_next[writer]] = 1'b1;
+      end
+    end
+  end
 
-  assign wr_ready = ~remain;
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      win_reg   <= {WRITERS{1'b0}};
+      claim_reg <= {BANKS{1'b0}};
+    end else begin
+      win_reg   <= win_next;
+      claim_reg <= claim_next;
+    end
+  end
 
   // Next bank writes, taken only from the stages
   reg [   BANKS-1:0] write_next;
@@ -91,7 +133,7 @@ module ceu_regfile (
       write_data_next[bank] = {VEC_W{1'b0}};
       write_mask_next[bank] = {CHANNELS{1'b0}};
       for (writer = 0; writer < WRITERS; writer = writer + 1) begin
-        if (win[writer] && (stage_bank_reg[writer] == bank[1:0])) begin
+        if (win_reg[writer] && (stage_bank_reg[writer] == bank[1:0])) begin
           write_next[bank]      = 1'b1;
           write_row_next[bank]  = write_row_next[bank] | stage_row_reg[writer];
           write_data_next[bank] = write_data_next[bank] | stage_data_reg[writer];
@@ -104,7 +146,7 @@ module ceu_regfile (
   // Promise a read only to a bank that no staged write waits for. Every
   // write is staged for at least one cycle, so the promise is known from
   // registers and the write that follows it still goes first.
-  assign rd_gnt = {BANKS{rst_n_reg}} & ~write_next;
+  assign rd_gnt = {BANKS{rst_n_reg}} & ~claim_reg;
 
   wire [BANKS-1:0] read_next = rd_req & rd_gnt;
 
@@ -113,7 +155,7 @@ module ceu_regfile (
     if (!rst_n_reg) begin
       stage_valid_reg <= {WRITERS{1'b0}};
     end else begin
-      stage_valid_reg <= accept | remain;
+      stage_valid_reg <= stage_valid_next;
     end
   end
 
@@ -128,21 +170,11 @@ module ceu_regfile (
     end
   end
 
-  // Age of the staged writes: a new one is younger than those that stay and
-  // older than those staged later, and ties go by writer number
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       stage_older_reg <= {(WRITERS * WRITERS) {1'b0}};
     end else begin
-      for (writer = 0; writer < WRITERS; writer = writer + 1) begin
-        for (other = 0; other < WRITERS; other = other + 1) begin
-          if (accept[writer]) begin
-            stage_older_reg[WRITERS*writer+other] <= remain[other] || (accept[other] && (other < writer));
-          end else if (accept[other]) begin
-            stage_older_reg[WRITERS*writer+other] <= 1'b0;
-          end
-        end
-      end
+      stage_older_reg <= stage_older_next;
     end
   end
 
