@@ -442,13 +442,21 @@ module ceu_opcoll (
       reg [PORT_UNITS-1:0] pick;
       reg [`CEU_SLOT_W-1:0] slot;
       integer unit;
+      integer other_unit;
+
+      // Report the oldest instruction first
       always @* begin
         pick = {PORT_UNITS{1'b0}};
         slot = {`CEU_SLOT_W{1'b0}};
-        for (unit = PORT_UNITS - 1; unit >= 0; unit = unit - 1) begin
-          if (pending[unit]) begin
-            pick = {PORT_UNITS{1'b0}};
-            pick[unit] = 1'b1;
+        for (unit = 0; unit < PORT_UNITS; unit = unit + 1) begin
+          pick[unit] = pending[unit];
+          for (other_unit = 0; other_unit < PORT_UNITS; other_unit = other_unit + 1) begin
+            if (pending[other_unit] &&
+                unit_older[UNITS*(PORT_UNITS*g_port+unit)+PORT_UNITS*g_port+other_unit]) begin
+              pick[unit] = 1'b0;
+            end
+          end
+          if (pick[unit]) begin
             slot = unit_slot[`CEU_SLOT_W*(PORT_UNITS*g_port+unit)+:`CEU_SLOT_W];
           end
         end
