@@ -1215,9 +1215,15 @@ Where requests meet
    * - Meeting
      - Outcome
    * - Register bank, reads and writes in one cycle
-     - Writes win over reads. Among writers the FPU writeback goes first,
-       then the integer writeback, the load-store unit, the message unit,
-       and dispatch last. A losing request waits, and no write is lost.
+     - Writes win over reads. A bank promises a read (``rd_req`` with
+       ``rd_gnt`` high) only while no accepted write waits for it. A read
+       promised in cycle ``c`` is made in ``c + 1`` and returns the row with
+       every write accepted before ``c`` and none accepted from ``c`` on,
+       and a write accepted in ``c`` is made from ``c + 2`` on. A bank makes
+       its writes in the order they were accepted. Among writes accepted in
+       one cycle the FPU writeback goes first, then the integer writeback,
+       the load-store unit, the message unit, and dispatch last. A losing
+       request waits, and no write is lost.
    * - Two ports retiring instructions of one warp
      - The order across ports is free. Each instruction retires exactly
        once.

@@ -477,44 +477,57 @@ Operand collector
 ``ceu_opcoll`` holds four collector units for each ALU port. An issued
 instruction takes a free unit (``iss_ready`` is high while one is free). A
 unit requests the bank of each source it still needs, and the bank scheduler
-grants each bank to one unit per cycle, the oldest request first, unless the
-register file is writing that bank. When a unit holds all its sources it
-pulses ``src_done`` for its warp, in the cycle the last source read returns.
-When several units of one port complete together, the pulses go out one per
-cycle. A unit whose sources are latched starts
-feeding its pipe when the pipe is free and the writeback has a free result
-buffer. It allocates that buffer with ``alloc_valid`` in the first cycle in
-which it offers its first compressed cycle, passing its ``CEU_ISS_*`` word,
-and the allocation stands whether or not the pipe takes that cycle then. It
-then presents one compressed cycle per cycle. The collector takes the free
-buffers from ``buf_free`` of the previous cycle, less the buffer it allocated
-in that cycle, so a buffer is allocated at the earliest in the second cycle
-in which ``buf_free`` shows it free. No output of the collector depends on
-``buf_free`` or ``feed_ready`` in the same cycle. The unit is free when its last compressed cycle
-has entered the pipe, so the next instruction can start in the following
-cycle. The tag of each compressed cycle gives the result buffer, the feed
-cycle number and the first and last flags.
+grants each bank to one unit per cycle, the oldest request first, while the
+register file's ``rd_gnt`` is high for that bank. The grant is the register
+file's promise, and the data return two cycles later, when the unit latches
+them. Once every read of a unit is promised, the unit pulses ``src_done`` for
+its warp. This is safe before the data return, because the register file
+makes a promised read before any write accepted from the promise on. When
+several units of one port are ready to report together, the pulses go out one
+per cycle, the oldest instruction first. A unit whose sources are latched
+starts feeding its pipe when the pipe is free and the writeback has a free
+result buffer. It allocates that buffer with ``alloc_valid`` in the first
+cycle in which it offers its first compressed cycle, passing its
+``CEU_ISS_*`` word, and the allocation stands whether or not the pipe takes
+that cycle then. It then presents one compressed cycle per cycle. The
+collector takes the free buffers from ``buf_free`` of the previous cycle,
+less the buffer it allocated in that cycle, so a buffer is allocated at the
+earliest in the second cycle in which ``buf_free`` shows it free. No output
+of the collector depends on ``buf_free``, ``feed_ready`` or ``rd_gnt`` in the
+same cycle. The unit is free when its last compressed cycle has entered the
+pipe, so the next instruction can start in the following cycle. The tag of
+each compressed cycle gives the result buffer, the feed cycle number and the
+first and last flags.
 
 Register file
 -------------
 
 ``ceu_regfile`` holds four banks of 512 rows by 512 bits, each a single-port
-RAM with a write enable per channel. Every cycle each bank performs one write
-or one read. Each writer has one stage register, and ``wr_ready`` is high
-while it is empty, whatever the writer offers. A write offered while
-``wr_ready`` is high is accepted, and the bank makes it in the next cycle
-unless another write takes the bank, in which case it waits in the stage
-register. Each bank makes the staged writes first, oldest first, and then
-the newly accepted ones by writer number, so a bank makes its writes in the
-order they were accepted (writes of one cycle by writer number), and each
-within eight cycles of its acceptance.
+RAM with a write enable per channel, built as four arrays of four channels.
+Every cycle each bank performs one write or one read. Every pin of every
+array (enable, row, write enables and data) is driven from a register of
+``ceu_regfile`` that is placed with the array's macros, so no macro pin is
+reached from a port through logic. These registers are loaded at the end of
+cycle ``c`` with the access that the array makes in cycle ``c + 1``.
 
-``rd_gnt`` is high while the bank makes no write in the cycle, and a read
-request on such a bank is performed. Because a bank that holds a staged
-write is written in every cycle until none is left, no read is granted on a
-bank before every write accepted there in an earlier cycle has been made.
-Read data appear on ``rd_data`` in the cycle after the grant, and only in
-that cycle. ``wr_ready`` and ``rd_gnt`` come from registers.
+Each writer has one stage register. A write offered while ``wr_ready`` is
+high is accepted into it, and every accepted write spends at least one cycle
+there. In each cycle every bank picks the oldest staged write for it (writes
+accepted in one cycle by writer number) and loads it into the bank's
+registers, so the write is made in the next cycle. ``wr_ready`` is high while
+the writer's stage is empty or its write is picked in that cycle, so a writer
+alone on its bank makes one write per cycle whatever the reads do. A bank
+makes its writes in the order they were accepted, each within nine cycles of
+its acceptance.
+
+Writes win over reads. ``rd_gnt`` of a bank is high while no staged write
+waits for it, and a read requested with ``rd_gnt`` high is promised: it is
+loaded into the bank's registers at the end of that cycle and made in the
+next. A read promised in cycle ``c`` therefore returns the row with every
+write accepted before ``c`` and none accepted from ``c`` on, which is the
+collision rule of the interface document. ``wr_ready`` and ``rd_gnt`` come
+straight from registers, because the pick of the next cycle is made with the
+stage contents of the next cycle.
 
 .. list-table:: Register file timing
    :header-rows: 1
@@ -523,13 +536,18 @@ that cycle. ``wr_ready`` and ``rd_gnt`` come from registers.
    * - Event in cycle ``t``
      - Result
    * - Write accepted (``wr_valid`` and ``wr_ready``)
-     - Made in one of the cycles ``t + 1`` to ``t + 8``. If it is not made
-       in ``t + 1``, ``wr_ready`` of that writer is low from ``t + 1`` until
-       the cycle after the write is made.
+     - Made in one of the cycles ``t + 2`` to ``t + 9``. ``rd_gnt`` of its
+       bank is low from ``t + 1`` until the cycle before it is made.
+       ``wr_ready`` of the writer is low from ``t + 1`` until the cycle in
+       which the write is picked, which is the cycle before it is made.
    * - ``rd_req`` with ``rd_gnt`` high
-     - The row is read, and ``rd_data`` holds it in cycle ``t + 1``.
+     - The read is promised and made in ``t + 1``, and ``rd_data`` holds the
+       row in cycle ``t + 2``, and only then.
    * - ``rd_req`` with ``rd_gnt`` low
      - Nothing. The request may be made again in a later cycle.
+   * - Reset
+     - Staged writes and promised reads are dropped. No array is enabled
+       from the second cycle of reset.
 
 RAM wrappers
 ------------
