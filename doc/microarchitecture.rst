@@ -537,9 +537,10 @@ stage contents of the next cycle.
      - Result
    * - Write accepted (``wr_valid`` and ``wr_ready``)
      - Made in one of the cycles ``t + 2`` to ``t + 9``. ``rd_gnt`` of its
-       bank is low from ``t + 1`` until the cycle before it is made.
-       ``wr_ready`` of the writer is low from ``t + 1`` until the cycle in
-       which the write is picked, which is the cycle before it is made.
+       bank is low from ``t + 1`` up to and including the cycle before it
+       is made. If the write is not made in ``t + 2``, ``wr_ready`` of the
+       writer is low from ``t + 1`` and high again in the cycle before the
+       write is made.
    * - ``rd_req`` with ``rd_gnt`` high
      - The read is promised and made in ``t + 1``, and ``rd_data`` holds the
        row in cycle ``t + 2``, and only then.
