@@ -658,8 +658,10 @@ reads ``src0`` to ``src0+3`` as the pairs ``SRC0`` and ``SRC1`` (``SRC1`` is
 ``src0+2``). ``CEU_INFO_QUAD`` marks both, so the scoreboard and the bounds
 check cover four registers.
 
-``ceu_opcoll`` holds two collector units for the LSU port on the shared bank
-scheduler. A unit gathers up to six 512-bit latches (``CEU_LSRC_*``: the
+``ceu_opcoll`` holds three collector units for the LSU port on the shared
+bank scheduler. A unit is held for at least five cycles (take, request,
+access, landing and offer), so three units are needed to reach the
+unit-stride load bandwidth of the specification. A unit gathers up to six 512-bit latches (``CEU_LSRC_*``: the
 low and high registers of ``src0``, ``src1`` and ``src2``) and offers them
 on ``lsu_coll_valid``/``lsu_coll_ready`` with its ``CEU_ISS_*`` word. It
 does not pulse ``src_done`` itself. Message instructions (``CEU_INFO_MSG``)

@@ -45,7 +45,7 @@
 `define CEU_PORT_LSU        2'd2
 `define CEU_PORT_CTRL       2'd3
 `define CEU_ALU_COLLECTORS  4
-`define CEU_LSU_COLLECTORS  2
+`define CEU_LSU_COLLECTORS  3
 `define CEU_WQ_DEPTH        8
 `define CEU_WQ_ID_W         3
 
