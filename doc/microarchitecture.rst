@@ -660,9 +660,11 @@ check cover four registers.
 
 ``ceu_opcoll`` holds three collector units for the LSU port on the shared
 bank scheduler. A unit is held for at least five cycles (take, request,
-access, landing and offer), so three units are needed to reach the
-unit-stride load bandwidth of the specification. A unit gathers up to six 512-bit latches (``CEU_LSRC_*``: the
-low and high registers of ``src0``, ``src1`` and ``src2``) and offers them
+access, landing and offer). With two units the collectors, not the memory,
+would limit the port, which leaves unit-stride loads at the specification's
+limit and the contexts short of their weight shares. A unit gathers up to
+six 512-bit latches (``CEU_LSRC_*``: the low and high registers of
+``src0``, ``src1`` and ``src2``) and offers them
 on ``lsu_coll_valid``/``lsu_coll_ready`` with its ``CEU_ISS_*`` word. It
 does not pulse ``src_done`` itself. Message instructions (``CEU_INFO_MSG``)
 go to ``ceu_msg`` and every other one to ``ceu_lsu_agu``.
