@@ -124,9 +124,10 @@ module ceu_opcoll_chk #(
       assert property (@(posedge clk) disable iff (in_reset)
           unit_release[g_unit] |-> (sd_seen[g_unit] || unit_sd_ack[g_unit]));
 
-      a_sd_collected :
+      // Source-done only once every read of the unit is promised
+      a_sd_promised :
       assert property (@(posedge clk) disable iff (in_reset)
-          unit_sd_ack[g_unit] |-> unit_collected[g_unit]);
+          unit_sd_ack[g_unit] |-> (unit_valid[g_unit] && !(|unit_req[BANKS*g_unit+:BANKS])));
 
       // Reads are requested only while the unit is live
       a_req_valid :
@@ -146,6 +147,7 @@ module ceu_opcoll_chk #(
       logic [ALL-1:0] gets;
       logic [ALL-1:0] older_wants;
       logic [ALL-1:0] gets_reg;
+      logic [ALL-1:0] access_reg;
       always_comb begin
         for (int unit = 0; unit < ALL; unit++) begin
           wants[unit] = unit_req[BANKS*unit+g_bank];
@@ -172,10 +174,15 @@ module ceu_opcoll_chk #(
       a_one_landing :
       assert property (@(posedge clk) disable iff (in_reset) $onehot0(land_unit[ALL*g_bank+:ALL]));
 
-      // Read data returns the cycle after the grant, to the granted unit
+      // Read data returns two cycles after the grant, to the granted unit
       always_ff @(posedge clk) begin
-        if (!rst_n) gets_reg <= '0;
-        else gets_reg <= gets;
+        if (!rst_n) begin
+          access_reg <= '0;
+          gets_reg   <= '0;
+        end else begin
+          access_reg <= gets;
+          gets_reg   <= access_reg;
+        end
       end
 
       a_landing_follows_grant :
@@ -349,8 +356,8 @@ bind ceu_opcoll ceu_opcoll_chk u_opcoll_chk (
     .src_done_valid({int_src_done_valid, fpu_src_done_valid}),
     .lsu_iss_valid (lsu_iss_valid),
     .lsu_iss_ready (lsu_iss_ready),
-    .lsu_coll_valid(lsu_offer),
-    .lsu_coll_ready(lsu_to_msg ? msg_coll_ready : lsu_coll_ready),
+    .lsu_coll_valid(lsu_coll_valid),
+    .lsu_coll_ready(lsu_coll_ready),
     .lsu_coll_bus  (lsu_coll_bus),
     .lsu_coll_src  (lsu_coll_src)
 );
