@@ -31,7 +31,7 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
   unit-lsu-front unit-opcoll-lsu unit-issue-lsu \
-  unit-ram unit-ram-macros $(LSU_UNIT_TESTS)
+  unit-ram unit-ram-macros unit-regfile $(LSU_UNIT_TESTS)
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -182,6 +182,11 @@ test-unit-ram-macros:
 	@$(RUN) unit-ram-macros $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(MACRO_SIM_FLAGS) -f dv/unit/ram/tb_ceu_ram.f --top tb_ceu_ram \
 	  --seed $(call seed,ram-mix) +SEED=$(call seed,ram-mix)
+
+test-unit-regfile:
+	@$(RUN) unit-regfile $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_regfile.f --top tb_ceu_regfile \
+	  --seed $(call seed,regfile-mixed) +seed=regfile_mixed
 
 test-unit-simt-%:
 	@$(RUN) unit-simt-$* $(LOGS) \

@@ -356,8 +356,8 @@ bind ceu_opcoll ceu_opcoll_chk u_opcoll_chk (
     .src_done_valid({int_src_done_valid, fpu_src_done_valid}),
     .lsu_iss_valid (lsu_iss_valid),
     .lsu_iss_ready (lsu_iss_ready),
-    .lsu_coll_valid(lsu_coll_valid),
-    .lsu_coll_ready(lsu_coll_ready),
+    .lsu_coll_valid(lsu_offer),
+    .lsu_coll_ready(lsu_to_msg ? msg_coll_ready : lsu_coll_ready),
     .lsu_coll_bus  (lsu_coll_bus),
     .lsu_coll_src  (lsu_coll_src)
 );
