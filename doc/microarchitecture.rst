@@ -443,7 +443,7 @@ destination is decoded from its opcode and ``space`` bit.
    * - Destination
      - A warp whose head goes there is held while
    * - Coalescer (global LD, ST, ATOM)
-     - six global instructions are between grant and the cycle after they
+     - eight global instructions are between grant and the cycle after they
        leave the global queue of ``ceu_lsu_agu`` for the coalescer, which
        is the depth of that queue. An instruction that retires at issue or
        faults in the address unit gives its credit back. The L1's miss
@@ -500,13 +500,15 @@ the coalescer takes a global instruction, the SLM finishes an instruction, or
 the message unit sends its packet, which the sampler or render target must
 accept.
 
-The six global credits cover the round trip from a grant to the coalescer
-at the rate of the address unit, so they do not limit a context whose
-global instructions the L1 takes. With them ``make test-mem-bandwidth``
-measured 30.3 bytes per cycle and ``make test-drr-lsu`` 2.80% off the weight
-share, the figures of the design without credits. With five credits the
-same tests gave 30.1 bytes per cycle and 3.65%, and with four 27.1 bytes per
-cycle and 5.94%, outside the 5% limit.
+The eight global credits cover the round trip from a grant through a
+collector unit to the coalescer at the rate of the address unit, so they do
+not limit a context whose global instructions the L1 takes. With them
+``make test-mem-bandwidth`` measured 30.57 bytes per cycle and ``make
+test-drr-lsu`` 3.36% off the weight share. With six, the same tests gave
+8.05% off, outside the 5% limit, because the collector units' two-cycle
+register reads hold more of the credits before the queue, and with four
+5.45% and 24.80 bytes per cycle. Ten credits gave the same figures as
+eight.
 
 Issue
 -----
@@ -792,7 +794,7 @@ precisely or accepts the instruction. In both cases it pulses ``src_done``
 instruction takes an entry of the instruction table in ``ceu_lsu_ret``
 (``itab_alloc_*``, the ``CEU_ISS_*`` word and the entry number), increments
 the warp's memory counter (``mem_inc``), and is passed as a ``CEU_LI_*``
-word into one of two queues: the six-entry global queue, which passes a
+word into one of two queues: the eight-entry global queue, which passes a
 word straight to the coalescer while it is empty, or the two-entry SLM queue
 in front of ``ceu_lsu_slm``. The address unit registers the table's offer
 (``itab_free``, ``itab_free_id``) and allocates the offered entry in the

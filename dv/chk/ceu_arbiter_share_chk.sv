@@ -11,7 +11,7 @@ module ceu_arbiter_share_chk #(
     parameter int COUNT_W = 8,
     parameter int POOL = 64,
     parameter int SLM_CREDITS = 3,
-    parameter int GLB_CREDITS = 4,
+    parameter int GLB_CREDITS = 8,
     parameter int HOLD_BOUND = 1 << 20
 ) (
     input logic                        clk,

@@ -15,7 +15,7 @@ module ceu_arbiter_share #(
     parameter ROUND_SHIFT = 4,
     parameter SERVED_W = 14,
     parameter SLM_CREDITS = 3,
-    parameter GLB_CREDITS = 4,
+    parameter GLB_CREDITS = 8,
     parameter INSTR_W = `CEU_INSTR_W
 ) (
     input  wire                        clk,

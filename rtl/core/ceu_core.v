@@ -557,7 +557,7 @@ module ceu_core #(
 
   // Hold load-store requests by the share rule and the destination holds
   localparam LSU_SLM_QUEUE = 2;
-  localparam LSU_GLB_QUEUE = 6;
+  localparam LSU_GLB_QUEUE = 8;
 
   wire [WARPS-1:0] lsu_hold;
   wire [WARPS-1:0] lsu_serial;

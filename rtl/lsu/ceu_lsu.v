@@ -3,7 +3,7 @@
 `include "ceu_defs.vh"
 
 module ceu_lsu #(
-    parameter GLB_QUEUE = 6,
+    parameter GLB_QUEUE = 8,
     parameter SLM_QUEUE = 2
 ) (
     input wire clk,
