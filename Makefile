@@ -313,8 +313,9 @@ formal-faults: results-clear
 $(addprefix formal-fault-,$(FORMAL_PROOFS)): formal-fault-%:
 	@CHECK_KIND=tool $(RUN) formal-fault-$* $(LOGS) formal/$(subst -,_,$*)/run.sh --fault
 
+# The share proof took 1,257 s on a loaded machine, so it gets a longer limit
 formal-share:
-	@CHECK_KIND=tool $(RUN) formal-share $(LOGS) formal/share/run.sh
+	@TEST_TIMEOUT=3600 CHECK_KIND=tool $(RUN) formal-share $(LOGS) formal/share/run.sh
 
 # Synthesis of every unit and of both tops
 SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter arbiter_share simt issue opcoll regfile wb ipu sfu \
