@@ -279,7 +279,10 @@ all of these hold:
 * no source register, destination register or predicate that the head reads
   or writes matches an entry that is still pending after the edge;
 * the head writes nothing, or an entry is free after the edge;
-* the warp's previous instruction has latched its sources (``src_done``);
+* the warp's previous instruction has reported ``src_done``, which an ALU
+  instruction does once the register file has promised every read of its
+  sources, so no later write can reach those rows first, and a memory
+  instruction once its address check has passed;
 * no control instruction of the warp is outstanding (``ctrl_done``);
 * for FENCE, the warp's memory counters are zero after the edge.
 

@@ -17,7 +17,7 @@ Verilog-2005, and the checkers and testbench are SystemVerilog.
                       issue: exec mask, bounds check,           SIMT control
                       bank and row, compaction schedule         (masks, stack, predicates)
                                             |
-        operand collectors (4 per ALU port, 2 for LSU) <--> register file (4 banks x 512 x 512 bit)
+        operand collectors (4 per ALU port, 3 for LSU) <--> register file (4 banks x 512 x 512 bit)
                |                  |                  |
         swizzle, quad select      |          address check --> coalescer --> L1 (32 KiB, 64 miss
                |                  |               |                         entries, write table,
