@@ -5,7 +5,8 @@ The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan, and a second set of cases was found later
 by reading the plan. A code review of the load-store and message units, with
 the synthesis of the L1 and the G top, found the cases of the third table,
-and the review of the registered reset those of the last.
+the review of the registered reset those of the fourth, and the review of
+the closure changes those of the last.
 Each row gives the failing case, its severity, the fix now in the design or
 the reason for none, and the test or run that covers it. Tests are named as
 ``make test`` runs them.
@@ -355,3 +356,114 @@ and in the RTL before it was merged.
      - The pipe feed section says that a reset drops every result in
        flight in both pipes.
      - ``reset-mid``, ``reset-mid-c``
+
+Review of the closure changes
+-----------------------------
+
+The amended plan (register-file reads from registers, DRR turns that survive
+readiness gaps, SLM and message instructions never behind a stalled global
+one, assembling levels without logic, and a reset register in every unit) was
+reviewed by a reviewer who had only the requirements and the plan (rows R13 to
+R15). The register-file timing was then worked through by a second reviewer
+who had only the specification (rows RF1 to RF3), before its RTL was written.
+A code review of the last landing found rows V1 and V2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R13
+     - Weights 4:2:1:1, four warps per context in short loops under random
+       50% masks. The weight-4 context's warps reach ENDLOOP together and all
+       wait for the redirect and refetch, which ended its turn, so it kept
+       about 37% of the port instead of 50%.
+     - target miss
+     - A gap in a context's readiness does not end its turn. Each cycle a port
+       grants, in round-robin order from the context that holds the turn, a
+       ready context with deficit left, and only when no ready context has
+       any left does every context with live warps add its quantum, capped at
+       two quanta. A context with no live warps has none.
+     - ``drr``, ``drr-late``, ``drr-alternate``, and ``drr-loops``, which
+       still fails (see the known issues)
+   * - R14
+     - Under BCC a long run of instructions with no enabled channel, or any
+       run of control instructions, costs no pipe cycle, so the granted
+       context never runs out of deficit and a weight-1 context waits without
+       bound.
+     - hang
+     - Every grant is charged at least one cycle.
+     - ``make formal-arbiter`` (charges 0 to 3 allowed), ``drr-empty``, and
+       the wait-bound assertion of the arbiter checker in every top-level
+       test
+   * - R15
+     - With two registers in a unit's reset chain and a one-cycle ``rst_n``
+       pulse, the fabric leaves reset while the load-store unit is not yet
+       in it, accepts a read that the unit then forgets, and the read's data
+       later lands on a new miss that reuses its ID.
+     - data corruption
+     - The chain is one register deep, and it is held by every unit itself
+       and loaded from ``rst_n``, so the block enters reset one edge after
+       ``rst_n`` falls and every unit leaves it in the same cycle.
+     - ``reset-pulse``, ``reset-pulse-c`` (one cycle low in mid-traffic on
+       every port, two rounds each), with the port reset checker
+   * - V1
+     - Context 0 streams global loads until every miss entry is in use.
+       Context 1's SLM loads, and on G its SAMPLEs, then wait in the address
+       unit and the collectors behind context 0's global instruction that
+       the L1 cannot take.
+     - starvation
+     - A global instruction waits at issue on credits for a global queue
+       after the address check, so SLM and message instructions of every
+       context pass it there. The interface document states the order that
+       remains between one warp's SLM, global and message accesses.
+     - ``mem-slm-miss-full``, ``mem-slm-miss-full-c``,
+       ``msg-sample-miss-full``
+   * - V2
+     - A header of context 2 is accepted in the setup cycle of a legal
+       ``DISABLE`` of context 2. The write ends with OKAY and the context
+       stays ENABLED, so software believes it disabled a context that keeps
+       running.
+     - isolation break
+     - A ``DISABLE`` is refused with ``PSLVERR`` when, in its setup cycle,
+       dispatch is deciding on a header of the context or a unit reports a
+       fault of it. A ``KILL`` is never refused for a fault.
+     - ``apb-disable-header``, ``apb-disable-fault``, ``apb-kill-fault``,
+       and ``a_disable_unclaimed`` of the control block's checker
+   * - RF1
+     - A write is accepted for a bank in the cycle a read of that bank is
+       promised. If the write took the bank's registers, the collector would
+       latch the output of a write cycle. If it waited, the rule "writes win"
+       and the register file's timing table would both be wrong.
+     - data corruption
+     - The rule is stated and holds: a read promised in cycle c is made in
+       c+1 and sees every write accepted before c and none accepted from c
+       on, and its data reach the collector in c+2. ``rd_gnt`` is high only
+       while no staged write waits for the bank.
+     - ``unit-regfile`` (a write on every bank and writer in the promise
+       cycle, against its own model of the bank contents), and the register
+       file checker in every top-level test
+   * - RF2
+     - With reads promised a cycle ahead, a writer alone on a bank against
+       steady reads gets one write every second or third cycle, which breaks
+       the launch-time bound and cuts the rate of the ALU writers.
+     - target miss
+     - Every accepted write waits at least one cycle in its writer's stage
+       register, which serves as its intent a cycle ahead, so the bank picks
+       the oldest staged write before it promises a read and writes still
+       win. A writer alone makes one write per cycle against steady reads.
+     - ``unit-regfile`` (64 writes in 64 cycles against a read every cycle,
+       on every bank), ``launch-time``, ``benchmark``
+   * - RF3
+     - The two load-store collector units, each held one cycle longer, leave
+       unit-stride loads at about 24 bytes per cycle, the specification's
+       limit, and cap the load-store port below the weight shares.
+     - target miss
+     - The load-store port has three collector units, one more than the
+       plan gives. With two, ``drr-lsu`` measured 29.46% off the weight
+       share and ``mem-bandwidth`` 24.40 bytes per cycle.
+     - ``mem-bandwidth``, ``drr-lsu``

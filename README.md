@@ -101,56 +101,62 @@ it. The requirements' targets are in the second column.
 | --- | --- | --- | --- |
 | Pipe occupancy under SCC, every one of 65,536 masks | max(1, ceil(n/4)) cycles | exact for every FPU and integer instruction | `occupancy` |
 | Pipe occupancy under BCC, every mask | one cycle per non-empty quad | exact | `occupancy` |
-| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 87.0% | `benchmark` |
-| Integer pipe busy, same run | at least 85% | 96.9% | `benchmark` |
-| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 4.63% (FPU), 4.00% (INT) | `drr` |
-| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 2.80% | `drr-lsu` |
-| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.30 bytes per cycle | `mem-bandwidth` |
-| Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 24 cycles for 32 registers, 80 for 256 | `launch-time` |
-| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 98.9% (5,398 of 5,459) | `make coverage` |
-| RTL branches run, same runs | at least 90% | 98.7% (2,564 of 2,597) | `make coverage` |
+| FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 85.2% | `benchmark` |
+| Integer pipe busy, same run | at least 85% | 94.9% | `benchmark` |
+| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 2.56% (FPU), 1.76% (INT) | `drr` |
+| Same, short loops with IF/ELSE under random 50% guards, cycles charged | within 5% of weight share | not met: worst 32.82% (FPU), 26.85% (INT), see the known issues | `drr-loops` |
+| Same, one context idle for the first 15,000 cycles, windows from its first grant | within 5% of weight share | worst 2.51% (FPU), 1.76% (INT) | `drr-late` |
+| Weight-1 context against instructions with no enabled channel under BCC | wait within the arbiter's bound | 116 cycles with the port ready | `drr-empty` |
+| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 3.36% | `drr-lsu` |
+| Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.57 bytes per cycle | `mem-bandwidth` |
+| SLM loads of one context while another holds every miss entry | at least 75% of the rate alone | 97.9% | `mem-slm-miss-full` |
+| SAMPLEs in the same case (G) | at least 75% of the rate alone | 98.5% | `msg-sample-miss-full` |
+| Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 26 cycles for 32 registers (bound 28), 82 for 256 (bound 84) | `launch-time` |
+| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 98.8% (5,581 of 5,646) | `make coverage` |
+| RTL branches run, same runs | at least 90% | 98.7% (2,605 of 2,640) | `make coverage` |
 | Bins of the test plan's cover points | every bin hit | 196 of 196, in 42 cover points | `make coverage` |
 | FP32, FP16x2 and FP64 results, bit-exact against generated vectors | bit-exact | no mismatch: 163,935 checks on G, 207,304 on C (FP64 included) | `unit-fpu-g`, `unit-fpu-c` |
 | SFU results against NumPy float64 | within the specification's ulp bounds | 120,000 sampled, worst 0.742 of the bound (RCP) | `unit-sfu` |
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
-| Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts, full-size bound asserted in every top-level test | `make formal-arbiter` |
+| Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts with charges of 0 to 3 cycles, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 53 rows: 47 killed, 6 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
-| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 24 of the 31 laid-out blocks pass (see below) | `make pnr` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 21 of the 24 blocks pass, the L1 and SIMT control do not close routing, and the operand collector's equivalence gave no answer (see below) | `make pnr` |
 
 ## Synthesis and layout
 
 Synthesis maps the RTL to the ASAP7 RVT cells at the slow corner, with the
 RAMs as macros behind their wrappers, and times it at 3.0 ns from
 `syn/ceu.sdc`. `make synth` synthesizes every unit, the parts of the
-load-store unit and the L1, and both tops at full
-size, and prints for each the synthesis tool's estimate of the layout and
-the worst slack with ideal clocks and unbuffered nets. `make synth` fails,
-because several parts of the L1 miss the estimate on paths between parts. Both tops meet the estimate and miss the
-clock with ideal clocks.
+load-store unit, the L1 whole, and both tops at full size, and prints for
+each the synthesis tool's estimate of the layout and the worst slack with
+ideal clocks and unbuffered nets. Both tops meet the estimate and still
+miss the clock with ideal clocks, so `make synth` fails.
 
 | Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
 | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 906,699 | 180,404 | 281 | 17 ps to spare | -348 ps | `make synth-ceu_g_top` |
-| `ceu_c_top` | 879,698 | 170,535 | 281 | 153 ps to spare | -123 ps | `make synth-ceu_c_top` |
+| `ceu_g_top` | 969,643 | 196,640 | 288 | 10 ps to spare | -120 ps | `make synth-ceu_g_top` |
+| `ceu_c_top` | 946,525 | 186,523 | 288 | 5 ps to spare | -503 ps | `make synth-ceu_c_top` |
 
-With ideal clocks the worst paths of `ceu_g_top` run from the control
-block's context state through the context mask of `ceu_core` into the
-deficit registers of the arbiters, and those of `ceu_c_top` from dispatch
-to the I-cache data RAM address. `doc/known_issues.rst` lists them.
+With ideal clocks the 43 endpoints of `ceu_g_top` that miss lie in the SLM's
+atomic unit (12, worst -120 ps) and the L1's write table (31, worst -3 ps).
+Those of `ceu_c_top` lie in the write table (133, worst -503 ps), dispatch's
+live-warp counts (5, worst -163 ps) and SIMT control, from `ex_slot_reg`
+(1,019, worst -133 ps). A run of both tops on the same RTL with six global
+credits instead of eight gave -163 ps (G) and -144 ps (C) with other
+endpoints, so these paths move by a few hundred picoseconds between runs, as
+`doc/known_issues.rst` says.
 
-The whole design is far past 40,000 cells, so `make pnr` lays it out unit by
-unit from one configuration (`syn/pnr/config.mk`) and one set of constraints
+`ceu_core`, `ceu_lsu` and the tops hold instances, wires and constant ties
+only, and every unit registers the block's reset itself, so every gate lies
+in a unit that is synthesized, laid out and proved on its own. The whole
+design is far past 40,000 cells, so `make pnr` lays it out unit by unit from
+one configuration (`syn/pnr/config.mk`) and one set of constraints
 (`syn/ceu.sdc`) on the stock OpenROAD flow. The load-store unit runs as its
-parts (address generation, coalescer, AXI master, SLM and return unit), and
-the L1 as its nine parts (`L1_PARTS` in the Makefile). The C variant's FPU
-runs as its FP32 lane and its FP64 datapath. Every other unit runs whole,
-at full size. Six blocks are still past 40,000 cells after synthesis and
-run whole because they route and meet timing that way: the operand
-collector (141,717 cells), the SLM part (99,205), the L1's array (57,190),
-the G variant's FPU (52,427), the message unit (45,113) and the
-writeback of each port (40,941). The operand collector was also laid out as
-its parts, which miss on paths that the cut creates (see
-`doc/known_issues.rst`). No block runs at a reduced size.
+parts (address generation, coalescer, AXI master, SLM, return unit and the
+L1 whole). The C variant's FPU runs as its FP32 lane and its FP64 datapath.
+Every other unit runs whole, at full size. Blocks past 40,000 cells after
+synthesis run whole because they route and meet timing that way, except
+the L1 (see below). No block runs at a reduced size.
 
 Every input and output port has a minimum and a maximum delay. A sender's
 maximum output delay and the receiver's maximum input delay add up to one
@@ -167,51 +173,45 @@ output after reset. It passes only if every block and both tops pass. You can
 run one step alone with `make pnr-BLOCK`, `make equiv-BLOCK` or `make
 gate-sim`.
 
+These blocks were laid out on the RTL of this version:
+
 | Block | Cells after synthesis | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_dispatch` | 34,605 | 0 | 0 | 353 ps | 65 ps | 916 ps | 20 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
-| `ceu_ifetch` | 33,245 | 0 | 0 | 88 ps | 61 ps | 773 ps | 3 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
-| `ceu_decode` | 19,378 | 0 | 0 | 287 ps | 62 ps | 867 ps | 19 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
-| `ceu_scoreboard` | 21,263 | 0 | 0 | 454 ps | 60 ps | 953 ps | 24 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
-| `ceu_arbiter` | 2,926 | 0 | 0 | 126 ps | 37 ps | 785 ps | 21 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
-| `ceu_simt` | 25,454 | 0 | 0 | 116 ps | 67 ps | 795 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
-| `ceu_issue` | 10,227 | 0 | 0 | 260 ps | 54 ps | 855 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
-| `ceu_opcoll` | 141,717 | 0 | 0 | 92 ps | 69 ps | 697 ps | 21 ps | proved | `make pnr-ceu_opcoll`, `make equiv-ceu_opcoll` |
-| `ceu_regfile` | 29,446 | 0 | 0 | 102 ps | -391 ps | 758 ps | -218 ps | not run | `make pnr-ceu_regfile` |
-| `ceu_wb` | 40,941 | 0 | 0 | 311 ps | 69 ps | 838 ps | 22 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
-| `ceu_ipu` | 25,304 | 0 | 0 | 598 ps | 59 ps | 1,060 ps | 18 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
-| `ceu_sfu` | 10,438 | 0 | 0 | 81 ps | 65 ps | 767 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
-| `ceu_ctrl` | 8,027 | 0 | 0 | 322 ps | 69 ps | 897 ps | 28 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
+| `ceu_dispatch` | 34,827 | 0 | 0 | 387 ps | 62 ps | 933 ps | 18 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
+| `ceu_ifetch` | 34,365 | 0 | 0 | 754 ps | 59 ps | 1,099 ps | 6 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
+| `ceu_decode` | 19,338 | 0 | 0 | 371 ps | 62 ps | 923 ps | 18 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
+| `ceu_scoreboard` | 21,660 | 0 | 0 | 464 ps | 59 ps | 957 ps | 21 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
+| `ceu_arbiter` | 2,609 | 0 | 0 | 592 ps | 26 ps | 1,013 ps | 19 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
+| `ceu_arbiter_share` | 6,820 | 0 | 0 | 474 ps | 60 ps | 961 ps | 31 ps | proved | `make pnr-ceu_arbiter_share`, `make equiv-ceu_arbiter_share` |
+| `ceu_issue` | 9,726 | 0 | 0 | 306 ps | 62 ps | 869 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
+| `ceu_regfile` | 29,086 | 0 | 0 | 353 ps | 62 ps | 833 ps | 3 ps | proved | `make pnr-ceu_regfile`, `make equiv-ceu_regfile` |
+| `ceu_wb` | 40,686 | 0 | 0 | 264 ps | 71 ps | 810 ps | 22 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
+| `ceu_ipu` | 33,220 | 0 | 0 | 473 ps | 65 ps | 1,082 ps | 18 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
+| `ceu_sfu` | 10,907 | 0 | 0 | 131 ps | 59 ps | 790 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
+| `ceu_ctrl` | 8,180 | 0 | 0 | 504 ps | 58 ps | 973 ps | 26 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
 | `ceu_msg` | 45,113 | 0 | 0 | 548 ps | 63 ps | 990 ps | 20 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
-| `ceu_lsu_agu` | 16,735 | 0 | 0 | 102 ps | 67 ps | 785 ps | 19 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
-| `ceu_lsu_coal` | 27,742 | 0 | 0 | 681 ps | 65 ps | 1,074 ps | 19 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
+| `ceu_lsu_agu` | 66,410 | 0 | 0 | 165 ps | 43 ps | 840 ps | 7 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
+| `ceu_lsu_coal` | 27,721 | 0 | 0 | 668 ps | 66 ps | 1,068 ps | 19 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
 | `ceu_lsu_axi` | 39,783 | 0 | 0 | 534 ps | 66 ps | 990 ps | 20 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
-| `ceu_lsu_slm` | 99,205 | 0 | 0 | 202 ps | 66 ps | 835 ps | 18 ps | proved | `make pnr-ceu_lsu_slm`, `make equiv-ceu_lsu_slm` |
-| `ceu_lsu_ret` | 38,162 | 0 | 0 | 304 ps | 34 ps | 869 ps | 19 ps | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
-| `ceu_lsu_l1_array` | 57,190 | 0 | 0 | 73 ps | 67 ps | 716 ps | 19 ps | proved | `make pnr-ceu_lsu_l1_array`, `make equiv-ceu_lsu_l1_array` |
-| `ceu_lsu_wtab` | 25,632 | not counted | 1,836, detailed routing not closed | not timed | not timed | not timed | not timed | not run | `make pnr-ceu_lsu_wtab` |
-| `ceu_lsu_miss` | 28,144 | 0 | 0 | -561 ps | 82 ps | -336 ps | 27 ps | proved | `make pnr-ceu_lsu_miss`, `make equiv-ceu_lsu_miss` |
-| `ceu_lsu_gatom` | 24,840 | 0 | 0 | -413 ps | 48 ps | -269 ps | 13 ps | proved | `make pnr-ceu_lsu_gatom`, `make equiv-ceu_lsu_gatom` |
-| `ceu_lsu_fill` | 7,983 | 0 | 0 | -182 ps | 52 ps | -139 ps | 17 ps | proved | `make pnr-ceu_lsu_fill`, `make equiv-ceu_lsu_fill` |
-| `ceu_lsu_l1_cmd` | 5,661 | 0 | 0 | 837 ps | 44 ps | 1,113 ps | 21 ps | proved | `make pnr-ceu_lsu_l1_cmd`, `make equiv-ceu_lsu_l1_cmd` |
-| `ceu_lsu_l1_piece` | 10,945 | 0 | 0 | -206 ps | 42 ps | -154 ps | 17 ps | proved | `make pnr-ceu_lsu_l1_piece`, `make equiv-ceu_lsu_l1_piece` |
-| `ceu_lsu_l1_replay` | 4,388 | 0 | 0 | -337 ps | 38 ps | -213 ps | 9 ps | proved | `make pnr-ceu_lsu_l1_replay`, `make equiv-ceu_lsu_l1_replay` |
-| `ceu_lsu_l1_input` | 7,716 | 0 | 0 | 1,023 ps | 63 ps | 1,202 ps | 19 ps | proved | `make pnr-ceu_lsu_l1_input`, `make equiv-ceu_lsu_l1_input` |
-| `ceu_fpu_g` | 52,427 | 0 | 0 | 535 ps | 60 ps | 1,009 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
-| `ceu_fpu_lane` | 13,571 | 0 | 0 | 753 ps | 66 ps | 1,107 ps | 18 ps | proved | `make pnr-ceu_fpu_lane`, `make equiv-ceu_fpu_lane` |
-| `ceu_fpu_dp` | 21,800 | 0 | 0 | 249 ps | 60 ps | 1,110 ps | 17 ps | proved | `make pnr-ceu_fpu_dp`, `make equiv-ceu_fpu_dp` |
+| `ceu_lsu_slm` | 100,406 | 0 | 0 | 292 ps | 68 ps | 886 ps | 16 ps | proved | `make pnr-ceu_lsu_slm`, `make equiv-ceu_lsu_slm` |
+| `ceu_lsu_ret` | 38,353 | 0 | 0 | 217 ps | 34 ps | 839 ps | 20 ps | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
+| `ceu_fpu_g` | 53,239 | 0 | 0 | 730 ps | 59 ps | 1,098 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
+| `ceu_fpu_lane` | 13,174 | 0 | 0 | 822 ps | 64 ps | 1,162 ps | 19 ps | proved | `make pnr-ceu_fpu_lane`, `make equiv-ceu_fpu_lane` |
+| `ceu_fpu_dp` | 22,179 | 0 | 0 | 643 ps | 61 ps | 1,164 ps | 18 ps | proved | `make pnr-ceu_fpu_dp`, `make equiv-ceu_fpu_dp` |
+| `ceu_simt` | 25,650 | 0 | 77, detailed routing not closed | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
+| `ceu_lsu_l1` | 172,229 | 0 | 638, detailed routing not closed | not timed | not timed | not timed | not timed | no answer | `make pnr-ceu_lsu_l1`, `make equiv-ceu_lsu_l1` |
+
+`ceu_opcoll` (158,274 cells) was laid out on this round's RTL before the
+load-store collectors were given their message port: it routed with no
+violation and met setup and hold at both corners (18 ps and 67 ps at WC,
+706 ps and 16 ps at BC), but its equivalence was stopped after 25 minutes
+without an answer, and it was not laid out again. `ceu_simt` passed on
+an earlier version of this round's RTL.
 
 | Top | Gate-level test | Measured by |
 | --- | --- | --- |
 | `ceu_g_top` | passes: 149 checks, no unknown control output after reset | `make gate-sim-g` |
 | `ceu_c_top` | passes: 149 checks, no unknown control output after reset | `make gate-sim-c` |
 
-`ceu_decode`, `ceu_simt` and `ceu_sfu` have not changed since they were laid
-out, and `ceu_decode` and `ceu_simt` were laid out before the second hold
-repair after the clock tree (`syn/pnr/post_cts.tcl`) was added. The misses
-and their causes are in `doc/known_issues.rst`.
-
-Because `make pnr` does not pass, this version is not a release. The
-register file's hold, the paths between the L1's parts, the write table's
-routing and the paths over the period in the synthesis of the tops are
-recorded in `doc/known_issues.rst` with their best figures.
+Because `make pnr` does not pass, this version is not a release. The misses
+and their best figures are in `doc/known_issues.rst`.
