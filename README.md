@@ -129,8 +129,10 @@ RAMs as macros behind their wrappers, and times it at 3.0 ns from
 `syn/ceu.sdc`. `make synth` synthesizes every unit, the parts of the
 load-store unit, the L1 whole, and both tops at full size, and prints for
 each the synthesis tool's estimate of the layout and the worst slack with
-ideal clocks and unbuffered nets. Both tops meet the estimate and still
-miss the clock with ideal clocks, so `make synth` fails.
+ideal clocks and unbuffered nets, and fails when a block misses the
+estimate. It was not run as a whole in this version, and each figure below
+comes from its own target. Both tops meet the estimate and still miss the
+clock with ideal clocks.
 
 | Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
 | --- | --- | --- | --- | --- | --- | --- |
