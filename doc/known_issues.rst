@@ -387,15 +387,21 @@ Weaknesses
        waits up to 64 cycles for its transaction before it is deferred.
    * - CI time on two cores
      - ``.ci/run`` with ``CI_JOBS=2``, pinned to two cores of an eight-core
-       machine, took 2,533 s in an earlier version, within the hour but over
-       the half-hour aim. It has not been timed on two cores since. The last
-       full run, with seven jobs on the eight-core machine, took 1,246 s,
-       with ``occupancy`` (742 s), the coverage runs (675 s) and the share
-       proof (587 s) the longest steps.
+       machine that was also running layouts and synthesis, had finished
+       lint, elaboration, every test, every mutant and five of the seven
+       proofs after 59 minutes, and was stopped there with the share proof,
+       the mutant proofs and the coverage run still going, so its full time
+       is not known. It is over the half-hour aim by more than a factor of
+       two. In that run mutants M50 and M53 survived their catching tests,
+       which were changed after it to tests that were seen to catch them
+       (``unit-lsu-random-b`` and ``mem-random-1``). ``make ci`` with six jobs
+       on the same machine took about 46 minutes, with ``occupancy``
+       (1,697 s), the coverage runs (1,229 s) and the share proof (1,257 s)
+       the longest steps.
    * - Coverage run time
-     - ``make coverage`` with ``COV_JOBS=3`` took 410 s on a machine shared
-       with other jobs, of which the G build took 194 s and the C build
-       139 s, against an aim of about 10 minutes on two cores. The builds
+     - The coverage run of ``make ci`` took 1,229 s with six jobs on a
+       machine shared with other jobs, against an aim of about 10 minutes
+       on two cores. The builds
        are compiled at -O1 and -O0 to keep them that short, and the long
        tests of ``make test`` are left out of the coverage run (see the test
        plan).

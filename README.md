@@ -71,12 +71,15 @@ arbiter wait bound, load-store share rule, miss-table ownership, return-unit
 retirement and write-table ordering), the equivalence proofs of mutants, and
 the coverage run, and closes with one `N passed, N failed` line. `.ci/run`
 installs what these need and calls it as `make -jN -k ci`, with one job per
-core unless `CI_JOBS` sets the count. With `CI_JOBS=2` on two cores of an
-eight-core machine, `.ci/run` took 2,533 s (42 minutes) in an earlier
-version, against an aim of half an hour. The last full run, with seven
-jobs on the eight-core machine, passed 201 checks and failed none in
-1,246 s. Its longest steps were `occupancy` (742 s), the coverage runs
-(675 s) and the share proof (587 s).
+core unless `CI_JOBS` sets the count. `make ci` on this version, with six
+jobs on an eight-core machine shared with layouts and synthesis, took about
+46 minutes, with `occupancy` (1,697 s), the coverage runs (1,229 s) and the
+share proof (1,257 s) the longest steps. A run of `.ci/run` with
+`CI_JOBS=2`, pinned to two cores of that machine, had finished lint,
+elaboration, every test, every mutant and five of the seven proofs after
+59 minutes, and was stopped there with the share proof, the mutant proofs
+and the coverage run still going. So a two-core run takes over an hour,
+against an aim of half an hour.
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
