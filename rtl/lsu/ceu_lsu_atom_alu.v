@@ -16,28 +16,42 @@ module ceu_lsu_atom_alu (
   localparam ALIGN_W = 27;
   localparam SUM_W = 28;
 
-  // Integer compares
-  wire below_unsigned = old_value < src1;
-  wire below_signed = $signed(old_value) < $signed(src1);
+  // Sum and compare in prefix adders. Synthesis left a plain "+" and "<"
+  // as ripple chains, which took most of the period in the tops.
+  wire [31:0] int_sum;
 
-  // FP32 minimum and maximum
-  wire [31:0] float_min;
-  wire [31:0] float_max;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  ceu_fpu_minmax #(
-      .EXP_W (8),
-      .FRAC_W(23)
-  ) u_minmax (
-      .a        (old_value),
-      .b        (src1),
-      .minimum  (float_min),
-      .maximum  (float_max),
-      .less     (),
-      .equal    (),
-      .unordered()
+  ceu_fpu_add #(
+      .WIDTH(32)
+  ) u_add (
+      .a       (old_value),
+      .b       (src1),
+      .carry_in(1'b0),
+      .sum     (int_sum)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Compare in one adder, taking below from the borrow of old_value - src1
+  // on keys in unsigned order. A signed key flips the sign bit. An FP32 key
+  // also inverts the magnitude of a negative value, which puts -0 below +0.
+  wire unsigned_form = (func == `CEU_ATOM_MINU) || (func == `CEU_ATOM_MAXU);
+  wire float_form = (func == `CEU_ATOM_FMIN) || (func == `CEU_ATOM_FMAX);
+  wire [31:0] old_key = {
+    old_value[31] ^ ~unsigned_form, old_value[30:0] ^ {31{float_form & old_value[31]}}
+  };
+  wire [31:0] src_key = {src1[31] ^ ~unsigned_form, src1[30:0] ^ {31{float_form & src1[31]}}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [32:0] key_diff;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ceu_fpu_add #(
+      .WIDTH(33)
+  ) u_compare (
+      .a       ({1'b0, old_key}),
+      .b       ({1'b1, ~src_key}),
+      .carry_in(1'b1),
+      .sum     (key_diff)
+  );
+
+  wire below = key_diff[32];
 
   // Unpack both addends
   wire [7:0] exp_a = old_value[30:23];
@@ -50,6 +64,13 @@ module ceu_lsu_atom_alu (
   wire [7:0] eff_b = (exp_b == 8'd0) ? 8'd1 : exp_b;
   wire [23:0] man_a = {exp_a != 8'd0, old_value[22:0]};
   wire [23:0] man_b = {exp_b != 8'd0, src1[22:0]};
+
+  // FP32 minimum and maximum, returning the other operand when exactly one
+  // is a NaN
+  wire [31:0] float_min = (nan_a & nan_b) ? CANON_NAN : nan_a ? src1 : nan_b ? old_value :
+      below ? old_value : src1;
+  wire [31:0] float_max = (nan_a & nan_b) ? CANON_NAN : nan_a ? src1 : nan_b ? old_value :
+      below ? src1 : old_value;
 
   // Order by exponent alone, both differences in parallel
   wire [8:0] a_minus_b = {1'b0, eff_a} - {1'b0, eff_b};
@@ -111,9 +132,36 @@ module ceu_lsu_atom_alu (
 
   // Add, or subtract in the order that stays positive. The reverse order
   // is needed only at equal exponents, where nothing was shifted.
-  wire [SUM_W-1:0] sum_add = {1'b0, big_aligned_reg} + {1'b0, small_aligned_reg};
-  wire [SUM_W-1:0] sum_sub = {1'b0, big_aligned_reg} - {1'b0, small_aligned_reg};
-  wire [SUM_W-1:0] sum_rev = {1'b0, small_aligned_reg} - {1'b0, big_aligned_reg};
+  wire [SUM_W-1:0] sum_add;
+  wire [SUM_W-1:0] sum_sub;
+  wire [SUM_W-1:0] sum_rev;
+
+  ceu_fpu_add #(
+      .WIDTH(SUM_W)
+  ) u_sum_add (
+      .a       ({1'b0, big_aligned_reg}),
+      .b       ({1'b0, small_aligned_reg}),
+      .carry_in(1'b0),
+      .sum     (sum_add)
+  );
+
+  ceu_fpu_add #(
+      .WIDTH(SUM_W)
+  ) u_sum_sub (
+      .a       ({1'b0, big_aligned_reg}),
+      .b       ({1'b1, ~small_aligned_reg}),
+      .carry_in(1'b1),
+      .sum     (sum_sub)
+  );
+
+  ceu_fpu_add #(
+      .WIDTH(SUM_W)
+  ) u_sum_rev (
+      .a       ({1'b0, small_aligned_reg}),
+      .b       ({1'b1, ~big_aligned_reg}),
+      .carry_in(1'b1),
+      .sum     (sum_rev)
+  );
   wire reverse = align_subtract_reg & sum_sub[SUM_W-1];
   wire [SUM_W-1:0] sum = !align_subtract_reg ? sum_add : reverse ? sum_rev : sum_sub;
   wire sum_sign = reverse ? ~align_sign_reg : align_sign_reg;
@@ -179,11 +227,11 @@ module ceu_lsu_atom_alu (
 
   always @* begin
     case (func)
-      `CEU_ATOM_ADD:  new_value = old_value + src1;
-      `CEU_ATOM_MIN:  new_value = below_signed ? old_value : src1;
-      `CEU_ATOM_MAX:  new_value = below_signed ? src1 : old_value;
-      `CEU_ATOM_MINU: new_value = below_unsigned ? old_value : src1;
-      `CEU_ATOM_MAXU: new_value = below_unsigned ? src1 : old_value;
+      `CEU_ATOM_ADD:  new_value = int_sum;
+      `CEU_ATOM_MIN:  new_value = below ? old_value : src1;
+      `CEU_ATOM_MAX:  new_value = below ? src1 : old_value;
+      `CEU_ATOM_MINU: new_value = below ? old_value : src1;
+      `CEU_ATOM_MAXU: new_value = below ? src1 : old_value;
       `CEU_ATOM_AND:  new_value = old_value & src1;
       `CEU_ATOM_OR:   new_value = old_value | src1;
       `CEU_ATOM_XOR:  new_value = old_value ^ src1;

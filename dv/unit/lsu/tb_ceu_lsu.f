@@ -3,8 +3,8 @@
 +incdir+dv/unit/lsu
 rtl/lib/ceu_ram_sp.v
 rtl/lib/ceu_ram_1r1w.v
+rtl/fpu/ceu_fpu_add.v
 rtl/fpu/ceu_fpu_lzc.v
-rtl/fpu/ceu_fpu_minmax.v
 dv/model/ceu_model_pkg.sv
 dv/unit/lsu/ceu_lsu_tb_pkg.sv
 dv/chk/ceu_lsu_chk.sv

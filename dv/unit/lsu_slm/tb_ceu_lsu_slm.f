@@ -1,7 +1,7 @@
 +incdir+rtl/include
 rtl/lib/ceu_ram_sp.v
+rtl/fpu/ceu_fpu_add.v
 rtl/fpu/ceu_fpu_lzc.v
-rtl/fpu/ceu_fpu_minmax.v
 rtl/lsu/ceu_lsu_atom_alu.v
 rtl/lsu/ceu_lsu_slm_atom.v
 rtl/lsu/ceu_lsu_slm.v
