@@ -948,7 +948,9 @@ input from the SLM's handshake, because ``ceu_lsu_slm`` keeps ``in_ready``
 high, once it has raised it, until it takes an instruction.
 ``ceu_lsu_slm`` holds an instruction it takes in an arrival register for at
 least a cycle before its instruction stage, and takes one while the arrival
-register or the stage is empty.
+register or the stage is empty. Each channel's store bytes are placed on
+their lanes as the instruction moves into the stage, so the bank merge starts
+from registers.
 
 Message path
 ------------

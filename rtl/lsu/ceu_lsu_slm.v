@@ -78,6 +78,8 @@ module ceu_lsu_slm (
   reg     [CHANS*BANK_W-1:0] cur_bank_reg;
   reg     [ CHANS*ROW_W-1:0] cur_row_reg;
   reg     [     CHANS*2-1:0] cur_offset_reg;
+  reg     [     CHANS*4-1:0] cur_mask_reg;
+  reg                        cur_b64_reg;
   reg     [ CHANS*CHANS-1:0] cur_conflict_reg;
   reg     [ CHANS*CHANS-1:0] cur_same_bank_reg;
   reg     [       VEC_W-1:0] cur_data0_reg;
@@ -183,8 +185,6 @@ module ceu_lsu_slm (
   // ---------------------------------------------------------------------
 
   localparam PLAN_W = CHANS + SLOTS + SLOTS * 4 + SLOTS * CHANS;
-
-  wire is_b64 = (cur_size_reg == `CEU_SIZE_B64);
 
   // Find the channels of a pass over the remaining channels, packed as
   // {leaders, eligible}. A channel is eligible when no earlier remaining
@@ -350,29 +350,6 @@ module ceu_lsu_slm (
   reg [BANKS*WORD_W-1:0] bank_wdata;
   reg [BANKS*4-1:0] bank_mask;
 
-  reg [CHANS*4-1:0] chan_mask;
-  reg [CHANS*WORD_W-1:0] chan_lane;
-
-  // Place each channel's store bytes on its lanes
-  always @* begin
-    for (i = 0; i < CHANS; i = i + 1) begin
-      case (cur_size_reg)
-        `CEU_SIZE_U8, `CEU_SIZE_S8: begin
-          chan_mask[i*4+:4] = 4'b0001 << cur_offset_reg[i*2+:2];
-          chan_lane[i*WORD_W+:WORD_W] = {4{cur_data0_reg[i*WORD_W+:8]}};
-        end
-        `CEU_SIZE_U16, `CEU_SIZE_S16: begin
-          chan_mask[i*4+:4] = cur_offset_reg[i*2+1] ? 4'b1100 : 4'b0011;
-          chan_lane[i*WORD_W+:WORD_W] = {2{cur_data0_reg[i*WORD_W+:16]}};
-        end
-        default: begin
-          chan_mask[i*4+:4] = 4'b1111;
-          chan_lane[i*WORD_W+:WORD_W] = cur_data0_reg[i*WORD_W+:WORD_W];
-        end
-      endcase
-    end
-  end
-
   // Merge the served channels of each bank. They share one row, so the
   // rows are ORed, and a higher channel's byte overwrites a lower one's.
   generate
@@ -386,13 +363,13 @@ module ceu_lsu_slm (
           if (served_reg[j] && (cur_bank_reg[j*BANK_W+:BANK_W] == b)) begin
             bank_used[b] = 1'b1;
             bank_row[b*ROW_W+:ROW_W] = bank_row[b*ROW_W+:ROW_W] | cur_row_reg[j*ROW_W+:ROW_W];
-            bank_mask[b*4+:4] = bank_mask[b*4+:4] | chan_mask[j*4+:4];
-            if (chan_mask[j*4+0]) bank_wdata[b*WORD_W+0+:8] = chan_lane[j*WORD_W+0+:8];
-            if (chan_mask[j*4+1]) bank_wdata[b*WORD_W+8+:8] = chan_lane[j*WORD_W+8+:8];
-            if (chan_mask[j*4+2]) bank_wdata[b*WORD_W+16+:8] = chan_lane[j*WORD_W+16+:8];
-            if (chan_mask[j*4+3]) bank_wdata[b*WORD_W+24+:8] = chan_lane[j*WORD_W+24+:8];
+            bank_mask[b*4+:4] = bank_mask[b*4+:4] | cur_mask_reg[j*4+:4];
+            if (cur_mask_reg[j*4+0]) bank_wdata[b*WORD_W+0+:8] = cur_data0_reg[j*WORD_W+0+:8];
+            if (cur_mask_reg[j*4+1]) bank_wdata[b*WORD_W+8+:8] = cur_data0_reg[j*WORD_W+8+:8];
+            if (cur_mask_reg[j*4+2]) bank_wdata[b*WORD_W+16+:8] = cur_data0_reg[j*WORD_W+16+:8];
+            if (cur_mask_reg[j*4+3]) bank_wdata[b*WORD_W+24+:8] = cur_data0_reg[j*WORD_W+24+:8];
           end
-          if (served_reg[j] && is_b64 && ((cur_bank_reg[j*BANK_W+:BANK_W] | 5'd1) == b)) begin
+          if (served_reg[j] && cur_b64_reg && ((cur_bank_reg[j*BANK_W+:BANK_W] | 5'd1) == b)) begin
             bank_used[b] = 1'b1;
             bank_row[b*ROW_W+:ROW_W] = bank_row[b*ROW_W+:ROW_W] | cur_row_reg[j*ROW_W+:ROW_W];
             bank_mask[b*4+:4] = 4'b1111;
@@ -425,13 +402,40 @@ module ceu_lsu_slm (
   wire banks_free = (hold_reg == 2'd0) && atom_banks_free;
   wire slot_free = banks_free && !zero_active_reg && !(|zero_pending_reg);
   wire issue = cur_valid_reg && slot_free && credit;
-  wire last_pass = kill_now || ((cur_remaining_reg & ~served_reg) == {CHANS{1'b0}});
+  wire rest_done = ((cur_remaining_reg & ~served_reg) == {CHANS{1'b0}});
+  wire last_pass = kill_now || rest_done;
   assign cur_leaving = issue && last_pass;
   wire partial = !(&bank_full);
   wire [           2:0] pass_kind = kill_now ? KIND_KILL :
       (cur_op_reg == `CEU_MOP_LD) ? KIND_LOAD :
       ((cur_op_reg == `CEU_MOP_ATOM) && (served_reg != {CHANS{1'b0}})) ? KIND_ATOM :
       (partial && (cur_op_reg != `CEU_MOP_ATOM)) ? KIND_PARTIAL : KIND_STORE;
+  // Place each channel's store bytes on its lanes before the instruction
+  // stage, so that the bank merge starts from registers. The size decode
+  // fanned out to every lane and took a third of the period there. An
+  // atomic keeps its source words, which the merge never writes.
+  reg [CHANS*4-1:0] arrival_mask;
+  reg [VEC_W-1:0] arrival_lane;
+
+  always @* begin
+    for (i = 0; i < CHANS; i = i + 1) begin
+      case (arrival_size_reg)
+        `CEU_SIZE_U8, `CEU_SIZE_S8: begin
+          arrival_mask[i*4+:4] = 4'b0001 << arrival_offset_reg[i*2+:2];
+          arrival_lane[i*WORD_W+:WORD_W] = {4{arrival_data0_reg[i*WORD_W+:8]}};
+        end
+        `CEU_SIZE_U16, `CEU_SIZE_S16: begin
+          arrival_mask[i*4+:4] = arrival_offset_reg[i*2+1] ? 4'b1100 : 4'b0011;
+          arrival_lane[i*WORD_W+:WORD_W] = {2{arrival_data0_reg[i*WORD_W+:16]}};
+        end
+        default: begin
+          arrival_mask[i*4+:4] = 4'b1111;
+          arrival_lane[i*WORD_W+:WORD_W] = arrival_data0_reg[i*WORD_W+:WORD_W];
+        end
+      endcase
+    end
+  end
+
   // Load a new instruction, and retire channels as passes issue
   always @(posedge clk) begin
     if (!rst_n_reg) begin
@@ -455,9 +459,11 @@ module ceu_lsu_slm (
       cur_bank_reg <= arrival_bank_reg;
       cur_row_reg <= arrival_row_reg;
       cur_offset_reg <= arrival_offset_reg;
+      cur_mask_reg <= arrival_mask;
+      cur_b64_reg <= (arrival_size_reg == `CEU_SIZE_B64);
       cur_conflict_reg <= arrival_conflict_reg;
       cur_same_bank_reg <= arrival_same_bank_reg;
-      cur_data0_reg <= arrival_data0_reg;
+      cur_data0_reg <= arrival_atomic ? arrival_data0_reg : arrival_lane;
       cur_data1_reg <= arrival_data1_reg;
     end else if (issue) begin
       cur_started_reg   <= 1'b1;
@@ -468,13 +474,15 @@ module ceu_lsu_slm (
   // Keep the late kill term off the enable. A last pass with no arrival
   // waiting loads the stale first plan, which is never read, because the
   // plan is read only while the instruction stage is valid.
+  // The kill term picks last, between plans already chosen without it,
+  // because it arrives late from the context state port.
   wire plan_load = (arrival_valid_reg && !cur_valid_reg) || issue;
-  wire plan_pick_first = !cur_valid_reg || last_pass;
+  wire [PLAN_W-1:0] plan_next = (!cur_valid_reg || rest_done) ? plan_first : plan_after;
 
   always @(posedge clk) begin
     if (plan_load) begin
       {slot_chain_reg, slot_chan_reg, slot_used_reg, served_reg} <=
-          plan_pick_first ? plan_first : plan_after;
+          kill_now ? plan_first : plan_next;
     end
   end
 
