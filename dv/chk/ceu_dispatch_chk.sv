@@ -25,6 +25,11 @@ module ceu_dispatch_chk (
     input logic [ `CEU_WARPS*`CEU_CTX_W-1:0] slot_ctx_reg,
     input logic [`CEU_WARPS*`CEU_NBLK_W-1:0] slot_blocks_reg,
     input logic [                       1:0] fifo_count_reg,
+    input logic                              fifo_rd_ptr_reg,
+    input logic                              field_ptr_reg,
+    input logic                              header_ptr_reg,
+    input logic [                     127:0] head_data,
+    input logic [                      10:0] first_need,
     input logic                              pop_block,
     input logic [          `CEU_BLOCK_W-1:0] pool_block,
     input logic                              pool_any,
@@ -113,6 +118,17 @@ module ceu_dispatch_chk (
   ));
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (in_reset) fifo_count_reg <= 2'd2);
+
+  // Copies of the read pointer and the workgroup's blocks at the head
+  a_pointer_copies :
+  assert property (@(posedge clk) disable iff (in_reset)
+      (field_ptr_reg == fifo_rd_ptr_reg) && (header_ptr_reg == fifo_rd_ptr_reg));
+  a_head_need :
+  assert property (@(posedge clk) disable iff (in_reset)
+      fifo_count_reg != 2'd0 |-> first_need ==
+      ((head_data[`CEU_DH_WARPS] == 5'd0) ? 11'd1 : 11'(head_data[`CEU_DH_WARPS])) *
+      11'(head_data[`CEU_DH_BLOCKS]))
+  else $error("head needs %0d blocks, buffer holds %0d", first_need, head_data[`CEU_DH_BLOCKS]);
   // Hold each bank writer's request until it is taken
   for (genvar bank = 0; bank < `CEU_BANKS; bank++) begin : g_rf_bank
     a_rf_stable :
@@ -185,6 +201,11 @@ bind ceu_dispatch ceu_dispatch_chk u_dispatch_chk (
     .slot_ctx_reg(slot_ctx_reg),
     .slot_blocks_reg(slot_blocks_reg),
     .fifo_count_reg(fifo_count_reg),
+    .fifo_rd_ptr_reg(fifo_rd_ptr_reg),
+    .field_ptr_reg(field_ptr_reg),
+    .header_ptr_reg(header_ptr_reg),
+    .head_data(head_data),
+    .first_need(first_need),
     .pop_block(pop_block),
     .pool_block(pool_block),
     .pool_any(pool_any),

@@ -104,11 +104,23 @@ module ceu_dispatch (
     end
   endfunction
 
+  // Blocks of a whole workgroup, with a warp count of zero read as one
+  function [10:0] group_need;
+    input [4:0] warps;
+    input [5:0] blocks;
+    begin
+      group_need = {6'd0, (warps == 5'd0) ? 5'd1 : warps} * {5'd0, blocks};
+    end
+  endfunction
+
   // Input buffer
   reg  [   BEAT_DATA_W:0] fifo_data_reg       [     0:1];
   reg                     fifo_wr_ptr_reg;
   reg                     fifo_rd_ptr_reg;
   reg  [             1:0] fifo_count_reg;
+  reg                     field_ptr_reg;
+  reg                     header_ptr_reg;
+  reg  [      NEED_W-1:0] fifo_need_reg       [     0:1];
   wire                    fifo_push;
   wire                    fifo_pop;
   wire                    head_valid;
@@ -182,6 +194,28 @@ module ceu_dispatch (
     end
   end
 
+  // Keep more copies of the read pointer
+  // The copy for the header fields drives only the few bits of the header
+  // decision, while the data's drives every bit, and a third copy drives only
+  // the context of ctx_header. The blocks of a workgroup are multiplied out
+  // as the beat is written.
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      field_ptr_reg  <= 1'b0;
+      header_ptr_reg <= 1'b0;
+    end else if (fifo_pop) begin
+      field_ptr_reg  <= ~field_ptr_reg;
+      header_ptr_reg <= ~header_ptr_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fifo_push) begin
+      fifo_need_reg[fifo_wr_ptr_reg] <=
+          group_need(s_dispatch_tdata[`CEU_DH_WARPS], s_dispatch_tdata[`CEU_DH_BLOCKS]);
+    end
+  end
+
   // Usage totals and free resources
   wire [QWARP_W-1:0] pend_warps;
   wire [ NEED_W-1:0] pend_blocks;
@@ -207,28 +241,82 @@ module ceu_dispatch (
   wire [  CTX_W-1:0] hdr_ctx;
   wire [ NBLK_W-1:0] hdr_blocks;
   wire               hdr_enabled;
-  wire [QWARP_W-1:0] quota_warps;
-  wire [ QBLK_W-1:0] quota_blocks;
   wire               first_over;
   wire               first_fits;
 
-  assign field_ctx = head_data[`CEU_DH_CTX];
-  assign field_blocks = head_data[`CEU_DH_BLOCKS];
-  assign field_warps = head_data[`CEU_DH_WARPS];
+  assign field_ctx = fifo_data_reg[field_ptr_reg][`CEU_DH_CTX];
+  assign field_blocks = fifo_data_reg[field_ptr_reg][`CEU_DH_BLOCKS];
+  assign field_warps = fifo_data_reg[field_ptr_reg][`CEU_DH_WARPS];
   assign first_warps = (field_warps == {QWARP_W{1'b0}}) ? 5'd1 : field_warps;
-  assign first_need = first_warps * field_blocks;
+  assign first_need = fifo_need_reg[field_ptr_reg];
   assign hdr_ctx = wg_open_reg ? wg_ctx_reg : field_ctx;
   assign hdr_blocks = wg_open_reg ? wg_blocks_reg : field_blocks;
   assign hdr_enabled = ctx_state[hdr_ctx*2+:2] == `CEU_CTX_ENABLED;
-  assign quota_warps = cfg_quota_warps[hdr_ctx*QWARP_W+:QWARP_W];
-  assign quota_blocks = cfg_quota_blocks[hdr_ctx*QBLK_W+:QBLK_W];
 
-  assign first_over = (first_warps > quota_warps) ||
-      (first_need > {2'b00, quota_blocks}) || (field_blocks > MAX_BLOCKS);
-  assign first_fits = ({1'b0, live_warps_reg[hdr_ctx]} + {1'b0, first_warps} <=
-      {1'b0, quota_warps}) &&
-      ({2'b00, held_blocks_reg[hdr_ctx]} + first_need <= {2'b00, quota_blocks}) &&
-      (first_warps <= free_slots) && (first_need <= free_blocks);
+  // Compare the first header with every context's quota
+  // The quotas arrive late at the port, so each context is compared on its
+  // own and the header's context only selects a result. Each comparison is
+  // the sign of a difference from a prefix adder, because synthesis built
+  // "<=" as a ripple chain.
+  wire [CTXS-1:0] ctx_over;
+  wire [CTXS-1:0] ctx_fits;
+
+  genvar quota_ctx;
+  generate
+    for (quota_ctx = 0; quota_ctx < CTXS; quota_ctx = quota_ctx + 1) begin : g_quota
+      wire [QWARP_W+1:0] quota_warps = {2'b00, cfg_quota_warps[quota_ctx*QWARP_W+:QWARP_W]};
+      wire [ NEED_W+1:0] quota_blocks = {4'b0000, cfg_quota_blocks[quota_ctx*QBLK_W+:QBLK_W]};
+      wire [QWARP_W+1:0] warps_after = {2'b00, live_warps_reg[quota_ctx]} + {2'b00, first_warps};
+      wire [ NEED_W+1:0] blocks_after = {4'b0000, held_blocks_reg[quota_ctx]} + {2'b00, first_need};
+      wire [QWARP_W+1:0] warps_spare;
+      wire [ NEED_W+1:0] blocks_spare;
+      wire [QWARP_W+1:0] warps_left;
+      wire [ NEED_W+1:0] blocks_left;
+
+      ceu_fpu_add #(
+          .WIDTH(QWARP_W + 2)
+      ) u_warps_spare (
+          .a       (quota_warps),
+          .b       (~{2'b00, first_warps}),
+          .carry_in(1'b1),
+          .sum     (warps_spare)
+      );
+
+      ceu_fpu_add #(
+          .WIDTH(NEED_W + 2)
+      ) u_blocks_spare (
+          .a       (quota_blocks),
+          .b       (~{2'b00, first_need}),
+          .carry_in(1'b1),
+          .sum     (blocks_spare)
+      );
+
+      ceu_fpu_add #(
+          .WIDTH(QWARP_W + 2)
+      ) u_warps_left (
+          .a       (quota_warps),
+          .b       (~warps_after),
+          .carry_in(1'b1),
+          .sum     (warps_left)
+      );
+
+      ceu_fpu_add #(
+          .WIDTH(NEED_W + 2)
+      ) u_blocks_left (
+          .a       (quota_blocks),
+          .b       (~blocks_after),
+          .carry_in(1'b1),
+          .sum     (blocks_left)
+      );
+
+      assign ctx_over[quota_ctx] = warps_spare[QWARP_W+1] || blocks_spare[NEED_W+1];
+      assign ctx_fits[quota_ctx] = !warps_left[QWARP_W+1] && !blocks_left[NEED_W+1];
+    end
+  endgenerate
+
+  assign first_over = ctx_over[field_ctx] || (field_blocks > MAX_BLOCKS);
+  assign first_fits = ctx_fits[field_ctx] && (first_warps <= free_slots) &&
+      (first_need <= free_blocks);
 
   // Build state and block pool
   wire                  build_in_packet;
@@ -268,7 +356,8 @@ module ceu_dispatch (
   assign drop_ok      = done_free && !retire_load;
   assign later_drop   = wg_cancel_reg || !hdr_enabled;
   assign first_drop   = !hdr_enabled || first_over;
-  assign first_place  = hdr_enabled && !first_over && first_fits;
+  // A fit is within both quotas, so the placement needs only the block limit
+  assign first_place  = hdr_enabled && first_fits && (field_blocks <= MAX_BLOCKS);
   assign hdr_drop     = header_here && drop_ok && (wg_open_reg ? later_drop : first_drop);
   assign hdr_fit      = header_here && (wg_open_reg ? !later_drop : first_place);
   assign hdr_place    = hdr_fit && ctx_live_reg[hdr_ctx];
@@ -459,32 +548,69 @@ module ceu_dispatch (
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n_reg) begin
-      for (index = 0; index < CTXS; index = index + 1) begin
-        live_warps_reg[index]  <= {QWARP_W{1'b0}};
-        held_blocks_reg[index] <= {QBLK_W{1'b0}};
-      end
-    end else begin
-      for (index = 0; index < CTXS; index = index + 1) begin
-        case ({ctx_add[index], ctx_sub[index]})
-          2'b10: begin
-            live_warps_reg[index]  <= live_warps_reg[index] + 1'b1;
-            held_blocks_reg[index] <= held_blocks_reg[index] + {3'b000, hdr_blocks};
-          end
-          2'b01: begin
-            live_warps_reg[index]  <= live_warps_reg[index] - 1'b1;
-            held_blocks_reg[index] <= held_blocks_reg[index] - {3'b000, ret_blocks};
-          end
-          2'b11: begin
-            held_blocks_reg[index] <= held_blocks_reg[index] + {3'b000, hdr_blocks} -
-                {3'b000, ret_blocks};
-          end
-          default: ;
-        endcase
+  genvar count_ctx;
+  generate
+    for (count_ctx = 0; count_ctx < CTXS; count_ctx = count_ctx + 1) begin : g_count
+      wire [QWARP_W-1:0] warps_up = live_warps_reg[count_ctx] + 1'b1;
+      wire [QWARP_W-1:0] warps_down = live_warps_reg[count_ctx] - 1'b1;
+      wire [ QBLK_W-1:0] blocks_up;
+      wire [ QBLK_W-1:0] blocks_down;
+      wire [ QBLK_W-1:0] blocks_both;
+
+      // Form every next count in its own adder, so that synthesis does not
+      // fold the late placement into the operands of a shared one
+      ceu_fpu_add #(
+          .WIDTH(QBLK_W)
+      ) u_blocks_up (
+          .a       (held_blocks_reg[count_ctx]),
+          .b       ({3'b000, hdr_blocks}),
+          .carry_in(1'b0),
+          .sum     (blocks_up)
+      );
+
+      ceu_fpu_add #(
+          .WIDTH(QBLK_W)
+      ) u_blocks_down (
+          .a       (held_blocks_reg[count_ctx]),
+          .b       (~{3'b000, ret_blocks}),
+          .carry_in(1'b1),
+          .sum     (blocks_down)
+      );
+
+      ceu_fpu_add #(
+          .WIDTH(QBLK_W)
+      ) u_blocks_both (
+          .a       (blocks_up),
+          .b       (~{3'b000, ret_blocks}),
+          .carry_in(1'b1),
+          .sum     (blocks_both)
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n_reg) begin
+          live_warps_reg[count_ctx]  <= {QWARP_W{1'b0}};
+          held_blocks_reg[count_ctx] <= {QBLK_W{1'b0}};
+        end else begin
+          case ({
+            ctx_add[count_ctx], ctx_sub[count_ctx]
+          })
+            2'b10: begin
+              live_warps_reg[count_ctx]  <= warps_up;
+              held_blocks_reg[count_ctx] <= blocks_up;
+            end
+            2'b01: begin
+              live_warps_reg[count_ctx]  <= warps_down;
+              held_blocks_reg[count_ctx] <= blocks_down;
+            end
+            2'b11: begin
+              held_blocks_reg[count_ctx] <= blocks_both;
+            end
+            default: ;
+          endcase
+        end
       end
     end
-  end
+  endgenerate
 
   // Walk the block map of the retiring warp
   always @(posedge clk) begin
@@ -523,13 +649,18 @@ module ceu_dispatch (
     end
   end
 
+  // Load the beat whenever the output register is free, so that the late
+  // drop decision only sets the valid. Without a retire or a drop the valid
+  // falls, and the data loaded is never seen.
   always @(posedge clk) begin
-    if (retire_load) begin
-      done_data_reg <= {
-        8'd0, retire_slot, retire_status, retire_ctx, slot_tag_reg[retire_slot*16+:16]
-      };
-    end else if (hdr_drop) begin
-      done_data_reg <= {8'd0, {SLOT_W{1'b0}}, `CEU_DONE_DROPPED, hdr_ctx, head_data[`CEU_DH_TAG]};
+    if (done_free) begin
+      if (retire_load) begin
+        done_data_reg <= {
+          8'd0, retire_slot, retire_status, retire_ctx, slot_tag_reg[retire_slot*16+:16]
+        };
+      end else begin
+        done_data_reg <= {8'd0, {SLOT_W{1'b0}}, `CEU_DONE_DROPPED, hdr_ctx, head_data[`CEU_DH_TAG]};
+      end
     end
   end
 
@@ -552,8 +683,10 @@ module ceu_dispatch (
     end
   end
 
+  // Load the report from every first header that waits, so that the late
+  // drop decision only sets the valid
   always @(posedge clk) begin
-    if (hdr_fault) begin
+    if (header_here && !wg_open_reg) begin
       fault_report_reg <= {
         head_data[31:0], head_data[`CEU_DH_PC], {SLOT_W{1'b0}}, field_ctx, `CEU_FAULT_QUOTA
       };
@@ -577,14 +710,19 @@ module ceu_dispatch (
       wire [ NEED_W-1:0] used_blocks;
       wire [QWARP_W-1:0] cap_warps;
       wire [ NEED_W-1:0] cap_blocks;
-      wire [QWARP_W-1:0] room_warps;
-      wire [ NEED_W-1:0] room_blocks;
+      wire [  QWARP_W:0] reach_warps;
+      wire [   NEED_W:0] reach_blocks;
+      wire [QWARP_W+1:0] room_warps;
+      wire [ NEED_W+1:0] room_blocks;
+      wire [QWARP_W+1:0] beyond_warps;
+      wire [ NEED_W+1:0] beyond_blocks;
       wire               pend_here;
 
       assign fit_here = hdr_fit && (hdr_ctx == ctx);
 
       // Show a waiting header, from registers alone, for the DISABLE check
-      assign ctx_header[ctx] = header_here && (hdr_ctx == ctx);
+      assign ctx_header[ctx] = header_here && (wg_open_reg ? (wg_ctx_reg == ctx) :
+          (fifo_data_reg[header_ptr_reg][`CEU_DH_CTX] == ctx));
       assign finish_here = ret_finish && (ret_ctx == ctx);
 
       always @(posedge clk) begin
@@ -603,18 +741,60 @@ module ceu_dispatch (
           (pend_here ? pend_blocks : {NEED_W{1'b0}});
       assign cap_warps = cfg_quota_warps[ctx*QWARP_W+:QWARP_W];
       assign cap_blocks = {2'b00, cfg_quota_blocks[ctx*QBLK_W+:QBLK_W]};
-      assign room_warps = (cap_warps > used_warps) ? cap_warps - used_warps : {QWARP_W{1'b0}};
-      assign room_blocks = (cap_blocks > used_blocks) ? cap_blocks - used_blocks : {NEED_W{1'b0}};
+
+      // Take the smaller of the room and the free resources
+      // The room is below the free count exactly when the quota is below the
+      // used and free counts together. That sum comes from registers, so both
+      // differences from the late quota are formed side by side in prefix
+      // adders, and their signs pick the result.
+      assign reach_warps = {1'b0, used_warps} + {1'b0, free_slots};
+      assign reach_blocks = {1'b0, used_blocks} + {1'b0, free_blocks};
+
+      ceu_fpu_add #(
+          .WIDTH(QWARP_W + 2)
+      ) u_room_warps (
+          .a       ({2'b00, cap_warps}),
+          .b       (~{2'b00, used_warps}),
+          .carry_in(1'b1),
+          .sum     (room_warps)
+      );
+
+      ceu_fpu_add #(
+          .WIDTH(QWARP_W + 2)
+      ) u_beyond_warps (
+          .a       ({2'b00, cap_warps}),
+          .b       (~{1'b0, reach_warps}),
+          .carry_in(1'b1),
+          .sum     (beyond_warps)
+      );
+
+      ceu_fpu_add #(
+          .WIDTH(NEED_W + 2)
+      ) u_room_blocks (
+          .a       ({2'b00, cap_blocks}),
+          .b       (~{2'b00, used_blocks}),
+          .carry_in(1'b1),
+          .sum     (room_blocks)
+      );
+
+      ceu_fpu_add #(
+          .WIDTH(NEED_W + 2)
+      ) u_beyond_blocks (
+          .a       ({2'b00, cap_blocks}),
+          .b       (~{1'b0, reach_blocks}),
+          .carry_in(1'b1),
+          .sum     (beyond_blocks)
+      );
 
       always @(posedge clk) begin
         if (!rst_n_reg) begin
           headroom_warps_reg[ctx*QWARP_W+:QWARP_W] <= {QWARP_W{1'b0}};
           headroom_blocks_reg[ctx*QBLK_W+:QBLK_W]  <= {QBLK_W{1'b0}};
         end else begin
-          headroom_warps_reg[ctx*QWARP_W+:QWARP_W] <= (room_warps < free_slots) ?
-              room_warps : free_slots;
-          headroom_blocks_reg[ctx*QBLK_W+:QBLK_W] <= (room_blocks < free_blocks) ?
-              room_blocks[QBLK_W-1:0] : free_blocks[QBLK_W-1:0];
+          headroom_warps_reg[ctx*QWARP_W+:QWARP_W] <= room_warps[QWARP_W+1] ? {QWARP_W{1'b0}} :
+              beyond_warps[QWARP_W+1] ? room_warps[QWARP_W-1:0] : free_slots;
+          headroom_blocks_reg[ctx*QBLK_W+:QBLK_W] <= room_blocks[NEED_W+1] ? {QBLK_W{1'b0}} :
+              beyond_blocks[NEED_W+1] ? room_blocks[QBLK_W-1:0] : free_blocks[QBLK_W-1:0];
         end
       end
     end

@@ -115,11 +115,15 @@ module ceu_dispatch_build (
   assign body_take = body_here && !body_stall;
   assign body_block = cur_map_reg[body_index[7:3]];
 
+  // Merge the head beat into the register being assembled
+  // Quarters above the current one read as zero, so the assembly needs no
+  // clear between registers and a stalled commit leaves it untouched.
   genvar quarter;
   generate
     for (quarter = 0; quarter < 4; quarter = quarter + 1) begin : g_merge
       assign body_merged[quarter*BEAT_DATA_W+:BEAT_DATA_W] = (body_quarter == quarter) ?
-          head_data : assembly_reg[quarter*BEAT_DATA_W+:BEAT_DATA_W];
+          head_data : (body_quarter > quarter) ?
+          assembly_reg[quarter*BEAT_DATA_W+:BEAT_DATA_W] : {BEAT_DATA_W{1'b0}};
     end
   endgenerate
 
@@ -131,12 +135,20 @@ module ceu_dispatch_build (
   wire [                      8:0] zero_start;
   wire [`CEU_BANKS*`CEU_ROW_W-1:0] zero_row;
   wire [           `CEU_BANKS-1:0] payload_write;
+  wire [           `CEU_BANKS-1:0] payload_ready;
+  wire                             payload_load;
   wire                             launch_now;
 
   assign reg_total = {cur_blocks_reg, 3'b000};
   assign pop_block = cur_active_reg && (cur_popped_reg < cur_blocks_reg);
   assign payload_busy = |(wr_valid_reg & wr_payload_reg);
   assign bank_free = ~wr_valid_reg | rf_wr_ready;
+
+  // Find a payload commit held by nothing but its bank
+  // A commit is written when its bank is free, so the write decision and the
+  // payload register do not wait on the register file's ready.
+  assign payload_load = body_here && body_commit && !payload_busy &&
+      ({1'b0, body_index[7:3]} < cur_popped_reg);
 
   // Zero fill may run ahead of the payload above the registers it carries
   assign zero_start = ({1'b0, cur_npayload_reg} < reg_total) ? {1'b0, cur_npayload_reg} : reg_total;
@@ -147,13 +159,14 @@ module ceu_dispatch_build (
     for (fill_bank = 0; fill_bank < `CEU_BANKS; fill_bank = fill_bank + 1) begin : g_fill
       wire [1:0] offset = fill_bank[1:0] - cur_slot_reg[1:0];
       wire [8:0] fill_reg = {zero_row_reg[fill_bank], offset};
-      wire       payload_here = body_take && body_commit && (body_bank == fill_bank);
+      wire       payload_here = payload_ready[fill_bank] && bank_free[fill_bank];
       wire       fill_live = cur_active_reg && !zero_done[fill_bank];
       wire       written = fill_reg < cur_written_reg;
       wire       zero_ok = (fill_reg >= zero_start) || cur_rx_done_reg;
       wire       block_ready = {1'b0, fill_reg[7:3]} < cur_popped_reg;
 
       assign zero_row[fill_bank*`CEU_ROW_W+:`CEU_ROW_W] = {cur_map_reg[fill_reg[7:3]], fill_reg[2]};
+      assign payload_ready[fill_bank] = payload_load && (body_bank == fill_bank);
       assign payload_write[fill_bank] = payload_here;
       assign zero_done[fill_bank] = fill_reg >= reg_total;
       assign zero_skip[fill_bank] = fill_live && written;
@@ -170,20 +183,30 @@ module ceu_dispatch_build (
     if (!rst_n) begin
       in_packet_reg   <= 1'b0;
       drop_packet_reg <= 1'b0;
-      beat_count_reg  <= {BEAT_W{1'b0}};
     end else if (hdr_take) begin
       in_packet_reg   <= !head_last;
       drop_packet_reg <= hdr_drop;
-      beat_count_reg  <= {BEAT_W{1'b0}};
     end else if (body_take) begin
       in_packet_reg <= !head_last;
-      if (beat_count_reg != BEAT_MAX) begin
-        beat_count_reg <= beat_count_reg + 1'b1;
-      end
+    end
+  end
+
+  // Count the beats of a packet from zero
+  // The count is read only inside a packet, so it is cleared outside one
+  // rather than by the header decision.
+  always @(posedge clk) begin
+    if (!rst_n || !in_packet_reg) begin
+      beat_count_reg <= {BEAT_W{1'b0}};
+    end else if (body_take && (beat_count_reg != BEAT_MAX)) begin
+      beat_count_reg <= beat_count_reg + 1'b1;
     end
   end
 
   // Build the warp
+  // While no warp is built, the build state follows the head beat every
+  // cycle and the placement only sets cur_active_reg, which keeps the late
+  // placement off the enables of the build registers. Nothing reads them
+  // while no warp is built.
   always @(posedge clk) begin
     if (!rst_n) begin
       cur_active_reg  <= 1'b0;
@@ -191,8 +214,8 @@ module ceu_dispatch_build (
       cur_popped_reg  <= {NBLK_W{1'b0}};
       cur_written_reg <= 9'd0;
     end else begin
-      if (hdr_place) begin
-        cur_active_reg  <= 1'b1;
+      if (!cur_active_reg) begin
+        cur_active_reg  <= hdr_place;
         cur_rx_done_reg <= head_last;
         cur_popped_reg  <= {NBLK_W{1'b0}};
         cur_written_reg <= 9'd0;
@@ -216,7 +239,7 @@ module ceu_dispatch_build (
 
   // Capture the header and the assembled payload
   always @(posedge clk) begin
-    if (hdr_place) begin
+    if (!cur_active_reg) begin
       cur_slot_reg     <= place_slot;
       cur_ctx_reg      <= place_ctx;
       cur_pc_reg       <= head_data[`CEU_DH_PC];
@@ -225,12 +248,9 @@ module ceu_dispatch_build (
       cur_blocks_reg   <= place_blocks;
     end
 
-    // Clear the assembly while a header waits, which keeps the late placement
-    // off its 512 enables. Nothing is assembled between packets.
-    if (head_valid && !in_packet_reg && !cur_active_reg) begin
-      assembly_reg <= {`CEU_VEC_W{1'b0}};
-    end else if (body_take && body_keep) begin
-      assembly_reg <= body_commit ? {`CEU_VEC_W{1'b0}} : body_merged;
+    // Only a commit can stall, so a beat before it is always taken
+    if (body_here && body_keep && !body_commit) begin
+      assembly_reg <= body_merged;
     end
     if (pop_block) begin
       cur_map_reg[cur_popped_reg[4:0]] <= pool_block;
@@ -247,7 +267,7 @@ module ceu_dispatch_build (
       end
     end else begin
       for (row_bank = 0; row_bank < `CEU_BANKS; row_bank = row_bank + 1) begin
-        if (hdr_place) begin
+        if (!cur_active_reg) begin
           zero_row_reg[row_bank] <= 7'd0;
         end else if (zero_write[row_bank] || zero_skip[row_bank]) begin
           zero_row_reg[row_bank] <= zero_row_reg[row_bank] + 7'd1;
@@ -279,14 +299,17 @@ module ceu_dispatch_build (
 
   integer data_bank;
   always @(posedge clk) begin
-    if (body_take && body_commit) begin
+    // Load the payload while no payload write is pending, even if the
+    // commit then stalls. Its data is read only behind a later valid.
+    if (payload_load) begin
       payload_data_reg <= body_merged;
     end
+
+    // Load a free bank's row every cycle. It is read only behind valid.
     for (data_bank = 0; data_bank < `CEU_BANKS; data_bank = data_bank + 1) begin
-      if (payload_write[data_bank]) begin
-        wr_row_reg[data_bank] <= {body_block, body_index[2]};
-      end else if (zero_write[data_bank]) begin
-        wr_row_reg[data_bank] <= zero_row[data_bank*`CEU_ROW_W+:`CEU_ROW_W];
+      if (bank_free[data_bank]) begin
+        wr_row_reg[data_bank] <= payload_ready[data_bank] ? {body_block, body_index[2]} :
+            zero_row[data_bank*`CEU_ROW_W+:`CEU_ROW_W];
       end
     end
   end
