@@ -46,12 +46,43 @@ module ceu_sfu (
   localparam [18:0] TURN_LOW = 19'h0DB94;
   localparam TURN_HALF_W = 19;
   localparam HALF_SIG_W = 12;
-  localparam TURN_PART_W = HALF_SIG_W + TURN_HALF_W;
 
   // Exponent offsets of the reductions
   localparam [8:0] EX2_SHIFT_BASE = 9'd133;
   localparam [8:0] PHASE_SHIFT_BASE = 9'd162;
   localparam signed [10:0] RESULT_BIAS = 11'sd134;
+
+  // Count the set bits of a turn constant
+  function integer ones;
+    input [TURN_HALF_W-1:0] value;
+    integer i;
+    begin
+      ones = 0;
+      for (i = 0; i < TURN_HALF_W; i = i + 1) begin
+        ones = ones + value[i];
+      end
+    end
+  endfunction
+
+  // Find a set bit of a turn constant by its number, counted from the lowest
+  function integer set_bit;
+    input [TURN_HALF_W-1:0] value;
+    input integer number;
+    integer i;
+    integer count;
+    begin
+      set_bit = 0;
+      count   = 0;
+      for (i = 0; i < TURN_HALF_W; i = i + 1) begin
+        if (value[i]) begin
+          if (count == number) begin
+            set_bit = i;
+          end
+          count = count + 1;
+        end
+      end
+    end
+  endfunction
 
   // Count leading zeros of the normalizer input
   function [5:0] leading_zeros;
@@ -121,11 +152,55 @@ module ceu_sfu (
   wire [38:0] ex2_magnitude = (is_zero || ex2_shift[8] || ex2_shift > 9'd38) ? 39'd0 :
       (ex2_wide >> ex2_shift[5:0]);
 
-  // Split the turn products on the significand halves
-  // Form only the four partial products here and sum them in the next stage,
+  // Reduce the turn product to carry-save form
+  // Each row is a significand half shifted to one set bit of a constant half.
+  // Only the sum and carry are registered here and added in the next stage,
   // because the whole product does not meet the clock from the input port.
   wire [HALF_SIG_W-1:0] significand_upper = significand[2*HALF_SIG_W-1:HALF_SIG_W];
   wire [HALF_SIG_W-1:0] significand_lower = significand[HALF_SIG_W-1:0];
+
+  localparam HIGH_ROWS = ones(TURN_HIGH);
+  localparam LOW_ROWS = ones(TURN_LOW);
+  localparam TURN_ROWS = 2 * (HIGH_ROWS + LOW_ROWS);
+
+  wire [TURN_ROWS*PRODUCT_W-1:0] turn_rows;
+  wire [          PRODUCT_W-1:0] turn_sum;
+  wire [          PRODUCT_W-1:0] turn_carry;
+
+  genvar turn_row;
+  generate
+    for (turn_row = 0; turn_row < HIGH_ROWS; turn_row = turn_row + 1) begin : g_high_row
+      localparam SHIFT = set_bit(TURN_HIGH, turn_row);
+      localparam UPPER = turn_row;
+      localparam LOWER = HIGH_ROWS + turn_row;
+      localparam UPPER_SHIFT = HALF_SIG_W + TURN_HALF_W + SHIFT;
+
+      assign turn_rows[UPPER*PRODUCT_W+:PRODUCT_W] =
+          {{(PRODUCT_W - HALF_SIG_W) {1'b0}}, significand_upper} << UPPER_SHIFT;
+      assign turn_rows[LOWER*PRODUCT_W+:PRODUCT_W] =
+          {{(PRODUCT_W - HALF_SIG_W) {1'b0}}, significand_lower} << (TURN_HALF_W + SHIFT);
+    end
+
+    for (turn_row = 0; turn_row < LOW_ROWS; turn_row = turn_row + 1) begin : g_low_row
+      localparam SHIFT = set_bit(TURN_LOW, turn_row);
+      localparam UPPER = 2 * HIGH_ROWS + turn_row;
+      localparam LOWER = 2 * HIGH_ROWS + LOW_ROWS + turn_row;
+
+      assign turn_rows[UPPER*PRODUCT_W+:PRODUCT_W] =
+          {{(PRODUCT_W - HALF_SIG_W) {1'b0}}, significand_upper} << (HALF_SIG_W + SHIFT);
+      assign turn_rows[LOWER*PRODUCT_W+:PRODUCT_W] =
+          {{(PRODUCT_W - HALF_SIG_W) {1'b0}}, significand_lower} << SHIFT;
+    end
+  endgenerate
+
+  ceu_fpu_csa #(
+      .ROWS (TURN_ROWS),
+      .WIDTH(PRODUCT_W)
+  ) u_turn_tree (
+      .rows (turn_rows),
+      .sum  (turn_sum),
+      .carry(turn_carry)
+  );
 
   reg [2:0] fn1_reg;
   reg sign1_reg;
@@ -134,10 +209,8 @@ module ceu_sfu (
   reg zero1_reg;
   reg [2:0] special1_reg;
   reg [38:0] ex2_magnitude1_reg;
-  reg [TURN_PART_W-1:0] turn_high_upper1_reg;
-  reg [TURN_PART_W-1:0] turn_high_lower1_reg;
-  reg [TURN_PART_W-1:0] turn_low_upper1_reg;
-  reg [TURN_PART_W-1:0] turn_low_lower1_reg;
+  reg [PRODUCT_W-1:0] turn_sum1_reg;
+  reg [PRODUCT_W-1:0] turn_carry1_reg;
 
   always @(posedge clk) begin
     fn1_reg <= fn;
@@ -147,10 +220,8 @@ module ceu_sfu (
     zero1_reg <= is_zero;
     special1_reg <= special;
     ex2_magnitude1_reg <= ex2_magnitude;
-    turn_high_upper1_reg <= significand_upper * TURN_HIGH;
-    turn_high_lower1_reg <= significand_lower * TURN_HIGH;
-    turn_low_upper1_reg <= significand_upper * TURN_LOW;
-    turn_low_lower1_reg <= significand_lower * TURN_LOW;
+    turn_sum1_reg <= turn_sum;
+    turn_carry1_reg <= turn_carry;
   end
 
   // Sum the turn product and sign the EX2 input
@@ -159,19 +230,17 @@ module ceu_sfu (
   wire [39:0] ex2_fixed = sign1_reg ? (40'd0 - {1'b0, ex2_magnitude1_reg}) : {1'b0, ex2_magnitude1_reg};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Align the partial products of the turn
-  wire [PRODUCT_W-1:0] turn_high_upper_part = {
-    turn_high_upper1_reg, {(HALF_SIG_W + TURN_HALF_W) {1'b0}}
-  };
-  wire [PRODUCT_W-1:0] turn_high_lower_part = {
-    {(PRODUCT_W - TURN_PART_W - TURN_HALF_W) {1'b0}}, turn_high_lower1_reg, {TURN_HALF_W{1'b0}}
-  };
-  wire [PRODUCT_W-1:0] turn_low_upper_part = {
-    {(PRODUCT_W - TURN_PART_W - HALF_SIG_W) {1'b0}}, turn_low_upper1_reg, {HALF_SIG_W{1'b0}}
-  };
-  wire [PRODUCT_W-1:0] turn_low_lower_part = {
-    {(PRODUCT_W - TURN_PART_W) {1'b0}}, turn_low_lower1_reg
-  };
+  // Add the carry-save turn product
+  wire [PRODUCT_W-1:0] turns;
+
+  ceu_fpu_add #(
+      .WIDTH(PRODUCT_W)
+  ) u_turn_add (
+      .a       (turn_sum1_reg),
+      .b       (turn_carry1_reg),
+      .carry_in(1'b0),
+      .sum     (turns)
+  );
 
   reg [2:0] fn2_reg;
   reg sign2_reg;
@@ -190,8 +259,7 @@ module ceu_sfu (
     zero2_reg <= zero1_reg;
     special2_reg <= special1_reg;
     ex2_fixed2_reg <= ex2_fixed[39:7];
-    turns2_reg <= turn_high_upper_part + turn_high_lower_part + turn_low_upper_part +
-        turn_low_lower_part;
+    turns2_reg <= turns;
   end
 
   // Keep the fraction of a turn
