@@ -207,6 +207,10 @@ Dispatch writes payload and zero fill through four register-file writers,
 ``CEU_RFW_DISPATCH + b`` on bank ``b``, one 512-bit row per accepted write
 with every channel enabled. They have the lowest priority of all writers.
 
+The row and data of a dispatch writer, the completion beat and the quota
+fault report are defined only while their valid is high. Dispatch loads
+them ahead of its late decisions, so they can change while the valid is low.
+
 Dispatch frees a warp when ``sb_idle`` is high for its slot and either the
 warp has ended (``exit_valid``) or its context is draining. It then sends the
 completion beat and frees the register blocks.
