@@ -564,14 +564,19 @@ with PC + 16, neither with a redirect. ``bar_release`` is taken only while the
 slot waits at BAR, including the cycle in which the BAR executes. A BAR
 released in that cycle completes through the round-robin queue, like one
 released later, so the release does not reach the pick of the cycle. The
-executing warp's masks, stack depths, top frame kind and predicates are
-read in the grant cycle, with the predicate writes of that cycle merged in.
+executing warp's masks, stack depths and predicates are read in the grant
+cycle, with the predicate writes of that cycle merged in, and its top frame
+is read from the stack RAM in the same cycle.
 This relies on a warp having at most one control instruction in flight,
 which fetch ensures by stopping after it. Dispatch
 pulses it only for slots whose arrival it has recorded, also when it releases
 the warps of a draining context. Frames are
 kept in a RAM and are never rewritten by BREAK, CONTINUE or EXIT: per-warp
-masks of removed channels are applied when a frame is read back. Active masks
+masks of removed channels are applied when a frame is read back. Each frame
+holds its kind (IF or LOOP) and an else flag beside its three masks, and ELSE
+writes its frame back with the flag set. The completion pick reads only
+registers, so a completion that leaves in its execute cycle is also written
+to its warp's holding registers. Active masks
 and predicates are read by the issue stages as flat buses (slot ``s``
 at bits ``16*s+15:16*s``, predicate ``p`` of slot ``s`` at
 ``16*(4*s+p)+15:16*(4*s+p)``).

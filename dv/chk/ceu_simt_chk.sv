@@ -28,7 +28,10 @@ module ceu_simt_chk #(
     input logic [  `CEU_WARPS-1:0] bar_wait_reg,
     input logic [  `CEU_WARPS-1:0] pending_reg,
     input logic [`CEU_WARPS*5-1:0] depth_reg,
-    input logic [`CEU_WARPS*5-1:0] loops_reg
+    input logic [`CEU_WARPS*5-1:0] loops_reg,
+    input logic                    ex_valid_reg,
+    input logic [ `CEU_SLOT_W-1:0] ex_slot_reg,
+    input logic [  `CEU_WARPS-1:0] ex_done_reg
 );
 
   // Also skip attempts that sample the cycle in which the reset register is low, because the
@@ -98,6 +101,15 @@ module ceu_simt_chk #(
   a_launch_quiet :
   assert property (@(posedge clk) disable iff (in_reset) launch_valid |-> !outstanding[launch_slot]);
 
+  // The completion mark names the executing warp
+  a_done_mark :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ex_done_reg == '0 || (ex_valid_reg && ex_done_reg == (Warps'(1) << ex_slot_reg)));
+
+  // The executing warp has no completion waiting in its holding registers
+  a_hold_free :
+  assert property (@(posedge clk) disable iff (in_reset) ex_valid_reg |-> !pending_reg[ex_slot_reg]);
+
   // Completion within the round-robin drain of all warps, except at a barrier
   generate
     for (genvar w = 0; w < Warps; w++) begin : g_warp
@@ -136,5 +148,8 @@ bind ceu_simt ceu_simt_chk u_simt_chk (
     .bar_wait_reg    (bar_wait_reg),
     .pending_reg     (pending_reg),
     .depth_reg       (depth_reg),
-    .loops_reg       (loops_reg)
+    .loops_reg       (loops_reg),
+    .ex_valid_reg    (ex_valid_reg),
+    .ex_slot_reg     (ex_slot_reg),
+    .ex_done_reg     (ex_done_reg)
 );

@@ -130,8 +130,6 @@ module ceu_simt_miter #(
     `SAME(cont_reg)
     `SAME(depth_reg)
     `SAME(loops_reg)
-    `SAME(kind_loop_reg)
-    `SAME(in_else_reg)
     `SAME(pred_reg)
     `SAME(bar_wait_reg)
     `SAME(pending_reg)
@@ -144,6 +142,7 @@ module ceu_simt_miter #(
     `SAME(hold_code_reg)
     `SAME(hold_ended_reg)
     `SAME(ex_valid_reg)
+    `SAME(ex_done_reg)
     `SAME(ex_slot_reg)
     `SAME(ex_op_reg)
     `SAME(ex_illegal_reg)
@@ -155,8 +154,6 @@ module ceu_simt_miter #(
     `SAME(ex_cont_reg)
     `SAME(ex_depth_reg)
     `SAME(ex_loops_reg)
-    `SAME(ex_top_loop_reg)
-    `SAME(ex_top_in_else_reg)
     `SAME(ex_gpred_reg)
     `SAME(ex_preds_reg)
     `SAME(ex_pc_reg)
@@ -192,6 +189,10 @@ module ceu_simt_miter #(
     end
     if (LaunchRule && boot != 2'd0) begin
       if (gold.ex_valid_reg) assert (launched_reg[gold.ex_slot_reg]);
+    end
+    if (boot != 2'd0) begin
+      assert (gold.ex_done_reg == '0 ||
+              (gold.ex_valid_reg && gold.ex_done_reg == (Warps'(1) << gold.ex_slot_reg)));
     end
   end
 

@@ -53,7 +53,9 @@ module ceu_simt (
   localparam DEPTH_W = 5;
   localparam LEVEL_W = 4;
   localparam FRAMES = `CEU_STACK_DEPTH;
-  localparam FRAME_W = 3 * CH;
+  localparam FRAME_W = 3 * CH + 2;
+  localparam FRAME_LOOP = 3 * CH;
+  localparam FRAME_ELSE = 3 * CH + 1;
   localparam STACK_WORDS = WARPS * FRAMES;
   localparam STACK_ADDR_W = SLOT_W + LEVEL_W;
   localparam PRED_BITS = `CEU_PREDS * CH;
@@ -75,10 +77,6 @@ module ceu_simt (
   reg     [     WARPS*DEPTH_W-1:0] depth_next;
   reg     [     WARPS*DEPTH_W-1:0] loops_reg;
   reg     [     WARPS*DEPTH_W-1:0] loops_next;
-  reg     [      WARPS*FRAMES-1:0] kind_loop_reg;
-  reg     [      WARPS*FRAMES-1:0] kind_loop_next;
-  reg     [      WARPS*FRAMES-1:0] in_else_reg;
-  reg     [      WARPS*FRAMES-1:0] in_else_next;
   reg     [   WARPS*PRED_BITS-1:0] pred_reg;
   reg     [   WARPS*PRED_BITS-1:0] pred_next;
   reg     [             WARPS-1:0] bar_wait_reg;
@@ -96,6 +94,7 @@ module ceu_simt (
 
   // Execute stage registers
   reg                              ex_valid_reg;
+  reg     [             WARPS-1:0] ex_done_reg;
   reg     [            SLOT_W-1:0] ex_slot_reg;
   reg     [                   7:0] ex_op_reg;
   reg                              ex_illegal_reg;
@@ -111,8 +110,6 @@ module ceu_simt (
   reg     [                CH-1:0] ex_cont_reg;
   reg     [           DEPTH_W-1:0] ex_depth_reg;
   reg     [           DEPTH_W-1:0] ex_loops_reg;
-  reg                              ex_top_loop_reg;
-  reg                              ex_top_in_else_reg;
   reg     [                   1:0] ex_gpred_reg;
   reg     [         PRED_BITS-1:0] ex_preds_reg;
 
@@ -137,11 +134,22 @@ module ceu_simt (
   wire    [           DEPTH_W-1:0] grant_depth = depth_reg[grant_slot*DEPTH_W+:DEPTH_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Mark the warp that completes from the execute stage
+  // Take the barrier from the opcode alone, which keeps the mark off the stack
+  // checks and off bar_release. A BAR faults only by a decode fault, and it
+  // completes only through the queue. The mark is one-hot, so the completion
+  // pick reads registers only and needs no compare against ex_slot_reg.
+  wire grant_bar = (grant_instr[`CEU_I_OP] == `CEU_OP_BAR) &&
+      !grant_info[`CEU_INFO_ILLEGAL] && !grant_info[`CEU_INFO_FETCH_ERR];
+
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       ex_valid_reg <= 1'b0;
+      ex_done_reg  <= {WARPS{1'b0}};
     end else begin
       ex_valid_reg <= grant_valid;
+      ex_done_reg  <= (grant_valid && !grant_bar) ? ({{(WARPS - 1) {1'b0}}, 1'b1} << grant_slot) :
+          {WARPS{1'b0}};
     end
   end
 
@@ -149,7 +157,6 @@ module ceu_simt (
   // A warp has at most one control instruction in flight, so only a
   // predicate write can change its state between the grant and the execute
   // cycle, and the predicate writes of the grant cycle are merged here.
-  wire    [           LEVEL_W-1:0] grant_top_level = grant_depth[LEVEL_W-1:0] - 4'd1;
   reg     [         PRED_BITS-1:0] grant_preds;
   integer                          write_port;
   integer                          channel;
@@ -175,8 +182,6 @@ module ceu_simt (
     ex_cont_reg <= cont_reg[grant_slot*CH+:CH];
     ex_depth_reg <= grant_depth;
     ex_loops_reg <= loops_reg[grant_slot*DEPTH_W+:DEPTH_W];
-    ex_top_loop_reg <= kind_loop_reg[grant_slot*FRAMES+grant_top_level];
-    ex_top_in_else_reg <= in_else_reg[grant_slot*FRAMES+grant_top_level];
     ex_gpred_reg <= grant_instr[`CEU_I_GPRED];
     ex_preds_reg <= grant_preds;
   end
@@ -200,6 +205,8 @@ module ceu_simt (
   // frames it affects. Instead the removed channels are kept per warp (alive
   // for EXIT, removed for the frames above the innermost loop) and masked out
   // when a frame is read back, and a LOOP frame saves the outer loop's masks.
+  // Each frame also holds its kind and its else flag, so the top frame's kind
+  // arrives with its masks. ELSE writes its frame back with the flag set.
   wire [     FRAME_W-1:0] top_frame;
   wire                    frame_wr_en;
   wire [STACK_ADDR_W-1:0] frame_wr_addr;
@@ -228,8 +235,8 @@ module ceu_simt (
   wire [     DEPTH_W-1:0] ex_depth = ex_depth_reg;
   wire [     DEPTH_W-1:0] ex_loops = ex_loops_reg;
   wire [     LEVEL_W-1:0] ex_top_level = ex_depth[LEVEL_W-1:0] - 4'd1;
-  wire                    ex_top_loop = ex_top_loop_reg;
-  wire                    ex_top_in_else = ex_top_in_else_reg;
+  wire                    ex_top_loop = top_frame[FRAME_LOOP];
+  wire                    ex_top_in_else = top_frame[FRAME_ELSE];
   wire [          CH-1:0] ex_guard_pred = ex_preds_reg[ex_gpred_reg*CH+:CH];
 
   wire [          CH-1:0] x_exec;
@@ -293,20 +300,18 @@ module ceu_simt (
       .next_pc     (x_next_pc)
   );
 
-  assign frame_wr_en   = ex_valid_reg & x_push;
-  assign frame_wr_addr = {ex_slot_reg, x_push_level};
-  assign frame_wr_data = {x_push_third, x_push_second, x_push_entry};
+  // Write a pushed frame, or mark the top frame's else
+  assign frame_wr_en   = ex_valid_reg & (x_push | x_mark_else);
+  assign frame_wr_addr = {ex_slot_reg, x_push ? x_push_level : ex_top_level};
+  assign frame_wr_data = x_push ? {1'b0, x_push_loop, x_push_third, x_push_second, x_push_entry} :
+      {1'b1, top_frame[FRAME_LOOP:0]};
 
   // Queue completions per warp and send one per cycle
   // Completions leave in round-robin order, so a released barrier is not
   // starved by a stream of control instructions from other warps. A warp has
   // at most one completion waiting, so the per-warp holding registers suffice.
-  // Take the barrier from the opcode alone, which keeps the pick off the stack
-  // checks and off bar_release. A BAR faults only by a decode fault, and a
-  // BAR released in its own execute cycle completes from the queue a cycle
+  // A BAR released in its own execute cycle completes from the queue a cycle
   // later.
-  wire              ex_bar = (ex_op_reg == `CEU_OP_BAR) && !ex_illegal_reg && !ex_fetch_error_reg;
-  wire              ex_completes = ex_valid_reg & ~ex_bar;
   // Pick the first candidate after the last one sent, with the lowest set
   // bit found by a carry rather than by a chain over the warps
   wire [ WARPS-1:0] candidates;
@@ -317,8 +322,7 @@ module ceu_simt (
   reg  [SLOT_W-1:0] pick;
   wire              pick_valid;
 
-  assign candidates = pending_reg |
-      (ex_completes ? ({{(WARPS - 1) {1'b0}}, 1'b1} << ex_slot_reg) : {WARPS{1'b0}});
+  assign candidates = pending_reg | ex_done_reg;
   assign turn_after = ~(({{(WARPS - 1) {1'b0}}, 1'b1} << turn_reg) |
       (({{(WARPS - 1) {1'b0}}, 1'b1} << turn_reg) - 1'b1));
   assign candidates_after = candidates & turn_after;
@@ -336,8 +340,7 @@ module ceu_simt (
     end
   end
 
-  wire pick_direct = ex_completes && (pick == ex_slot_reg);
-  wire hold_ex = ex_valid_reg && !pick_direct;
+  wire pick_direct = |(pick_bit & ex_done_reg);
 
   // Next warp state
   always @* begin
@@ -347,8 +350,6 @@ module ceu_simt (
     cont_next = cont_reg;
     depth_next = depth_reg;
     loops_next = loops_reg;
-    kind_loop_next = kind_loop_reg;
-    in_else_next = in_else_reg;
     pred_next = pred_reg;
     bar_wait_next = bar_wait_reg & ~bar_release;
     pending_next = pending_reg | (bar_wait_reg & bar_release);
@@ -361,26 +362,14 @@ module ceu_simt (
       cont_next[ex_slot_reg*CH+:CH] = x_cont;
       depth_next[ex_slot_reg*DEPTH_W+:DEPTH_W] = x_depth;
       loops_next[ex_slot_reg*DEPTH_W+:DEPTH_W] = x_loops;
-      if (x_push) begin
-        kind_loop_next[ex_slot_reg*FRAMES+x_push_level] = x_push_loop;
-        in_else_next[ex_slot_reg*FRAMES+x_push_level]   = 1'b0;
-      end
-      if (x_mark_else) begin
-        in_else_next[ex_slot_reg*FRAMES+ex_top_level] = 1'b1;
-      end
       if (x_barrier) begin
         bar_wait_next[ex_slot_reg] = ~bar_release[ex_slot_reg];
         pending_next[ex_slot_reg]  = bar_release[ex_slot_reg];
       end
-      if (ex_completes && !pick_direct) begin
-        pending_next[ex_slot_reg] = 1'b1;
-      end
     end
 
-    // Send the picked completion
-    if (pick_valid && !pick_direct) begin
-      pending_next[pick] = 1'b0;
-    end
+    // Queue the executed completion and send the picked one
+    pending_next = (pending_next | ex_done_reg) & ~pick_bit;
 
     // Write compare results, port 1 last
     for (p = 0; p < `CEU_PW_PORTS; p = p + 1) begin
@@ -415,8 +404,6 @@ module ceu_simt (
       cont_reg <= {WARPS * CH{1'b0}};
       depth_reg <= {WARPS * DEPTH_W{1'b0}};
       loops_reg <= {WARPS * DEPTH_W{1'b0}};
-      kind_loop_reg <= {WARPS * FRAMES{1'b0}};
-      in_else_reg <= {WARPS * FRAMES{1'b0}};
       pred_reg <= {WARPS * PRED_BITS{1'b0}};
       bar_wait_reg <= {WARPS{1'b0}};
       pending_reg <= {WARPS{1'b0}};
@@ -428,8 +415,6 @@ module ceu_simt (
       cont_reg <= cont_next;
       depth_reg <= depth_next;
       loops_reg <= loops_next;
-      kind_loop_reg <= kind_loop_next;
-      in_else_reg <= in_else_next;
       pred_reg <= pred_next;
       bar_wait_reg <= bar_wait_next;
       pending_reg <= pending_next;
@@ -439,9 +424,12 @@ module ceu_simt (
     end
   end
 
-  // Hold a completion that cannot leave now
+  // Hold every executed completion
+  // The holding registers are written also when the completion leaves at
+  // once, which keeps the pick off their enables. The warp has no other
+  // completion waiting, so nothing is lost.
   always @(posedge clk) begin
-    if (hold_ex) begin
+    if (ex_valid_reg) begin
       hold_pc_reg[ex_slot_reg*PC_W+:PC_W] <= ex_pc_reg;
       hold_seq_reg[ex_slot_reg*SEQ_W+:SEQ_W] <= ex_seq_reg;
       hold_op_reg[ex_slot_reg*8+:8] <= ex_op_reg;
