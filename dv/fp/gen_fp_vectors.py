@@ -27,7 +27,10 @@ Operands combine every special class (signed zeros, subnormals, the smallest
 and largest normals, infinities, quiet and signalling NaNs) in all
 combinations, and add values that round at halfway, FMA cancellation,
 overflow to infinity, underflow to subnormals, and random values. The random
-stream is fixed by a named seed.
+stream is fixed by a named seed. FFMA, HFMA2 and DFMA end with FMA results
+far below the smallest subnormal, drawn from a second stream named after the
+seed with ``-deep-subnormal`` appended, so that the earlier vectors do not
+change with them.
 """
 
 import argparse
@@ -345,6 +348,64 @@ def three_operand_sets(fmt, rng, count, mul_ref):
     return triples
 
 
+def deep_subnormal_sets(fmt, rng, mul_ref):
+    """FMA results far below the smallest subnormal.
+
+    The exact product lies between an eighth and a quarter of the smallest
+    subnormal, or lower by up to three mantissa widths, so that no alignment
+    window anchored on the product reaches the smallest exponent. The addend
+    is zero or a subnormal of a few low bits, with the product's sign or
+    against it, so that the result is the addend rounded by the product's
+    sticky bits.
+    """
+    man_w = fmt.frac_w + 1
+    emin = 1 - fmt.bias
+    sign_bit = 1 << (fmt.width - 1)
+    small = [1, 2, 3, 5, 6, 7, 0x0B, 0x15]
+    top = emin - man_w - 2
+    triples = []
+
+    def add_product(a, b):
+        if mul_ref(a, b, 0) & ~sign_bit:
+            raise ValueError(f"{fmt.name} product {a:x} * {b:x} does not round to zero")
+        product_sign = (a ^ b) & sign_bit
+
+        # Zero addends of both signs
+        triples.append((a, b, 0))
+        triples.append((a, b, sign_bit))
+
+        # Small subnormal addends with the product's sign and against it
+        for frac in rng.sample(small, 3):
+            triples.append((a, b, product_sign | frac))
+            triples.append((a, b, (product_sign ^ sign_bit) | frac))
+
+        # A subnormal addend of random length
+        width = rng.randint(1, fmt.frac_w)
+        frac = rng.getrandbits(width) | (1 << (width - 1)) | 1
+        triples.append((a, b, (rng.getrandbits(1) * sign_bit) | frac))
+
+    for target in range(top, top - 3 * man_w - 1, -1):
+        # Two normal factors whose exponents add up to the target
+        low = max(1, target + 2 * fmt.bias - (fmt.exp_max - 1))
+        high = min(fmt.exp_max - 1, target + 2 * fmt.bias - 1)
+        for _ in range(2 if low <= high else 0):
+            exp_a = rng.randint(low, high)
+            exp_b = target + 2 * fmt.bias - exp_a
+            add_product(fmt.pack(rng.getrandbits(1), exp_a, rng.getrandbits(fmt.frac_w)),
+                        fmt.pack(rng.getrandbits(1), exp_b, rng.getrandbits(fmt.frac_w)))
+
+        # A subnormal factor times a normal one, in either order
+        frac_a = rng.getrandbits(fmt.frac_w) | 1
+        exp_b = target - emin + fmt.bias + fmt.frac_w - (frac_a.bit_length() - 1)
+        if 1 <= exp_b <= fmt.exp_max - 1:
+            a = fmt.pack(rng.getrandbits(1), 0, frac_a)
+            b = fmt.pack(rng.getrandbits(1), exp_b, rng.getrandbits(fmt.frac_w))
+            if rng.getrandbits(1):
+                a, b = b, a
+            add_product(a, b)
+    return triples
+
+
 def pack_halves(triples, rng):
     """Pair FP16 operand sets into FP16x2 lines."""
     if len(triples) % 2:
@@ -412,6 +473,7 @@ def narrow_operands(rng, count, src, dst):
 
 def build(out_dir, seed_name, count, with_fp64):
     rng = random.Random(seed_from_name(seed_name))
+    deep_rng = random.Random(seed_from_name(seed_name + "-deep-subnormal"))
     sf.set_rounding_mode(RNE)
     files = {}
 
@@ -430,7 +492,9 @@ def build(out_dir, seed_name, count, with_fp64):
     fmul = fma_ref(FP32, "mul")
     emit("FADD", FP32, FP32, two_operand_sets(FP32, rng, count, "add"), fadd)
     emit("FMUL", FP32, FP32, two_operand_sets(FP32, rng, count, "mul"), fmul)
-    emit("FFMA", FP32, FP32, three_operand_sets(FP32, rng, count, fmul), fma_ref(FP32, "fma"))
+    ffma_rows = three_operand_sets(FP32, rng, count, fmul)
+    ffma_rows += deep_subnormal_sets(FP32, deep_rng, fmul)
+    emit("FFMA", FP32, FP32, ffma_rows, fma_ref(FP32, "fma"))
     minmax_rows = two_operand_sets(FP32, rng, count // 2, "add")
     emit("FMIN", FP32, FP32, minmax_rows, minmax_ref(FP32, False))
     emit("FMAX", FP32, FP32, minmax_rows, minmax_ref(FP32, True))
@@ -456,6 +520,8 @@ def build(out_dir, seed_name, count, with_fp64):
     rows, _ = half_rows(two_operand_sets(FP16, rng, count, "mul"))
     emit("HMUL2", FP32, FP32, rows, packed_ref(hmul))
     rows, _ = half_rows(three_operand_sets(FP16, rng, count, hmul))
+    deep_rows, _ = pack_halves(deep_subnormal_sets(FP16, deep_rng, hmul), deep_rng)
+    rows += deep_rows
     emit("HFMA2", FP32, FP32, rows, packed_ref(fma_ref(FP16, "fma")))
     rows, _ = half_rows(two_operand_sets(FP16, rng, count // 2, "add"))
     emit("HMIN2", FP32, FP32, rows, packed_ref(minmax_ref(FP16, False)))
@@ -487,7 +553,9 @@ def build(out_dir, seed_name, count, with_fp64):
         dmul = fma_ref(FP64, "mul")
         emit("DADD", FP64, FP64, two_operand_sets(FP64, rng, count, "add"), fma_ref(FP64, "add"))
         emit("DMUL", FP64, FP64, two_operand_sets(FP64, rng, count, "mul"), dmul)
-        emit("DFMA", FP64, FP64, three_operand_sets(FP64, rng, count, dmul), fma_ref(FP64, "fma"))
+        dfma_rows = three_operand_sets(FP64, rng, count, dmul)
+        dfma_rows += deep_subnormal_sets(FP64, deep_rng, dmul)
+        emit("DFMA", FP64, FP64, dfma_rows, fma_ref(FP64, "fma"))
         f2d_rows = [(v, 0, 0) for v in FP32.specials()]
         f2d_rows += [(FP32.random_value(rng), 0, 0) for _ in range(count)]
         f2d_rows += [(FP32.pack(rng.getrandbits(1), 0, rng.getrandbits(23)), 0, 0)
