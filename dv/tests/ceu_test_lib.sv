@@ -201,6 +201,29 @@ class ceu_test_lib;
     return word;
   endfunction
 
+  // Clear the pass count in r30 and open a loop whose body starts at the next instruction
+  static function void open_counted_loop(ceu_prog prog, output int loop_at,
+                                         output logic [31:0] body);
+    void'(prog.add(ceu_prog::mov_imm(30, 0)));
+    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
+    body = prog.here();
+  endfunction
+
+  // Count the pass in r30 and break out through p3 after the last, then close the loop, end the
+  // program and load it
+  static function void close_counted_loop(ceu_env env, ceu_prog prog, int loop_at,
+                                          logic [31:0] body, int iterations);
+    int break_at;
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
+    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
+    prog.set_target(break_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
+    prog.set_target(loop_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
+    void'(env.load(prog));
+  endfunction
+
   static function ceu_prog arith_program(ceu_env env, int length, int regs);
     ceu_prog prog = env.new_program();
     // Seed the predicates from the payload
@@ -218,14 +241,11 @@ class ceu_test_lib;
   static function ceu_prog busy_program(ceu_env env, int unroll, int iterations);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     logic [31:0] body;
     // Random 50% guards from the sign bits of the payload
     for (int p = 0; p < 3; p++)
     void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, p, p, 0, `CEU_CMP_LT)));
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     // Guards p0 to p2 only, because p3 holds the loop exit
     for (int i = 0; i < unroll; i++) begin
       void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 8 + i % 8, 4, 5, 6), i % 3, 0)));
@@ -233,14 +253,7 @@ class ceu_test_lib;
           ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IMAD, 16 + i % 8, 4, 5, 7), (i + 1) % 3, 0)
       ));
     end
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, iterations);
     return prog;
   endfunction
 

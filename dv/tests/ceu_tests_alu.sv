@@ -124,24 +124,14 @@ class ceu_tests_alu extends ceu_test_lib;
   static function ceu_prog slot_program(ceu_env env, bit empty, int iterations);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     logic [31:0] body;
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     // p0 is clear from launch, so a guard on it empties the execution mask
     for (int i = 0; i < 16; i++) begin
       logic [127:0] word = ceu_prog::alu(`CEU_OP_FFMA, 8 + i % 8, 4, 5, 6);
       void'(prog.add(empty ? ceu_prog::guarded(word, 0, 0) : word));
     end
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, iterations);
     return prog;
   endfunction
 

@@ -186,25 +186,15 @@ class ceu_tests_cov extends ceu_tests_mem;
   static task kill_stores(ceu_env env);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     logic [31:0] body;
     logic [31:0] value;
     mem_setup(env, 1);
 
     // Each store writes one word of 16 lines, and each iteration moves to the next 16 lines
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     for (int i = 0; i < 4; i++) void'(prog.add(ceu_prog::st(0, 4 * i, 8 + i % 2, `CEU_SIZE_B32)));
     void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, 1024)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, 16, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, 16);
 
     for (int round = 0; round < 4; round++) begin
       for (int w = 0; w < 8; w++) begin
@@ -317,19 +307,10 @@ class ceu_tests_cov extends ceu_tests_mem;
 
     // A loop of SLM atomics, every channel on one word of banks 0 and 1, so that each
     // instruction waits in the SLM for the chain of the one before it
-    void'(atomics.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = atomics.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = atomics.here();
+    open_counted_loop(atomics, loop_at, body);
     void'(atomics.add(ceu_prog::atom(`CEU_ATOM_ADD, 16, 1, 0, 8, 0, 1)));
     void'(atomics.add(ceu_prog::atom(`CEU_ATOM_ADD, 17, 1, 4, 9, 0, 1)));
-    void'(atomics.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(atomics.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, 64, `CEU_CMP_GE)));
-    void'(atomics.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK, 0), 3, 0)));
-    atomics.set_target(atomics.words.size() - 1, atomics.here());
-    void'(atomics.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    atomics.set_target(loop_at, atomics.here());
-    void'(atomics.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(atomics));
+    close_counted_loop(env, atomics, loop_at, body, 64);
 
     // Kill context 1 part way through its atomics. The loads below fill the load-store
     // input, so they would keep the SLM idle at a kill.

@@ -7,15 +7,12 @@ class ceu_tests_fair extends ceu_test_lib;
   static function ceu_prog loop_program(ceu_env env, int unroll, int iterations);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     int if_at;
     int else_at;
     logic [31:0] body;
     for (int p = 0; p < 3; p++)
     void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, p, p, 0, `CEU_CMP_LT)));
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     for (int i = 0; i < unroll; i++) begin
       void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 8 + i % 4, 4, 5, 6), i % 3, 0)));
       void'(prog.add(
@@ -35,14 +32,7 @@ class ceu_tests_fair extends ceu_test_lib;
     void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDIF)));
 
     // Count the iteration and leave after the last
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, iterations);
     return prog;
   endfunction
 
@@ -50,22 +40,12 @@ class ceu_tests_fair extends ceu_test_lib;
   static function ceu_prog empty_program(ceu_env env, int unroll, int iterations);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     logic [31:0] body;
     void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 0, 0, 0, `CEU_CMP_LT)));
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     for (int i = 0; i < unroll; i++)
     void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 8 + i % 8, 4, 5, 6), 0, 0)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, iterations);
     return prog;
   endfunction
 

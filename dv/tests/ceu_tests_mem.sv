@@ -273,23 +273,13 @@ class ceu_tests_mem extends ceu_test_lib;
                                      bit fence = 0);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     logic [31:0] body;
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     for (int i = 0; i < unroll; i++)
     void'(prog.add(ceu_prog::ld(8 + i, 0, 64 * i, `CEU_SIZE_B32)));
     if (fence) void'(prog.add(ceu_prog::ctrl(`CEU_OP_FENCE)));
     if (advance != 0) void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, advance)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, iterations);
     return prog;
   endfunction
 
@@ -777,19 +767,10 @@ class ceu_tests_mem extends ceu_test_lib;
     void'(env.load(loader));
 
     // Context 1: a loop of SLM atomics, every channel on one word of banks 0 and 1
-    void'(atomics.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = atomics.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = atomics.here();
+    open_counted_loop(atomics, loop_at, body);
     void'(atomics.add(ceu_prog::atom(`CEU_ATOM_ADD, 16, 1, 0, 8, 0, 1)));
     void'(atomics.add(ceu_prog::atom(`CEU_ATOM_ADD, 17, 1, 4, 9, 0, 1)));
-    void'(atomics.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(atomics.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, 32, `CEU_CMP_GE)));
-    void'(atomics.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK, 0), 3, 0)));
-    atomics.set_target(atomics.words.size() - 1, atomics.here());
-    void'(atomics.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    atomics.set_target(loop_at, atomics.here());
-    void'(atomics.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(atomics));
+    close_counted_loop(env, atomics, loop_at, body, 32);
 
     // Hold every read response, so that the loads are still outstanding at the kill
     env.mem.hold_reads = 1;
@@ -1201,21 +1182,11 @@ class ceu_tests_mem extends ceu_test_lib;
   static function ceu_prog slm_atomic_loop(ceu_env env, int unroll, int iterations);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     logic [31:0] body;
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     for (int i = 0; i < unroll; i++)
     void'(prog.add(ceu_prog::atom(`CEU_ATOM_ADD, 16 + i, 1, 0, 8, 0, 1)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, iterations);
     return prog;
   endfunction
 
@@ -1274,22 +1245,12 @@ class ceu_tests_mem extends ceu_test_lib;
   static function ceu_prog gather_loop(ceu_env env, int unroll, int iterations);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     logic [31:0] body;
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     for (int i = 0; i < unroll; i++)
     void'(prog.add(ceu_prog::ld(8 + i, 0, 2048 * i, `CEU_SIZE_B32)));
     void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, 2048 * unroll)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, iterations);
     return prog;
   endfunction
 
@@ -1316,24 +1277,14 @@ class ceu_tests_mem extends ceu_test_lib;
   static function ceu_prog slm_load_loop(ceu_env env, int unroll, int iterations);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     logic [31:0] body;
     for (int i = 0; i < unroll; i++)
     void'(prog.add(ceu_prog::st(0, 64 * i, 1, `CEU_SIZE_B32, 1)));
     void'(prog.add(ceu_prog::ctrl(`CEU_OP_FENCE)));
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     for (int i = 0; i < unroll; i++)
     void'(prog.add(ceu_prog::ld(8 + i, 0, 64 * i, `CEU_SIZE_B32, 1)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, iterations);
     return prog;
   endfunction
 
@@ -1499,7 +1450,6 @@ class ceu_tests_mem extends ceu_test_lib;
   static task kill_atomic(ceu_env env);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     logic [31:0] body;
     logic [31:0] lines = global_base + 32'h8000;
     int waited = 0;
@@ -1512,19 +1462,10 @@ class ceu_tests_mem extends ceu_test_lib;
     preload_lines(env, lines, 4, 0);
 
     // Two warps on each of four lines, every channel on its own word of the line
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     for (int i = 0; i < 4; i++)
     void'(prog.add(ceu_prog::atom(i % 2 ? `CEU_ATOM_XOR : `CEU_ATOM_ADD, 16 + i, 0, 0, 8 + i % 2)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, 16, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, 16);
     for (int w = 0; w < 8; w++) begin
       logic [31:0] rows[$][16];
       logic [31:0] row[16];

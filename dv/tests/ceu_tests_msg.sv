@@ -383,23 +383,13 @@ class ceu_tests_msg extends ceu_test_lib;
   static function ceu_prog load_store_loop(ceu_env env, int iterations);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     logic [31:0] body;
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     for (int i = 0; i < 6; i++) void'(prog.add(ceu_prog::ld(8 + i, 0, 64 * i, `CEU_SIZE_B32)));
     for (int i = 0; i < 2; i++) void'(prog.add(ceu_prog::st(1, 64 * i, 2, `CEU_SIZE_B32)));
     void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, 6 * 64)));
     void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 1, 1, 2 * 64)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, iterations);
     return prog;
   endfunction
 
@@ -454,20 +444,10 @@ class ceu_tests_msg extends ceu_test_lib;
   static function ceu_prog sample_loop(ceu_env env, int unroll, int iterations);
     ceu_prog prog = env.new_program();
     int loop_at;
-    int break_at;
     logic [31:0] body;
-    void'(prog.add(ceu_prog::mov_imm(30, 0)));
-    loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
-    body = prog.here();
+    open_counted_loop(prog, loop_at, body);
     for (int i = 0; i < unroll; i++) void'(prog.add(sample(8 + 4 * i, 0, 1, ceu_rand::next())));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 30, 30, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 30, iterations, `CEU_CMP_GE)));
-    break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 3, 0));
-    prog.set_target(break_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
-    prog.set_target(loop_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_EXIT)));
-    void'(env.load(prog));
+    close_counted_loop(env, prog, loop_at, body, iterations);
     return prog;
   endfunction
 
