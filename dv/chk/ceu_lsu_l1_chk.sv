@@ -2,55 +2,58 @@
 
 `include "ceu_defs.vh"
 
-module ceu_lsu_l1_chk (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           req_valid,
-    input logic                           req_ready,
+module ceu_lsu_l1_chk #(
+    parameter int Entries = `CEU_MISS_ENTRIES,
+    parameter int Writes  = `CEU_WTAB_ENTRIES
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               req_valid,
+    input logic                               req_ready,
     // Only the table entry of a request is checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [          `CEU_LR_W-1:0] req_bus,
+    input logic [              `CEU_LR_W-1:0] req_bus,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [      `CEU_CONTEXTS-1:0] inval_busy,
-    input logic                           piece_valid,
-    input logic                           piece_ready,
-    input logic [          `CEU_LP_W-1:0] piece_bus,
-    input logic                           rd_cmd_valid,
-    input logic                           rd_cmd_ready,
-    input logic [     `CEU_AXI_TAG_W-1:0] rd_cmd_tag,
-    input logic [    `CEU_AXI_ADDR_W-1:0] rd_cmd_addr,
-    input logic                           rd_cmd_pair,
-    input logic                           rd_cmd_excl,
-    input logic [         `CEU_CTX_W-1:0] rd_cmd_ctx,
-    input logic                           rd_rsp_valid,
-    input logic                           rd_rsp_ready,
-    input logic [     `CEU_AXI_TAG_W-1:0] rd_rsp_tag,
-    input logic                           rd_rsp_half,
-    input logic                           wr_cmd_valid,
-    input logic                           wr_cmd_ready,
-    input logic [     `CEU_AXI_TAG_W-1:0] wr_cmd_tag,
-    input logic [    `CEU_AXI_ADDR_W-1:0] wr_cmd_addr,
-    input logic [        `CEU_LINE_W-1:0] wr_cmd_data,
-    input logic [    `CEU_LINE_BYTES-1:0] wr_cmd_strb,
-    input logic                           wr_cmd_excl,
-    input logic [         `CEU_CTX_W-1:0] wr_cmd_ctx,
-    input logic                           wr_rsp_valid,
-    input logic [     `CEU_AXI_TAG_W-1:0] wr_rsp_tag,
+    input logic [          `CEU_CONTEXTS-1:0] inval_busy,
+    input logic                               piece_valid,
+    input logic                               piece_ready,
+    input logic [              `CEU_LP_W-1:0] piece_bus,
+    input logic                               rd_cmd_valid,
+    input logic                               rd_cmd_ready,
+    input logic [         `CEU_AXI_TAG_W-1:0] rd_cmd_tag,
+    input logic [        `CEU_AXI_ADDR_W-1:0] rd_cmd_addr,
+    input logic                               rd_cmd_pair,
+    input logic                               rd_cmd_excl,
+    input logic [             `CEU_CTX_W-1:0] rd_cmd_ctx,
+    input logic                               rd_rsp_valid,
+    input logic                               rd_rsp_ready,
+    input logic [         `CEU_AXI_TAG_W-1:0] rd_rsp_tag,
+    input logic                               rd_rsp_half,
+    input logic                               wr_cmd_valid,
+    input logic                               wr_cmd_ready,
+    input logic [         `CEU_AXI_TAG_W-1:0] wr_cmd_tag,
+    input logic [        `CEU_AXI_ADDR_W-1:0] wr_cmd_addr,
+    input logic [            `CEU_LINE_W-1:0] wr_cmd_data,
+    input logic [        `CEU_LINE_BYTES-1:0] wr_cmd_strb,
+    input logic                               wr_cmd_excl,
+    input logic [             `CEU_CTX_W-1:0] wr_cmd_ctx,
+    input logic                               wr_rsp_valid,
+    input logic [         `CEU_AXI_TAG_W-1:0] wr_rsp_tag,
     // Internal state of the cache
-    input logic                           install_now,
-    input logic [  `CEU_MISS_ENTRIES-1:0] miss_valid,
-    input logic [                   31:0] write_used,
-    input logic [                   31:0] write_started,
-    input logic [32*`CEU_LINE_ADDR_W-1:0] write_line,
-    input logic [                   63:0] write_ctx,
-    input logic                           fill_piece,
-    input logic                           write_done_valid,
-    input logic                           write_done_take,
-    input logic [                    3:0] piece_count,
-    input logic [                    2:0] rd_count,
-    input logic [                    1:0] wr_count,
-    input logic [                    2:0] queue_count,
-    input logic [                    2:0] fill_count
+    input logic                               install_now,
+    input logic [                Entries-1:0] miss_valid,
+    input logic [                 Writes-1:0] write_used,
+    input logic [                 Writes-1:0] write_started,
+    input logic [Writes*`CEU_LINE_ADDR_W-1:0] write_line,
+    input logic [      Writes*`CEU_CTX_W-1:0] write_ctx,
+    input logic                               fill_piece,
+    input logic                               write_done_valid,
+    input logic                               write_done_take,
+    input logic [                        3:0] piece_count,
+    input logic [                        2:0] rd_count,
+    input logic [                        1:0] wr_count,
+    input logic [                        2:0] queue_count,
+    input logic [                        2:0] fill_count
 );
 
   // Also skip attempts that sample the cycle in which the reset register is low, because the
@@ -223,8 +226,10 @@ module ceu_lsu_l1_chk (
     fill_entry_lost  = 1'b0;
     store_entry_lost = 1'b0;
     for (int t = 0; t < Tags; t++) begin
-      if ((rd_out[t] != 0) && !t[7] && !miss_valid[t[5:0]]) fill_entry_lost = 1'b1;
-      if ((wr_out[t] != 0) && !t[7] && !write_started[t[4:0]]) store_entry_lost = 1'b1;
+      if ((rd_out[t] != 0) && !t[7] && !(t[5:0] < Entries && miss_valid[t[5:0]]))
+        fill_entry_lost = 1'b1;
+      if ((wr_out[t] != 0) && !t[7] && !(t[6:0] < Writes && write_started[t[6:0]]))
+        store_entry_lost = 1'b1;
     end
   end
 
@@ -238,8 +243,8 @@ module ceu_lsu_l1_chk (
   logic two_open;
   always_comb begin
     two_open = 1'b0;
-    for (int i = 0; i < 32; i++) begin
-      for (int j = i + 1; j < 32; j++) begin
+    for (int i = 0; i < Writes; i++) begin
+      for (int j = i + 1; j < Writes; j++) begin
         if (write_started[i] && write_started[j] && (write_ctx[2*i+:2] == write_ctx[2*j+:2]) &&
             (write_line[26*i+:26] == write_line[26*j+:26])) begin
           two_open = 1'b1;
@@ -283,7 +288,10 @@ module ceu_lsu_l1_chk (
 
 endmodule
 
-bind ceu_lsu_l1 ceu_lsu_l1_chk u_l1_chk (
+bind ceu_lsu_l1 ceu_lsu_l1_chk #(
+    .Entries(MISS_ENTRIES),
+    .Writes (WRITE_ENTRIES)
+) u_l1_chk (
     .clk             (clk),
     .rst_n           (rst_n_reg),
     .req_valid       (req_valid),

@@ -2,15 +2,17 @@
 
 `include "ceu_defs.vh"
 
-module ceu_lsu_miss_chk (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         look_match,
-    input logic                         alloc_valid,
-    input logic                         add_valid,
-    input logic [`CEU_MISS_ENTRIES-1:0] entry_valid,
-    input logic [       `CEU_CTX_W-1:0] entry_ctx   [`CEU_MISS_ENTRIES],
-    input logic [ `CEU_LINE_ADDR_W-2:0] entry_region[`CEU_MISS_ENTRIES]
+module ceu_lsu_miss_chk #(
+    parameter int Entries = `CEU_MISS_ENTRIES
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        look_match,
+    input logic                        alloc_valid,
+    input logic                        add_valid,
+    input logic [         Entries-1:0] entry_valid,
+    input logic [      `CEU_CTX_W-1:0] entry_ctx   [Entries],
+    input logic [`CEU_LINE_ADDR_W-2:0] entry_region[Entries]
 );
 
   // Also skip attempts that sample the cycle in which the reset register is low, because the
@@ -20,7 +22,6 @@ module ceu_lsu_miss_chk (
 
   always @(posedge clk) rst_n_prev <= rst_n;
 
-  localparam int Entries = `CEU_MISS_ENTRIES;
 
   // The lookup stage allocates only on a miss and adds a line only to the match
   a_alloc_on_miss :
@@ -51,7 +52,9 @@ module ceu_lsu_miss_chk (
 
 endmodule
 
-bind ceu_lsu_miss ceu_lsu_miss_chk u_lsu_miss_chk (
+bind ceu_lsu_miss ceu_lsu_miss_chk #(
+    .Entries(ENTRIES)
+) u_lsu_miss_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .look_match  (look_match),

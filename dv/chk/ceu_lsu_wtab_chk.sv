@@ -2,34 +2,37 @@
 
 `include "ceu_defs.vh"
 
-module ceu_lsu_wtab_chk (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic [         `CEU_CTX_W-1:0] look_ctx,
-    input logic [   `CEU_LINE_ADDR_W-1:0] look_line,
-    input logic                           open_this,
-    input logic                           free_valid,
-    input logic                           accept_valid,
-    input logic                           cmd_valid,
-    input logic [                    4:0] cmd_index,
-    input logic [                    2:0] cmd_op,
-    input logic                           cmd_first,
-    input logic                           excl_rsp_valid,
-    input logic [                    1:0] excl_rsp_seq,
-    input logic                           calc_done_valid,
-    input logic [                    1:0] calc_done_seq,
-    input logic                           done_valid,
-    input logic                           done_take,
-    input logic                           wrsp_valid,
-    input logic [     `CEU_AXI_TAG_W-1:0] wrsp_tag,
-    input logic [                   31:0] entry_used,
-    input logic [                   31:0] entry_started,
-    input logic [32*`CEU_LINE_ADDR_W-1:0] entry_line_flat,
-    input logic [                   63:0] entry_ctx_flat,
-    input logic [                    3:0] state          [        32],
-    input logic [                   31:0] atom,
-    input logic [                    4:0] seq_entry      [`CEU_XSEQS],
-    input logic [         `CEU_XSEQS-1:0] seq_busy
+module ceu_lsu_wtab_chk #(
+    parameter int Writes = `CEU_WTAB_ENTRIES,
+    parameter int IndexW = $clog2(Writes)
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic [             `CEU_CTX_W-1:0] look_ctx,
+    input logic [       `CEU_LINE_ADDR_W-1:0] look_line,
+    input logic                               open_this,
+    input logic                               free_valid,
+    input logic                               accept_valid,
+    input logic                               cmd_valid,
+    input logic [                 IndexW-1:0] cmd_index,
+    input logic [                        2:0] cmd_op,
+    input logic                               cmd_first,
+    input logic                               excl_rsp_valid,
+    input logic [                        1:0] excl_rsp_seq,
+    input logic                               calc_done_valid,
+    input logic [                        1:0] calc_done_seq,
+    input logic                               done_valid,
+    input logic                               done_take,
+    input logic                               wrsp_valid,
+    input logic [         `CEU_AXI_TAG_W-1:0] wrsp_tag,
+    input logic [                 Writes-1:0] entry_used,
+    input logic [                 Writes-1:0] entry_started,
+    input logic [Writes*`CEU_LINE_ADDR_W-1:0] entry_line_flat,
+    input logic [      Writes*`CEU_CTX_W-1:0] entry_ctx_flat,
+    input logic [                        3:0] state          [    Writes],
+    input logic [                 Writes-1:0] atom,
+    input logic [                 IndexW-1:0] seq_entry      [`CEU_XSEQS],
+    input logic [             `CEU_XSEQS-1:0] seq_busy
 );
 
   // Also skip attempts that sample the cycle in which the reset register is low, because the
@@ -39,7 +42,6 @@ module ceu_lsu_wtab_chk (
 
   always @(posedge clk) rst_n_prev <= rst_n;
 
-  localparam int Writes = 32;
   localparam int LineW = `CEU_LINE_ADDR_W;
   localparam int CtxW = `CEU_CTX_W;
 
@@ -97,7 +99,7 @@ module ceu_lsu_wtab_chk (
   a_wrsp_outstanding :
   assert property (@(posedge clk) disable iff (in_reset)
       wrsp_valid |-> (wrsp_excl ? seq_busy[wrsp_tag[1:0]] && state[seq_entry[wrsp_tag[1:0]]] == S_XWR :
-                                  state[wrsp_tag[4:0]] == S_SENT));
+                                  state[wrsp_tag[IndexW-1:0]] == S_SENT));
 
   // Stamp each write when it becomes open on its line
   logic [Writes-1:0] open;
@@ -143,7 +145,9 @@ module ceu_lsu_wtab_chk (
 
 endmodule
 
-bind ceu_lsu_wtab ceu_lsu_wtab_chk u_lsu_wtab_chk (
+bind ceu_lsu_wtab ceu_lsu_wtab_chk #(
+    .Writes(WRITES)
+) u_lsu_wtab_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .look_ctx       (look_ctx),

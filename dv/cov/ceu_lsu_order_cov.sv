@@ -85,24 +85,26 @@ module ceu_lsu_l1_cov (
 
 endmodule
 
-module ceu_lsu_wtab_cov (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic [`CEU_CONTEXTS*2-1:0] ctx_state,
-    input logic                       cmd_valid,
-    input logic [                2:0] cmd_op,
-    input logic                       cmd_first,
-    input logic                       cmd_blocked,
-    input logic                       open_this,
-    input logic                       excl_rsp_valid,
-    input logic [                1:0] excl_rsp_resp,
-    input logic                       wrsp_valid,
-    input logic                       wrsp_excl,
-    input logic [                1:0] wrsp_resp,
-    input logic                       retry_ok,
-    input logic [               31:0] used_vec,
-    input logic [               31:0] atom_reg,
-    input logic [               63:0] entry_ctx_flat
+module ceu_lsu_wtab_cov #(
+    parameter int Writes = `CEU_WTAB_ENTRIES
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [  `CEU_CONTEXTS*2-1:0] ctx_state,
+    input logic                         cmd_valid,
+    input logic [                  2:0] cmd_op,
+    input logic                         cmd_first,
+    input logic                         cmd_blocked,
+    input logic                         open_this,
+    input logic                         excl_rsp_valid,
+    input logic [                  1:0] excl_rsp_resp,
+    input logic                         wrsp_valid,
+    input logic                         wrsp_excl,
+    input logic [                  1:0] wrsp_resp,
+    input logic                         retry_ok,
+    input logic [           Writes-1:0] used_vec,
+    input logic [           Writes-1:0] atom_reg,
+    input logic [Writes*`CEU_CTX_W-1:0] entry_ctx_flat
 );
 
   localparam logic [2:0] OpHold = 3'd0;
@@ -115,7 +117,7 @@ module ceu_lsu_wtab_cov (
   always_comb begin
     store_open = '0;
     atom_open  = '0;
-    for (int e = 0; e < 32; e++) begin
+    for (int e = 0; e < Writes; e++) begin
       if (used_vec[e] && atom_reg[e]) atom_open[entry_ctx_flat[2*e+:2]] = 1'b1;
       if (used_vec[e] && !atom_reg[e]) store_open[entry_ctx_flat[2*e+:2]] = 1'b1;
     end
@@ -255,7 +257,9 @@ bind ceu_lsu_l1 ceu_lsu_l1_cov u_l1_cov (
     .tag_behind     (u_replay.tag_behind)
 );
 
-bind ceu_lsu_wtab ceu_lsu_wtab_cov u_wtab_cov (
+bind ceu_lsu_wtab ceu_lsu_wtab_cov #(
+    .Writes(WRITES)
+) u_wtab_cov (
     .clk           (clk),
     .rst_n         (rst_n),
     .ctx_state     (ctx_state),

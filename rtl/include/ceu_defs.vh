@@ -450,6 +450,7 @@
 `define CEU_L1_SETS         128
 `define CEU_MISS_ENTRIES    64
 `define CEU_MISS_ID_W       6
+`define CEU_WTAB_ENTRIES    32
 `define CEU_ITAB_ENTRIES    128
 `define CEU_ITAB_W          7
 `define CEU_XSEQS           4

@@ -3,8 +3,11 @@
 `include "ceu_defs.vh"
 
 module ceu_lsu #(
-    parameter GLB_QUEUE = 8,
-    parameter SLM_QUEUE = 2
+    parameter GLB_QUEUE        = 8,
+    parameter SLM_QUEUE        = 2,
+    parameter L1_SETS          = `CEU_L1_SETS,
+    parameter L1_MISS_ENTRIES  = `CEU_MISS_ENTRIES,
+    parameter L1_WRITE_ENTRIES = `CEU_WTAB_ENTRIES
 ) (
     input wire clk,
     input wire rst_n,
@@ -223,7 +226,11 @@ module ceu_lsu #(
   );
 
   // L1 data cache
-  ceu_lsu_l1 u_l1 (
+  ceu_lsu_l1 #(
+      .SETS         (L1_SETS),
+      .MISS_ENTRIES (L1_MISS_ENTRIES),
+      .WRITE_ENTRIES(L1_WRITE_ENTRIES)
+  ) u_l1 (
       .clk(clk),
       .rst_n(rst_n),
       .req_valid(req_valid),

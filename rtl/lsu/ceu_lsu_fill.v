@@ -2,7 +2,10 @@
 
 `include "ceu_defs.vh"
 
-module ceu_lsu_fill (
+module ceu_lsu_fill #(
+    parameter SLOTS  = 2 * `CEU_MISS_ENTRIES,
+    parameter SLOT_W = $clog2(SLOTS)
+) (
     input  wire                        clk,
     input  wire                        rst_n,
     // Fill line with waiting loads
@@ -11,21 +14,21 @@ module ceu_lsu_fill (
     input  wire                        push_err,
     input  wire [`CEU_LINE_ADDR_W-1:0] push_line,
     input  wire [      `CEU_CTX_W-1:0] push_ctx,
-    input  wire [                 6:0] push_head,
-    input  wire [                 6:0] push_tail,
+    input  wire [          SLOT_W-1:0] push_head,
+    input  wire [          SLOT_W-1:0] push_tail,
     output wire [                 2:0] count,
     // Slot walk
     input  wire                        serve_allow,
     output wire                        serve_read_valid,
-    output wire [                 6:0] serve_read_slot,
-    input  wire [                 6:0] serve_next,
+    output wire [          SLOT_W-1:0] serve_read_slot,
+    input  wire [          SLOT_W-1:0] serve_next,
     // Load served this cycle, payload read last cycle
     output wire                        piece_valid,
     output wire [     `CEU_LINE_W-1:0] piece_data,
     output wire                        piece_err,
     output wire [`CEU_LINE_ADDR_W-1:0] piece_line,
     output wire [      `CEU_CTX_W-1:0] piece_ctx,
-    output wire [                 6:0] piece_slot,
+    output wire [          SLOT_W-1:0] piece_slot,
     output wire [   `CEU_CONTEXTS-1:0] ctx_busy
 );
 
@@ -40,8 +43,8 @@ module ceu_lsu_fill (
   reg  [ FILLS-1:0] err_reg;
   reg  [ADDR_W-1:0] line_reg                                                           [0:FILLS-1];
   reg  [ CTX_W-1:0] ctx_reg                                                            [0:FILLS-1];
-  reg  [       6:0] head_reg                                                           [0:FILLS-1];
-  reg  [       6:0] tail_reg                                                           [0:FILLS-1];
+  reg  [SLOT_W-1:0] head_reg                                                           [0:FILLS-1];
+  reg  [SLOT_W-1:0] tail_reg                                                           [0:FILLS-1];
   reg  [ FILLS-1:0] valid_reg;
   reg  [ FILLS-1:0] pending_reg;
   reg  [ PTR_W-1:0] alloc_ptr_reg;
@@ -50,16 +53,16 @@ module ceu_lsu_fill (
 
   // Walk state of the entry being issued
   reg               walking_reg;
-  reg  [       6:0] walk_slot_reg;
+  reg  [SLOT_W-1:0] walk_slot_reg;
 
   // Payload read in flight
   reg               flight_reg;
   reg  [ PTR_W-1:0] flight_fill_reg;
-  reg  [       6:0] flight_slot_reg;
+  reg  [SLOT_W-1:0] flight_slot_reg;
   reg               flight_last_reg;
 
   wire              issue = pending_reg[issue_ptr_reg] && serve_allow;
-  wire [       6:0] issue_slot = walking_reg ? walk_slot_reg : head_reg[issue_ptr_reg];
+  wire [SLOT_W-1:0] issue_slot = walking_reg ? walk_slot_reg : head_reg[issue_ptr_reg];
   wire              issue_last = (issue_slot == tail_reg[issue_ptr_reg]);
   wire              release_fill = flight_reg && flight_last_reg;
 
@@ -85,10 +88,10 @@ module ceu_lsu_fill (
       issue_ptr_reg   <= {PTR_W{1'b0}};
       count_reg       <= 3'd0;
       walking_reg     <= 1'b0;
-      walk_slot_reg   <= 7'd0;
+      walk_slot_reg   <= {SLOT_W{1'b0}};
       flight_reg      <= 1'b0;
       flight_fill_reg <= {PTR_W{1'b0}};
-      flight_slot_reg <= 7'd0;
+      flight_slot_reg <= {SLOT_W{1'b0}};
       flight_last_reg <= 1'b0;
     end else begin
       if (push_valid) begin

@@ -2,7 +2,12 @@
 
 `include "ceu_defs.vh"
 
-module ceu_lsu_l1 (
+module ceu_lsu_l1 #(
+    parameter SETS          = `CEU_L1_SETS,
+    parameter MISS_ENTRIES  = `CEU_MISS_ENTRIES,
+    parameter LOAD_SLOTS    = 2 * MISS_ENTRIES,
+    parameter WRITE_ENTRIES = `CEU_WTAB_ENTRIES
+) (
     input  wire                       clk,
     input  wire                       rst_n,
     // Line requests from the coalescer
@@ -60,7 +65,11 @@ module ceu_lsu_l1 (
   localparam CHANS = `CEU_CHANNELS;
   localparam ITAB_W = `CEU_ITAB_W;
   localparam TAG_W = `CEU_AXI_TAG_W;
-  localparam ENTRY_W = `CEU_MISS_ID_W;
+  localparam SET_W = $clog2(SETS);
+  localparam PAIR_W = SET_W - 1;
+  localparam ENTRY_W = $clog2(MISS_ENTRIES);
+  localparam LOAD_SLOT_W = $clog2(LOAD_SLOTS);
+  localparam WRITE_W = $clog2(WRITE_ENTRIES);
   localparam SLOT_W = `CEU_SLOT_W;
   localparam FAULT_W = `CEU_FAULT_W;
 
@@ -74,7 +83,7 @@ module ceu_lsu_l1 (
   localparam K_OFFS = 57;
   localparam K_FULL = 153;
   localparam K_ENTRY = 154;
-  localparam TOKEN_W = 159;
+  localparam TOKEN_W = K_ENTRY + WRITE_W;
 
   // Queue and buffer depths
   localparam PIECES = 4;
@@ -104,14 +113,14 @@ module ceu_lsu_l1 (
   reg [CTXS-1:0] inval_pending_reg;
   reg recent_inval_reg;
   reg recent_fill_reg;
-  reg [5:0] recent_fill_pair_reg;
+  reg [PAIR_W-1:0] recent_fill_pair_reg;
   reg recent_update_reg;
-  reg [5:0] recent_update_pair_reg;
+  reg [PAIR_W-1:0] recent_update_pair_reg;
 
   // Token fields of each stage
   wire [1:0] tag_kind = tag_token_reg[K_KIND+:2];
   wire [SLOT_W-1:0] tag_slot = tag_token_reg[K_SLOT+:SLOT_W];
-  wire [4:0] tag_entry = tag_token_reg[K_ENTRY+:5];
+  wire [WRITE_W-1:0] tag_entry = tag_token_reg[K_ENTRY+:WRITE_W];
 
   wire [1:0] look_kind = look_token_reg[K_KIND+:2];
   wire [CTX_W-1:0] look_ctx = look_token_reg[K_CTX+:CTX_W];
@@ -121,7 +130,7 @@ module ceu_lsu_l1 (
   wire [CHANS-1:0] look_mask = look_token_reg[K_MASK+:CHANS];
   wire [95:0] look_offs = look_token_reg[K_OFFS+:96];
   wire look_full = look_token_reg[K_FULL];
-  wire [4:0] look_entry = look_token_reg[K_ENTRY+:5];
+  wire [WRITE_W-1:0] look_entry = look_token_reg[K_ENTRY+:WRITE_W];
   wire look_half = look_line[0];
 
   // Register each request ahead of the tag stage, so that the request port
@@ -168,37 +177,37 @@ module ceu_lsu_l1 (
   wire miss_lead_out;
   wire miss_lead_mark;
   wire miss_fill_wait;
-  wire [6:0] miss_fill_head;
-  wire [6:0] miss_fill_tail;
+  wire [LOAD_SLOT_W-1:0] miss_fill_head;
+  wire [LOAD_SLOT_W-1:0] miss_fill_tail;
   wire [CTX_W-1:0] miss_lead_ctx;
   wire [ADDR_W-2:0] miss_lead_region;
-  wire [6:0] miss_serve_next;
+  wire [LOAD_SLOT_W-1:0] miss_serve_next;
   wire [LOAD_PAY_W-1:0] miss_serve_payload;
   // Occupancy and table contents are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`CEU_MISS_ENTRIES-1:0] miss_entry_valid;
-  wire [127:0] miss_slot_valid_vec;
+  wire [MISS_ENTRIES-1:0] miss_entry_valid;
+  wire [LOAD_SLOTS-1:0] miss_slot_valid_vec;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CTXS-1:0] miss_ctx_busy;
 
   wire fill_read_valid;
-  wire [6:0] fill_read_slot;
+  wire [LOAD_SLOT_W-1:0] fill_read_slot;
   wire fill_piece_valid;
   wire [LINE_W-1:0] fill_piece_data;
   wire fill_piece_err;
   wire [ADDR_W-1:0] fill_piece_line;
   wire [CTX_W-1:0] fill_piece_ctx;
-  wire [6:0] fill_piece_slot;
+  wire [LOAD_SLOT_W-1:0] fill_piece_slot;
   wire [CTXS-1:0] fill_ctx_busy;
 
   wire wtab_free_valid;
-  wire [4:0] wtab_free_index;
+  wire [WRITE_W-1:0] wtab_free_index;
   wire [WRITE_PAY_W-1:0] wtab_payload;
   wire wtab_open_this;
   wire wtab_open_other;
   wire [1:0] wtab_cmd_seq;
   wire wtab_start_valid;
-  wire [4:0] wtab_start_index;
+  wire [WRITE_W-1:0] wtab_start_index;
   wire wtab_start_atom;
   wire [CTX_W-1:0] wtab_start_ctx;
   wire [ADDR_W-1:0] wtab_start_line;
@@ -212,7 +221,7 @@ module ceu_lsu_l1 (
   wire [1:0] wtab_calc_seq;
   wire [CHANS-1:0] wtab_calc_mask;
   wire wtab_update_valid;
-  wire [6:0] wtab_update_set;
+  wire [SET_W-1:0] wtab_update_set;
   wire [1:0] wtab_update_way;
   wire [1:0] wtab_update_seq;
   wire [CTX_W-1:0] wtab_update_ctx;
@@ -227,10 +236,10 @@ module ceu_lsu_l1 (
   wire [CTX_W-1:0] wtab_done_ctx;
   // Write table contents are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] wtab_entry_used;
-  wire [31:0] wtab_entry_started;
-  wire [32*ADDR_W-1:0] wtab_entry_line_flat;
-  wire [63:0] wtab_entry_ctx_flat;
+  wire [WRITE_ENTRIES-1:0] wtab_entry_used;
+  wire [WRITE_ENTRIES-1:0] wtab_entry_started;
+  wire [WRITE_ENTRIES*ADDR_W-1:0] wtab_entry_line_flat;
+  wire [WRITE_ENTRIES*CTX_W-1:0] wtab_entry_ctx_flat;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CTXS-1:0] wtab_ctx_busy;
 
@@ -276,7 +285,7 @@ module ceu_lsu_l1 (
   wire rsp_fill = rsp_valid_reg && !rsp_excl;
   wire excl_rsp_now = rsp_valid_reg && rsp_excl;
   wire [ENTRY_W-1:0] rsp_entry = rsp_tag_reg[ENTRY_W-1:0];
-  wire rsp_half = rsp_tag_reg[ENTRY_W] | rsp_half_reg;
+  wire rsp_half = rsp_tag_reg[`CEU_MISS_ID_W] | rsp_half_reg;
 
   // Fill stage: the line applies a cycle after its response register. The
   // entry's address and context are read in that earlier cycle, since both
@@ -351,7 +360,7 @@ module ceu_lsu_l1 (
   wire look_is_load = look_valid_reg && !look_table_reg && (look_kind == `CEU_MOP_LD);
   wire look_is_store = look_valid_reg && (look_kind == `CEU_MOP_ST);
   wire look_is_atom = look_valid_reg && (look_kind == `CEU_MOP_ATOM);
-  wire [5:0] look_pair = look_line[6:1];
+  wire [PAIR_W-1:0] look_pair = look_line[SET_W-1:1];
 
   // Replay on a fill of the region now, or on a fill, update or invalidation
   // of its pair of sets in the tag cycle. A fill of another region into the
@@ -361,7 +370,7 @@ module ceu_lsu_l1 (
                              (recent_fill_reg && (recent_fill_pair_reg == look_pair)) ||
                              (recent_update_reg && (recent_update_pair_reg == look_pair)) ||
                              (fill_now && miss_match && (miss_entry == fill_entry)) ||
-                             (update_now && (wtab_update_set[6:1] == look_pair));
+                             (update_now && (wtab_update_set[SET_W-1:1] == look_pair));
 
   wire [3:0] piece_count;
   wire [2:0] rd_count;
@@ -549,23 +558,25 @@ module ceu_lsu_l1 (
       inval_pending_reg      <= {CTXS{1'b0}};
       recent_inval_reg       <= 1'b0;
       recent_fill_reg        <= 1'b0;
-      recent_fill_pair_reg   <= 6'd0;
+      recent_fill_pair_reg   <= {PAIR_W{1'b0}};
       recent_update_reg      <= 1'b0;
-      recent_update_pair_reg <= 6'd0;
+      recent_update_pair_reg <= {PAIR_W{1'b0}};
     end else begin
       inval_pending_reg      <= inval_req;
       recent_inval_reg       <= |inval_now;
       recent_fill_reg        <= fill_now;
-      recent_fill_pair_reg   <= fill_line[6:1];
+      recent_fill_pair_reg   <= fill_line[SET_W-1:1];
       recent_update_reg      <= update_now;
-      recent_update_pair_reg <= wtab_update_set[6:1];
+      recent_update_pair_reg <= wtab_update_set[SET_W-1:1];
     end
   end
 
   assign inval_busy = inval_pending_reg;
 
   // Arrays, miss entries, fills, write table and atomics
-  ceu_lsu_l1_array u_array (
+  ceu_lsu_l1_array #(
+      .SETS(SETS)
+  ) u_array (
       .clk              (clk),
       .rst_n            (rst_n_reg),
       .read_valid       (tag_valid_reg),
@@ -577,10 +588,10 @@ module ceu_lsu_l1 (
       .look_data        (array_data),
       .look_other_hit   (array_other_hit),
       .touch_valid      (load_hit),
-      .touch_set        (look_line[6:0]),
+      .touch_set        (look_line[SET_W-1:0]),
       .touch_way        (array_way),
       .store_valid      (store_send && array_hit),
-      .store_set        (look_line[6:0]),
+      .store_set        (look_line[SET_W-1:0]),
       .store_way        (array_way),
       .store_data       (merged),
       .store_slices     (merged_slices),
@@ -600,7 +611,9 @@ module ceu_lsu_l1 (
   );
 
   ceu_lsu_miss #(
-      .PAY_W(LOAD_PAY_W)
+      .PAY_W  (LOAD_PAY_W),
+      .ENTRIES(MISS_ENTRIES),
+      .SLOTS  (LOAD_SLOTS)
   ) u_miss (
       .clk                (clk),
       .rst_n              (rst_n_reg),
@@ -647,7 +660,9 @@ module ceu_lsu_l1 (
 
   wire serve_allow = (piece_count <= PIECES - 2) && !piece_urgent;
 
-  ceu_lsu_fill u_fill (
+  ceu_lsu_fill #(
+      .SLOTS(LOAD_SLOTS)
+  ) u_fill (
       .clk             (clk),
       .rst_n           (rst_n_reg),
       .push_valid      (fill_now && miss_fill_wait),
@@ -676,7 +691,9 @@ module ceu_lsu_l1 (
   // The write table registers each entry's drain state itself, so it takes
   // the context states a cycle ahead of the stages and sees a drain with them
   ceu_lsu_wtab #(
-      .PAY_W(WRITE_PAY_W)
+      .PAY_W (WRITE_PAY_W),
+      .WRITES(WRITE_ENTRIES),
+      .SETS  (SETS)
   ) u_wtab (
       .clk(clk),
       .rst_n(rst_n_reg),
@@ -744,7 +761,7 @@ module ceu_lsu_l1 (
       .update_ctx(wtab_update_ctx),
       .update_take(update_now),
       .install_valid(install_now),
-      .install_set(fill_line[6:0]),
+      .install_set(fill_line[SET_W-1:0]),
       .install_way(array_install_way),
       .fill_valid(fill_now),
       .fill_ctx(fill_ctx),
@@ -794,7 +811,10 @@ module ceu_lsu_l1 (
 
   // Queue fill reads, exclusive reads and writes
 
-  ceu_lsu_l1_cmd u_cmd (
+  ceu_lsu_l1_cmd #(
+      .ENTRY_W(ENTRY_W),
+      .WRITE_W(WRITE_W)
+  ) u_cmd (
       .clk         (clk),
       .rst_n       (rst_n_reg),
       .read_push   (miss_add || miss_alloc),

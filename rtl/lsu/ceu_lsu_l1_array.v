@@ -2,7 +2,10 @@
 
 `include "ceu_defs.vh"
 
-module ceu_lsu_l1_array (
+module ceu_lsu_l1_array #(
+    parameter SETS  = `CEU_L1_SETS,
+    parameter SET_W = $clog2(SETS)
+) (
     input  wire                        clk,
     input  wire                        rst_n,
     // Tag stage read, compared in the lookup stage
@@ -16,17 +19,17 @@ module ceu_lsu_l1_array (
     output wire                        look_other_hit,
     // Replacement touch on a hit
     input  wire                        touch_valid,
-    input  wire [                 6:0] touch_set,
+    input  wire [           SET_W-1:0] touch_set,
     input  wire [                 1:0] touch_way,
     // Store update in the lookup stage
     input  wire                        store_valid,
-    input  wire [                 6:0] store_set,
+    input  wire [           SET_W-1:0] store_set,
     input  wire [                 1:0] store_way,
     input  wire [     `CEU_LINE_W-1:0] store_data,
     input  wire [                 7:0] store_slices,
     // Atomic update after its write response
     input  wire                        update_valid,
-    input  wire [                 6:0] update_set,
+    input  wire [           SET_W-1:0] update_set,
     input  wire [                 1:0] update_way,
     input  wire [     `CEU_LINE_W-1:0] update_data,
     input  wire [                 7:0] update_slices,
@@ -43,8 +46,6 @@ module ceu_lsu_l1_array (
 );
 
   localparam WAYS = `CEU_L1_WAYS;
-  localparam SETS = `CEU_L1_SETS;
-  localparam SET_W = 7;
   localparam PAIR_W = SET_W - 1;
   localparam TAG_W = `CEU_LINE_ADDR_W - SET_W;
   localparam CTX_W = `CEU_CTX_W;

@@ -2,13 +2,16 @@
 
 `include "ceu_defs.vh"
 
-module ceu_lsu_l1_cmd (
+module ceu_lsu_l1_cmd #(
+    parameter ENTRY_W = `CEU_MISS_ID_W,
+    parameter WRITE_W = $clog2(`CEU_WTAB_ENTRIES)
+) (
     input  wire                        clk,
     input  wire                        rst_n,
     // Fill read from the lookup stage
     input  wire                        read_push,
     input  wire                        read_pair,
-    input  wire [  `CEU_MISS_ID_W-1:0] read_entry,
+    input  wire [         ENTRY_W-1:0] read_entry,
     input  wire                        read_half,
     // Exclusive read of the write table
     input  wire                        excl_valid,
@@ -19,7 +22,7 @@ module ceu_lsu_l1_cmd (
     // Store or exclusive write from the lookup stage
     input  wire                        write_push,
     input  wire                        write_atom,
-    input  wire [                 4:0] write_entry,
+    input  wire [         WRITE_W-1:0] write_entry,
     input  wire [                 1:0] write_seq,
     input  wire [     `CEU_LINE_W-1:0] store_data,
     input  wire [ `CEU_LINE_BYTES-1:0] store_strb,
@@ -59,6 +62,12 @@ module ceu_lsu_l1_cmd (
   localparam RD_W = TAG_W + 32 + 1 + CTX_W;
   localparam WR_W = TAG_W + 32 + LINE_W + 64 + 1 + CTX_W;
 
+  // Tag fields: a fill read carries its miss entry in the low bits and the
+  // line of the pair above them, a write its table entry in the low bits.
+  // Smaller tables leave the upper index bits zero.
+  localparam READ_FIELD_W = `CEU_MISS_ID_W;
+  localparam WRITE_FIELD_W = TAG_W - 1;
+
   reg excl_rd_pending_reg;
   reg [ADDR_W-1:0] excl_rd_line_reg;
   reg [CTX_W-1:0] excl_rd_ctx_reg;
@@ -71,9 +80,25 @@ module ceu_lsu_l1_cmd (
   wire [RD_W-1:0] rd_head_data;
   wire rd_pick_excl;
   wire [ADDR_W-1:0] rd_push_line = read_pair ? {look_line[ADDR_W-1:1], 1'b0} : look_line;
+  wire [READ_FIELD_W-1:0] read_field;
+  wire [WRITE_FIELD_W-1:0] write_field;
   wire [RD_W-1:0] rd_push_data = {
-    look_ctx, read_pair, rd_push_line, 6'd0, 1'b0, !read_pair && read_half, read_entry
+    look_ctx, read_pair, rd_push_line, 6'd0, 1'b0, !read_pair && read_half, read_field
   };
+
+  // Widen the entry indices to their tag fields
+  generate
+    if (ENTRY_W < READ_FIELD_W) begin : g_read_pad
+      assign read_field = {{(READ_FIELD_W - ENTRY_W) {1'b0}}, read_entry};
+    end else begin : g_read_full
+      assign read_field = read_entry;
+    end
+    if (WRITE_W < WRITE_FIELD_W) begin : g_write_pad
+      assign write_field = {{(WRITE_FIELD_W - WRITE_W) {1'b0}}, write_entry};
+    end else begin : g_write_full
+      assign write_field = write_entry;
+    end
+  endgenerate
 
   ceu_lsu_l1_fifo #(
       .WIDTH  (RD_W),
@@ -145,8 +170,8 @@ module ceu_lsu_l1_cmd (
     store_data,
     look_line,
     6'd0,
-    3'd0,
-    write_entry
+    1'b0,
+    write_field
   };
   wire wr_head_valid;
   wire [WR_W-1:0] wr_head_data;

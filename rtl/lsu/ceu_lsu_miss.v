@@ -3,61 +3,61 @@
 `include "ceu_defs.vh"
 
 module ceu_lsu_miss #(
-    parameter PAY_W = 119
+    parameter PAY_W   = 119,
+    parameter ENTRIES = `CEU_MISS_ENTRIES,
+    parameter SLOTS   = 2 * ENTRIES,
+    parameter ENTRY_W = $clog2(ENTRIES),
+    parameter SLOT_W  = $clog2(SLOTS)
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input  wire                        clk,
+    input  wire                        rst_n,
     // Tag stage key, matched in the lookup stage
-    input  wire [       `CEU_CTX_W-1:0] read_ctx,
-    input  wire [ `CEU_LINE_ADDR_W-2:0] read_region,
-    input  wire                         read_half,
-    output wire                         look_match,
-    output wire [   `CEU_MISS_ID_W-1:0] look_entry,
-    output wire [                  1:0] look_out,
-    output wire [                  1:0] look_mark,
-    output wire [                  1:0] look_wait,
-    output wire                         free_valid,
-    output wire [   `CEU_MISS_ID_W-1:0] free_entry,
-    output wire                         slot_free_valid,
+    input  wire [      `CEU_CTX_W-1:0] read_ctx,
+    input  wire [`CEU_LINE_ADDR_W-2:0] read_region,
+    input  wire                        read_half,
+    output wire                        look_match,
+    output wire [         ENTRY_W-1:0] look_entry,
+    output wire [                 1:0] look_out,
+    output wire [                 1:0] look_mark,
+    output wire [                 1:0] look_wait,
+    output wire                        free_valid,
+    output wire [         ENTRY_W-1:0] free_entry,
+    output wire                        slot_free_valid,
     // Lookup stage updates
-    input  wire                         alloc_valid,
-    input  wire                         alloc_pair,
-    input  wire                         add_valid,
-    input  wire                         link_valid,
-    input  wire [            PAY_W-1:0] link_payload,
-    input  wire                         mark_valid,
-    input  wire [    `CEU_CONTEXTS-1:0] inval_now,
+    input  wire                        alloc_valid,
+    input  wire                        alloc_pair,
+    input  wire                        add_valid,
+    input  wire                        link_valid,
+    input  wire [           PAY_W-1:0] link_payload,
+    input  wire                        mark_valid,
+    input  wire [   `CEU_CONTEXTS-1:0] inval_now,
     // Fill completion of one line
-    input  wire                         fill_valid,
-    input  wire [   `CEU_MISS_ID_W-1:0] fill_entry,
-    input  wire                         fill_half,
-    output wire                         fill_wait,
-    output wire [                  6:0] fill_head,
-    output wire [                  6:0] fill_tail,
+    input  wire                        fill_valid,
+    input  wire [         ENTRY_W-1:0] fill_entry,
+    input  wire                        fill_half,
+    output wire                        fill_wait,
+    output wire [          SLOT_W-1:0] fill_head,
+    output wire [          SLOT_W-1:0] fill_tail,
     // Entry of a fill, read a cycle ahead of the fill
-    input  wire [   `CEU_MISS_ID_W-1:0] lead_entry,
-    input  wire                         lead_half,
-    output wire                         lead_out,
-    output wire                         lead_mark,
-    output wire [       `CEU_CTX_W-1:0] lead_ctx,
-    output wire [ `CEU_LINE_ADDR_W-2:0] lead_region,
+    input  wire [         ENTRY_W-1:0] lead_entry,
+    input  wire                        lead_half,
+    output wire                        lead_out,
+    output wire                        lead_mark,
+    output wire [      `CEU_CTX_W-1:0] lead_ctx,
+    output wire [`CEU_LINE_ADDR_W-2:0] lead_region,
     // Serving of waiting loads
-    input  wire                         serve_read_valid,
-    input  wire [                  6:0] serve_read_slot,
-    output wire [                  6:0] serve_next,
-    output wire [            PAY_W-1:0] serve_payload,
-    input  wire                         serve_release_valid,
-    input  wire [                  6:0] serve_release_slot,
+    input  wire                        serve_read_valid,
+    input  wire [          SLOT_W-1:0] serve_read_slot,
+    output wire [          SLOT_W-1:0] serve_next,
+    output wire [           PAY_W-1:0] serve_payload,
+    input  wire                        serve_release_valid,
+    input  wire [          SLOT_W-1:0] serve_release_slot,
     // Status
-    output wire [`CEU_MISS_ENTRIES-1:0] entry_valid,
-    output wire [                127:0] slot_valid,
-    output wire [    `CEU_CONTEXTS-1:0] ctx_busy
+    output wire [         ENTRIES-1:0] entry_valid,
+    output wire [           SLOTS-1:0] slot_valid,
+    output wire [   `CEU_CONTEXTS-1:0] ctx_busy
 );
 
-  localparam ENTRIES = `CEU_MISS_ENTRIES;
-  localparam ENTRY_W = `CEU_MISS_ID_W;
-  localparam SLOTS = 128;
-  localparam SLOT_W = 7;
   localparam CTX_W = `CEU_CTX_W;
   localparam REGION_W = `CEU_LINE_ADDR_W - 1;
   localparam CTXS = `CEU_CONTEXTS;

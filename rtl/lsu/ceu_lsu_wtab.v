@@ -3,107 +3,109 @@
 `include "ceu_defs.vh"
 
 module ceu_lsu_wtab #(
-    parameter PAY_W = 1188
+    parameter PAY_W   = 1188,
+    parameter WRITES  = `CEU_WTAB_ENTRIES,
+    parameter SETS    = `CEU_L1_SETS,
+    parameter INDEX_W = $clog2(WRITES),
+    parameter SET_W   = $clog2(SETS)
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire [    `CEU_CONTEXTS*2-1:0] ctx_state,
-    input  wire [                    7:0] cfg_retry_limit,
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire [        `CEU_CONTEXTS*2-1:0] ctx_state,
+    input  wire [                        7:0] cfg_retry_limit,
     // Reservation at acceptance
-    output wire                           free_valid,
-    output wire [                    4:0] free_index,
-    input  wire                           accept_valid,
-    input  wire                           accept_atom,
-    input  wire [         `CEU_CTX_W-1:0] accept_ctx,
-    input  wire [   `CEU_LINE_ADDR_W-1:0] accept_line,
-    input  wire [        `CEU_ITAB_W-1:0] accept_itab,
-    input  wire [      `CEU_CHANNELS-1:0] accept_mask,
-    input  wire [              PAY_W-1:0] accept_payload,
+    output wire                               free_valid,
+    output wire [                INDEX_W-1:0] free_index,
+    input  wire                               accept_valid,
+    input  wire                               accept_atom,
+    input  wire [             `CEU_CTX_W-1:0] accept_ctx,
+    input  wire [       `CEU_LINE_ADDR_W-1:0] accept_line,
+    input  wire [            `CEU_ITAB_W-1:0] accept_itab,
+    input  wire [          `CEU_CHANNELS-1:0] accept_mask,
+    input  wire [                  PAY_W-1:0] accept_payload,
     // Payload read, tag stage first
-    input  wire                           tag_read_valid,
-    input  wire [                    4:0] tag_read_index,
-    output wire [              PAY_W-1:0] read_payload,
+    input  wire                               tag_read_valid,
+    input  wire [                INDEX_W-1:0] tag_read_index,
+    output wire [                  PAY_W-1:0] read_payload,
     // Lookup stage key
-    input  wire [         `CEU_CTX_W-1:0] look_ctx,
-    input  wire [   `CEU_LINE_ADDR_W-1:0] look_line,
-    output wire                           open_this,
-    output wire                           open_other,
+    input  wire [             `CEU_CTX_W-1:0] look_ctx,
+    input  wire [       `CEU_LINE_ADDR_W-1:0] look_line,
+    output wire                               open_this,
+    output wire                               open_other,
     // Lookup stage decision
-    input  wire                           cmd_valid,
-    input  wire [                    4:0] cmd_index,
-    input  wire [                    2:0] cmd_op,
-    input  wire                           cmd_first,
-    input  wire                           cmd_blocked,
-    input  wire                           cmd_hit,
-    input  wire [                    1:0] cmd_way,
-    output wire [                    1:0] cmd_seq,
+    input  wire                               cmd_valid,
+    input  wire [                INDEX_W-1:0] cmd_index,
+    input  wire [                        2:0] cmd_op,
+    input  wire                               cmd_first,
+    input  wire                               cmd_blocked,
+    input  wire                               cmd_hit,
+    input  wire [                        1:0] cmd_way,
+    output wire [                        1:0] cmd_seq,
     // Pipeline pass of a held write
-    input  wire                           wr_space,
-    output wire                           start_valid,
-    output wire [                    4:0] start_index,
-    output wire                           start_atom,
-    output wire [         `CEU_CTX_W-1:0] start_ctx,
-    output wire [   `CEU_LINE_ADDR_W-1:0] start_line,
-    output wire [        `CEU_ITAB_W-1:0] start_itab,
-    output wire [      `CEU_CHANNELS-1:0] start_mask,
+    input  wire                               wr_space,
+    output wire                               start_valid,
+    output wire [                INDEX_W-1:0] start_index,
+    output wire                               start_atom,
+    output wire [             `CEU_CTX_W-1:0] start_ctx,
+    output wire [       `CEU_LINE_ADDR_W-1:0] start_line,
+    output wire [            `CEU_ITAB_W-1:0] start_itab,
+    output wire [          `CEU_CHANNELS-1:0] start_mask,
     // Exclusive read start and response
-    input  wire                           excl_rd_busy,
-    output wire                           excl_rd_valid,
-    output wire [         `CEU_CTX_W-1:0] excl_rd_ctx,
-    output wire [   `CEU_LINE_ADDR_W-1:0] excl_rd_line,
-    output wire [                    1:0] excl_rd_seq,
-    input  wire                           excl_rsp_valid,
-    input  wire [                    1:0] excl_rsp_seq,
-    input  wire [                    1:0] excl_rsp_resp,
+    input  wire                               excl_rd_busy,
+    output wire                               excl_rd_valid,
+    output wire [             `CEU_CTX_W-1:0] excl_rd_ctx,
+    output wire [       `CEU_LINE_ADDR_W-1:0] excl_rd_line,
+    output wire [                        1:0] excl_rd_seq,
+    input  wire                               excl_rsp_valid,
+    input  wire [                        1:0] excl_rsp_seq,
+    input  wire [                        1:0] excl_rsp_resp,
     // Atomic operation of a sequence
-    input  wire                           calc_idle,
-    output wire                           calc_load_valid,
-    output wire [                    1:0] calc_load_seq,
-    output wire [      `CEU_CHANNELS-1:0] calc_load_mask,
-    input  wire                           calc_done_valid,
-    input  wire [                    1:0] calc_done_seq,
+    input  wire                               calc_idle,
+    output wire                               calc_load_valid,
+    output wire [                        1:0] calc_load_seq,
+    output wire [          `CEU_CHANNELS-1:0] calc_load_mask,
+    input  wire                               calc_done_valid,
+    input  wire [                        1:0] calc_done_seq,
     // Write responses
-    input  wire                           wrsp_valid,
-    // Bits 6:5 of a write tag are always zero
+    input  wire                               wrsp_valid,
+    // A write tag holds the entry index, zero bits and the exclusive flag
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [     `CEU_AXI_TAG_W-1:0] wrsp_tag,
+    input  wire [         `CEU_AXI_TAG_W-1:0] wrsp_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                    1:0] wrsp_resp,
+    input  wire [                        1:0] wrsp_resp,
     // L1 update after a successful exclusive write
-    output wire                           update_valid,
-    output wire [                    6:0] update_set,
-    output wire [                    1:0] update_way,
-    output wire [                    1:0] update_seq,
-    output wire [         `CEU_CTX_W-1:0] update_ctx,
-    input  wire                           update_take,
-    input  wire                           install_valid,
-    input  wire [                    6:0] install_set,
-    input  wire [                    1:0] install_way,
+    output wire                               update_valid,
+    output wire [                  SET_W-1:0] update_set,
+    output wire [                        1:0] update_way,
+    output wire [                        1:0] update_seq,
+    output wire [             `CEU_CTX_W-1:0] update_ctx,
+    input  wire                               update_take,
+    input  wire                               install_valid,
+    input  wire [                  SET_W-1:0] install_set,
+    input  wire [                        1:0] install_way,
     // Fill completion releases held writes
-    input  wire                           fill_valid,
-    input  wire [         `CEU_CTX_W-1:0] fill_ctx,
-    input  wire [   `CEU_LINE_ADDR_W-1:0] fill_line,
+    input  wire                               fill_valid,
+    input  wire [             `CEU_CTX_W-1:0] fill_ctx,
+    input  wire [       `CEU_LINE_ADDR_W-1:0] fill_line,
     // Completion pieces
-    output wire                           done_valid,
-    output wire [        `CEU_ITAB_W-1:0] done_itab,
-    output wire [      `CEU_CHANNELS-1:0] done_mask,
-    output wire                           done_err,
-    output wire [       `CEU_FAULT_W-1:0] done_code,
-    output wire [   `CEU_LINE_ADDR_W-1:0] done_line,
-    output wire                           done_atom,
-    output wire [                    1:0] done_seq,
-    output wire [         `CEU_CTX_W-1:0] done_ctx,
-    input  wire                           done_take,
+    output wire                               done_valid,
+    output wire [            `CEU_ITAB_W-1:0] done_itab,
+    output wire [          `CEU_CHANNELS-1:0] done_mask,
+    output wire                               done_err,
+    output wire [           `CEU_FAULT_W-1:0] done_code,
+    output wire [       `CEU_LINE_ADDR_W-1:0] done_line,
+    output wire                               done_atom,
+    output wire [                        1:0] done_seq,
+    output wire [             `CEU_CTX_W-1:0] done_ctx,
+    input  wire                               done_take,
     // Status
-    output wire [                   31:0] entry_used,
-    output wire [                   31:0] entry_started,
-    output wire [32*`CEU_LINE_ADDR_W-1:0] entry_line_flat,
-    output wire [                   63:0] entry_ctx_flat,
-    output wire [      `CEU_CONTEXTS-1:0] ctx_busy
+    output wire [                 WRITES-1:0] entry_used,
+    output wire [                 WRITES-1:0] entry_started,
+    output wire [WRITES*`CEU_LINE_ADDR_W-1:0] entry_line_flat,
+    output wire [      WRITES*`CEU_CTX_W-1:0] entry_ctx_flat,
+    output wire [          `CEU_CONTEXTS-1:0] ctx_busy
 );
 
-  localparam WRITES = 32;
-  localparam INDEX_W = 5;
   localparam SEQS = `CEU_XSEQS;
   localparam CTXS = `CEU_CONTEXTS;
   localparam CTX_W = `CEU_CTX_W;
@@ -174,13 +176,13 @@ module ceu_lsu_wtab #(
   // Check evictions a cycle after the install, so that the victim pick of
   // the arrays drives no compare here; the L1 update is checked against it
   reg                     install_valid_reg;
-  reg  [             6:0] install_set_reg;
+  reg  [       SET_W-1:0] install_set_reg;
   reg  [             1:0] install_way_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       install_valid_reg <= 1'b0;
-      install_set_reg   <= 7'd0;
+      install_set_reg   <= {SET_W{1'b0}};
       install_way_reg   <= 2'd0;
     end else begin
       install_valid_reg <= install_valid;
@@ -226,7 +228,7 @@ module ceu_lsu_wtab #(
       assign done_vec[entry] = (state == S_DONE);
       assign fill_vec[entry] = fill_valid && (ctx_reg[entry] == fill_ctx) &&
                                (line_reg[entry] == fill_line);
-      assign evict_vec[entry] = install_valid_reg && (line_reg[entry][6:0] == install_set_reg) &&
+      assign evict_vec[entry] = install_valid_reg && (line_reg[entry][SET_W-1:0] == install_set_reg) &&
                                 (way_reg[entry] == install_way_reg);
     end
   endgenerate
@@ -273,7 +275,7 @@ module ceu_lsu_wtab #(
   // pick is checked again when it is used
   reg update_pick_reg;
   reg [INDEX_W-1:0] update_index_reg;
-  reg [6:0] update_set_reg;
+  reg [SET_W-1:0] update_set_reg;
   reg [1:0] update_way_reg;
   reg [1:0] update_seq_reg;
   reg [CTX_W-1:0] update_ctx_reg;
@@ -287,14 +289,14 @@ module ceu_lsu_wtab #(
     if (!rst_n) begin
       update_pick_reg  <= 1'b0;
       update_index_reg <= {INDEX_W{1'b0}};
-      update_set_reg   <= 7'd0;
+      update_set_reg   <= {SET_W{1'b0}};
       update_way_reg   <= 2'd0;
       update_seq_reg   <= 2'd0;
       update_ctx_reg   <= {CTX_W{1'b0}};
     end else begin
       update_pick_reg  <= update_pick[INDEX_W];
       update_index_reg <= update_at;
-      update_set_reg   <= line_reg[update_at][6:0];
+      update_set_reg   <= line_reg[update_at][SET_W-1:0];
       update_way_reg   <= way_reg[update_at];
       update_seq_reg   <= seq_reg[update_at];
       update_ctx_reg   <= ctx_reg[update_at];

@@ -2,7 +2,11 @@
 
 `include "ceu_defs.vh"
 
-module tb;
+module tb #(
+    parameter int L1Sets = `CEU_L1_SETS,
+    parameter int L1MissEntries = `CEU_MISS_ENTRIES,
+    parameter int L1WriteEntries = `CEU_WTAB_ENTRIES
+);
 
   import ceu_lsu_tb_pkg::*;
   import ceu_model_pkg::*;
@@ -106,7 +110,11 @@ module tb;
   logic [1:0] m_axi_mem_rresp;
   logic m_axi_mem_rlast;
 
-  ceu_lsu u_dut (
+  ceu_lsu #(
+      .L1_SETS         (L1Sets),
+      .L1_MISS_ENTRIES (L1MissEntries),
+      .L1_WRITE_ENTRIES(L1WriteEntries)
+  ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .in_valid         (in_valid),
@@ -835,6 +843,8 @@ module tb;
     cfg_slm_limit = '0;
     cfg_retry_limit = 8'd1;
     void'($value$plusargs("SEED=%d", seed));
+    $display("tb_ceu_lsu: L1 of %0d sets, %0d miss entries, %0d write table entries", L1Sets,
+             L1MissEntries, L1WriteEntries);
     void'($urandom(seed));
     clear_tracking();
     if ($value$plusargs("CASE=%s", case_path)) begin
