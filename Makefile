@@ -17,9 +17,11 @@ TOP_g := ceu_g_top
 TOP_c := ceu_c_top
 VARIANTS := g c
 
-# Load-store unit tests: one per directed case, and two random runs
+# Load-store unit tests: one per directed case, two random runs, and one
+# random run on the L1 at the size of its reduced layout
 LSU_CASES := $(basename $(notdir $(wildcard dv/tests/cases/lsu/*.case)))
 LSU_UNIT_TESTS := $(addprefix unit-lsu-,$(LSU_CASES)) unit-lsu-random-a unit-lsu-random-b \
+  unit-lsu-random-small \
   unit-lsu-replace unit-lsu-drain-slm
 
 # Tests of units that have a testbench of their own
@@ -231,6 +233,17 @@ $(addprefix test-unit-lsu-,$(LSU_CASES)): test-unit-lsu-%:
 	@$(RUN) unit-lsu-$* $(LOGS) \
 	  $(LSU_TB) --seed $(call seed,lsu-$*) +SEED=$(call seed,lsu-$*) +CASE=dv/tests/cases/lsu/$*.case
 
+# The L1 at the size of its reduced layout, under random test a
+L1_SMALL_SETS := 32
+L1_SMALL_MISS_ENTRIES := 16
+L1_SMALL_WRITE_ENTRIES := 8
+
+test-unit-lsu-random-small:
+	@$(RUN) unit-lsu-random-small $(LOGS) \
+	  $(LSU_TB) -G L1Sets=$(L1_SMALL_SETS) -G L1MissEntries=$(L1_SMALL_MISS_ENTRIES) \
+	  -G L1WriteEntries=$(L1_SMALL_WRITE_ENTRIES) \
+	  --seed $(call seed,lsu-random-small) +SEED=$(call seed,lsu-random-small) +RANDOM=a
+
 test-unit-lsu-random-%:
 	@$(RUN) unit-lsu-random-$* $(LOGS) \
 	  $(LSU_TB) --seed $(call seed,lsu-random-$*) +SEED=$(call seed,lsu-random-$*) +RANDOM=$*
@@ -365,6 +378,13 @@ synth-ceu_c_top:
 synth-ceu_opcoll_bank_sched:
 	$(call synth_run,ceu_opcoll_bank_sched,ceu_opcoll_bank_sched,-G UNITS=$(OPCOLL_SCHED_UNITS) -reset rst_n -f rtl/ceu_g.f)
 
+# The whole L1 at a reduced size, with the sizes of its random test
+L1_SMALL_PARAMS = -G SETS=$(L1_SMALL_SETS) -G MISS_ENTRIES=$(L1_SMALL_MISS_ENTRIES) \
+  -G WRITE_ENTRIES=$(L1_SMALL_WRITE_ENTRIES)
+
+synth-ceu_lsu_l1_small:
+	$(call synth_run,ceu_lsu_l1_small,ceu_lsu_l1,$(L1_SMALL_PARAMS) -reset rst_n -f rtl/ceu_g.f)
+
 # The compaction instances have neither clock nor reset
 synth-ceu_compact_sched synth-ceu_compact_swz: synth-%:
 	$(call synth_run,$*,$*,-f rtl/ceu_g.f)
@@ -397,6 +417,9 @@ pnr-ceu_fpu_lane: synth-ceu_fpu_lane
 pnr-ceu_fpu_dp: synth-ceu_fpu_dp
 	$(call pnr_run,ceu_fpu_dp,ceu_fpu_dp)
 
+pnr-ceu_lsu_l1_small: synth-ceu_lsu_l1_small
+	$(call pnr_run,ceu_lsu_l1_small,ceu_lsu_l1)
+
 pnr-ceu_fpu_%: synth-ceu_fpu_%
 	$(call pnr_run,ceu_fpu_$*,ceu_fpu)
 
@@ -423,8 +446,11 @@ equiv-ceu_fpu_dp:
 
 # The L1's units register its reset, so the proof starts from a reset of
 # two cycles
-equiv-ceu_lsu_l1: export EQUIV_RESET := rst_n
-equiv-ceu_lsu_l1: export EQUIV_RESET_CYCLES := 2
+equiv-ceu_lsu_l1 equiv-ceu_lsu_l1_small: export EQUIV_RESET := rst_n
+equiv-ceu_lsu_l1 equiv-ceu_lsu_l1_small: export EQUIV_RESET_CYCLES := 2
+
+equiv-ceu_lsu_l1_small:
+	$(call equiv_run,ceu_lsu_l1_small,ceu_lsu_l1,$(L1_SMALL_PARAMS) -f rtl/ceu_g.f)
 
 equiv-%:
 	$(call equiv_run,$*,$*,-f rtl/ceu_g.f)

@@ -63,6 +63,16 @@ export MACRO_PLACEMENT_TCL = $(CEU_HOME)/syn/pnr/l1_macros.tcl
 export MACRO_ROWS_HALO_X = 5
 export MACRO_ROWS_HALO_Y = 2
 endif
+# The reduced L1 keeps 58 of the 60 macros with about two thirds of the
+# cells, so its core is sparser to hold the same macro field with its
+# channels. Its miss payload fits in flops.
+ifeq ($(DESIGN_NICKNAME),ceu_lsu_l1_small)
+export CORE_UTILIZATION = 20
+export PLACE_DENSITY = 0.50
+export MACRO_PLACEMENT_TCL = $(CEU_HOME)/syn/pnr/l1_macros.tcl
+export MACRO_ROWS_HALO_X = 5
+export MACRO_ROWS_HALO_Y = 2
+endif
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
