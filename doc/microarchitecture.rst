@@ -838,6 +838,39 @@ entries, the outstanding write table and the global atomic sequences under
 the rules of the load-store ordering document. It sends reads and writes to
 ``ceu_lsu_axi`` as tagged commands, and takes their responses back by tag.
 
+The sizes of the L1's tables are parameters of ``ceu_lsu_l1``, which passes
+them to its parts, and ``ceu_lsu`` passes them on as ``L1_SETS``,
+``L1_MISS_ENTRIES`` and ``L1_WRITE_ENTRIES``. The defaults are the sizes of
+the design, and each must be a power of two. The reduced layout of the L1
+(``make pnr-ceu_lsu_l1_small``) and ``unit-lsu-random-small`` use the
+reduced sizes below. The tags keep their layout at any size, with the
+unused upper bits of an entry index at zero.
+
+.. list-table:: Sizes of ``ceu_lsu_l1``
+   :header-rows: 1
+   :widths: 24 14 12 50
+
+   * - Parameter
+     - Default
+     - Reduced
+     - Meaning
+   * - ``SETS``
+     - 128
+     - 32
+     - Sets of each of the four ways, and the set index width
+   * - ``MISS_ENTRIES``
+     - 64
+     - 16
+     - Miss entries, and the entry field of a read tag
+   * - ``LOAD_SLOTS``
+     - 128
+     - 32
+     - Slots of waiting loads, twice ``MISS_ENTRIES`` by default
+   * - ``WRITE_ENTRIES``
+     - 32
+     - 8
+     - Write table entries, and the entry field of a write tag
+
 .. list-table:: Commands between ``ceu_lsu_l1`` and ``ceu_lsu_axi``
    :header-rows: 1
    :widths: 26 10 64
