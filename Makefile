@@ -346,10 +346,12 @@ OPCOLL_SCHED_UNITS := 10
 # The whole design is past 40,000 cells, so it is laid out unit by unit. The
 # load-store unit alone is past 300,000, so its parts are laid out one by one,
 # the L1 whole at its reduced size, because the full-size L1 did not close
-# detailed routing. make pnr-ceu_lsu_l1 still lays out the full-size L1. The
-# C variant's FPU is laid out as its FP32 lane and its FP64 datapath.
+# detailed routing, and its arrays alone at full size. The L1's other parts
+# have paths from input to output ports, so they are not laid out alone.
+# make pnr-ceu_lsu_l1 still lays out the full-size L1. The C variant's FPU is
+# laid out as its FP32 lane and its FP64 datapath.
 PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) \
-  $(addprefix ceu_lsu_,$(filter-out l1,$(LSU_PARTS))) ceu_lsu_l1_small \
+  $(addprefix ceu_lsu_,$(filter-out l1,$(LSU_PARTS))) ceu_lsu_l1_small ceu_lsu_l1_array \
   ceu_fpu_g ceu_fpu_lane ceu_fpu_dp
 
 # Gate-level tests of the synthesized tops, one per variant
