@@ -385,8 +385,9 @@ synth-ceu_opcoll_bank_sched:
 L1_SMALL_PARAMS = -G SETS=$(L1_SMALL_SETS) -G MISS_ENTRIES=$(L1_SMALL_MISS_ENTRIES) \
   -G WRITE_ENTRIES=$(L1_SMALL_WRITE_ENTRIES)
 
+# Its synthesis stages guide the equivalence proof of its routed netlist
 synth-ceu_lsu_l1_small:
-	$(call synth_run,ceu_lsu_l1_small,ceu_lsu_l1,$(L1_SMALL_PARAMS) -reset rst_n -f rtl/ceu_g.f)
+	$(call synth_run,ceu_lsu_l1_small,ceu_lsu_l1,$(L1_SMALL_PARAMS) -reset rst_n -stages -f rtl/ceu_g.f)
 
 # The compaction instances have neither clock nor reset
 synth-ceu_compact_sched synth-ceu_compact_swz: synth-%:
@@ -452,6 +453,7 @@ equiv-ceu_fpu_dp:
 equiv-ceu_lsu_l1 equiv-ceu_lsu_l1_small: export EQUIV_RESET := rst_n
 equiv-ceu_lsu_l1 equiv-ceu_lsu_l1_small: export EQUIV_RESET_CYCLES := 2
 
+equiv-ceu_lsu_l1_small: export EQUIV_HINTS := $(CURDIR)/$(BUILD)/syn/ceu_lsu_l1_small/stages
 equiv-ceu_lsu_l1_small:
 	$(call equiv_run,ceu_lsu_l1_small,ceu_lsu_l1,$(L1_SMALL_PARAMS) -f rtl/ceu_g.f)
 
