@@ -604,6 +604,18 @@ pipe, so the next instruction can start in the following cycle. The tag of
 each compressed cycle gives the result buffer, the feed cycle number and the
 first and last flags.
 
+The issue bus arrives half a period into the cycle, which leaves too little
+time for the compaction schedule. Each ALU port therefore registers the
+execution mask, compaction mode and width flags of its bus, computes the
+schedule in the next cycle and loads it into the unit that took the
+instruction. The unit builds an S2R channel vector in that cycle too. Nothing
+reads a unit's schedule earlier, so this costs no cycle. A unit with no reads
+can be picked by the feed in the cycle its schedule is loaded, and the feed
+then takes its first quad selects from the schedule itself. The feed holds
+the quad selects of the current compressed cycle, the operation width and a
+one-hot copy of the current unit in registers of its own, so that the
+operand multiplexers to the pipe start at registers.
+
 Register file
 -------------
 

@@ -29,6 +29,11 @@ module ceu_opcoll_chk #(
     input logic [                    PORTS*3*`CEU_QUAD_W-1:0] feed_data,
     input logic [                      PORTS*`CEU_PTAG_W-1:0] feed_tag,
     input logic [                                PORTS*2-1:0] feed_unit,
+    input logic [                                PORTS*8-1:0] feed_sel,
+    input logic [                                PORTS*8-1:0] feed_cycle_sel,
+    input logic [                                  PORTS-1:0] feed_narrow,
+    input logic [                       PORTS*PORT_UNITS-1:0] feed_hot,
+    input logic [                      PORTS*`CEU_INFO_W-1:0] feed_info,
     input logic [                                  PORTS-1:0] alloc_valid,
     input logic [                    PORTS*`CEU_WQ_ID_W-1:0] alloc_buf,
     input logic [                    PORTS*`CEU_WQ_DEPTH-1:0] buf_free,
@@ -210,6 +215,22 @@ module ceu_opcoll_chk #(
           feed_tag[`CEU_PTAG_W*g_port+2+:`CEU_PTAG_W-2]
       )));
 
+      // The feed's registered quad selects and width match its unit's schedule
+      a_feed_sel :
+      assert property (@(posedge clk) disable iff (in_reset)
+          feed_valid[g_port] |-> (feed_sel[8*g_port+:8] == feed_cycle_sel[8*g_port+:8]));
+
+      a_feed_hot :
+      assert property (@(posedge clk) disable iff (in_reset)
+          feed_valid[g_port] |-> (feed_hot[PORT_UNITS*g_port+:PORT_UNITS] ==
+                                  (PORT_UNITS'(1) << feed_unit[2*g_port+:2])));
+
+      a_feed_narrow :
+      assert property (@(posedge clk) disable iff (in_reset)
+          feed_valid[g_port] |-> (feed_narrow[g_port] ==
+                                  (feed_info[`CEU_INFO_W*g_port+`CEU_INFO_ONE_LANE] |
+                                   feed_info[`CEU_INFO_W*g_port+`CEU_INFO_QUARTER])));
+
       // Every instruction allocates exactly one free result buffer, while its
       // first cycle is offered and no later than the pipe takes it
       a_alloc_first :
@@ -350,6 +371,11 @@ bind ceu_opcoll ceu_opcoll_chk u_opcoll_chk (
     .feed_data     ({int_feed_c, int_feed_b, int_feed_a, fpu_feed_c, fpu_feed_b, fpu_feed_a}),
     .feed_tag      ({int_feed_tag, fpu_feed_tag}),
     .feed_unit     ({u_feed_int.unit_reg, u_feed_fpu.unit_reg}),
+    .feed_sel      ({u_feed_int.sel_reg, u_feed_fpu.sel_reg}),
+    .feed_cycle_sel({u_feed_int.quad_sel[8*u_feed_int.cycle+:8], u_feed_fpu.quad_sel[8*u_feed_fpu.cycle+:8]}),
+    .feed_narrow   ({u_feed_int.narrow_reg, u_feed_fpu.narrow_reg}),
+    .feed_hot      ({u_feed_int.unit_hot_reg, u_feed_fpu.unit_hot_reg}),
+    .feed_info     ({u_feed_int.word[`CEU_ISS_INFO], u_feed_fpu.word[`CEU_ISS_INFO]}),
     .alloc_valid   ({int_alloc_valid, fpu_alloc_valid}),
     .alloc_buf     ({int_alloc_buf, fpu_alloc_buf}),
     .buf_free      ({int_buf_free, fpu_buf_free}),

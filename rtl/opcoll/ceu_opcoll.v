@@ -102,13 +102,24 @@ module ceu_opcoll (
   wire [               UNITS-1:0] unit_alloc;
   wire [         UNITS*UNITS-1:0] unit_older;
 
-  // Schedule of each port's incoming instruction
+  // Schedule of the instruction that each port took a cycle ago
   wire [    PORTS*CHANNELS*2-1:0] iss_swz_sel;
   wire [      PORTS*CHANNELS-1:0] iss_swz_en;
   wire [    PORTS*CHANNELS*2-1:0] iss_quad_sel;
   wire [      PORTS*CHANNELS-1:0] iss_lane_en;
   wire [    PORTS*CHANNELS*4-1:0] iss_chan;
   wire [             PORTS*5-1:0] iss_feed_cycles;
+
+  // Schedule loads, one cycle after each allocation
+  reg [UNITS-1:0] sched_load_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      sched_load_reg <= {UNITS{1'b0}};
+    end else begin
+      sched_load_reg <= unit_alloc;
+    end
+  end
 
   genvar g_port;
   genvar g_unit;
@@ -122,11 +133,27 @@ module ceu_opcoll (
       wire [            4:0] charge;
       /* verilator lint_on UNUSEDSIGNAL */
 
+      // Register the schedule's inputs off the issue bus, because the rank
+      // logic behind them does not fit in the half period that the port
+      // budget leaves. Nothing reads a unit's schedule before the cycle after
+      // the load.
+      reg [CHANNELS-1:0] exec_mask_reg;
+      reg [         1:0] mode_reg;
+      reg                one_lane_reg;
+      reg                quarter_reg;
+
+      always @(posedge clk) begin
+        exec_mask_reg <= bus[`CEU_ISS_EXEC];
+        mode_reg      <= bus[`CEU_ISS_MODE];
+        one_lane_reg  <= info[`CEU_INFO_ONE_LANE];
+        quarter_reg   <= info[`CEU_INFO_QUARTER];
+      end
+
       ceu_compact_sched u_sched (
-          .exec_mask  (bus[`CEU_ISS_EXEC]),
-          .mode       (bus[`CEU_ISS_MODE]),
-          .one_lane   (info[`CEU_INFO_ONE_LANE]),
-          .quarter    (info[`CEU_INFO_QUARTER]),
+          .exec_mask  (exec_mask_reg),
+          .mode       (mode_reg),
+          .one_lane   (one_lane_reg),
+          .quarter    (quarter_reg),
           .cycles     (cycles),
           .feed_cycles(iss_feed_cycles[5*g_port+:5]),
           .charge     (charge),
@@ -223,7 +250,7 @@ module ceu_opcoll (
   integer unit_index;
   always @(posedge clk) begin
     for (unit_index = 0; unit_index < ALU_UNITS; unit_index = unit_index + 1) begin
-      if (unit_alloc[unit_index]) begin
+      if (sched_load_reg[unit_index]) begin
         swz_sel_reg[unit_index] <= iss_swz_sel[2*CHANNELS*(unit_index/PORT_UNITS)+:2*CHANNELS];
         swz_en_reg[unit_index]  <= iss_swz_en[CHANNELS*(unit_index/PORT_UNITS)+:CHANNELS];
       end
@@ -286,11 +313,12 @@ module ceu_opcoll (
           .rst_n            (rst_n_reg),
           .alloc            (unit_alloc[g_unit]),
           .alloc_word       (iss_bus[ISS_W*UNIT_PORT+:ISS_W]),
-          .alloc_swz_sel    (iss_swz_sel[2*CHANNELS*UNIT_PORT+:2*CHANNELS]),
-          .alloc_quad_sel   (iss_quad_sel[2*CHANNELS*UNIT_PORT+:2*CHANNELS]),
-          .alloc_lane_en    (iss_lane_en[CHANNELS*UNIT_PORT+:CHANNELS]),
-          .alloc_chan       (iss_chan[4*CHANNELS*UNIT_PORT+:4*CHANNELS]),
-          .alloc_feed_cycles(iss_feed_cycles[5*UNIT_PORT+:5]),
+          .sched_load       (sched_load_reg[g_unit]),
+          .sched_swz_sel    (iss_swz_sel[2*CHANNELS*UNIT_PORT+:2*CHANNELS]),
+          .sched_quad_sel   (iss_quad_sel[2*CHANNELS*UNIT_PORT+:2*CHANNELS]),
+          .sched_lane_en    (iss_lane_en[CHANNELS*UNIT_PORT+:CHANNELS]),
+          .sched_chan       (iss_chan[4*CHANNELS*UNIT_PORT+:4*CHANNELS]),
+          .sched_feed_cycles(iss_feed_cycles[5*UNIT_PORT+:5]),
           .release_unit     (unit_release[g_unit]),
           .valid            (unit_valid[g_unit]),
           .word             (unit_word[ISS_W*g_unit+:ISS_W]),
@@ -341,11 +369,12 @@ module ceu_opcoll (
           .rst_n            (rst_n_reg),
           .alloc            (unit_alloc[UNIT]),
           .alloc_word       (lsu_iss_bus),
-          .alloc_swz_sel    (IDENTITY_SEL),
-          .alloc_quad_sel   ({(2 * CHANNELS) {1'b0}}),
-          .alloc_lane_en    ({CHANNELS{1'b0}}),
-          .alloc_chan       ({(4 * CHANNELS) {1'b0}}),
-          .alloc_feed_cycles(5'd0),
+          .sched_load       (sched_load_reg[UNIT]),
+          .sched_swz_sel    (IDENTITY_SEL),
+          .sched_quad_sel   ({(2 * CHANNELS) {1'b0}}),
+          .sched_lane_en    ({CHANNELS{1'b0}}),
+          .sched_chan       ({(4 * CHANNELS) {1'b0}}),
+          .sched_feed_cycles(5'd0),
           .release_unit     (unit_release[UNIT]),
           .valid            (unit_valid[UNIT]),
           .word             (lsu_word[ISS_W*g_unit+:ISS_W]),
@@ -413,8 +442,24 @@ module ceu_opcoll (
 
   assign lsu_coll_valid = lsu_offer & ~lsu_to_msg;
   assign msg_coll_valid = lsu_offer & lsu_to_msg;
-  assign lsu_coll_bus   = lsu_word[ISS_W*lsu_unit+:ISS_W];
-  assign lsu_coll_src   = lsu_src[LSRC*VEC_W*lsu_unit+:LSRC*VEC_W];
+
+  // Select the offered unit's word and sources, with no index past the last unit
+  reg     [           ISS_W-1:0] lsu_offer_bus;
+  reg     [      LSRC*VEC_W-1:0] lsu_offer_src;
+  integer                        offer_unit;
+  always @* begin
+    lsu_offer_bus = {ISS_W{1'b0}};
+    lsu_offer_src = {(LSRC * VEC_W) {1'b0}};
+    for (offer_unit = 0; offer_unit < LSU_UNITS; offer_unit = offer_unit + 1) begin
+      if (lsu_unit == offer_unit[LSU_UNIT_W-1:0]) begin
+        lsu_offer_bus = lsu_word[ISS_W*offer_unit+:ISS_W];
+        lsu_offer_src = lsu_src[LSRC*VEC_W*offer_unit+:LSRC*VEC_W];
+      end
+    end
+  end
+
+  assign lsu_coll_bus = lsu_offer_bus;
+  assign lsu_coll_src = lsu_offer_src;
 
   generate
     for (g_unit = 0; g_unit < LSU_UNITS; g_unit = g_unit + 1) begin : g_lsu_release
@@ -515,6 +560,8 @@ module ceu_opcoll (
       .unit_older      (g_feed[0].older),
       .unit_word       (unit_word[0+:PORT_UNITS*ISS_W]),
       .unit_quad_sel   (unit_quad_sel[0+:PORT_UNITS*2*CHANNELS]),
+      .unit_sched_load (sched_load_reg[0+:PORT_UNITS]),
+      .sched_first_sel (iss_quad_sel[0+:8]),
       .unit_lane_en    (unit_lane_en[0+:PORT_UNITS*CHANNELS]),
       .unit_chan       (unit_chan[0+:PORT_UNITS*4*CHANNELS]),
       .unit_feed_cycles(unit_feed_cycles[0+:PORT_UNITS*5]),
@@ -545,6 +592,8 @@ module ceu_opcoll (
       .unit_older      (g_feed[1].older),
       .unit_word       (unit_word[PORT_UNITS*ISS_W+:PORT_UNITS*ISS_W]),
       .unit_quad_sel   (unit_quad_sel[PORT_UNITS*2*CHANNELS+:PORT_UNITS*2*CHANNELS]),
+      .unit_sched_load (sched_load_reg[PORT_UNITS+:PORT_UNITS]),
+      .sched_first_sel (iss_quad_sel[2*CHANNELS+:8]),
       .unit_lane_en    (unit_lane_en[PORT_UNITS*CHANNELS+:PORT_UNITS*CHANNELS]),
       .unit_chan       (unit_chan[PORT_UNITS*4*CHANNELS+:PORT_UNITS*4*CHANNELS]),
       .unit_feed_cycles(unit_feed_cycles[PORT_UNITS*5+:PORT_UNITS*5]),

@@ -11,6 +11,8 @@ module ceu_opcoll_feed #(
     input  wire [          UNITS*UNITS-1:0] unit_older,
     input  wire [     UNITS*`CEU_ISS_W-1:0] unit_word,
     input  wire [UNITS*`CEU_CHANNELS*2-1:0] unit_quad_sel,
+    input  wire [                UNITS-1:0] unit_sched_load,
+    input  wire [                      7:0] sched_first_sel,
     input  wire [  UNITS*`CEU_CHANNELS-1:0] unit_lane_en,
     input  wire [UNITS*`CEU_CHANNELS*4-1:0] unit_chan,
     input  wire [              UNITS*5-1:0] unit_feed_cycles,
@@ -44,6 +46,9 @@ module ceu_opcoll_feed #(
   reg     [UNIT_W-1:0] unit_reg;
   reg     [       3:0] step_reg;
   reg     [`CEU_WQ_ID_W-1:0] buf_reg;
+  reg     [       7:0] sel_reg;
+  reg     [ UNITS-1:0] unit_hot_reg;
+  reg                  narrow_reg;
 
   // Pick the oldest collected unit other than the one feeding
   reg     [ UNITS-1:0] candidate;
@@ -68,18 +73,34 @@ module ceu_opcoll_feed #(
   wire    [   `CEU_ISS_W-1:0] word = unit_word[`CEU_ISS_W*unit_reg+:`CEU_ISS_W];
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [ `CEU_INSTR_W-1:0] instr = word[`CEU_ISS_INSTR];
-  wire    [  `CEU_INFO_W-1:0] info = word[`CEU_ISS_INFO];
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [     CHANNELS-1:0] psel = word[`CEU_ISS_PSEL];
   wire    [              4:0] feed_cycles = unit_feed_cycles[5*unit_reg+:5];
   wire    [   CHANNELS*2-1:0] quad_sel = unit_quad_sel[CHANNELS*2*unit_reg+:CHANNELS*2];
   wire    [     CHANNELS-1:0] lane_en = unit_lane_en[CHANNELS*unit_reg+:CHANNELS];
   wire    [   CHANNELS*4-1:0] chan = unit_chan[CHANNELS*4*unit_reg+:CHANNELS*4];
-  wire                        narrow = info[`CEU_INFO_ONE_LANE] | info[`CEU_INFO_QUARTER];
+  wire                        narrow = narrow_reg;
   wire    [              1:0] cycle = narrow ? step_reg[3:2] : step_reg[1:0];
   wire    [              1:0] sub_lane = step_reg[1:0];
   wire                        last = ({1'b0, step_reg} + 5'd1) == feed_cycles;
   wire                        first = (step_reg == 4'd0);
+
+  // Width and first quad selects of the unit to be fed next. A unit can be
+  // picked in the cycle its schedule is loaded, so its selects are then taken
+  // from the schedule itself.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [   `CEU_ISS_W-1:0] oldest_word = unit_word[`CEU_ISS_W*oldest_index+:`CEU_ISS_W];
+  wire    [  `CEU_INFO_W-1:0] oldest_info = oldest_word[`CEU_ISS_INFO];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                        oldest_narrow =
+      oldest_info[`CEU_INFO_ONE_LANE] | oldest_info[`CEU_INFO_QUARTER];
+  wire    [              7:0] oldest_sel = unit_sched_load[oldest_index] ? sched_first_sel :
+      unit_quad_sel[CHANNELS*2*oldest_index+:8];
+
+  // Quad selects of the next step of the current unit
+  wire    [              3:0] next_step = step_reg + 4'd1;
+  wire    [              1:0] next_cycle = narrow ? next_step[3:2] : next_step[1:0];
+  wire    [              7:0] next_sel = quad_sel[8*next_cycle+:8];
 
   // Result buffers seen free a cycle ago, less the one taken since, so that
   // no output depends on the writeback's free flags in the same cycle
@@ -113,15 +134,22 @@ module ceu_opcoll_feed #(
       buf_reg       <= {`CEU_WQ_ID_W{1'b0}};
       allocated_reg <= 1'b0;
       free_reg      <= {`CEU_WQ_DEPTH{1'b0}};
+      sel_reg       <= 8'd0;
+      narrow_reg    <= 1'b0;
+      unit_hot_reg  <= {UNITS{1'b0}};
     end else begin
       if (!busy_reg || done) begin
         busy_reg      <= |candidate;
         unit_reg      <= oldest_index;
         step_reg      <= 4'd0;
         allocated_reg <= 1'b0;
+        sel_reg       <= oldest_sel;
+        narrow_reg    <= oldest_narrow;
+        unit_hot_reg  <= {{(UNITS - 1) {1'b0}}, 1'b1} << oldest_index;
       end else begin
         if (fire) begin
-          step_reg <= step_reg + 4'd1;
+          step_reg <= next_step;
+          sel_reg  <= next_sel;
         end
         if (alloc_valid) begin
           allocated_reg <= 1'b1;
@@ -145,9 +173,25 @@ module ceu_opcoll_feed #(
   assign alloc_buf = free_index;
   assign alloc_bus = word;
 
+  // Take the current unit's sources by its one-hot copy, because the
+  // binary index would be decoded again behind a fan-out of some 3,000 pins
+  reg  [ SOURCES*VEC_W-1:0] src_lo;
+  reg  [ SOURCES*VEC_W-1:0] src_hi;
+  integer source_unit;
+  always @* begin
+    src_lo = {(SOURCES * VEC_W) {1'b0}};
+    src_hi = {(SOURCES * VEC_W) {1'b0}};
+    for (source_unit = 0; source_unit < UNITS; source_unit = source_unit + 1) begin
+      src_lo = src_lo |
+          ({(SOURCES * VEC_W) {unit_hot_reg[source_unit]}} &
+           unit_src_lo[SOURCES*VEC_W*source_unit+:SOURCES*VEC_W]);
+      src_hi = src_hi |
+          ({(SOURCES * VEC_W) {unit_hot_reg[source_unit]}} &
+           unit_src_hi[SOURCES*VEC_W*source_unit+:SOURCES*VEC_W]);
+    end
+  end
+
   // Select the lanes of this cycle from every source
-  wire [ SOURCES*VEC_W-1:0] src_lo = unit_src_lo[SOURCES*VEC_W*unit_reg+:SOURCES*VEC_W];
-  wire [ SOURCES*VEC_W-1:0] src_hi = unit_src_hi[SOURCES*VEC_W*unit_reg+:SOURCES*VEC_W];
   wire [SOURCES*QUAD_W-1:0] quad_lo;
   wire [SOURCES*QUAD_W-1:0] quad_hi;
   reg  [SOURCES*QUAD_W-1:0] operand;
@@ -157,12 +201,12 @@ module ceu_opcoll_feed #(
     for (g_source = 0; g_source < SOURCES; g_source = g_source + 1) begin : g_sel
       ceu_compact_sel u_sel_lo (
           .in_data (src_lo[VEC_W*g_source+:VEC_W]),
-          .quad_sel(quad_sel[8*cycle+:8]),
+          .quad_sel(sel_reg),
           .out_data(quad_lo[QUAD_W*g_source+:QUAD_W])
       );
       ceu_compact_sel u_sel_hi (
           .in_data (src_hi[VEC_W*g_source+:VEC_W]),
-          .quad_sel(quad_sel[8*cycle+:8]),
+          .quad_sel(sel_reg),
           .out_data(quad_hi[QUAD_W*g_source+:QUAD_W])
       );
     end

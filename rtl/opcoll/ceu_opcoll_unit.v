@@ -10,11 +10,12 @@ module ceu_opcoll_unit #(
     input  wire                             rst_n,
     input  wire                             alloc,
     input  wire [           `CEU_ISS_W-1:0] alloc_word,
-    input  wire [      `CEU_CHANNELS*2-1:0] alloc_swz_sel,
-    input  wire [      `CEU_CHANNELS*2-1:0] alloc_quad_sel,
-    input  wire [        `CEU_CHANNELS-1:0] alloc_lane_en,
-    input  wire [      `CEU_CHANNELS*4-1:0] alloc_chan,
-    input  wire [                      4:0] alloc_feed_cycles,
+    input  wire                             sched_load,
+    input  wire [      `CEU_CHANNELS*2-1:0] sched_swz_sel,
+    input  wire [      `CEU_CHANNELS*2-1:0] sched_quad_sel,
+    input  wire [        `CEU_CHANNELS-1:0] sched_lane_en,
+    input  wire [      `CEU_CHANNELS*4-1:0] sched_chan,
+    input  wire [                      4:0] sched_feed_cycles,
     input  wire                             release_unit,
     output wire                             valid,
     output wire [           `CEU_ISS_W-1:0] word,
@@ -62,7 +63,6 @@ module ceu_opcoll_unit #(
   wire    [`CEU_INSTR_W-1:0] alloc_instr = alloc_word[`CEU_ISS_INSTR];
   /* verilator lint_on UNUSEDSIGNAL */
   wire                       alloc_imm = alloc_instr[`CEU_I_IMMEN];
-  wire                       alloc_s2r = (alloc_instr[`CEU_I_OP] == `CEU_OP_S2R);
 
   // Reads wanted by a new instruction
   wire    [     SOURCES-1:0] alloc_src_read = alloc_info[`CEU_INFO_SRC_RD];
@@ -125,21 +125,27 @@ module ceu_opcoll_unit #(
     end
   end
 
-  // Constant source vectors, already in swizzled lane order
+  // Constant source vectors, already in swizzled lane order. The schedule of
+  // an instruction arrives a cycle after it, so the S2R vector is built from
+  // the held word then.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`CEU_INSTR_W-1:0] instr = word_reg[`CEU_ISS_INSTR];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire s2r = (instr[`CEU_I_OP] == `CEU_OP_S2R);
   reg [VEC_W-1:0] imm_vector;
   reg [VEC_W-1:0] s2r_vector;
   integer channel;
   always @* begin
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
       imm_vector[WORD*channel+:WORD] = alloc_instr[`CEU_I_IMM];
-      case (alloc_instr[`CEU_I_FUNC])
+      case (instr[`CEU_I_FUNC])
         `CEU_S2R_SLOT:
-        s2r_vector[WORD*channel+:WORD] = {{(WORD - `CEU_SLOT_W) {1'b0}}, alloc_word[`CEU_ISS_SLOT]};
+        s2r_vector[WORD*channel+:WORD] = {{(WORD - `CEU_SLOT_W) {1'b0}}, word_reg[`CEU_ISS_SLOT]};
         `CEU_S2R_CONTEXT:
-        s2r_vector[WORD*channel+:WORD] = {{(WORD - `CEU_CTX_W) {1'b0}}, alloc_word[`CEU_ISS_CTX]};
+        s2r_vector[WORD*channel+:WORD] = {{(WORD - `CEU_CTX_W) {1'b0}}, word_reg[`CEU_ISS_CTX]};
         default:
         s2r_vector[WORD*channel+:WORD] = {
-          {(WORD - 4) {1'b0}}, channel[3:2], alloc_swz_sel[2*channel+:2]
+          {(WORD - 4) {1'b0}}, channel[3:2], sched_swz_sel[2*channel+:2]
         };
       endcase
     end
@@ -181,14 +187,20 @@ module ceu_opcoll_unit #(
     end
   end
 
-  // Instruction and schedule
+  // Hold the instruction
   always @(posedge clk) begin
     if (alloc) begin
-      word_reg        <= alloc_word;
-      quad_sel_reg    <= alloc_quad_sel;
-      lane_en_reg     <= alloc_lane_en;
-      chan_reg        <= alloc_chan;
-      feed_cycles_reg <= alloc_feed_cycles;
+      word_reg <= alloc_word;
+    end
+  end
+
+  // Hold its schedule, one cycle later
+  always @(posedge clk) begin
+    if (sched_load) begin
+      quad_sel_reg    <= sched_quad_sel;
+      lane_en_reg     <= sched_lane_en;
+      chan_reg        <= sched_chan;
+      feed_cycles_reg <= sched_feed_cycles;
     end
   end
 
@@ -210,7 +222,7 @@ module ceu_opcoll_unit #(
     if (alloc && alloc_imm) begin
       latch_reg[2] <= imm_vector;
     end
-    if (alloc && alloc_s2r) begin
+    if (sched_load && s2r) begin
       latch_reg[0] <= s2r_vector;
     end
   end
