@@ -69,8 +69,9 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
 # Setup repair of the operand collector
-# Its schedule paths from the issue bus end a few picoseconds short after hold
-# repair buffers them, so setup repair aims past zero to leave room for that.
+# Its outputs to the pipes end within a few picoseconds of their budget in the
+# synthesis estimate, so setup repair aims past zero to leave room for the
+# hold buffers that follow it.
 ifeq ($(DESIGN_NICKNAME),ceu_opcoll)
 export SETUP_SLACK_MARGIN = 50
 endif
