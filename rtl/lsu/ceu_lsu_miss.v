@@ -260,11 +260,13 @@ module ceu_lsu_miss #(
 
   assign serve_next = next_reg[serve_read_slot];
 
-  // Payload of each waiting load
+  // Payload of each waiting load, on the shallow macros, because the pin
+  // edges of two deep macros left the router with violations it could not close
   ceu_ram_1r1w #(
-      .DEPTH (SLOTS),
-      .WIDTH (PAY_W),
-      .ADDR_W(SLOT_W)
+      .DEPTH  (SLOTS),
+      .WIDTH  (PAY_W),
+      .ADDR_W (SLOT_W),
+      .SHALLOW(1)
   ) u_payload (
       .clk    (clk),
       .wr_en  (link_valid),

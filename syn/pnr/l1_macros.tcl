@@ -3,10 +3,9 @@
 # The macros stand in columns of back-to-back pairs in the middle of the
 # core. Every macro has its pins on one side edge, so the left macro of a
 # pair faces left and the right one is mirrored to face right, and each pin
-# edge looks onto a channel of standard cells. The columns stand on one base
-# line, so that the miss payload on top of the short write-table column rises
-# above the tall one and its pins, which also take hold buffers, face open
-# rows rather than the write table's pins.
+# edge looks onto a channel of standard cells. The write table's payload
+# takes two columns and the miss payload a third one of its own, all of the
+# shallow shape, then each data-array way has a column.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -96,11 +95,12 @@ if {$placed_count != $all_count} {
     error "l1_macros: $placed_count of $all_count macros matched a group"
 }
 
-# Split the write table into two columns, the miss payload under the second
+# Split the write table into two columns, then the miss payload
 set half [expr {([llength $write_table] / 2 + 1) / 2 * 2}]
 set columns [list \
     [list [lrange $write_table 0 [expr {$half - 1}]]] \
-    [list [lrange $write_table $half end] $miss_table]]
+    [list [lrange $write_table $half end]] \
+    [list $miss_table]]
 foreach way_macros $ways {
     lappend columns [list $way_macros]
 }
