@@ -362,6 +362,11 @@ synth-ceu_fpu_dp:
 synth-ceu_c_top:
 	$(call synth_run,ceu_c_top,ceu_c_top,-reset rst_n -f rtl/ceu_c.f)
 
+# The L1 keeps the stages of its synthesis, which guide the equivalence proof
+# of its routed netlist
+synth-ceu_lsu_l1:
+	$(call synth_run,ceu_lsu_l1,ceu_lsu_l1,-reset rst_n -stages -f rtl/ceu_g.f)
+
 synth-ceu_opcoll_bank_sched:
 	$(call synth_run,ceu_opcoll_bank_sched,ceu_opcoll_bank_sched,-G UNITS=$(OPCOLL_SCHED_UNITS) -reset rst_n -f rtl/ceu_g.f)
 
