@@ -3,9 +3,10 @@
 # The macros stand in columns of back-to-back pairs in the middle of the
 # core. Every macro has its pins on one side edge, so the left macro of a
 # pair faces left and the right one is mirrored to face right, and each pin
-# edge looks onto a channel of standard cells. The write table's payload
-# takes two columns and the miss payload a third one of its own, all of the
-# shallow shape, then each data-array way has a column.
+# edge looks onto a channel of standard cells. The write table's payload and
+# the miss payload, both of the shallow shape, share two columns, with half
+# of the miss payload on top of each half of the write table, and each
+# data-array way has a column of its own.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -95,12 +96,13 @@ if {$placed_count != $all_count} {
     error "l1_macros: $placed_count of $all_count macros matched a group"
 }
 
-# Split the write table into two columns, then the miss payload
+# Split the write table and the miss payload each into two halves, one
+# half of each in the two shallow columns
 set half [expr {([llength $write_table] / 2 + 1) / 2 * 2}]
+set miss_half [expr {([llength $miss_table] / 2 + 1) / 2 * 2}]
 set columns [list \
-    [list [lrange $write_table 0 [expr {$half - 1}]]] \
-    [list [lrange $write_table $half end]] \
-    [list $miss_table]]
+    [list [lrange $write_table 0 [expr {$half - 1}]] [lrange $miss_table 0 [expr {$miss_half - 1}]]] \
+    [list [lrange $write_table $half end] [lrange $miss_table $miss_half end]]]
 foreach way_macros $ways {
     lappend columns [list $way_macros]
 }
