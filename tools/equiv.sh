@@ -22,6 +22,13 @@ mkdir -p "$work/in"
 work="$(cd "$work" && pwd -P)"
 cp "$netlist" "$work/in/net.v"
 
+# Stages of the block's synthesis, where EQUIV_HINTS names them, guide the
+# search; eqcheck believes nothing in them, so they weaken no claim
+if [ -n "${EQUIV_HINTS:-}" ]; then
+  [ -d "$EQUIV_HINTS" ] || { echo "FAIL $block equivalence: no synthesis stages in $EQUIV_HINTS"; exit 1; }
+  cp -r "$EQUIV_HINTS" "$work/in/stages"
+fi
+
 # Write the reference with the macros as black boxes, as synthesis reads the RTL
 macro_libs=()
 for macro in "${macros[@]}"; do
@@ -78,6 +85,9 @@ fi
   # Registers that no reset sets may power up as what the reset leaves
   if [ -n "${EQUIV_UNSET:-}" ]; then
     echo "unset_registers: ${EQUIV_UNSET}"
+  fi
+  if [ -n "${EQUIV_HINTS:-}" ]; then
+    echo "hints: ['in/stages']"
   fi
   echo "budget_wall_s: ${EQUIV_WALL_S:-1800}"
   echo "threads: ${EQUIV_THREADS:-2}"
