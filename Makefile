@@ -427,9 +427,12 @@ equiv-ceu_fpu_dp:
 	$(call equiv_run,ceu_fpu_dp,ceu_fpu_dp,-f rtl/ceu_c.f)
 
 # The L1's units register its reset, so the proof starts from a reset of
-# two cycles
+# two cycles. Without the stages of its synthesis the proof gave no answer
+# within 30 minutes, so the stages guide its search and it has an hour.
 equiv-ceu_lsu_l1: export EQUIV_RESET := rst_n
 equiv-ceu_lsu_l1: export EQUIV_RESET_CYCLES := 2
+equiv-ceu_lsu_l1: export EQUIV_HINTS := $(CURDIR)/$(BUILD)/syn/ceu_lsu_l1/stages
+equiv-ceu_lsu_l1: export EQUIV_WALL_S := 3600
 
 equiv-%:
 	$(call equiv_run,$*,$*,-f rtl/ceu_g.f)
