@@ -272,7 +272,7 @@ module ceu_lsu_wtab_formal (
 
   always_comb begin
     for (int e = 0; e < Writes; e++) begin
-      state[e] = dut.state_reg[e];
+      state[e] = (dut.reserve_valid_reg && dut.reserve_index_reg == 5'(e)) ? S_RES : dut.state_reg[e];
       open[e] = state[e] >= S_HELD && state[e] <= S_XUPD;
       running[e] = state[e] >= S_START && state[e] <= S_XUPD;
     end
@@ -342,6 +342,8 @@ module ceu_lsu_wtab_formal (
         assert (!(state[e] == S_START || state[e] == S_SENT) || !dut.atom_reg[e]);
       end
       assert ((dut.wrsp_entry_reg & (dut.wrsp_entry_reg - 1)) == 0);
+      assert (!dut.reserve_valid_reg || dut.state_reg[dut.reserve_index_reg] == 4'd0);
+      assert (!dut.free_valid_reg || !entry_used[dut.free_index_reg]);
       assert (!dut.calc_go_reg || (state[dut.calc_go_index_reg] == S_XCALC &&
                                    dut.calc_reg[dut.calc_go_index_reg] &&
                                    dut.has_seq_reg[dut.calc_go_index_reg] &&

@@ -62,7 +62,6 @@ module ceu_lsu_l1_replay #(
   wire [SLOT_W-1:0] queue_head_slot = queue_token_reg[0][SLOT_LSB+:SLOT_W];
   wire tag_with_look = look_replay && tag_request && (tag_slot == look_slot);
   wire tag_behind = tag_request && !tag_from_queue && queue_has[tag_slot] && !tag_with_look;
-  wire look_front = look_replay && queue_has[look_slot];
   wire can_pop = (queue_count_reg != 0) && !(tag_request && (queue_head_slot == tag_slot)) &&
       !(look_request && (queue_head_slot == look_slot));
   wire [2:0] occupancy = queue_count_reg + {2'b00, tag_request} + {2'b00, look_request};
@@ -75,44 +74,64 @@ module ceu_lsu_l1_replay #(
   assign tag_squash = tag_with_look || tag_behind;
   assign head_token = queue_token_reg[0];
 
-  // Rebuild the queue: front pushes, kept entries, back pushes
-  reg     [TOKEN_W-1:0] candidate_token  [        0:7];
-  reg     [        7:0] candidate_valid;
+  // Rebuild the queue: front pushes, kept entries, back pushes. The lookup
+  // stage's replay decision comes late, so the queue is rebuilt for either
+  // decision and the decision picks one at the end.
+  reg     [TOKEN_W-1:0] candidate_token  [        0:1] [        0:7];
+  reg     [        7:0] candidate_valid  [        0:1];
+  reg     [TOKEN_W-1:0] rebuilt          [        0:1] [0:REPLAYS-1];
+  reg     [        2:0] rebuilt_count    [        0:1];
   reg     [TOKEN_W-1:0] queue_next       [0:REPLAYS-1];
   reg     [        2:0] queue_next_count;
+  reg                   replay_choice;
+  reg                   choice_with_look;
+  reg                   choice_front;
   integer               c_index;
+  integer               choice;
   always @(*) begin
-    candidate_valid = 8'd0;
-    for (c_index = 0; c_index < 8; c_index = c_index + 1) begin
-      candidate_token[c_index] = tag_token;
-    end
-    if (look_front) begin
-      candidate_valid[0] = 1'b1;
-      candidate_token[0] = look_token;
-      candidate_valid[1] = tag_with_look;
-    end
-    for (c_index = 0; c_index < 3; c_index = c_index + 1) begin
-      candidate_token[2+c_index] = queue_token_reg[c_index+(take_pop?1 : 0)];
-      candidate_valid[2+c_index] = (c_index + (take_pop ? 1 : 0)) < queue_count_reg;
-    end
-    candidate_token[5] = queue_token_reg[3];
-    candidate_valid[5] = !take_pop && (queue_count_reg == 3'd4);
-    if (look_replay && !look_front) begin
-      candidate_valid[6] = 1'b1;
-      candidate_token[6] = look_token;
-    end
-    candidate_valid[7] = tag_behind || (tag_with_look && !look_front);
+    for (choice = 0; choice < 2; choice = choice + 1) begin
+      replay_choice = (choice == 1);
+      choice_with_look = replay_choice && tag_request && (tag_slot == look_slot);
+      choice_front = replay_choice && queue_has[look_slot];
+      candidate_valid[choice] = 8'd0;
+      for (c_index = 0; c_index < 8; c_index = c_index + 1) begin
+        candidate_token[choice][c_index] = tag_token;
+      end
+      if (choice_front) begin
+        candidate_valid[choice][0] = 1'b1;
+        candidate_token[choice][0] = look_token;
+        candidate_valid[choice][1] = choice_with_look;
+      end
+      for (c_index = 0; c_index < 3; c_index = c_index + 1) begin
+        candidate_token[choice][2+c_index] = queue_token_reg[c_index+(take_pop?1 : 0)];
+        candidate_valid[choice][2+c_index] = (c_index + (take_pop ? 1 : 0)) < queue_count_reg;
+      end
+      candidate_token[choice][5] = queue_token_reg[3];
+      candidate_valid[choice][5] = !take_pop && (queue_count_reg == 3'd4);
+      if (replay_choice && !choice_front) begin
+        candidate_valid[choice][6] = 1'b1;
+        candidate_token[choice][6] = look_token;
+      end
+      candidate_valid[choice][7] = (tag_request && !tag_from_queue && queue_has[tag_slot] &&
+                                    !choice_with_look) || (choice_with_look && !choice_front);
 
-    queue_next_count   = 3'd0;
-    for (c_index = 0; c_index < REPLAYS; c_index = c_index + 1) begin
-      queue_next[c_index] = queue_token_reg[c_index];
-    end
-    for (c_index = 0; c_index < 8; c_index = c_index + 1) begin
-      if (candidate_valid[c_index] && (queue_next_count < REPLAYS)) begin
-        queue_next[queue_next_count[1:0]] = candidate_token[c_index];
-        queue_next_count = queue_next_count + 3'd1;
+      rebuilt_count[choice] = 3'd0;
+      for (c_index = 0; c_index < REPLAYS; c_index = c_index + 1) begin
+        rebuilt[choice][c_index] = queue_token_reg[c_index];
+      end
+      for (c_index = 0; c_index < 8; c_index = c_index + 1) begin
+        if (candidate_valid[choice][c_index] && (rebuilt_count[choice] < REPLAYS)) begin
+          rebuilt[choice][rebuilt_count[choice][1:0]] = candidate_token[choice][c_index];
+          rebuilt_count[choice] = rebuilt_count[choice] + 3'd1;
+        end
       end
     end
+
+    // Take the rebuild of the lookup stage's decision
+    for (c_index = 0; c_index < REPLAYS; c_index = c_index + 1) begin
+      queue_next[c_index] = rebuilt[look_replay][c_index];
+    end
+    queue_next_count = rebuilt_count[look_replay];
   end
 
   // Advance the queue and alternate between the queue and new requests

@@ -170,12 +170,18 @@ module ceu_lsu_wtab #(
   wire [      WRITES-1:0] done_vec;
   wire [      WRITES-1:0] fill_vec;
   wire [      WRITES-1:0] evict_vec;
+  wire [      WRITES-1:0] update_evict;
 
   // Check evictions a cycle after the install, so that the victim pick of
   // the arrays drives no compare here; the L1 update is checked against it
   reg                     install_valid_reg;
   reg  [             6:0] install_set_reg;
   reg  [             1:0] install_way_reg;
+
+  // The L1 update's check compares each entry's set with the install in the
+  // install cycle itself, because the set of an entry that can be updated is
+  // fixed by then, and keeps only the way compare for the cycle after
+  reg  [      WRITES-1:0] install_match_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -203,11 +209,20 @@ module ceu_lsu_wtab #(
     end
   endgenerate
 
+  // Register the reservation of an accepted request and apply it to the
+  // entry's state a cycle later, so that the late accept from the request
+  // port reaches six flops instead of every entry's state. The entry is still
+  // free in state_reg in that cycle, and it reads as S_RES.
+  reg               reserve_valid_reg;
+  reg [INDEX_W-1:0] reserve_index_reg;
+
   // Classify every entry
   genvar entry;
   generate
     for (entry = 0; entry < WRITES; entry = entry + 1) begin : g_entry
-      wire [3:0] state = state_reg[entry];
+      localparam [INDEX_W-1:0] INDEX = entry;
+      wire reserved = reserve_valid_reg && (reserve_index_reg == INDEX);
+      wire [3:0] state = reserved ? S_RES : state_reg[entry];
       assign used_vec[entry] = (state != S_FREE);
       assign open_vec[entry] = (state >= S_HELD) && (state <= S_XUPD);
       assign started_vec[entry] = (state >= S_START) && (state <= S_XUPD);
@@ -228,6 +243,16 @@ module ceu_lsu_wtab #(
                                (line_reg[entry] == fill_line);
       assign evict_vec[entry] = install_valid_reg && (line_reg[entry][6:0] == install_set_reg) &&
                                 (way_reg[entry] == install_way_reg);
+      assign update_evict[entry] = install_valid_reg && install_match_reg[entry] &&
+                                   (way_reg[entry] == install_way_reg);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          install_match_reg[entry] <= 1'b0;
+        end else begin
+          install_match_reg[entry] <= (line_reg[entry][6:0] == install_set);
+        end
+      end
     end
   endgenerate
 
@@ -245,7 +270,6 @@ module ceu_lsu_wtab #(
     end
   endfunction
 
-  wire    [ INDEX_W:0] free_pick = first(~used_vec);
   wire    [ INDEX_W:0] start_pick = first(start_vec);
   wire    [ INDEX_W:0] excl_rd_pick = first(excl_rd_vec);
   wire    [ INDEX_W:0] calc_pick = first(calc_vec);
@@ -264,40 +288,50 @@ module ceu_lsu_wtab #(
     end
   end
 
+  // Pick the free entry a cycle ahead, as the lowest entry that is free after
+  // this cycle's accept and piece, so that the payload's write address and
+  // the field loads come from a register. Without an accept the current pick
+  // stays free, and with one the next free entry above it is taken, and a
+  // piece sent frees its entry for the pick if that is lower.
+  reg free_valid_reg;
+  reg [INDEX_W-1:0] free_index_reg;
+  wire [INDEX_W:0] free_pick = {free_valid_reg, free_index_reg};
+  wire [WRITES-1:0] free_taken = {{(WRITES - 1) {1'b0}}, free_valid_reg} << free_index_reg;
+  wire [INDEX_W:0] free_first = first(~used_vec);
+  wire [INDEX_W:0] free_second = first(~used_vec & ~free_taken);
+
   wire [INDEX_W-1:0] start_at = start_pick[INDEX_W-1:0];
   wire [INDEX_W-1:0] excl_rd_at = excl_rd_pick[INDEX_W-1:0];
   wire [INDEX_W-1:0] calc_at = calc_pick[INDEX_W-1:0];
   wire [INDEX_W-1:0] update_at = update_pick[INDEX_W-1:0];
 
   // Pick the L1 update a cycle ahead, so that the arrays see a register; the
-  // pick is checked again when it is used
-  reg update_pick_reg;
-  reg [INDEX_W-1:0] update_index_reg;
+  // pick is checked again when it is used. The pick is kept one-hot, so that
+  // the check is one AND-OR over the entries rather than a select of the
+  // picked entry's line and its compare with the install.
+  reg [WRITES-1:0] update_pick_reg;
   reg [6:0] update_set_reg;
   reg [1:0] update_way_reg;
   reg [1:0] update_seq_reg;
   reg [CTX_W-1:0] update_ctx_reg;
-  wire               update_live = update_pick_reg && (state_reg[update_index_reg] == S_XUPD) &&
-                                   !evict_vec[update_index_reg] &&
-                                   hit_reg[update_index_reg];
-  assign update_taken = (update_take && update_live) ?
-                                    ({{(WRITES - 1) {1'b0}}, 1'b1} << update_index_reg) : {WRITES{1'b0}};
+  wire [WRITES-1:0] update_ready = update_pick_reg & update_vec & hit_reg & ~update_evict;
+  wire update_live = |update_ready;
+  assign update_taken = update_take ? update_ready : {WRITES{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      update_pick_reg  <= 1'b0;
-      update_index_reg <= {INDEX_W{1'b0}};
-      update_set_reg   <= 7'd0;
-      update_way_reg   <= 2'd0;
-      update_seq_reg   <= 2'd0;
-      update_ctx_reg   <= {CTX_W{1'b0}};
+      update_pick_reg <= {WRITES{1'b0}};
+      update_set_reg  <= 7'd0;
+      update_way_reg  <= 2'd0;
+      update_seq_reg  <= 2'd0;
+      update_ctx_reg  <= {CTX_W{1'b0}};
     end else begin
-      update_pick_reg  <= update_pick[INDEX_W];
-      update_index_reg <= update_at;
-      update_set_reg   <= line_reg[update_at][6:0];
-      update_way_reg   <= way_reg[update_at];
-      update_seq_reg   <= seq_reg[update_at];
-      update_ctx_reg   <= ctx_reg[update_at];
+      update_pick_reg <= update_pick[INDEX_W] ? ({{(WRITES - 1) {1'b0}}, 1'b1} << update_at) :
+                                                {WRITES{1'b0}};
+      update_set_reg <= line_reg[update_at][6:0];
+      update_way_reg <= way_reg[update_at];
+      update_seq_reg <= seq_reg[update_at];
+      update_ctx_reg <= ctx_reg[update_at];
     end
   end
   wire [INDEX_W-1:0] done_at = done_pick[INDEX_W-1:0];
@@ -332,6 +366,31 @@ module ceu_lsu_wtab #(
     wrsp_retry_ok_reg <= wrsp_retry_ok;
   end
 
+  // Advance the free pick
+  wire [INDEX_W:0] free_kept = accept_valid ? free_second : free_first;
+  wire free_from_done = done_take && (!free_kept[INDEX_W] || (done_at < free_kept[INDEX_W-1:0]));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_valid_reg <= 1'b1;
+      free_index_reg <= {INDEX_W{1'b0}};
+    end else begin
+      free_valid_reg <= free_kept[INDEX_W] || done_take;
+      free_index_reg <= free_from_done ? done_at : free_kept[INDEX_W-1:0];
+    end
+  end
+
+  // Hold the reservation for one cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_valid_reg <= 1'b0;
+      reserve_index_reg <= {INDEX_W{1'b0}};
+    end else begin
+      reserve_valid_reg <= accept_valid;
+      reserve_index_reg <= free_pick[INDEX_W-1:0];
+    end
+  end
+
   // Entry updates
   integer e;
   always @(posedge clk) begin
@@ -357,8 +416,21 @@ module ceu_lsu_wtab #(
       calc_reg    <= {WRITES{1'b0}};
     end else begin
       for (e = 0; e < WRITES; e = e + 1) begin
+        // Enter the reservation of the cycle before
+        if (reserve_valid_reg && (reserve_index_reg == e[INDEX_W-1:0])) begin
+          state_reg[e] <= S_RES;
+        end
+
         // Older writes on the line drop out as they close
         after_reg[e] <= after_reg[e] & open_vec;
+
+        // Take the open writes of the line at a first pass whatever the
+        // decision, so that the late decision drives no after_reg. A first
+        // pass is sent only when none is open, and a later pass is sent with
+        // none left.
+        if (cmd_valid && cmd_first && (cmd_index == e[INDEX_W-1:0])) begin
+          after_reg[e] <= this_vec;
+        end
 
         if (fill_vec[e]) begin
           blocked_reg[e] <= 1'b0;
@@ -386,39 +458,6 @@ module ceu_lsu_wtab #(
           calc_reg[e]    <= 1'b0;
           tries_reg[e]   <= 9'd0;
           code_reg[e]    <= `CEU_FAULT_NONE;
-        end
-
-        // Lookup stage outcome
-        if (cmd_valid && (cmd_index == e[INDEX_W-1:0])) begin
-          case (cmd_op)
-            OP_HOLD: begin
-              state_reg[e]   <= S_HELD;
-              blocked_reg[e] <= cmd_blocked;
-              if (cmd_first) begin
-                after_reg[e] <= this_vec;
-              end
-            end
-            OP_SEND: begin
-              state_reg[e] <= S_SENT;
-              after_reg[e] <= {WRITES{1'b0}};
-            end
-            OP_DROP: begin
-              state_reg[e] <= S_DONE;
-              err_reg[e]   <= 1'b1;
-              code_reg[e]  <= `CEU_FAULT_KILL;
-            end
-            OP_XBACK: begin
-              state_reg[e]   <= S_XWAIT;
-              blocked_reg[e] <= cmd_blocked;
-            end
-            OP_XSEND: begin
-              state_reg[e] <= S_XWR;
-              hit_reg[e]   <= cmd_hit;
-              way_reg[e]   <= cmd_way;
-            end
-            default: begin
-            end
-          endcase
         end
 
         // Pipeline pass and exclusive read start
@@ -503,10 +542,34 @@ module ceu_lsu_wtab #(
           has_seq_reg[e] <= 1'b0;
         end
 
-        // Reserve last, since no other event touches a free entry and the
-        // accept comes late from the request port
-        if (accept_valid && (free_pick[INDEX_W-1:0] == e[INDEX_W-1:0])) begin
-          state_reg[e] <= S_RES;
+        // Lookup stage outcome, last, because the decision comes late and no
+        // other event meets an entry that is in the pipeline
+        if (cmd_valid && (cmd_index == e[INDEX_W-1:0])) begin
+          case (cmd_op)
+            OP_HOLD: begin
+              state_reg[e]   <= S_HELD;
+              blocked_reg[e] <= cmd_blocked;
+            end
+            OP_SEND: begin
+              state_reg[e] <= S_SENT;
+            end
+            OP_DROP: begin
+              state_reg[e] <= S_DONE;
+              err_reg[e]   <= 1'b1;
+              code_reg[e]  <= `CEU_FAULT_KILL;
+            end
+            OP_XBACK: begin
+              state_reg[e]   <= S_XWAIT;
+              blocked_reg[e] <= cmd_blocked;
+            end
+            OP_XSEND: begin
+              state_reg[e] <= S_XWR;
+              hit_reg[e]   <= cmd_hit;
+              way_reg[e]   <= cmd_way;
+            end
+            default: begin
+            end
+          endcase
         end
       end
     end
@@ -536,7 +599,8 @@ module ceu_lsu_wtab #(
     end
   end
 
-  // Payload RAM, one row per entry
+  // Payload RAM, one row per entry. The free entry is written in every
+  // cycle, as its fields are, so that the accept drives no macro pin.
   ceu_ram_1r1w #(
       .DEPTH  (WRITES),
       .WIDTH  (PAY_W),
@@ -544,7 +608,7 @@ module ceu_lsu_wtab #(
       .SHALLOW(1)
   ) u_payload (
       .clk    (clk),
-      .wr_en  (accept_valid),
+      .wr_en  (free_pick[INDEX_W]),
       .wr_addr(free_pick[INDEX_W-1:0]),
       .wr_data(accept_payload),
       .rd_en  (tag_read_valid || do_calc),
