@@ -26,6 +26,11 @@ module tb_ceu_ram;
   localparam int ShallowWidth = 100;
   localparam int ShallowAddrW = 5;
 
+  // Shallow two port in four macro rows: 128 x 119, padded columns
+  localparam int StackDepth = 128;
+  localparam int StackWidth = 119;
+  localparam int StackAddrW = 7;
+
   logic clk = 1'b0;
   int   passed = 0;
   int   failed = 0;
@@ -132,6 +137,32 @@ module tb_ceu_ram;
       .rd_data(shallow_rd_data)
   );
 
+  // Shallow two port in four macro rows
+  logic stack_wr_en;
+  logic [StackAddrW-1:0] stack_wr_addr;
+  logic [StackWidth-1:0] stack_wr_data;
+  logic stack_rd_en;
+  logic [StackAddrW-1:0] stack_rd_addr;
+  logic [StackWidth-1:0] stack_rd_data;
+  logic [StackWidth-1:0] stack_ref[StackDepth];
+  logic [StackWidth-1:0] stack_expect;
+  bit stack_read;
+
+  ceu_ram_1r1w #(
+      .DEPTH  (StackDepth),
+      .WIDTH  (StackWidth),
+      .ADDR_W (StackAddrW),
+      .SHALLOW(1)
+  ) u_stack (
+      .clk    (clk),
+      .wr_en  (stack_wr_en),
+      .wr_addr(stack_wr_addr),
+      .wr_data(stack_wr_data),
+      .rd_en  (stack_rd_en),
+      .rd_addr(stack_rd_addr),
+      .rd_data(stack_rd_data)
+  );
+
   // Compare one output with its expectation, X in every bit after no read
   task automatic check(string name, bit was_read, logic [255:0] expected, logic [255:0] actual,
                        int width);
@@ -221,6 +252,17 @@ module tb_ceu_ram;
     shallow_read = shallow_rd_en;
     shallow_expect = shallow_ref[shallow_rd_addr];
     if (shallow_wr_en) shallow_ref[shallow_wr_addr] = shallow_wr_data;
+
+    stack_rd_en = ($urandom_range(99) < 60);
+    stack_rd_addr = pick_address(StackDepth);
+    stack_wr_en = ($urandom_range(99) < 50);
+    address = ($urandom_range(99) < 30) ? stack_rd_addr : pick_address(StackDepth);
+    stack_wr_addr = address[StackAddrW-1:0];
+    data = random_word();
+    stack_wr_data = data[StackWidth-1:0];
+    stack_read = stack_rd_en;
+    stack_expect = stack_ref[stack_rd_addr];
+    if (stack_wr_en) stack_ref[stack_wr_addr] = stack_wr_data;
   endtask
 
   initial begin
@@ -238,7 +280,9 @@ module tb_ceu_ram;
     two_rd_en = 1'b0;
     two_wr_en = 1'b0;
     shallow_rd_en = 1'b0;
+    stack_rd_en = 1'b0;
     shallow_wr_en = 1'b0;
+    stack_wr_en = 1'b0;
     for (int word = 0; word < NarrowDepth; word++) begin
       @(negedge clk);
       data_fill(word);
@@ -248,6 +292,7 @@ module tb_ceu_ram;
     narrow_en = 1'b0;
     two_wr_en = 1'b0;
     shallow_wr_en = 1'b0;
+    stack_wr_en = 1'b0;
     $display("tb_ceu_ram: arrays filled, running %0d random cycles", Cycles);
 
     // Check each cycle's output against the last cycle's access
@@ -255,6 +300,7 @@ module tb_ceu_ram;
     narrow_read = 1'b0;
     two_read = 1'b0;
     shallow_read = 1'b0;
+    stack_read = 1'b0;
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
       if (cycle > 0) begin
@@ -262,6 +308,7 @@ module tb_ceu_ram;
         check("narrow", narrow_read, 256'(narrow_expect), 256'(narrow_rdata), NarrowWidth);
         check("two-port", two_read, 256'(two_expect), 256'(two_rd_data), TwoWidth);
         check("shallow", shallow_read, 256'(shallow_expect), 256'(shallow_rd_data), ShallowWidth);
+        check("shallow-rows", stack_read, 256'(stack_expect), 256'(stack_rd_data), StackWidth);
       end
       drive();
       if (cycle % 5000 == 4999) begin
@@ -295,6 +342,10 @@ module tb_ceu_ram;
     shallow_wr_addr = word[ShallowAddrW-1:0];
     shallow_wr_data = data[ShallowWidth-1:0];
     if (shallow_wr_en) shallow_ref[word] = shallow_wr_data;
+    stack_wr_en = (word < StackDepth);
+    stack_wr_addr = word[StackAddrW-1:0];
+    stack_wr_data = data[StackWidth-1:0];
+    if (stack_wr_en) stack_ref[word] = stack_wr_data;
   endtask
 
 endmodule
