@@ -255,9 +255,11 @@ module ceu_lsu_wtab_miter #(
   // response names a transaction that the data master has outstanding, because
   // it drops a response for an ID with nothing outstanding. The L1 pipeline
   // names only entries it reserved, the atomic unit answers only a sequence
-  // it was loaded for, and a completion piece is taken only when offered.
+  // it was loaded for, a completion piece is taken only when offered, and a
+  // request is accepted only while an entry is free.
   always_comb begin
     if (rst_n && started) begin
+      if (accept_valid) assume (gold.free_valid);
       if (cmd_valid) assume (accepted_reg[cmd_index]);
       if (wrsp_valid && !wrsp_tag[`CEU_AXI_TAG_W-1]) assume (accepted_reg[wrsp_tag[4:0]]);
       if (wrsp_valid && wrsp_tag[`CEU_AXI_TAG_W-1]) assume (issued_reg[wrsp_tag[1:0]]);
@@ -350,6 +352,8 @@ module ceu_lsu_wtab_miter #(
     `SAME(wrsp_retry_ok_reg)
     if (boot != 2'd0) assert ((gold.wrsp_entry_reg & ~accepted_reg) == '0);
     if (boot != 2'd0 && !accepted_reg[0]) assert (accepted_reg == '0);
+    if (boot != 2'd0 && accepted_reg == '0) assert (gold.free_valid_reg && gold.free_index_reg == 5'd0);
+    if (boot != 2'd0 && gold.reserve_valid_reg) assert (accepted_reg[gold.reserve_index_reg]);
   end
 
 endmodule
