@@ -335,6 +335,7 @@ module ceu_lsu_wtab_miter #(
     `SAME(update_pick_reg)
     `SAME(install_match_reg)
     `SAME(free_valid_reg)
+    `SAME(payload_write_reg)
     `SAME(free_index_reg)
     `SAME(reserve_valid_reg)
     `SAME(reserve_index_reg)

@@ -380,6 +380,19 @@ module ceu_lsu_wtab #(
     end
   end
 
+  // Drive the payload's write enable from a register of its own, kept apart
+  // from free_valid_reg, because the load of the macro pins on that flag
+  // slowed the request path that reads it
+  (* keep *) reg payload_write_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      payload_write_reg <= 1'b1;
+    end else begin
+      payload_write_reg <= free_kept[INDEX_W] || done_take;
+    end
+  end
+
   // Hold the reservation for one cycle
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -608,7 +621,7 @@ module ceu_lsu_wtab #(
       .SHALLOW(1)
   ) u_payload (
       .clk    (clk),
-      .wr_en  (free_pick[INDEX_W]),
+      .wr_en  (payload_write_reg),
       .wr_addr(free_pick[INDEX_W-1:0]),
       .wr_data(accept_payload),
       .rd_en  (tag_read_valid || do_calc),
