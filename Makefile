@@ -345,13 +345,11 @@ OPCOLL_SCHED_UNITS := 10
 
 # The whole design is past 40,000 cells, so it is laid out unit by unit. The
 # load-store unit alone is past 300,000, so its parts are laid out one by one,
-# the L1 whole at its reduced size, because the full-size L1 did not close
-# detailed routing, and its arrays alone at full size. The L1's other parts
-# have paths from input to output ports, so they are not laid out alone.
-# make pnr-ceu_lsu_l1 still lays out the full-size L1. The C variant's FPU is
-# laid out as its FP32 lane and its FP64 datapath.
+# the L1 whole. The L1 at a reduced size (ceu_lsu_l1_small) and its arrays
+# alone (ceu_lsu_l1_array) have targets of their own outside make pnr. The C
+# variant's FPU is laid out as its FP32 lane and its FP64 datapath.
 PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) \
-  $(addprefix ceu_lsu_,$(filter-out l1,$(LSU_PARTS))) ceu_lsu_l1_small ceu_lsu_l1_array \
+  $(addprefix ceu_lsu_,$(LSU_PARTS)) \
   ceu_fpu_g ceu_fpu_lane ceu_fpu_dp
 
 # Gate-level tests of the synthesized tops, one per variant
@@ -377,6 +375,11 @@ synth-ceu_fpu_dp:
 
 synth-ceu_c_top:
 	$(call synth_run,ceu_c_top,ceu_c_top,-reset rst_n -f rtl/ceu_c.f)
+
+# The L1 keeps the stages of its synthesis, which guide the equivalence proof
+# of its routed netlist
+synth-ceu_lsu_l1:
+	$(call synth_run,ceu_lsu_l1,ceu_lsu_l1,-reset rst_n -stages -f rtl/ceu_g.f)
 
 synth-ceu_opcoll_bank_sched:
 	$(call synth_run,ceu_opcoll_bank_sched,ceu_opcoll_bank_sched,-G UNITS=$(OPCOLL_SCHED_UNITS) -reset rst_n -f rtl/ceu_g.f)
@@ -449,9 +452,13 @@ equiv-ceu_fpu_dp:
 	$(call equiv_run,ceu_fpu_dp,ceu_fpu_dp,-f rtl/ceu_c.f)
 
 # The L1's units register its reset, so the proof starts from a reset of
-# two cycles
+# two cycles. Without the stages of its synthesis the proof of the full-size
+# L1 gave no answer within 30 minutes, so the stages guide both proofs and
+# the full-size one has an hour.
 equiv-ceu_lsu_l1 equiv-ceu_lsu_l1_small: export EQUIV_RESET := rst_n
 equiv-ceu_lsu_l1 equiv-ceu_lsu_l1_small: export EQUIV_RESET_CYCLES := 2
+equiv-ceu_lsu_l1: export EQUIV_HINTS := $(CURDIR)/$(BUILD)/syn/ceu_lsu_l1/stages
+equiv-ceu_lsu_l1: export EQUIV_WALL_S := 3600
 
 equiv-ceu_lsu_l1_small: export EQUIV_HINTS := $(CURDIR)/$(BUILD)/syn/ceu_lsu_l1_small/stages
 equiv-ceu_lsu_l1_small:
