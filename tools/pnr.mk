@@ -9,8 +9,10 @@ PNR_FLOW_ARGS ?=
 PNR_SUMMARY  = $(BUILD)/pnr/summary.txt
 EQUIV_SCRIPT := tools/equiv.sh
 
-# Flow call for block $(1) with top $(2), then the flow target $(3)
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# Flow call for block $(1) with top $(2), then the flow target $(3). The
+# flow's own makefile runs its stages one at a time, because under a parallel
+# make it asks for stage files before they are written.
+pnr_flow = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(1) \
 	  DESIGN_NAME=$(2) \
