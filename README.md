@@ -71,15 +71,11 @@ arbiter wait bound, load-store share rule, miss-table ownership, return-unit
 retirement and write-table ordering), the equivalence proofs of mutants, and
 the coverage run, and closes with one `N passed, N failed` line. `.ci/run`
 installs what these need and calls it as `make -jN -k ci`, with one job per
-core unless `CI_JOBS` sets the count. `make ci` on this version, with six
-jobs on an eight-core machine shared with layouts and synthesis, took about
-46 minutes, with `occupancy` (1,697 s), the coverage runs (1,229 s) and the
-share proof (1,257 s) the longest steps. A run of `.ci/run` with
-`CI_JOBS=2`, pinned to two cores of that machine, had finished lint,
-elaboration, every test, every mutant and five of the seven proofs after
-59 minutes, and was stopped there with the share proof, the mutant proofs
-and the coverage run still going. So a two-core run takes over an hour,
-against an aim of half an hour.
+core unless `CI_JOBS` sets the count. `.ci/run` on this version with
+`CI_JOBS=2`, pinned to two cores of an eight-core machine, passed all 214
+checks in 4,399 s, against an aim of half an hour. Its longest steps were the
+mutant proofs (984 s), the share proof (932 s), the coverage run (931 s) and
+`occupancy` (578 s).
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
@@ -115,15 +111,16 @@ it. The requirements' targets are in the second column.
 | SLM loads of one context while another holds every miss entry | at least 75% of the rate alone | 97.9% | `mem-slm-miss-full` |
 | SAMPLEs in the same case (G) | at least 75% of the rate alone | 98.5% | `msg-sample-miss-full` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 26 cycles for 32 registers (bound 28), 82 for 256 (bound 84) | `launch-time` |
-| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 98.8% (5,581 of 5,646) | `make coverage` |
-| RTL branches run, same runs | at least 90% | 98.7% (2,605 of 2,640) | `make coverage` |
+| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 98.5% (5,647 of 5,734) | `make coverage` |
+| RTL branches run, same runs | at least 90% | 98.5% (2,654 of 2,694) | `make coverage` |
 | Bins of the test plan's cover points | every bin hit | 196 of 196, in 42 cover points | `make coverage` |
-| FP32, FP16x2 and FP64 results, bit-exact against generated vectors | bit-exact | no mismatch: 163,935 checks on G, 207,304 on C (FP64 included) | `unit-fpu-g`, `unit-fpu-c` |
+| FP32, FP16x2 and FP64 results, bit-exact against generated vectors | bit-exact | no mismatch: 165,947 checks on G, 213,636 on C (FP64 included) | `unit-fpu-g`, `unit-fpu-c` |
 | SFU results against NumPy float64 | within the specification's ulp bounds | 120,000 sampled, worst 0.742 of the bound (RCP) | `unit-sfu` |
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts with charges of 0 to 3 cycles, full-size bound asserted in every top-level test | `make formal-arbiter` |
-| One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 53 rows: 47 killed, 6 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
-| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | not met: 21 of the 24 blocks pass, the L1 and SIMT control do not close routing, and the operand collector's equivalence gave no answer (see below) | `make pnr` |
+| One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 54 rows: 47 killed, 7 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | met by each of the 24 blocks, which route with no violation and are proved equal to their RTL; the tops are not laid out whole | `make pnr` |
+| Clock in synthesis of the tops, ideal clocks | 333 MHz (3.0 ns) | not met: -83 ps (G), -138 ps (C); the layout estimate is met | `make synth-ceu_g_top`, `make synth-ceu_c_top` |
 
 ## Synthesis and layout
 
@@ -135,21 +132,27 @@ each the synthesis tool's estimate of the layout and the worst slack with
 ideal clocks and unbuffered nets, and fails when a block misses the
 estimate. It was not run as a whole in this version, and each figure below
 comes from its own target. Both tops meet the estimate and still miss the
-clock with ideal clocks.
+clock with ideal clocks, so `make synth` does not pass.
 
 | Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
 | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 969,643 | 196,640 | 288 | 10 ps to spare | -120 ps | `make synth-ceu_g_top` |
-| `ceu_c_top` | 946,525 | 186,523 | 288 | 5 ps to spare | -503 ps | `make synth-ceu_c_top` |
+| `ceu_g_top` | 971,344 | 196,285 | 298 | 11 ps to spare | -83 ps | `make synth-ceu_g_top` |
+| `ceu_c_top` | 944,665 | 186,175 | 298 | 7 ps to spare | -138 ps | `make synth-ceu_c_top` |
 
-With ideal clocks the 43 endpoints of `ceu_g_top` that miss lie in the SLM's
-atomic unit (12, worst -120 ps) and the L1's write table (31, worst -3 ps).
-Those of `ceu_c_top` lie in the write table (133, worst -503 ps), dispatch's
-live-warp counts (5, worst -163 ps) and SIMT control, from `ex_slot_reg`
-(1,019, worst -133 ps). A run of both tops on the same RTL with six global
-credits instead of eight gave -163 ps (G) and -144 ps (C) with other
-endpoints, so these paths move by a few hundred picoseconds between runs, as
-`doc/known_issues.rst` says.
+With ideal clocks, the 10 endpoints of `ceu_g_top` that miss lie in the
+SFU's second multiply (2, worst -83 ps), the L1 write table's free pick (5,
+worst -48 ps), the load-store share unit (1, -20 ps) and the atomic units of
+the L1 and the SLM (2, -10 ps). The 478 endpoints of `ceu_c_top` lie in the
+L1's global atomic unit, from its ALU into its line register (331, worst
+-122 ps), the I-cache fill registers, from the fetch's PC (129, worst
+-138 ps), the write table's state (17, worst -89 ps) and the FP64 FMA (1).
+In their own synthesis these units meet the clock with ideal clocks with
+101 ps (`make synth-ceu_lsu_l1`), 171 ps (`make synth-ceu_ipu`), 209 ps
+(`make synth-ceu_ifetch`) and 228 ps (`make synth-ceu_lsu_slm`) to spare,
+so the flat synthesis of a top loses 200 to 350 ps on paths inside one
+unit, and other paths fail in each run. Runs of the tops on branches of
+this version's RTL, before they were merged, gave between -313 ps and -30 ps (G) and between
+-178 ps and -83 ps (C).
 
 `ceu_core`, `ceu_lsu` and the tops hold instances, wires and constant ties
 only, and every unit registers the block's reset itself, so every gate lies
@@ -160,8 +163,7 @@ one configuration (`syn/pnr/config.mk`) and one set of constraints
 parts (address generation, coalescer, AXI master, SLM, return unit and the
 L1 whole). The C variant's FPU runs as its FP32 lane and its FP64 datapath.
 Every other unit runs whole, at full size. Blocks past 40,000 cells after
-synthesis run whole because they route and meet timing that way, except
-the L1 (see below). No block runs at a reduced size.
+synthesis run whole because they route and meet timing that way.
 
 Every input and output port has a minimum and a maximum delay. A sender's
 maximum output delay and the receiver's maximum input delay add up to one
@@ -178,45 +180,58 @@ output after reset. It passes only if every block and both tops pass. You can
 run one step alone with `make pnr-BLOCK`, `make equiv-BLOCK` or `make
 gate-sim`.
 
-These blocks were laid out on the RTL of this version:
+`make pnr` on this version, with three blocks at a time on six cores, took
+45 minutes and passed:
 
 | Block | Cells after synthesis | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_dispatch` | 34,827 | 0 | 0 | 387 ps | 62 ps | 933 ps | 18 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
+| `ceu_dispatch` | 35,135 | 0 | 0 | 481 ps | 62 ps | 981 ps | 19 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
 | `ceu_ifetch` | 34,365 | 0 | 0 | 754 ps | 59 ps | 1,099 ps | 6 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
 | `ceu_decode` | 19,338 | 0 | 0 | 371 ps | 62 ps | 923 ps | 18 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
 | `ceu_scoreboard` | 21,660 | 0 | 0 | 464 ps | 59 ps | 957 ps | 21 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
 | `ceu_arbiter` | 2,609 | 0 | 0 | 592 ps | 26 ps | 1,013 ps | 19 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
 | `ceu_arbiter_share` | 6,820 | 0 | 0 | 474 ps | 60 ps | 961 ps | 31 ps | proved | `make pnr-ceu_arbiter_share`, `make equiv-ceu_arbiter_share` |
 | `ceu_issue` | 9,726 | 0 | 0 | 306 ps | 62 ps | 869 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
+| `ceu_opcoll` | 159,624 | 0 | 0 | 163 ps | 60 ps | 768 ps | 20 ps | proved | `make pnr-ceu_opcoll`, `make equiv-ceu_opcoll` |
 | `ceu_regfile` | 29,086 | 0 | 0 | 353 ps | 62 ps | 833 ps | 3 ps | proved | `make pnr-ceu_regfile`, `make equiv-ceu_regfile` |
 | `ceu_wb` | 40,686 | 0 | 0 | 264 ps | 71 ps | 810 ps | 22 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
-| `ceu_ipu` | 33,220 | 0 | 0 | 473 ps | 65 ps | 1,082 ps | 18 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
-| `ceu_sfu` | 10,907 | 0 | 0 | 131 ps | 59 ps | 790 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
+| `ceu_ipu` | 34,179 | 0 | 0 | 489 ps | 57 ps | 1,060 ps | 18 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
+| `ceu_sfu` | 11,658 | 0 | 0 | 469 ps | 60 ps | 958 ps | 16 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
 | `ceu_ctrl` | 8,180 | 0 | 0 | 504 ps | 58 ps | 973 ps | 26 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
 | `ceu_msg` | 45,113 | 0 | 0 | 548 ps | 63 ps | 990 ps | 20 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
 | `ceu_lsu_agu` | 66,410 | 0 | 0 | 165 ps | 43 ps | 840 ps | 7 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
 | `ceu_lsu_coal` | 27,721 | 0 | 0 | 668 ps | 66 ps | 1,068 ps | 19 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
 | `ceu_lsu_axi` | 39,783 | 0 | 0 | 534 ps | 66 ps | 990 ps | 20 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
-| `ceu_lsu_slm` | 100,406 | 0 | 0 | 292 ps | 68 ps | 886 ps | 16 ps | proved | `make pnr-ceu_lsu_slm`, `make equiv-ceu_lsu_slm` |
+| `ceu_lsu_slm` | 101,631 | 0 | 0 | 269 ps | 66 ps | 890 ps | 17 ps | proved | `make pnr-ceu_lsu_slm`, `make equiv-ceu_lsu_slm` |
 | `ceu_lsu_ret` | 38,353 | 0 | 0 | 217 ps | 34 ps | 839 ps | 20 ps | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
 | `ceu_fpu_g` | 53,239 | 0 | 0 | 730 ps | 59 ps | 1,098 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
 | `ceu_fpu_lane` | 13,174 | 0 | 0 | 822 ps | 64 ps | 1,162 ps | 19 ps | proved | `make pnr-ceu_fpu_lane`, `make equiv-ceu_fpu_lane` |
 | `ceu_fpu_dp` | 22,179 | 0 | 0 | 643 ps | 61 ps | 1,164 ps | 18 ps | proved | `make pnr-ceu_fpu_dp`, `make equiv-ceu_fpu_dp` |
-| `ceu_simt` | 25,650 | 0 | 77, detailed routing not closed | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
-| `ceu_lsu_l1` | 172,229 | 0 | 638, detailed routing not closed | not timed | not timed | not timed | not timed | no answer | `make pnr-ceu_lsu_l1`, `make equiv-ceu_lsu_l1` |
+| `ceu_simt` | 23,360 | 0 | 0 | 781 ps | 64 ps | 1,107 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
+| `ceu_lsu_l1` | 174,122 | 0 | 0 | 148 ps | 49 ps | 793 ps | 13 ps | proved | `make pnr-ceu_lsu_l1`, `make equiv-ceu_lsu_l1` |
 
-`ceu_opcoll` (158,274 cells) was laid out on this round's RTL before the
-load-store collectors were given their message port: it routed with no
-violation and met setup and hold at both corners (18 ps and 67 ps at WC,
-706 ps and 16 ps at BC), but its equivalence was stopped after 25 minutes
-without an answer, and it was not laid out again. `ceu_simt` passed on
-an earlier version of this round's RTL.
+The L1 stands in `make pnr` with its 70 macros: 32 for the data array, 26
+of 32 rows each for the write table's payload and 12 for the miss table's
+payload, placed by `syn/pnr/l1_macros.tcl` in columns of back-to-back pairs
+with a channel of cells at every pin edge. Two more targets lay out parts of
+it outside `make pnr`. `make pnr-ceu_lsu_l1_small` lays out the L1 whole at a
+reduced size (32 sets, 16 miss entries and 8 write-table entries, the same
+logic), and `make pnr-ceu_lsu_l1_array` lays out its arrays alone at full
+size. Both were run on the RTL before the last timing changes of the write
+table and of the atomic ALU that the L1 shares with the SLM.
+
+| Block | Cells after synthesis | Macros | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `ceu_lsu_l1_small` | 109,597 | 58 | 0 | 0 | 333 ps | 56 ps | 908 ps | 14 ps | proved | `make pnr-ceu_lsu_l1_small`, `make equiv-ceu_lsu_l1_small` |
+| `ceu_lsu_l1_array` | 57,190 | 32 | 0 | 0 | 73 ps | 67 ps | 716 ps | 19 ps | proved | `make pnr-ceu_lsu_l1_array`, `make equiv-ceu_lsu_l1_array` |
 
 | Top | Gate-level test | Measured by |
 | --- | --- | --- |
 | `ceu_g_top` | passes: 149 checks, no unknown control output after reset | `make gate-sim-g` |
 | `ceu_c_top` | passes: 149 checks, no unknown control output after reset | `make gate-sim-c` |
 
-Because `make pnr` does not pass, this version is not a release. The misses
-and their best figures are in `doc/known_issues.rst`.
+`make pnr`, the coverage run, the formal proofs and the mutants pass on this
+version, but it is not a release. Both tops miss the clock with ideal clocks
+in synthesis, so `make synth` does not pass, and `drr-loops` misses the
+fairness target. The misses and their best figures are in
+`doc/known_issues.rst`.
