@@ -22,6 +22,7 @@ module ceu_arbiter_chk #(
     input logic                          grant_valid,
     input logic        [     SLOT_W-1:0] grant_slot,
     input logic        [      CTX_W-1:0] grant_ctx,
+    input logic        [      CTX_W-1:0] turn,
     input logic signed [  DEFICIT_W-1:0] deficit    [CTXS]
 );
 
@@ -117,6 +118,59 @@ module ceu_arbiter_chk #(
   c_refill :
   cover property (@(posedge clk) disable iff (in_reset) refill && open_req != '0);
 
+  // Group the open warps by context
+  logic [CTXS-1:0] ctx_open;
+
+  always_comb begin
+    for (int c = 0; c < CTXS; c++) begin
+      ctx_open[c] = 1'b0;
+      for (int w = 0; w < WARPS; w++) begin
+        if (open_req[w] && int'(warp_ctx[w*CTX_W+:CTX_W]) == c) ctx_open[c] = 1'b1;
+      end
+    end
+  end
+
+  // Keep each decision's holder and open contexts for its grant pulse
+  logic [CTX_W-1:0] turn_prev;
+  logic             holder_decision_reg;
+  logic [ CTXS-1:0] open_decision_reg;
+  logic [ CTXS-1:0] deficit_left;
+
+  always_ff @(posedge clk) begin
+    turn_prev <= turn;
+    if (!rst_n) begin
+      holder_decision_reg <= 1'b0;
+      open_decision_reg   <= '0;
+    end else begin
+      holder_decision_reg <= port_ready && ctx_open[turn];
+      open_decision_reg   <= ctx_open & {CTXS{port_ready}};
+    end
+  end
+
+  // A decision sees each deficit after the charges that land with it and the
+  // quanta it adds, which is the deficit registered with its grant pulse
+  always_comb begin
+    for (int c = 0; c < CTXS; c++) deficit_left[c] = int'(deficit[c]) > 0;
+  end
+
+  // Grant the holder of the turn, ahead of every other context, whenever it
+  // has an open warp and deficit left with the port ready
+  a_holder_granted :
+  assert property (@(posedge clk) disable iff (in_reset)
+      holder_decision_reg && deficit_left[turn_prev] |-> grant_valid && grant_ctx == turn_prev);
+
+  // Pass the turn only to the context granted, and only when its holder has
+  // no deficit left
+  a_turn_passes :
+  assert property (@(posedge clk) disable iff (in_reset)
+      turn != turn_prev |-> grant_valid && grant_ctx == turn && !deficit_left[turn_prev]);
+
+  // See the holder granted while another open context also had deficit left
+  c_holder_contested :
+  cover property (@(posedge clk) disable iff (in_reset)
+      holder_decision_reg && deficit_left[turn_prev] &&
+      (open_decision_reg & deficit_left & ~(CTXS'(1) << turn_prev)) != '0);
+
 endmodule
 
 bind ceu_arbiter ceu_arbiter_chk #(
@@ -138,5 +192,6 @@ bind ceu_arbiter ceu_arbiter_chk #(
     .grant_valid(grant_valid),
     .grant_slot (grant_slot),
     .grant_ctx  (grant_ctx),
+    .turn       (turn_reg),
     .deficit    (deficit_reg)
 );
