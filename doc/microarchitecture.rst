@@ -332,16 +332,48 @@ pipe cycles of every granted instruction one cycle after the grant
 context of the granted warp.
 
 Contexts are served by deficit round robin. Each context has a deficit and a
-quantum of ``16 * weight`` cycles (a weight of 0 is taken as 1). In every
-cycle with ``port_ready`` high the port grants a ready context whose deficit
-is positive, taking the contexts in round-robin order from the one that
-holds the turn. When no ready context has a positive deficit, every context
-adds its quantum in that cycle, up to two quanta, and a ready context that
-the quantum makes positive can take the grant. The turn passes to the next
-context that is granted only when its holder has no deficit left, so a gap
-in the holder's readiness (a branch, a refetch, a warp waiting for its
-operands) is filled by the other contexts without ending its turn, and the
-holder keeps its share. A context with no live warp has a deficit of 0.
+quantum of ``16 * weight`` cycles (a weight of 0 is taken as 1). One context
+holds the turn. In every cycle with ``port_ready`` high the port takes the
+contexts in round-robin order starting from the holder, and grants the first
+ready context that has deficit left. The holder is therefore granted in
+every such cycle in which it has a ready warp and deficit left. When no
+ready context has deficit left, every context adds its quantum in that
+cycle, up to two quanta, and a ready context that the quantum makes positive
+can take the grant, the holder first. The turn passes to the context that a
+decision grants only when the holder has no deficit left after that
+decision, so a gap in the holder's readiness (a branch, a refetch, a warp
+waiting for its operands) is filled by the other contexts without ending its
+turn, and the holder keeps its share. A context with no live warp has a
+deficit of 0.
+
+A context has deficit left when its deficit is positive after the charges
+that land in the decision cycle (see the table below) and, in a cycle that
+adds the quanta, after its quantum. Charges still on their way are not
+counted, so a deficit can fall below zero by the bound given below. A ready
+warp is one in ``req`` that is not in ``hold`` and that the arbiter does not
+ignore in that cycle, which it does for the warp granted by the previous
+decision and for a warp marked in ``serial`` after a grant of the same
+destination. While ``port_ready`` is low no decision is made and the turn
+stays, but the deficits still take the charges that land. The deficit of a
+context is cleared in the cycle after ``ctx_live`` falls, so a holder whose
+last warp has retired loses the turn at the next decision that does not add
+the quanta. A decision that adds them keeps the turn with such a holder,
+because its quantum is counted before the deficit is cleared, but it grants
+the first ready context after the holder all the same.
+
+A context that cannot fill its weight share of a port (a few warps of short
+divergent loops, for example) is granted less than its quantum between two
+additions of the quanta, so its deficit climbs to two quanta. Once it holds
+the turn it keeps it, and it is granted in every cycle in which it has a
+ready warp and ``port_ready`` is high. The other contexts share the cycles
+that it leaves in proportion to their weights, because each of them that
+stays ready spends one quantum between two additions. Such a context loses
+the turn only if a burst of its own grants uses up its deficit before the
+next addition, and until the turn first reaches it, it is served in
+round-robin order like the others. The weight-share target therefore
+applies to saturating contexts, whose warps, run alone, keep the port busy.
+The figure by which a fairness test shows that its contexts saturate is
+given in the Test Plan, section Arbitration fairness.
 
 .. list-table:: Deficit rules
    :header-rows: 1
