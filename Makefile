@@ -68,7 +68,7 @@ MACRO_TESTS := $(filter-out fp-selftest asm-selftest axi-selftest mem-ref-selfte
 MACRO_LOGS := $(BUILD)/logs-macros
 MACRO_SIM_FLAGS := +define+CEU_RAM_MACROS -f dv/macros/macros.f
 
-.PHONY: all ci lint elab test test-one test-macros build-check synth pnr gate-sim model formal formal-run formal-faults mutants clean results-clear summary rf-fault
+.PHONY: all ci lint elab test test-one test-macros build-check synth pnr gate-sim model formal formal-run formal-faults mutants clean results-clear summary rf-fault arb-fault
 
 all: lint test elab
 
@@ -286,6 +286,11 @@ test-reset-randinit:
 # The register-file write check must catch a writeback that enables every channel
 rf-fault:
 	dv/bin/rf_fault.sh smoke
+
+# The arbiter checker must catch a round-robin order that starts one context
+# after the holder of the turn
+arb-fault:
+	dv/bin/arb_fault.sh drr
 
 # Coverage: each variant built once under Verilator with line, branch and
 # covergroup coverage, the tests of dv/cov/run.sh run on it, then the figures
