@@ -346,11 +346,12 @@ OPCOLL_SCHED_UNITS := 10
 # The whole design is past 40,000 cells, so it is laid out unit by unit. The
 # load-store unit alone is past 300,000, so its parts are laid out one by one,
 # the L1 whole. The L1 at a reduced size (ceu_lsu_l1_small) and its arrays
-# alone (ceu_lsu_l1_array) have targets of their own outside make pnr. The C
-# variant's FPU is laid out as its FP32 lane and its FP64 datapath.
+# alone (ceu_lsu_l1_array) have targets of their own outside make pnr. The
+# FPU of each variant is laid out whole. Its FP32 lane (ceu_fpu_lane) and
+# FP64 datapath (ceu_fpu_dp) keep targets of their own outside make pnr.
 PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) \
   $(addprefix ceu_lsu_,$(LSU_PARTS)) \
-  ceu_fpu_g ceu_fpu_lane ceu_fpu_dp
+  ceu_fpu_g ceu_fpu_c
 
 # Gate-level tests of the synthesized tops, one per variant
 GATE_TESTS := g c
