@@ -50,7 +50,9 @@ module ceu_arb_wait_mon #(
       granted_ctx = grant_valid ? int'(warp_ctx[grant_slot*CTX_W+:CTX_W]) : -1;
       for (int w = 0; w < WARPS; w++) begin
         ctx = int'(warp_ctx[w*CTX_W+:CTX_W]);
-        if (req[w] && port_ready) ready[ctx] = 1;
+        // A warp still requests in the cycle of its grant, and the arbiter ignores that request,
+        // so it does not make its context ready for the decision of this cycle
+        if (req[w] && port_ready && !(grant_valid && int'(grant_slot) == w)) ready[ctx] = 1;
         if (grant_valid && int'(grant_slot) == w) begin
           ceu_arb_obs::grants[name][ctx]++;
           waited[w] = 0;

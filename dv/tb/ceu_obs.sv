@@ -110,7 +110,7 @@ class ceu_arb_obs;
   // The same wait counted in every cycle
   static int unsigned max_wait_raw[string][4];
   static longint unsigned grants[string][4];
-  // Cycles with the port ready and a warp of the context requesting
+  // Cycles with the port ready and a warp of the context requesting, other than one granted then
   static longint unsigned ready_cycles[string][4];
   // Of those cycles, the ones whose grant, a cycle later, went to another context
   static longint unsigned passed_cycles[string][4];
