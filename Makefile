@@ -47,7 +47,8 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   mem-share-light mem-slm-block msg-sampler-block mem-kill-half mem-kill-atomic \
   cov-slm-conflict cov-occupancy cov-miss-full cov-kill-writes cov-kill-stores cov-decerr \
   cov-inval-fill cov-kill-slm drr-loops drr-empty drr-late mem-slm-miss-full \
-  mem-slm-miss-full-c msg-sample-miss-full reset-pulse reset-pulse-c
+  mem-slm-miss-full-c msg-sample-miss-full reset-pulse reset-pulse-c drr-loops-full \
+  drr-latency
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \

@@ -16,6 +16,8 @@ class ceu_tests;
       "drr-loops": ceu_tests_fair::drr_loops(env);
       "drr-empty": ceu_tests_fair::drr_empty(env);
       "drr-late": ceu_tests_fair::drr_late(env);
+      "drr-loops-full": ceu_tests_fair::drr_loops_full(env);
+      "drr-latency": ceu_tests_fair::drr_latency(env);
       "case": ceu_tests_system::program_case(env);
       "faults": ceu_tests_system::faults(env);
       "reset": ceu_tests_system::reset_test(env);

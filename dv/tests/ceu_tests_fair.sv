@@ -304,4 +304,315 @@ class ceu_tests_fair extends ceu_test_lib;
     end
     env.wait_done();
   endtask
+
+  // The loop of drr-loops with `extra` more FFMA and IMAD in each iteration, under no guard and
+  // independent of each other, so that four warps keep both pipes busy. Their destinations
+  // rotate over r32 to r47, which needs six register blocks.
+  static function ceu_prog full_loop_program(ceu_env env, int unroll, int extra, int iterations);
+    ceu_prog prog = env.new_program();
+    int loop_at;
+    int if_at;
+    int else_at;
+    logic [31:0] body;
+    for (int p = 0; p < 3; p++)
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, p, p, 0, `CEU_CMP_LT)));
+    open_counted_loop(prog, loop_at, body);
+    for (int i = 0; i < unroll; i++) begin
+      void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 8 + i % 4, 4, 5, 6), i % 3, 0)));
+      void'(prog.add(
+          ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IMAD, 16 + i % 4, 4, 5, 7), (i + 1) % 3, 0)
+      ));
+    end
+
+    // Fill the pipes
+    for (int i = 0; i < extra; i++) begin
+      void'(prog.add(ceu_prog::alu(`CEU_OP_FFMA, 32 + i % 8, 4, 5, 6)));
+      void'(prog.add(ceu_prog::alu(`CEU_OP_IMAD, 40 + i % 8, 4, 5, 7)));
+    end
+
+    // Divergent branch on p2, with guards inside both arms
+    if_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_IF), 2, 0));
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 12, 4, 5, 6), 0, 0)));
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IMAD, 20, 4, 5, 7), 1, 0)));
+    prog.set_target(if_at, prog.here());
+    else_at = prog.add(ceu_prog::ctrl(`CEU_OP_ELSE));
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 13, 4, 5, 6), 1, 0)));
+    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IMAD, 21, 4, 5, 7), 0, 0)));
+    prog.set_target(else_at, prog.here());
+    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDIF)));
+
+    close_counted_loop(env, prog, loop_at, body, iterations);
+    return prog;
+  endfunction
+
+  // Give a warp the payload of another on a new program, so that a run alone and the shared run
+  // see the same guards
+  static function ceu_warp_packet same_warp(ceu_env env, ceu_warp_packet from, logic [31:0] pc);
+    ceu_warp_packet p = env.packet(from.ctx, pc, from.mask, from.blocks, 0);
+    p.payload = from.payload;
+    return p;
+  endfunction
+
+  // Send the warps, and keep the retirements from the cycle in which the last is launched until
+  // the first completion beat. The readiness counts of the arbiters start with the span, and
+  // their grant counts are copied at its start.
+  static task run_span(ceu_env env, ceu_warp_packet packets[$], string label,
+                       output longint unsigned first, output longint unsigned last,
+                       output longint unsigned grants_before[string][4]);
+    longint unsigned launched;
+    longint unsigned ended;
+    int errors;
+
+    // Stop early only on an error of this span, so that one failed check leaves the rest to run
+    launched = env.scoreboard.launches;
+    ended = env.scoreboard.done_beats;
+    errors = ceu_obs::errors;
+    foreach (packets[i]) env.send(packets[i]);
+    wait (env.scoreboard.launches == launched + packets.size() || ceu_obs::errors > errors);
+    env.scoreboard.history = {};
+    env.scoreboard.keep_history = 1;
+    first = ceu_obs::cycle;
+    grants_before = ceu_arb_obs::grants;
+    foreach (ceu_arb_obs::ready_cycles[name, c]) begin
+      ceu_arb_obs::ready_cycles[name][c]  = 0;
+      ceu_arb_obs::passed_cycles[name][c] = 0;
+    end
+    wait (env.scoreboard.done_beats > ended || ceu_obs::errors > errors);
+    last = ceu_obs::cycle;
+    env.scoreboard.keep_history = 0;
+    $display("[%0d] %s: %0d warps launched at cycle %0d, first completion at %0d", ceu_obs::cycle,
+             label, packets.size(), first, last);
+  endtask
+
+  // Sum the cycles charged to context ctx on the FPU and INT ports in the span, under SCC
+  static function void charged_by_port(ceu_retire_t history[$], longint unsigned first,
+                                       longint unsigned last, int ctx,
+                                       output longint unsigned charged[2]);
+    charged = '{0, 0};
+    foreach (history[i]) begin
+      ceu_retire_t ev = history[i];
+      int port = ceu_tests_system::issue_port(ev.port);
+      if (ev.ctx != ctx || !(port inside {0, 1})) continue;
+      if (ev.cycle < first || ev.cycle >= last) continue;
+      charged[port] += ceu_tests_system::charged_cycles(ev, `CEU_MODE_SCC);
+    end
+  endfunction
+
+  // Run the warps of one context alone and return the part of each ALU port that they fill:
+  // the cycles charged to them over the cycles of the span
+  static task run_alone(ceu_env env, ceu_warp_packet packets[$], string label,
+                        output real fill[2]);
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned grants_before[string][4];
+    longint unsigned charged[2];
+    int ctx = packets[0].ctx;
+    $display("[%0d] %s: context %0d runs %0d warps alone", ceu_obs::cycle, label, ctx,
+             packets.size());
+    run_span(env, packets, label, first, last, grants_before);
+    charged_by_port(env.scoreboard.history, first, last, ctx, charged);
+    foreach (fill[port]) fill[port] = (last > first) ? real'(charged[port]) / real'(last - first) : 0.0;
+    $display("%s: context %0d alone, cycles charged in %0d cycles: FPU %0d (%.1f%%), INT %0d (%.1f%%)",
+             label, ctx, last - first, charged[0], 100.0 * fill[0], charged[1], 100.0 * fill[1]);
+    env.wait_done();
+  endtask
+
+  // Check that the contexts of `group` split the cycles charged to them on each ALU port by
+  // their weights: in every window, each one's part of the group's cycles lies within 5% of its
+  // weight over the group's weights, relative to that share
+  static function void check_split(ceu_retire_t history[$], longint unsigned first,
+                                   longint unsigned last, int weights[4], bit [3:0] group,
+                                   int window, string label, output real worst_by_port[2]);
+    string names[2] = '{"FPU", "INT"};
+    int span = int'(last - first);
+    int weight_sum = 0;
+    foreach (weights[c]) if (group[c]) weight_sum += weights[c];
+    worst_by_port = '{0.0, 0.0};
+    ceu_obs::check(span >= window, $sformatf(
+                   "%s: the span lasted %0d cycles, shorter than one window of %0d", label, span,
+                   window));
+    if (span < window) return;
+    for (int port = 0; port < 2; port++) begin
+      int counts[4][];
+      int sums[4] = '{0, 0, 0, 0};
+      int totals[4] = '{0, 0, 0, 0};
+      real worst = 0.0;
+      int worst_start = 0;
+      int worst_ctx = 0;
+      real worst_share = 0.0;
+      int failing = 0;
+      foreach (counts[c]) counts[c] = new[span];
+      foreach (counts[c, i]) counts[c][i] = 0;
+      foreach (history[i]) begin
+        ceu_retire_t ev = history[i];
+        if (ceu_tests_system::issue_port(ev.port) != port || !group[ev.ctx]) continue;
+        if (ev.cycle < first || ev.cycle >= last) continue;
+        counts[ev.ctx][ev.cycle-first] += ceu_tests_system::charged_cycles(ev, `CEU_MODE_SCC);
+      end
+      foreach (counts[c, i]) totals[c] += counts[c][i];
+      $display("%s: %s port, cycles charged in %0d cycles, per context %0d %0d %0d %0d", label,
+               names[port], span, totals[0], totals[1], totals[2], totals[3]);
+
+      // Slide the window one cycle at a time over running sums
+      for (int i = 0; i < window; i++) foreach (sums[c]) sums[c] += counts[c][i];
+      for (int start = 0; start + window <= span; start++) begin
+        int total = 0;
+        bit bad = 0;
+        foreach (sums[c]) if (group[c]) total += sums[c];
+        foreach (sums[c]) begin
+          real want;
+          real share;
+          real deviation;
+          if (!group[c]) continue;
+          want = real'(weights[c]) / real'(weight_sum);
+          share = (total == 0) ? 0.0 : real'(sums[c]) / real'(total);
+          deviation = (share > want ? share - want : want - share) / want;
+          if (deviation > 0.05) bad = 1;
+          if (deviation > worst) begin
+            worst = deviation;
+            worst_start = start;
+            worst_ctx = c;
+            worst_share = share;
+          end
+        end
+        if (bad) failing++;
+        if (start + window < span)
+          foreach (sums[c]) sums[c] += counts[c][start+window] - counts[c][start];
+      end
+      worst_by_port[port] = worst;
+      $display(
+          "%s: %s port, split of contexts %b, %0d windows of %0d cycles, worst at cycle %0d: context %0d part %.4f against %.4f (%.2f%% off), %0d windows outside 5%%",
+          label, names[port], group, span - window + 1, window, first + worst_start, worst_ctx,
+          worst_share, real'(weights[worst_ctx]) / real'(weight_sum), 100.0 * worst, failing);
+      ceu_obs::check(failing == 0, $sformatf(
+                     "%s: %s port, %0d of %0d windows split outside 5%% of the weights, worst %.2f%% off",
+                     label, names[port], failing, span - window + 1, 100.0 * worst));
+    end
+  endfunction
+
+  // Print, for every arbiter that granted in the span, the cycles in which a context had a ready
+  // warp with the port ready and the grant a cycle later went to another context
+  static function void print_passed(string label, longint unsigned grants_before[string][4],
+                                    int ctx);
+    foreach (ceu_arb_obs::passed_cycles[name]) begin
+      longint unsigned granted[4];
+      foreach (granted[c])
+        granted[c] = ceu_arb_obs::grants[name][c] -
+            (grants_before.exists(name) ? grants_before[name][c] : 0);
+      if (granted[0] + granted[1] + granted[2] + granted[3] == 0) continue;
+      $display(
+          "%s: %s: grants per context %0d %0d %0d %0d, context %0d ready with the port ready in %0d cycles, passed over for another context in %0d",
+          label, name, granted[0], granted[1], granted[2], granted[3], ctx,
+          ceu_arb_obs::ready_cycles[name][ctx], ceu_arb_obs::passed_cycles[name][ctx]);
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // drr-loops-full: divergent loops that saturate both pipes, at 4:2:1:1
+  // ------------------------------------------------------------------
+  static task drr_loops_full(ceu_env env);
+    int weights[4] = '{4, 2, 1, 1};
+    ceu_prog solo;
+    ceu_prog shared;
+    ceu_warp_packet warps[$];
+    ceu_warp_packet packets[$];
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned grants_before[string][4];
+    real fill[2];
+    real least_fill = 0.90;
+    int iterations;
+    int solo_iterations;
+    int extra;
+    if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = 28;
+    if (!$value$plusargs("SOLO_ITERATIONS=%d", solo_iterations)) solo_iterations = 12;
+    if (!$value$plusargs("EXTRA=%d", extra)) extra = 64;
+    solo = full_loop_program(env, 4, extra, solo_iterations);
+    shared = full_loop_program(env, 4, extra, iterations);
+    $display(
+        "drr-loops-full: loop of 4 FFMA and 4 IMAD under guards, %0d FFMA and %0d IMAD without, an IF/ELSE of two each, %0d iterations alone, %0d shared",
+        extra, extra, solo_iterations, iterations);
+    setup(env, 4, weights);
+    set_mode(env, `CEU_MODE_SCC);
+    for (int w = 0; w < 16; w++) warps.push_back(arith_packet(env, w % 4, shared.base, 16'hFFFF, 6, 8));
+
+    // Run each context alone, and require both pipes at least 90% busy
+    for (int c = 0; c < 4; c++) begin
+      packets = {};
+      foreach (warps[w]) if (warps[w].ctx == c) packets.push_back(same_warp(env, warps[w], solo.base));
+      run_alone(env, packets, "drr-loops-full", fill);
+      foreach (fill[port])
+      ceu_obs::check(fill[port] >= least_fill, $sformatf(
+                     "drr-loops-full: context %0d alone fills %.1f%% of the %s port, below %.0f%%",
+                     c, 100.0 * fill[port], port ? "INT" : "FPU", 100.0 * least_fill));
+    end
+
+    // Run the four together and check every window
+    $display("[%0d] drr-loops-full: the four contexts run together", ceu_obs::cycle);
+    run_span(env, warps, "drr-loops-full", first, last, grants_before);
+    ceu_tests_system::check_fairness(env.scoreboard.history, first, last, weights, 10000, 3'b011,
+                                     "drr-loops-full", 1);
+    ceu_tests_system::check_fairness(env.scoreboard.history, first, last, weights, 10000, 3'b011,
+                                     "drr-loops-full", 0, `CEU_MODE_SCC, 0);
+    env.wait_done();
+  endtask
+
+  // ------------------------------------------------------------------
+  // drr-latency: a weight-4 context that cannot fill its share, against three that can
+  // ------------------------------------------------------------------
+  static task drr_latency(ceu_env env);
+    int weights[4] = '{4, 2, 1, 1};
+    string names[2] = '{"FPU", "INT"};
+    ceu_prog loops_solo;
+    ceu_prog loops;
+    ceu_prog busy;
+    ceu_warp_packet warps[$];
+    ceu_warp_packet packets[$];
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned grants_before[string][4];
+    longint unsigned charged[4][2];
+    real solo_fill[2];
+    real worst[2];
+    int iterations;
+    int solo_iterations;
+    int busy_iterations;
+    if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = 320;
+    if (!$value$plusargs("SOLO_ITERATIONS=%d", solo_iterations)) solo_iterations = 80;
+    if (!$value$plusargs("BUSY_ITERATIONS=%d", busy_iterations)) busy_iterations = 60;
+    loops_solo = loop_program(env, 4, solo_iterations);
+    loops = loop_program(env, 4, iterations);
+    busy = busy_program(env, 32, busy_iterations);
+    $display(
+        "drr-latency: context 0 runs the loop of drr-loops (%0d iterations, %0d alone), contexts 1 to 3 the loop of drr (%0d iterations)",
+        iterations, solo_iterations, busy_iterations);
+    setup(env, 4, weights);
+    set_mode(env, `CEU_MODE_SCC);
+    for (int w = 0; w < 16; w++) begin
+      ceu_warp_packet p = arith_packet(env, w % 4, (w % 4 == 0) ? loops.base : busy.base, 16'hFFFF,
+                                       4, 8);
+      if (w % 4 != 0) full_guards(p);
+      warps.push_back(p);
+    end
+
+    // Measure what context 0 fills alone
+    foreach (warps[w]) if (warps[w].ctx == 0) packets.push_back(same_warp(env, warps[w], loops_solo.base));
+    run_alone(env, packets, "drr-latency", solo_fill);
+
+    // Run the four together
+    $display("[%0d] drr-latency: the four contexts run together", ceu_obs::cycle);
+    run_span(env, warps, "drr-latency", first, last, grants_before);
+    check_split(env.scoreboard.history, first, last, weights, 4'b1110, 10000, "drr-latency", worst);
+    for (int c = 0; c < 4; c++) charged_by_port(env.scoreboard.history, first, last, c, charged[c]);
+    for (int port = 0; port < 2; port++) begin
+      longint unsigned total = charged[0][port] + charged[1][port] + charged[2][port] +
+          charged[3][port];
+      $display(
+          "drr-latency: %s port, context 0 charged %0d of %0d cycles (%.1f%%, alone %.1f%%), %.1f%% of the cycles charged",
+          names[port], charged[0][port], last - first, 100.0 * charged[0][port] / (last - first),
+          100.0 * solo_fill[port], (total == 0) ? 0.0 : 100.0 * charged[0][port] / total);
+    end
+    print_passed("drr-latency", grants_before, 0);
+    env.wait_done();
+  endtask
 endclass
