@@ -209,6 +209,24 @@ under OFF, and at least one cycle for every grant.
        warps each, and context 1 sends its four warps 15,000 cycles later.
      - Every window that starts at or after the first retirement of
        context 1 on a port holds every share of cycles charged within 5%.
+   * - ``drr-loops-full``
+     - Weights 4:2:1:1, four warps per context, the loop of ``drr-loops``
+       with 64 more FFMA and 64 more IMAD in each iteration, under no guard
+       and independent of each other. SCC. Each context first runs its four
+       warps alone for 12 iterations, then the four contexts run together
+       for 28.
+     - Each context alone is charged at least 90% of the cycles of both
+       ALU ports, and every window of both ports holds every context's
+       share of cycles charged within 5%. The share of instructions is
+       printed as well.
+   * - ``drr-latency``
+     - Weights 4:2:1:1. Context 0 runs the loop of ``drr-loops`` on four
+       warps, first alone and then beside contexts 1 to 3, which run the
+       loop of ``drr`` under full guards on four warps each.
+     - In every window of both ports, contexts 1, 2 and 3 split the cycles
+       charged to the three of them within 5% of 2:1:1, each share taken
+       relative to its own (for weight 2 of 4, between 0.475 and 0.525).
+       Context 0's part of each port is printed beside its part alone.
 
 The wait bound of ``drr-empty`` is the one that the Microarchitecture
 document gives for the arbiter and that ``ceu_arbiter_chk`` asserts in every
@@ -219,6 +237,25 @@ weights 4:1:1:1 (the two idle contexts keep the reset weight) it is 21,664
 cycles for context 1. With a grant that charged nothing, context 0 would
 never run out of deficit, and the test makes its empty instructions last
 longer than that bound.
+
+The weight-share target is stated for saturating contexts, whose warps
+keep the port busy when they run alone. A context is taken as saturating when
+its warps, run alone on the same payloads, are charged at least 90% of the
+cycles of both the FPU and the integer port, counted from the cycle in which
+the last of them is launched until the first completion beat.
+``drr-loops-full`` measures this for each context before the shared run and
+fails when one falls short. ``drr`` and ``drr-late`` do not measure it, and
+the context 0 of ``drr-loops`` does not reach it (see ``+SOLO`` below). The
+shares of ``drr-loops-full`` and ``drr-latency`` are taken over their shared
+run, from the cycle in which its last warp is launched.
+
+A context that cannot fill its weight share keeps the turn and is granted in
+every cycle in which it is ready, and the other contexts share the cycles it
+leaves by their weights, which is what ``drr-latency`` checks. That test also
+prints, for each arbiter, the cycles in which context 0 had a ready warp with
+the port ready while the grant of the next cycle went to another context. A
+warp does not count as ready in the cycle of its own grant, because the
+arbiter ignores its request in that cycle.
 
 ``drr-loops`` and ``drr-empty`` also print, for each arbiter, the share of
 the cycles in which each context had a ready warp while the port was ready,
