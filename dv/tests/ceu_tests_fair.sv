@@ -450,8 +450,11 @@ class ceu_tests_fair extends ceu_test_lib;
         counts[ev.ctx][ev.cycle-first] += ceu_tests_system::charged_cycles(ev, `CEU_MODE_SCC);
       end
       foreach (counts[c, i]) totals[c] += counts[c][i];
-      $display("%s: %s port, cycles charged in %0d cycles, per context %0d %0d %0d %0d", label,
-               names[port], span, totals[0], totals[1], totals[2], totals[3]);
+      begin
+        string parts = "";
+        foreach (totals[c]) if (group[c]) parts = {parts, $sformatf(" context %0d %0d", c, totals[c])};
+        $display("%s: %s port, cycles charged in %0d cycles:%s", label, names[port], span, parts);
+      end
 
       // Slide the window one cycle at a time over running sums
       for (int i = 0; i < window; i++) foreach (sums[c]) sums[c] += counts[c][i];
