@@ -366,7 +366,8 @@ one, assembling levels without logic, and a reset register in every unit) was
 reviewed by a reviewer who had only the requirements and the plan (rows R13 to
 R15). The register-file timing was then worked through by a second reviewer
 who had only the specification (rows RF1 to RF3), before its RTL was written.
-A code review of the last landing found rows V1 and V2.
+A code review of the last landing found rows V1 and V2. Rows R16 and R17
+follow R13, after ``drr-loops`` was run with its weight-4 context alone.
 
 .. list-table::
    :header-rows: 1
@@ -411,6 +412,34 @@ A code review of the last landing found rows V1 and V2.
        ``rst_n`` falls and every unit leaves it in the same cycle.
      - ``reset-pulse``, ``reset-pulse-c`` (one cycle low in mid-traffic on
        every port, two rounds each), with the port reset checker
+   * - R16
+     - Four contexts at 4:2:1:1, where context 0 runs short divergent loops
+       (``drr-loops``). The arbiter rule did not say that the holder of the
+       turn is granted before the others, so an arbiter that started its
+       round-robin order after the holder would have met the plan and still
+       passed the holder over whenever another context was ready.
+     - target miss
+     - The holder is granted whenever it has a ready warp and deficit left
+       and the port is ready. A context that cannot fill its share keeps the
+       turn and is granted in every cycle in which it is ready, and the
+       others share what it leaves by their weights (Microarchitecture,
+       Arbiter).
+     - ``a_holder_granted`` of the arbiter checker in every top-level test
+       and the arbiter's unit tests, ``make arb-fault`` (the order started
+       one context after the holder, on a copy of the RTL), ``drr-latency``
+   * - R17
+     - Context 0 of ``drr-loops`` run alone fills 32.7% of the FPU port and
+       54.7% of the integer port, so no arbiter can give it its 50% weight
+       share, and the test cannot tell a fair arbiter from an unfair one.
+     - test gap
+     - The weight-share target applies to saturating contexts, whose warps
+       run alone keep the port busy. A fairness test shows that its
+       contexts saturate by running each alone first (at least 90% of both
+       ALU ports, Test Plan, Arbitration fairness).
+     - ``drr-loops-full`` (the same loop shape with contexts that saturate),
+       ``drr-latency`` (contexts 1 to 3 split what a non-saturating context 0
+       leaves at 2:1:1), and ``drr-loops``, still failing and listed in the
+       known issues
    * - V1
      - Context 0 streams global loads until every miss entry is in use.
        Context 1's SLM loads, and on G its SAMPLEs, then wait in the address

@@ -21,20 +21,19 @@ Checks that fail
      - Four contexts at weights 4:2:1:1, four warps each, run short loops of
        FFMA and IMAD under random 50% guards with an IF/ELSE in each
        iteration, so every warp waits for a redirect several times an
-       iteration. The weight-4 context gets about 38% of the cycles charged
-       on the FPU port and 40% on the integer port instead of 50%, and every
-       10,000-cycle window is outside 5% (worst 32.8% off on the FPU port
-       and 26.85% on the integer port in the last run). The arbiters follow
-       the amended rule (a gap in readiness does not end a turn, quanta are
-       added only when no ready context has deficit left, capped at two
-       quanta), and ``drr``, ``drr-late`` and ``drr-alternate`` pass with it.
-       The weight-4 context has a ready warp in about a quarter of the cycles
-       only. Each time it waits for a redirect while the others have spent
-       their deficit, the quanta are added and the surplus above two quanta
-       is lost, and the other contexts' multi-cycle instructions on one pipe
-       delay its warps' next instruction on the other. A fix needs a rule
-       that keeps a turn for a context whose warps are only waiting for a
-       redirect, which the plan does not give, and it was not made.
+       iteration. Context 0 (weight 4) run alone fills only 32.7% of the FPU
+       port and 54.7% of the integer port (``dv/tests/run.sh drr-loops +SOLO``), so
+       no arbiter can give it half of the FPU port. The 4:2:1:1 target is
+       stated for saturating contexts, and this test is not such a case.
+       Every 10,000-cycle window is outside 5% (worst 32.82% off on the FPU
+       port and 26.85% on the integer port, ``make test-drr-loops``).
+       Context 0 has a ready warp with the port ready in 11.3% (FPU) and
+       15.0% (INT) of the cycles and is never passed over for another
+       context then. The arbiter checker asserts that the holder of the turn
+       is granted whenever it has a ready warp and deficit left.
+       ``drr-loops-full`` runs the same shape with contexts that saturate
+       both ports and passes, and ``drr-latency`` shows that the other
+       contexts split what context 0 leaves by their weights.
 
 Targets not yet met or measured
 -------------------------------
@@ -178,6 +177,23 @@ Weaknesses
        ``drr-lsu`` measured 29.46% off the weight share and
        ``mem-bandwidth`` 24.40 bytes per cycle. With three, unit-stride loads
        reach 30.40 bytes per cycle (``mem-bandwidth``).
+
+   * - Turn of a context below its share
+     - Read from ``ceu_arbiter``, not measured by a test: a context that
+       cannot fill its share keeps the turn only while its deficit stays
+       positive, so a burst of its own grants that spends its two quanta
+       before the next addition passes the turn on. A holder whose last warp
+       has retired keeps the turn through a decision that adds the quanta,
+       because the refilled deficit is counted before it is cleared. That
+       holder is never granted, and the turn passes at the next decision
+       that adds none. ``drr-latency`` saw no cycle in which context 0 was
+       passed over with a ready warp on either ALU port.
+
+   * - Saturation margin of ``drr-loops-full``
+     - Each context of ``drr-loops-full`` fills 92.1% to 92.6% of the FPU
+       port alone, against the 90% that the test requires, so a change that
+       adds a cycle to a redirect or a loop can make the test fail its
+       saturation check rather than its fairness check.
 
    * - Share rule and slow memory
      - The share rule applies whenever 64 load-store instructions are in

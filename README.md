@@ -103,7 +103,9 @@ it. The requirements' targets are in the second column.
 | FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 85.2% | `benchmark` |
 | Integer pipe busy, same run | at least 85% | 94.9% | `benchmark` |
 | Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 2.56% (FPU), 1.76% (INT) | `drr` |
-| Same, short loops with IF/ELSE under random 50% guards, cycles charged | within 5% of weight share | not met: worst 32.82% (FPU), 26.85% (INT), see the known issues | `drr-loops` |
+| Same, divergent loops with IF/ELSE under random 50% guards, each context filling at least 90% of both ALU ports alone, cycles charged | within 5% of weight share | worst 2.86% (FPU), 1.86% (INT); alone 92.1% to 92.6% (FPU), 94.9% to 95.3% (INT) | `drr-loops-full` |
+| Same, short loops with IF/ELSE under random 50% guards, cycles charged | within 5% of weight share | not met: worst 32.82% (FPU), 26.85% (INT); context 0 alone fills 32.7% (FPU) and 54.7% (INT), so it does not saturate, see the known issues | `drr-loops` |
+| Contexts 1 to 3 at 2:1:1 beside a weight-4 context running the loops of `drr-loops` | within 5% of 2:1:1 | worst 1.48% (FPU), 1.08% (INT); context 0 never passed over with a ready warp | `drr-latency` |
 | Same, one context idle for the first 15,000 cycles, windows from its first grant | within 5% of weight share | worst 2.51% (FPU), 1.76% (INT) | `drr-late` |
 | Weight-1 context against instructions with no enabled channel under BCC | wait within the arbiter's bound | 116 cycles with the port ready | `drr-empty` |
 | Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 3.36% | `drr-lsu` |
