@@ -1,7 +1,7 @@
 # Synthesis of one top against ASAP7
 
 proc usage {} {
-    puts stderr "usage: synth.tcl NAME TOP OUTDIR SDC \[-G p=v\] \[-D name\] \[-reset port\] \[-stages\] \[-f list\] \[file ..\]"
+    puts stderr "usage: synth.tcl NAME TOP OUTDIR SDC \[-G p=v\] \[-D name\] \[-reset port\] \[-stages\] \[-blackbox module\] \[-boxes\] \[-module name\] \[-f list\] \[file ..\]"
     exit 2
 }
 
@@ -54,6 +54,9 @@ set defines {CEU_RAM_MACROS}
 set parameters {}
 set reset_port ""
 set write_stages 0
+set blackboxes {}
+set boxes_by_parameters 0
+set module_name ""
 
 # Take options and sources
 set words [lrange $argv 4 end]
@@ -64,6 +67,9 @@ for {set i 0} {$i < [llength $words]} {incr i} {
         -D {incr i; lappend defines [lindex $words $i]}
         -reset {incr i; set reset_port [lindex $words $i]}
         -stages {set write_stages 1}
+        -blackbox {incr i; lappend blackboxes [lindex $words $i]}
+        -boxes {set boxes_by_parameters 1}
+        -module {incr i; set module_name [lindex $words $i]}
         -f {incr i; read_file_list [lindex $words $i]}
         default {
             if {[string match -* $word]} {
@@ -82,39 +88,8 @@ if {![info exists env(FLOW_HOME)]} {
 file mkdir $out_dir
 puts "synth: $name (top $top), [llength $sources] sources"
 
-# Slow corner libraries, RVT, macros last
-set platform $env(FLOW_HOME)/platforms/asap7
-set lib_dir $platform/lib/NLDM
-set cell_libs [list \
-    $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-    $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-    $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-    $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-    $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
-set macros {fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64 fakeregfile_32x46}
-set macro_libs {}
-set macro_lefs {}
-foreach macro $macros {
-    lappend macro_libs $lib_dir/$macro.lib
-    lappend macro_lefs $platform/lef/$macro.lef
-}
-foreach lib [concat $cell_libs $macro_libs] {
-    if {![file exists $lib]} {
-        puts stderr "synth.tcl: missing library $lib"
-        exit 1
-    }
-}
-read_liberty $cell_libs
-read_liberty $macro_libs
-
-# Layout figures from the technology and cell views
-read_lef $platform/lef/asap7_tech_1x_201209.lef
-read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-read_lef $macro_lefs
-
-# Cells the platform bars
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+# Libraries, cell views and barred cells
+source [file join [file dirname [info script]] synth_libs.tcl]
 
 # Sources
 set read_options [list -top $top -ignore_assertions]
@@ -126,6 +101,14 @@ foreach name_value $defines {
 }
 foreach name_value $parameters {
     lappend read_options -parameter $name_value
+}
+
+# Units left to their own runs; a box with parameters is named per set
+foreach module $blackboxes {
+    lappend read_options -blackbox $module
+}
+if {$boxes_by_parameters} {
+    lappend read_options -boxes_by_parameters
 }
 read_rtl {*}$read_options $sources
 
@@ -151,6 +134,20 @@ if {$write_stages} {
 
 # Netlist and reports
 write_netlist $out_dir/$name.v
+
+# Give the netlist the name under which the assembly netlist places this unit
+if {$module_name ne ""} {
+    set channel [open $out_dir/$name.v r]
+    set text [read $channel]
+    close $channel
+    if {![regsub -line "^module $top\\(" $text "module $module_name\(" text]} {
+        puts stderr "synth.tcl: no module $top in $out_dir/$name.v"
+        exit 1
+    }
+    set channel [open $out_dir/$name.v w]
+    puts -nonewline $channel $text
+    close $channel
+}
 report_results > $out_dir/results.txt
 report_design_area > $out_dir/area.txt
 report_cell_usage >> $out_dir/area.txt
