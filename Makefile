@@ -334,8 +334,27 @@ formal-share:
 SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter arbiter_share simt issue opcoll regfile wb ipu sfu \
   ctrl lsu msg
 LSU_PARTS := agu coal l1 axi slm ret
-SYNTH_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
-  ceu_fpu_g ceu_fpu_c ceu_fpu_lane ceu_fpu_dp ceu_g_top ceu_c_top
+SYNTH_UNIT_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
+  ceu_fpu_g ceu_fpu_c ceu_fpu_lane ceu_fpu_dp
+SYNTH_TOPS := ceu_g_top ceu_c_top
+SYNTH_LIST_ceu_g_top := rtl/ceu_g.f
+SYNTH_LIST_ceu_c_top := rtl/ceu_c.f
+
+# The tops are built from the netlists of their units, each synthesized on
+# its own with the parameters of its instance, and the stitched netlist is
+# timed as a whole. The assembly levels hold instances and wires only, so
+# every module they place is a unit. SYNTH_TOP_FLOW=flat synthesizes each top
+# in one run instead (synth-flat-ceu_g_top, synth-flat-ceu_c_top).
+SYNTH_TOP_UNITS := ceu_ctrl ceu_dispatch ceu_ifetch ceu_decode ceu_scoreboard ceu_arbiter \
+  ceu_arbiter_share ceu_issue ceu_simt ceu_opcoll ceu_regfile ceu_fpu ceu_ipu ceu_wb \
+  ceu_lsu_agu ceu_lsu_coal ceu_lsu_l1 ceu_lsu_axi ceu_lsu_slm ceu_lsu_ret ceu_msg
+SYNTH_TOP_FLOW ?= stitched
+SYNTH_TOP_NAME = $(if $(filter flat,$(SYNTH_TOP_FLOW)),flat-$(1),$(1))
+
+# Units of the tops as the assembly runs last found them
+-include $(wildcard $(BUILD)/syn/*/boxes.mk)
+SYNTH_PARAM_BOXES := $(sort $(foreach top,$(SYNTH_TOPS),$(SYNTH_PARAM_BOXES_$(top))))
+SYNTH_ALL_BOXES := $(sort $(foreach top,$(SYNTH_TOPS),$(SYNTH_BOXES_$(top))))
 
 # The operand collector is laid out whole, because cutting it into its
 # collector unit, bank scheduler, pipe feed and compaction instances leaves
@@ -355,11 +374,49 @@ PNR_BLOCKS := $(addprefix ceu_,$(filter-out lsu,$(SYNTH_UNITS))) \
 # Gate-level tests of the synthesized tops, one per variant
 GATE_TESTS := g c
 
+# Units first, under one make so that a unit that both tops share runs once,
+# then each stitched top alone, because each takes several gigabytes
 synth:
 	@mkdir -p $(BUILD)/syn
 	@rm -f $(BUILD)/syn/summary.txt
-	-@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_BLOCKS))
+ifeq ($(SYNTH_TOP_FLOW),flat)
+	-@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_UNIT_BLOCKS)) $(addprefix synth-flat-,$(SYNTH_TOPS))
+else
+	-@$(MAKE) --no-print-directory -k $(addprefix synth-shell-,$(SYNTH_TOPS))
+	-@$(MAKE) --no-print-directory -k $(addprefix synth-,$(SYNTH_UNIT_BLOCKS)) synth-boxes-all
+	-@$(MAKE) --no-print-directory synth-stitch-ceu_g_top
+	-@$(MAKE) --no-print-directory synth-stitch-ceu_c_top
+endif
 	@cat $(BUILD)/syn/summary.txt; ! grep -q '^FAIL' $(BUILD)/syn/summary.txt
+
+# A top stitched from its units
+$(addprefix synth-,$(SYNTH_TOPS)): synth-%:
+	@mkdir -p $(BUILD)/syn
+	@$(MAKE) --no-print-directory synth-shell-$*
+	-@$(MAKE) --no-print-directory -k synth-boxes-$*
+	@$(MAKE) --no-print-directory synth-stitch-$*
+
+$(addprefix synth-shell-,$(SYNTH_TOPS)): synth-shell-%:
+	$(call synth_shell,$*,$(SYNTH_LIST_$*))
+
+$(addprefix synth-stitch-,$(SYNTH_TOPS)): synth-stitch-%:
+	$(call synth_stitch,$*)
+
+$(foreach top,$(SYNTH_TOPS),$(eval synth-boxes-$(top): $(addprefix synth-,$(SYNTH_BOXES_$(top)))))
+synth-boxes-all: $(addprefix synth-,$(SYNTH_ALL_BOXES))
+
+$(addprefix synth-boxes-,$(SYNTH_TOPS) all):
+	@:
+
+# Units whose instance gives parameters; the others take the rule of their block
+ifneq ($(SYNTH_PARAM_BOXES),)
+$(addprefix synth-,$(SYNTH_PARAM_BOXES)): synth-%:
+	$(call synth_run,$*,$(SYNTH_BOX_MODULE_$*),$(SYNTH_BOX_PARAMS_$*) -module $* -reset rst_n -f $(SYNTH_BOX_LIST_$*))
+endif
+
+# A top in one run
+$(addprefix synth-flat-,$(SYNTH_TOPS)): synth-flat-%:
+	$(call synth_run,flat-$*,$*,-reset rst_n -f $(SYNTH_LIST_$*),ideal)
 
 synth-ceu_fpu_g:
 	$(call synth_run,ceu_fpu_g,ceu_fpu,-G VARIANT=0 -f rtl/ceu_g.f)
@@ -372,9 +429,6 @@ synth-ceu_fpu_lane:
 
 synth-ceu_fpu_dp:
 	$(call synth_run,ceu_fpu_dp,ceu_fpu_dp,-f rtl/ceu_c.f)
-
-synth-ceu_c_top:
-	$(call synth_run,ceu_c_top,ceu_c_top,-reset rst_n -f rtl/ceu_c.f)
 
 # The L1 keeps the stages of its synthesis, which guide the equivalence proof
 # of its routed netlist
@@ -406,7 +460,7 @@ pnr:
 	@rm -f $(BUILD)/pnr/summary.txt
 	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_BLOCKS))
 	-@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_BLOCKS))
-	-@$(MAKE) --no-print-directory -k $(foreach variant,$(GATE_TESTS),synth-$(TOP_$(variant)))
+	-@$(MAKE) --no-print-directory -k $(foreach variant,$(GATE_TESTS),synth-$(call SYNTH_TOP_NAME,$(TOP_$(variant))))
 	-@$(MAKE) --no-print-directory -k gate-sim
 	@echo "pnr: summary"; cat $(BUILD)/pnr/summary.txt
 	@missing=0; for block in $(PNR_BLOCKS); do \
@@ -468,19 +522,21 @@ equiv-%:
 	$(call equiv_run,$*,$*,-f rtl/ceu_g.f)
 
 # Gate-level test of each synthesized top, with the kit's cell models and the
-# project's macro models, started from unknown state
+# project's macro models, started from unknown state. It runs on the netlist
+# that make synth builds for the top.
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v
+GATE_NETLIST = $(BUILD)/syn/$(call SYNTH_TOP_NAME,$(1))/$(call SYNTH_TOP_NAME,$(1)).v
 
 gate-sim: $(addprefix gate-sim-,$(GATE_TESTS))
 
 gate-sim-%:
 	@mkdir -p $(BUILD)/gate $(BUILD)/pnr
-	@test -f $(BUILD)/syn/$(TOP_$*)/$(TOP_$*).v || \
-	  { echo "FAIL gate-$*: no netlist of $(TOP_$*), run make synth-$(TOP_$*)" | tee -a $(PNR_SUMMARY); exit 1; }
-	@echo "gate: $(TOP_$*) netlist in the simulator"
+	@test -f $(call GATE_NETLIST,$(TOP_$*)) || \
+	  { echo "FAIL gate-$*: no netlist of $(TOP_$*), run make synth-$(call SYNTH_TOP_NAME,$(TOP_$*))" | tee -a $(PNR_SUMMARY); exit 1; }
+	@echo "gate: $(call GATE_NETLIST,$(TOP_$*)) in the simulator"
 	@if $(SIM) $(SIM_FLAGS) $(SIM_GATE_FLAGS) -f dv/gate/gate_tb.f $(if $(filter c,$*),+define+CEU_TB_C) \
-	  -f dv/macros/macros.f $(GATE_CELLS) $(BUILD)/syn/$(TOP_$*)/$(TOP_$*).v \
+	  -f dv/macros/macros.f $(GATE_CELLS) $(call GATE_NETLIST,$(TOP_$*)) \
 	  --top tb_gate --seed $(call seed,gate-smoke) > $(BUILD)/gate/$*.log 2>&1; then \
 	  echo "PASS gate-$*: $$(grep -h '^gate: [0-9]* passed' $(BUILD)/gate/$*.log)" | tee -a $(PNR_SUMMARY); \
 	else \
