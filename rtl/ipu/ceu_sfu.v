@@ -41,11 +41,9 @@ module ceu_sfu (
   localparam PHASE_W = 28;
   localparam SHIFT_SPAN = 64;
 
-  // 2^40 / (2 pi), split in two 19-bit halves
-  localparam [18:0] TURN_HIGH = 19'h517CC;
-  localparam [18:0] TURN_LOW = 19'h0DB94;
-  localparam TURN_HALF_W = 19;
-  localparam HALF_SIG_W = 12;
+  // 2^40 / (2 pi)
+  localparam TURN_W = 38;
+  localparam [TURN_W-1:0] TURN = 38'h28BE60DB94;
 
   // Exponent offsets of the reductions
   localparam [8:0] EX2_SHIFT_BASE = 9'd133;
@@ -54,11 +52,11 @@ module ceu_sfu (
 
   // Count the set bits of a turn constant
   function integer ones;
-    input [TURN_HALF_W-1:0] value;
+    input [TURN_W-1:0] value;
     integer i;
     begin
       ones = 0;
-      for (i = 0; i < TURN_HALF_W; i = i + 1) begin
+      for (i = 0; i < TURN_W; i = i + 1) begin
         ones = ones + value[i];
       end
     end
@@ -66,14 +64,14 @@ module ceu_sfu (
 
   // Find a set bit of a turn constant by its number, counted from the lowest
   function integer set_bit;
-    input [TURN_HALF_W-1:0] value;
+    input [TURN_W-1:0] value;
     input integer number;
     integer i;
     integer count;
     begin
       set_bit = 0;
       count   = 0;
-      for (i = 0; i < TURN_HALF_W; i = i + 1) begin
+      for (i = 0; i < TURN_W; i = i + 1) begin
         if (value[i]) begin
           if (count == number) begin
             set_bit = i;
@@ -153,15 +151,11 @@ module ceu_sfu (
       (ex2_wide >> ex2_shift[5:0]);
 
   // Reduce the turn product to carry-save form
-  // Each row is a significand half shifted to one set bit of a constant half.
+  // Each row is the significand shifted to one set bit of the constant.
   // Only the sum and carry are registered here and added in the next stage,
   // because the whole product does not meet the clock from the input port.
-  wire [HALF_SIG_W-1:0] significand_upper = significand[2*HALF_SIG_W-1:HALF_SIG_W];
-  wire [HALF_SIG_W-1:0] significand_lower = significand[HALF_SIG_W-1:0];
-
-  localparam HIGH_ROWS = ones(TURN_HIGH);
-  localparam LOW_ROWS = ones(TURN_LOW);
-  localparam TURN_ROWS = 2 * (HIGH_ROWS + LOW_ROWS);
+  localparam SIG_W = 24;
+  localparam TURN_ROWS = ones(TURN);
 
   wire [TURN_ROWS*PRODUCT_W-1:0] turn_rows;
   wire [          PRODUCT_W-1:0] turn_sum;
@@ -169,27 +163,11 @@ module ceu_sfu (
 
   genvar turn_row;
   generate
-    for (turn_row = 0; turn_row < HIGH_ROWS; turn_row = turn_row + 1) begin : g_high_row
-      localparam SHIFT = set_bit(TURN_HIGH, turn_row);
-      localparam UPPER = turn_row;
-      localparam LOWER = HIGH_ROWS + turn_row;
-      localparam UPPER_SHIFT = HALF_SIG_W + TURN_HALF_W + SHIFT;
-
-      assign turn_rows[UPPER*PRODUCT_W+:PRODUCT_W] =
-          {{(PRODUCT_W - HALF_SIG_W) {1'b0}}, significand_upper} << UPPER_SHIFT;
-      assign turn_rows[LOWER*PRODUCT_W+:PRODUCT_W] =
-          {{(PRODUCT_W - HALF_SIG_W) {1'b0}}, significand_lower} << (TURN_HALF_W + SHIFT);
-    end
-
-    for (turn_row = 0; turn_row < LOW_ROWS; turn_row = turn_row + 1) begin : g_low_row
-      localparam SHIFT = set_bit(TURN_LOW, turn_row);
-      localparam UPPER = 2 * HIGH_ROWS + turn_row;
-      localparam LOWER = 2 * HIGH_ROWS + LOW_ROWS + turn_row;
-
-      assign turn_rows[UPPER*PRODUCT_W+:PRODUCT_W] =
-          {{(PRODUCT_W - HALF_SIG_W) {1'b0}}, significand_upper} << (HALF_SIG_W + SHIFT);
-      assign turn_rows[LOWER*PRODUCT_W+:PRODUCT_W] =
-          {{(PRODUCT_W - HALF_SIG_W) {1'b0}}, significand_lower} << SHIFT;
+    for (turn_row = 0; turn_row < TURN_ROWS; turn_row = turn_row + 1) begin : g_turn_row
+      assign turn_rows[turn_row*PRODUCT_W+:PRODUCT_W] =
+          {{(PRODUCT_W - SIG_W) {1'b0}}, significand} << set_bit(
+          TURN, turn_row
+      );
     end
   endgenerate
 
@@ -472,105 +450,74 @@ module ceu_sfu (
     special7_reg <= special6_reg;
   end
 
-  // Split the second multiply on the offset halves
-  localparam HALF_OFFSET = OFFSET_W / 2;
-  localparam PART_W = C1_W + HALF_OFFSET + 2;
-  wire [HALF_OFFSET-1:0] offset_high = offset7_reg[OFFSET_W-1:HALF_OFFSET];
-  wire [HALF_OFFSET-1:0] offset_low = offset7_reg[HALF_OFFSET-1:0];
+  // Reduce (c1 + c2*d)*d + c0 to carry-save form
+  // The second multiply, c0 and the LG2 exponent are summed as rows of one
+  // tree, with c0 and the exponent placed above the offset fraction bits.
+  // Only the sum and carry are registered here and added in the next stage,
+  // because a tree and an adder in one stage missed the clock in the tops.
+  // The slope is sign extended, so the sum modulo 2^TERM_W is exact.
+  localparam TERM_W = VALUE_W + OFFSET_W;
+  localparam TERM_ROWS = OFFSET_W + 2;
 
-  reg         [          2:0] fn8_reg;
-  reg signed  [     C0_W-1:0] c0_8_reg;
-  reg signed  [   PART_W-1:0] part_high8_reg;
-  reg signed  [   PART_W-1:0] part_low8_reg;
-  reg signed  [          9:0] scale8_reg;
-  reg signed  [          8:0] unbiased8_reg;
-  reg                         sign8_reg;
-  reg         [          2:0] special8_reg;
-
-  // Multiply in carry-save trees, because synthesis built "*" as a ripple
-  // array that missed the clock in the tops. The rows take the slope sign
-  // extended, so the sum modulo 2^PART_W is the signed product.
-  wire [PART_W-1:0] slope_wide = {{(PART_W - C1_W - 1) {slope7_reg[C1_W]}}, slope7_reg};
-  wire [HALF_OFFSET*PART_W-1:0] high_rows;
-  wire [HALF_OFFSET*PART_W-1:0] low_rows;
-  wire [PART_W-1:0] high_sum;
-  wire [PART_W-1:0] high_carry;
-  wire [PART_W-1:0] low_sum;
-  wire [PART_W-1:0] low_carry;
-  wire [PART_W-1:0] high_product;
-  wire [PART_W-1:0] low_product;
+  wire signed [VALUE_W-1:0] integer_part = (fn7_reg == FN_LG2) ?
+      {unbiased7_reg, {FRACTION{1'b0}}} : {VALUE_W{1'b0}};
+  wire [VALUE_W-1:0] c0_wide = {{(VALUE_W - C0_W) {c0_7_reg[C0_W-1]}}, c0_7_reg};
+  wire [TERM_W-1:0] slope_wide = {{(TERM_W - C1_W - 1) {slope7_reg[C1_W]}}, slope7_reg};
+  wire [TERM_ROWS*TERM_W-1:0] term_rows;
+  wire [TERM_W-1:0] term_sum;
+  wire [TERM_W-1:0] term_carry;
 
   genvar row;
   generate
-    for (row = 0; row < HALF_OFFSET; row = row + 1) begin : g_row
-      assign high_rows[row*PART_W+:PART_W] = (slope_wide & {PART_W{offset_high[row]}}) << row;
-      assign low_rows[row*PART_W+:PART_W] = (slope_wide & {PART_W{offset_low[row]}}) << row;
+    for (row = 0; row < OFFSET_W; row = row + 1) begin : g_row
+      assign term_rows[row*TERM_W+:TERM_W] = (slope_wide & {TERM_W{offset7_reg[row]}}) << row;
     end
   endgenerate
 
-  ceu_fpu_csa #(
-      .ROWS (HALF_OFFSET),
-      .WIDTH(PART_W)
-  ) u_high_tree (
-      .rows (high_rows),
-      .sum  (high_sum),
-      .carry(high_carry)
-  );
+  assign term_rows[OFFSET_W*TERM_W+:TERM_W] = {c0_wide, {OFFSET_W{1'b0}}};
+  assign term_rows[(OFFSET_W+1)*TERM_W+:TERM_W] = {integer_part, {OFFSET_W{1'b0}}};
 
   ceu_fpu_csa #(
-      .ROWS (HALF_OFFSET),
-      .WIDTH(PART_W)
-  ) u_low_tree (
-      .rows (low_rows),
-      .sum  (low_sum),
-      .carry(low_carry)
+      .ROWS (TERM_ROWS),
+      .WIDTH(TERM_W)
+  ) u_term_tree (
+      .rows (term_rows),
+      .sum  (term_sum),
+      .carry(term_carry)
   );
 
-  ceu_fpu_add #(
-      .WIDTH(PART_W)
-  ) u_high_add (
-      .a       (high_sum),
-      .b       (high_carry),
-      .carry_in(1'b0),
-      .sum     (high_product)
-  );
-
-  ceu_fpu_add #(
-      .WIDTH(PART_W)
-  ) u_low_add (
-      .a       (low_sum),
-      .b       (low_carry),
-      .carry_in(1'b0),
-      .sum     (low_product)
-  );
+  reg        [       2:0] fn8_reg;
+  reg        [TERM_W-1:0] term_sum8_reg;
+  reg        [TERM_W-1:0] term_carry8_reg;
+  reg signed [       9:0] scale8_reg;
+  reg                     sign8_reg;
+  reg        [       2:0] special8_reg;
 
   always @(posedge clk) begin
     fn8_reg <= fn7_reg;
-    c0_8_reg <= c0_7_reg;
-    part_high8_reg <= high_product;
-    part_low8_reg <= low_product;
+    term_sum8_reg <= term_sum;
+    term_carry8_reg <= term_carry;
     scale8_reg <= scale7_reg;
-    unbiased8_reg <= unbiased7_reg;
     sign8_reg <= sign7_reg;
     special8_reg <= special7_reg;
   end
 
-  // Add c0 and, for LG2, the exponent as the integer part
-  localparam SUM_W = C1_W + OFFSET_W + 2;
-  wire signed [SUM_W-1:0] part_high = {
-    {(SUM_W - PART_W) {part_high8_reg[PART_W-1]}}, part_high8_reg
-  };
-  wire signed [SUM_W-1:0] part_low = {{(SUM_W - PART_W) {part_low8_reg[PART_W-1]}}, part_low8_reg};
+  // Add the carry-save value
   // The offset fraction bits of the sum are dropped by design
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SUM_W-1:0] slope_sum = (part_high <<< HALF_OFFSET) + part_low;
+  wire [TERM_W-1:0] term;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [SUM_W-OFFSET_W-1:0] slope_term = slope_sum[SUM_W-1:OFFSET_W];
-  wire signed [VALUE_W-1:0] integer_part = (fn8_reg == FN_LG2) ?
-      {unbiased8_reg, {FRACTION{1'b0}}} : {VALUE_W{1'b0}};
-  wire signed [VALUE_W-1:0] value = integer_part +
-      {{(VALUE_W - C0_W) {c0_8_reg[C0_W-1]}}, c0_8_reg} +
-      {{(VALUE_W - (SUM_W - OFFSET_W)) {slope_term[SUM_W-OFFSET_W-1]}}, slope_term};
+
+  ceu_fpu_add #(
+      .WIDTH(TERM_W)
+  ) u_term_add (
+      .a       (term_sum8_reg),
+      .b       (term_carry8_reg),
+      .carry_in(1'b0),
+      .sum     (term)
+  );
+
+  wire signed [VALUE_W-1:0] value = term[TERM_W-1:OFFSET_W];
 
   reg [2:0] fn9_reg;
   reg signed [VALUE_W-1:0] value9_reg;
