@@ -243,10 +243,13 @@ from registered copies of ``warp_valid``, the context state and
 ``ibuf_count``, so a warp whose buffer empties is picked two cycles later at
 the earliest. Each way of the data RAM takes its address, enable and write
 enables from registers of its own, and the pick loads them for the RAM read
-in the next cycle. The tags are compared in the cycle after the read, and the
-pair leaves from the output register in the cycle after that. A read beat is
-registered, and a cycle later it is written to the RAM through the same
-registers, so a pick waits while a beat is registered. A launch, redirect or
+in the next cycle. The tags, valid bits and contexts of the line and of the
+next line are read from flops in the same cycle as the RAM and registered,
+with the install and invalidation of that cycle applied, together with the
+next line and the next PC. The tags are compared in the cycle after the read,
+and the pair leaves from the output register in the cycle after that. A read
+beat is registered, and a cycle later it is written to the RAM through the
+same registers, so a pick waits while a beat is registered. A launch, redirect or
 free of the warp while its fetch is in flight cancels the fetch.
 
 ``ceu_decode`` writes a fetched pair into the warp's two-entry buffer and drops

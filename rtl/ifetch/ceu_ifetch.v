@@ -110,6 +110,7 @@ module ceu_ifetch #(
   integer m;
   integer i;
   integer c;
+  integer v;
   genvar way;
 
   // Warp state
@@ -166,6 +167,8 @@ module ceu_ifetch #(
   reg              s1_valid_reg;
   reg [SLOT_W-1:0] s1_slot_reg;
   reg [ QPC_W-1:0] s1_pc_reg;
+  reg [ QPC_W-1:0] s1_next_pc_reg;
+  reg [LINE_W-1:0] s1_next_line_reg;
   reg [ CTX_W-1:0] s1_ctx_reg;
   reg              s1_err_reg;
 
@@ -275,10 +278,10 @@ module ceu_ifetch #(
 
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_way
-      reg                   ram_en_reg;
-      reg [WORD_SLICES-1:0] ram_we_reg;
-      reg [ RAM_ADDR_W-1:0] ram_addr_reg;
-      wire                  way_write = rx_valid_reg && (rx_way == way);
+      reg                    ram_en_reg;
+      reg  [WORD_SLICES-1:0] ram_we_reg;
+      reg  [ RAM_ADDR_W-1:0] ram_addr_reg;
+      wire                   way_write = rx_valid_reg && (rx_way == way);
 
       // Load the next cycle's access
       always @(posedge clk) begin
@@ -311,23 +314,21 @@ module ceu_ifetch #(
   // Compare the tags of the line and of the next line
   wire [LINE_W-1:0] s1_line = s1_pc_reg[QPC_W-1:OFFSET_W-4];
   wire [ SET_W-1:0] s1_set = s1_line[SET_W-1:0];
-  wire [LINE_W-1:0] next_line = s1_line + 1'b1;
+  wire [LINE_W-1:0] next_line = s1_next_line_reg;
   wire [ SET_W-1:0] next_set = next_line[SET_W-1:0];
   reg  [  WAYS-1:0] hit_way;
   reg  [  WAYS-1:0] next_hit_way;
   reg  [WORD_W-1:0] hit_word;
-  wire [TAGS_W-1:0] way_tag;
-  wire [TAGS_W-1:0] way_next_tag;
 
   always @* begin
     hit_word = {WORD_W{1'b0}};
     for (i = 0; i < WAYS; i = i + 1) begin
-      hit_way[i] = line_valid_reg[WAYS*s1_set+i] &&
-          (way_tag[TAG_W*i+:TAG_W] == s1_line[LINE_W-1:SET_W]) &&
-          (line_ctx_reg[WAYS*s1_set+i] == s1_ctx_reg);
-      next_hit_way[i] = line_valid_reg[WAYS*next_set+i] &&
-          (way_next_tag[TAG_W*i+:TAG_W] == next_line[LINE_W-1:SET_W]) &&
-          (line_ctx_reg[WAYS*next_set+i] == s1_ctx_reg);
+      hit_way[i] = s1_way_valid_reg[i] &&
+          (s1_tag_reg[TAG_W*i+:TAG_W] == s1_line[LINE_W-1:SET_W]) &&
+          (s1_way_ctx_reg[CTX_W*i+:CTX_W] == s1_ctx_reg);
+      next_hit_way[i] = s1_next_way_valid_reg[i] &&
+          (s1_next_tag_reg[TAG_W*i+:TAG_W] == next_line[LINE_W-1:SET_W]) &&
+          (s1_next_way_ctx_reg[CTX_W*i+:CTX_W] == s1_ctx_reg);
       if (hit_way[i]) begin
         hit_word = hit_word | way_rdata[WORD_W*i+:WORD_W];
       end
@@ -335,13 +336,15 @@ module ceu_ifetch #(
   end
 
   // Match the outstanding fills and find a free one
-  wire             fill_done = beat_valid_reg && beat_last_reg;
-  wire             fill_done_err = beat_err_reg || fill_err_reg[beat_id_reg];
-  reg  [FILLS-1:0] line_match;
-  reg  [FILLS-1:0] next_match;
-  reg  [ ID_W-1:0] match_id;
-  reg  [ ID_W-1:0] free_id;
-  reg              free_found;
+  wire fill_done = beat_valid_reg && beat_last_reg;
+  wire fill_done_err = beat_err_reg || fill_err_reg[beat_id_reg];
+  wire fill_install = fill_done && !fill_done_err && !fill_drop_reg[beat_id_reg] &&
+      !inval_req[fill_ctx_reg[beat_id_reg]] && !inval_pending_reg[fill_ctx_reg[beat_id_reg]];
+  reg [FILLS-1:0] line_match;
+  reg [FILLS-1:0] next_match;
+  reg [ID_W-1:0] match_id;
+  reg [ID_W-1:0] free_id;
+  reg free_found;
 
   always @* begin
     match_id   = {ID_W{1'b0}};
@@ -379,7 +382,6 @@ module ceu_ifetch #(
   wire [LINE_W-1:0] alloc_line = s1_fill ? s1_line : next_line;
   wire [WAY_W-1:0] line_victim = victim_reg[s1_set];
   wire [WAY_W-1:0] next_victim = victim_reg[next_set];
-  wire [QPC_W-1:0] s1_next_pc = s1_pc_reg + {{(QPC_W - 2) {1'b0}}, s1_pc_reg[0] ? 2'd1 : 2'd2};
   wire [WORD_W-1:0] s1_word = s1_pc_reg[0] ?
       {{INSTR_W{1'b0}}, hit_word[WORD_W-1:INSTR_W]} : hit_word;
 
@@ -480,10 +482,67 @@ module ceu_ifetch #(
       end else if (redirect_bits[w]) begin
         pc_reg[w] <= redirect_pc[`CEU_PC_W-1:4];
       end else if (s1_deliver && !s1_err_reg && s1_bits[w]) begin
-        pc_reg[w] <= s1_next_pc;
+        pc_reg[w] <= s1_next_pc_reg;
       end
       if (s1_live && s1_bits[w]) begin
         wait_id_reg[w] <= s1_join ? match_id : free_id;
+      end
+    end
+  end
+
+  // Form the next line and the next PC during the RAM read
+  // Both are registered for the lookup, because their carry chains in front
+  // of the tag compare and the fill allocation missed the clock in the tops.
+  wire [LINE_W-1:0] s0_line = s0_pc_reg[QPC_W-1:OFFSET_W-4];
+  wire [SET_W-1:0] s0_set = s0_line[SET_W-1:0];
+  wire [LINE_W-1:0] s0_next_line = s0_line + 1'b1;
+  wire [SET_W-1:0] s0_next_set = s0_next_line[SET_W-1:0];
+  wire [QPC_W-1:0] s0_next_pc = s0_pc_reg + {{(QPC_W - 2) {1'b0}}, s0_pc_reg[0] ? 2'd1 : 2'd2};
+
+  // Read the ways of both sets during the RAM read
+  // The set index fans out to every tag, valid and context flop, so the ways
+  // are read a cycle ahead of the compare, which leaves the lookup with
+  // registered operands. The copies take this cycle's install and
+  // invalidation as the arrays do, so the lookup sees the same state as a
+  // read in its own cycle.
+  wire [TAGS_W-1:0] way_tag;
+  wire [TAGS_W-1:0] way_next_tag;
+  wire [TAG_W-1:0] beat_tag = fill_line_reg[beat_id_reg][LINE_W-1:SET_W];
+  wire [CTX_W-1:0] beat_ctx = fill_ctx_reg[beat_id_reg];
+  reg [TAGS_W-1:0] s1_tag_reg;
+  reg [TAGS_W-1:0] s1_next_tag_reg;
+  reg [WAYS-1:0] s1_way_valid_reg;
+  reg [WAYS-1:0] s1_next_way_valid_reg;
+  reg [WAYS*CTX_W-1:0] s1_way_ctx_reg;
+  reg [WAYS*CTX_W-1:0] s1_next_way_ctx_reg;
+
+  always @(posedge clk) begin
+    for (v = 0; v < WAYS; v = v + 1) begin
+      if (fill_install && (beat_entry == {s0_set, v[WAY_W-1:0]})) begin
+        s1_tag_reg[TAG_W*v+:TAG_W]     <= beat_tag;
+        s1_way_ctx_reg[CTX_W*v+:CTX_W] <= beat_ctx;
+      end else begin
+        s1_tag_reg[TAG_W*v+:TAG_W]     <= way_tag[TAG_W*v+:TAG_W];
+        s1_way_ctx_reg[CTX_W*v+:CTX_W] <= line_ctx_reg[WAYS*s0_set+v];
+      end
+      if (fill_install && (beat_entry == {s0_next_set, v[WAY_W-1:0]})) begin
+        s1_next_tag_reg[TAG_W*v+:TAG_W]     <= beat_tag;
+        s1_next_way_ctx_reg[CTX_W*v+:CTX_W] <= beat_ctx;
+      end else begin
+        s1_next_tag_reg[TAG_W*v+:TAG_W]     <= way_next_tag[TAG_W*v+:TAG_W];
+        s1_next_way_ctx_reg[CTX_W*v+:CTX_W] <= line_ctx_reg[WAYS*s0_next_set+v];
+      end
+      if (beat_valid_reg && (beat_entry == {s0_set, v[WAY_W-1:0]})) begin
+        s1_way_valid_reg[v] <= fill_install;
+      end else begin
+        s1_way_valid_reg[v] <= line_valid_reg[WAYS*s0_set+v] &&
+            !inval_pending_reg[line_ctx_reg[WAYS*s0_set+v]];
+      end
+      if (beat_valid_reg && (beat_entry == {s0_next_set, v[WAY_W-1:0]})) begin
+        s1_next_way_valid_reg[v] <= fill_install;
+      end else begin
+        s1_next_way_valid_reg[v] <= line_valid_reg[WAYS*s0_next_set+v] &&
+            !inval_pending_reg[line_ctx_reg[WAYS*s0_next_set+v]];
       end
     end
   end
@@ -500,13 +559,15 @@ module ceu_ifetch #(
       s1_valid_reg <= s0_valid_reg && !warp_event[s0_slot_reg];
     end
     s0_slot_reg <= pick_slot;
-    s0_pc_reg   <= pick_pc;
-    s0_ctx_reg  <= pick_ctx;
-    s0_err_reg  <= err_pending_reg[pick_slot];
+    s0_pc_reg <= pick_pc;
+    s0_ctx_reg <= pick_ctx;
+    s0_err_reg <= err_pending_reg[pick_slot];
     s1_slot_reg <= s0_slot_reg;
-    s1_pc_reg   <= s0_pc_reg;
-    s1_ctx_reg  <= s0_ctx_reg;
-    s1_err_reg  <= s0_err_reg;
+    s1_pc_reg <= s0_pc_reg;
+    s1_next_pc_reg <= s0_next_pc;
+    s1_next_line_reg <= s0_next_line;
+    s1_ctx_reg <= s0_ctx_reg;
+    s1_err_reg <= s0_err_reg;
   end
 
   // Fetch return register
@@ -517,7 +578,7 @@ module ceu_ifetch #(
       out_second_reg <= 1'b0;
       out_error_reg  <= 1'b0;
     end else begin
-      out_valid_reg <= s1_deliver;
+      out_valid_reg  <= s1_deliver;
       out_cancel_reg <= s1_cancel;
       if (s1_deliver) begin
         out_second_reg <= !s1_err_reg && !s1_pc_reg[0];
@@ -629,9 +690,6 @@ module ceu_ifetch #(
   end
 
   // Install lines, and clear the valid bits of invalidated contexts
-  wire fill_install = fill_done && !fill_done_err && !fill_drop_reg[beat_id_reg] &&
-      !inval_req[fill_ctx_reg[beat_id_reg]] && !inval_pending_reg[fill_ctx_reg[beat_id_reg]];
-
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       line_valid_reg    <= {LINES{1'b0}};
@@ -656,12 +714,12 @@ module ceu_ifetch #(
 
       always @(posedge clk) begin
         if (fill_install && (beat_way == way)) begin
-          tag_reg[beat_set] <= fill_line_reg[beat_id_reg][LINE_W-1:SET_W];
+          tag_reg[beat_set] <= beat_tag;
         end
       end
 
-      assign way_tag[TAG_W*way+:TAG_W] = tag_reg[s1_set];
-      assign way_next_tag[TAG_W*way+:TAG_W] = tag_reg[next_set];
+      assign way_tag[TAG_W*way+:TAG_W] = tag_reg[s0_set];
+      assign way_next_tag[TAG_W*way+:TAG_W] = tag_reg[s0_next_set];
     end
   endgenerate
 
