@@ -245,8 +245,9 @@ the earliest. Each way of the data RAM takes its address, enable and write
 enables from registers of its own, and the pick loads them for the RAM read
 in the next cycle. The tags, valid bits and contexts of the line and of the
 next line are read from flops in the same cycle as the RAM and registered,
-with the install and invalidation of that cycle applied, together with the
-next line and the next PC. The tags are compared in the cycle after the read,
+with the invalidation of that cycle applied, together with the next line and
+the next PC. No beat is written in that cycle, because the pick waited for
+the beat register to be empty. The tags are compared in the cycle after the read,
 and the pair leaves from the output register in the cycle after that. A read
 beat is registered, and a cycle later it is written to the RAM through the
 same registers, so a pick waits while a beat is registered. A launch, redirect or

@@ -311,14 +311,24 @@ module ceu_ifetch #(
     end
   endgenerate
 
+  // Ways of the line and of the next line, registered for the lookup
+  wire [    TAGS_W-1:0] way_tag;
+  wire [    TAGS_W-1:0] way_next_tag;
+  reg  [    TAGS_W-1:0] s1_tag_reg;
+  reg  [    TAGS_W-1:0] s1_next_tag_reg;
+  reg  [      WAYS-1:0] s1_way_valid_reg;
+  reg  [      WAYS-1:0] s1_next_way_valid_reg;
+  reg  [WAYS*CTX_W-1:0] s1_way_ctx_reg;
+  reg  [WAYS*CTX_W-1:0] s1_next_way_ctx_reg;
+
   // Compare the tags of the line and of the next line
-  wire [LINE_W-1:0] s1_line = s1_pc_reg[QPC_W-1:OFFSET_W-4];
-  wire [ SET_W-1:0] s1_set = s1_line[SET_W-1:0];
-  wire [LINE_W-1:0] next_line = s1_next_line_reg;
-  wire [ SET_W-1:0] next_set = next_line[SET_W-1:0];
-  reg  [  WAYS-1:0] hit_way;
-  reg  [  WAYS-1:0] next_hit_way;
-  reg  [WORD_W-1:0] hit_word;
+  wire [    LINE_W-1:0] s1_line = s1_pc_reg[QPC_W-1:OFFSET_W-4];
+  wire [     SET_W-1:0] s1_set = s1_line[SET_W-1:0];
+  wire [    LINE_W-1:0] next_line = s1_next_line_reg;
+  wire [     SET_W-1:0] next_set = next_line[SET_W-1:0];
+  reg  [      WAYS-1:0] hit_way;
+  reg  [      WAYS-1:0] next_hit_way;
+  reg  [    WORD_W-1:0] hit_word;
 
   always @* begin
     hit_word = {WORD_W{1'b0}};
@@ -336,15 +346,13 @@ module ceu_ifetch #(
   end
 
   // Match the outstanding fills and find a free one
-  wire fill_done = beat_valid_reg && beat_last_reg;
-  wire fill_done_err = beat_err_reg || fill_err_reg[beat_id_reg];
-  wire fill_install = fill_done && !fill_done_err && !fill_drop_reg[beat_id_reg] &&
-      !inval_req[fill_ctx_reg[beat_id_reg]] && !inval_pending_reg[fill_ctx_reg[beat_id_reg]];
-  reg [FILLS-1:0] line_match;
-  reg [FILLS-1:0] next_match;
-  reg [ID_W-1:0] match_id;
-  reg [ID_W-1:0] free_id;
-  reg free_found;
+  wire             fill_done = beat_valid_reg && beat_last_reg;
+  wire             fill_done_err = beat_err_reg || fill_err_reg[beat_id_reg];
+  reg  [FILLS-1:0] line_match;
+  reg  [FILLS-1:0] next_match;
+  reg  [ ID_W-1:0] match_id;
+  reg  [ ID_W-1:0] free_id;
+  reg              free_found;
 
   always @* begin
     match_id   = {ID_W{1'b0}};
@@ -494,56 +502,26 @@ module ceu_ifetch #(
   // Both are registered for the lookup, because their carry chains in front
   // of the tag compare and the fill allocation missed the clock in the tops.
   wire [LINE_W-1:0] s0_line = s0_pc_reg[QPC_W-1:OFFSET_W-4];
-  wire [SET_W-1:0] s0_set = s0_line[SET_W-1:0];
+  wire [ SET_W-1:0] s0_set = s0_line[SET_W-1:0];
   wire [LINE_W-1:0] s0_next_line = s0_line + 1'b1;
-  wire [SET_W-1:0] s0_next_set = s0_next_line[SET_W-1:0];
-  wire [QPC_W-1:0] s0_next_pc = s0_pc_reg + {{(QPC_W - 2) {1'b0}}, s0_pc_reg[0] ? 2'd1 : 2'd2};
+  wire [ SET_W-1:0] s0_next_set = s0_next_line[SET_W-1:0];
+  wire [ QPC_W-1:0] s0_next_pc = s0_pc_reg + {{(QPC_W - 2) {1'b0}}, s0_pc_reg[0] ? 2'd1 : 2'd2};
 
   // Read the ways of both sets during the RAM read
   // The set index fans out to every tag, valid and context flop, so the ways
   // are read a cycle ahead of the compare, which leaves the lookup with
-  // registered operands. The copies take this cycle's install and
-  // invalidation as the arrays do, so the lookup sees the same state as a
-  // read in its own cycle.
-  wire [TAGS_W-1:0] way_tag;
-  wire [TAGS_W-1:0] way_next_tag;
-  wire [TAG_W-1:0] beat_tag = fill_line_reg[beat_id_reg][LINE_W-1:SET_W];
-  wire [CTX_W-1:0] beat_ctx = fill_ctx_reg[beat_id_reg];
-  reg [TAGS_W-1:0] s1_tag_reg;
-  reg [TAGS_W-1:0] s1_next_tag_reg;
-  reg [WAYS-1:0] s1_way_valid_reg;
-  reg [WAYS-1:0] s1_next_way_valid_reg;
-  reg [WAYS*CTX_W-1:0] s1_way_ctx_reg;
-  reg [WAYS*CTX_W-1:0] s1_next_way_ctx_reg;
-
+  // registered operands. No beat is written in the cycle after a pick, so of
+  // that cycle's array updates only the invalidation is applied to the copies.
   always @(posedge clk) begin
+    s1_tag_reg      <= way_tag;
+    s1_next_tag_reg <= way_next_tag;
     for (v = 0; v < WAYS; v = v + 1) begin
-      if (fill_install && (beat_entry == {s0_set, v[WAY_W-1:0]})) begin
-        s1_tag_reg[TAG_W*v+:TAG_W]     <= beat_tag;
-        s1_way_ctx_reg[CTX_W*v+:CTX_W] <= beat_ctx;
-      end else begin
-        s1_tag_reg[TAG_W*v+:TAG_W]     <= way_tag[TAG_W*v+:TAG_W];
-        s1_way_ctx_reg[CTX_W*v+:CTX_W] <= line_ctx_reg[WAYS*s0_set+v];
-      end
-      if (fill_install && (beat_entry == {s0_next_set, v[WAY_W-1:0]})) begin
-        s1_next_tag_reg[TAG_W*v+:TAG_W]     <= beat_tag;
-        s1_next_way_ctx_reg[CTX_W*v+:CTX_W] <= beat_ctx;
-      end else begin
-        s1_next_tag_reg[TAG_W*v+:TAG_W]     <= way_next_tag[TAG_W*v+:TAG_W];
-        s1_next_way_ctx_reg[CTX_W*v+:CTX_W] <= line_ctx_reg[WAYS*s0_next_set+v];
-      end
-      if (beat_valid_reg && (beat_entry == {s0_set, v[WAY_W-1:0]})) begin
-        s1_way_valid_reg[v] <= fill_install;
-      end else begin
-        s1_way_valid_reg[v] <= line_valid_reg[WAYS*s0_set+v] &&
-            !inval_pending_reg[line_ctx_reg[WAYS*s0_set+v]];
-      end
-      if (beat_valid_reg && (beat_entry == {s0_next_set, v[WAY_W-1:0]})) begin
-        s1_next_way_valid_reg[v] <= fill_install;
-      end else begin
-        s1_next_way_valid_reg[v] <= line_valid_reg[WAYS*s0_next_set+v] &&
-            !inval_pending_reg[line_ctx_reg[WAYS*s0_next_set+v]];
-      end
+      s1_way_ctx_reg[CTX_W*v+:CTX_W] <= line_ctx_reg[WAYS*s0_set+v];
+      s1_next_way_ctx_reg[CTX_W*v+:CTX_W] <= line_ctx_reg[WAYS*s0_next_set+v];
+      s1_way_valid_reg[v] <= line_valid_reg[WAYS*s0_set+v] &&
+          !inval_pending_reg[line_ctx_reg[WAYS*s0_set+v]];
+      s1_next_way_valid_reg[v] <= line_valid_reg[WAYS*s0_next_set+v] &&
+          !inval_pending_reg[line_ctx_reg[WAYS*s0_next_set+v]];
     end
   end
 
@@ -690,6 +668,9 @@ module ceu_ifetch #(
   end
 
   // Install lines, and clear the valid bits of invalidated contexts
+  wire fill_install = fill_done && !fill_done_err && !fill_drop_reg[beat_id_reg] &&
+      !inval_req[fill_ctx_reg[beat_id_reg]] && !inval_pending_reg[fill_ctx_reg[beat_id_reg]];
+
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       line_valid_reg    <= {LINES{1'b0}};
@@ -714,7 +695,7 @@ module ceu_ifetch #(
 
       always @(posedge clk) begin
         if (fill_install && (beat_way == way)) begin
-          tag_reg[beat_set] <= beat_tag;
+          tag_reg[beat_set] <= fill_line_reg[beat_id_reg][LINE_W-1:SET_W];
         end
       end
 
