@@ -2,7 +2,11 @@
 
 `include "ceu_defs.vh"
 
-module ceu_ifetch_chk (
+module ceu_ifetch_chk #(
+    parameter int WAYS  = 4,
+    parameter int TAG_W = 20,
+    parameter int CTX_W = `CEU_CTX_W
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       m_axi_ifetch_arvalid,
@@ -38,7 +42,15 @@ module ceu_ifetch_chk (
     input logic                       fetch_error,
     input logic [  `CEU_CONTEXTS-1:0] inval_req,
     input logic [  `CEU_CONTEXTS-1:0] inval_busy,
-    input logic [  `CEU_CONTEXTS-1:0] ctx_busy
+    input logic [  `CEU_CONTEXTS-1:0] ctx_busy,
+    // Lookup copies of the ways, beside the arrays at the lookup's set
+    input logic                       s1_valid,
+    input logic [           WAYS-1:0] s1_way_valid,
+    input logic [     WAYS*CTX_W-1:0] s1_way_ctx,
+    input logic [     WAYS*TAG_W-1:0] s1_tags,
+    input logic [           WAYS-1:0] set_valid,
+    input logic [     WAYS*CTX_W-1:0] set_ctx,
+    input logic [     WAYS*TAG_W-1:0] set_tags
 );
 
   // Also skip attempts that sample the cycle in which the reset register is low, because the
@@ -201,6 +213,21 @@ module ceu_ifetch_chk (
     end
   endgenerate
 
+  // Lookup copies of the ways
+  // The lookup compares registered copies of the ways read a cycle earlier,
+  // which must match the arrays at its own set in the lookup cycle
+  a_lookup_valid :
+  assert property (@(posedge clk) disable iff (in_reset) s1_valid |-> s1_way_valid == set_valid);
+
+  generate
+    for (genvar way = 0; way < WAYS; way++) begin : g_way
+      a_lookup_way :
+      assert property (@(posedge clk) disable iff (in_reset)
+          s1_valid && set_valid[way] |-> (s1_way_ctx[CTX_W*way+:CTX_W] == set_ctx[CTX_W*way+:CTX_W])
+          && (s1_tags[TAG_W*way+:TAG_W] == set_tags[TAG_W*way+:TAG_W]));
+    end
+  endgenerate
+
   // Coverage of the cases the unit must handle
   c_fetch_error :
   cover property (@(posedge clk) disable iff (in_reset) fetch_valid && fetch_error);
@@ -214,38 +241,59 @@ module ceu_ifetch_chk (
 
 endmodule
 
-bind ceu_ifetch ceu_ifetch_chk u_ifetch_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n_reg),
+bind ceu_ifetch ceu_ifetch_chk #(
+    .WAYS (WAYS),
+    .TAG_W(TAG_W),
+    .CTX_W(CTX_W)
+) u_ifetch_chk (
+    .clk(clk),
+    .rst_n(rst_n_reg),
     .m_axi_ifetch_arvalid(m_axi_ifetch_arvalid),
     .m_axi_ifetch_arready(m_axi_ifetch_arready),
-    .m_axi_ifetch_arid   (m_axi_ifetch_arid),
-    .m_axi_ifetch_araddr (m_axi_ifetch_araddr),
-    .m_axi_ifetch_arlen  (m_axi_ifetch_arlen),
-    .m_axi_ifetch_arsize (m_axi_ifetch_arsize),
+    .m_axi_ifetch_arid(m_axi_ifetch_arid),
+    .m_axi_ifetch_araddr(m_axi_ifetch_araddr),
+    .m_axi_ifetch_arlen(m_axi_ifetch_arlen),
+    .m_axi_ifetch_arsize(m_axi_ifetch_arsize),
     .m_axi_ifetch_arburst(m_axi_ifetch_arburst),
     .m_axi_ifetch_arcache(m_axi_ifetch_arcache),
-    .m_axi_ifetch_arprot (m_axi_ifetch_arprot),
-    .m_axi_ifetch_aruser (m_axi_ifetch_aruser),
-    .m_axi_ifetch_rvalid (m_axi_ifetch_rvalid),
-    .m_axi_ifetch_rready (m_axi_ifetch_rready),
-    .m_axi_ifetch_rid    (m_axi_ifetch_rid),
-    .m_axi_ifetch_rlast  (m_axi_ifetch_rlast),
-    .launch_valid        (launch_valid),
-    .launch_slot         (launch_slot),
-    .redirect_valid      (redirect_valid),
-    .redirect_slot       (redirect_slot),
-    .free_valid          (free_valid),
-    .free_slot           (free_slot),
-    .warp_valid          (warp_valid),
-    .ibuf_count          (ibuf_count),
-    .fetch_valid         (fetch_valid),
-    .fetch_slot          (fetch_slot),
-    .fetch_pc            (fetch_pc),
-    .fetch_instr         (fetch_instr),
-    .fetch_second        (fetch_second),
-    .fetch_error         (fetch_error),
-    .inval_req           (inval_req),
-    .inval_busy          (inval_busy),
-    .ctx_busy            (ctx_busy)
+    .m_axi_ifetch_arprot(m_axi_ifetch_arprot),
+    .m_axi_ifetch_aruser(m_axi_ifetch_aruser),
+    .m_axi_ifetch_rvalid(m_axi_ifetch_rvalid),
+    .m_axi_ifetch_rready(m_axi_ifetch_rready),
+    .m_axi_ifetch_rid(m_axi_ifetch_rid),
+    .m_axi_ifetch_rlast(m_axi_ifetch_rlast),
+    .launch_valid(launch_valid),
+    .launch_slot(launch_slot),
+    .redirect_valid(redirect_valid),
+    .redirect_slot(redirect_slot),
+    .free_valid(free_valid),
+    .free_slot(free_slot),
+    .warp_valid(warp_valid),
+    .ibuf_count(ibuf_count),
+    .fetch_valid(fetch_valid),
+    .fetch_slot(fetch_slot),
+    .fetch_pc(fetch_pc),
+    .fetch_instr(fetch_instr),
+    .fetch_second(fetch_second),
+    .fetch_error(fetch_error),
+    .inval_req(inval_req),
+    .inval_busy(inval_busy),
+    .ctx_busy(ctx_busy),
+    .s1_valid(s1_valid_reg),
+    .s1_way_valid(s1_way_valid_reg),
+    .s1_way_ctx(s1_way_ctx_reg),
+    .s1_tags(s1_tag_reg),
+    .set_valid(line_valid_reg[WAYS*s1_set+:WAYS]),
+    .set_ctx({
+      line_ctx_reg[WAYS*s1_set+3],
+      line_ctx_reg[WAYS*s1_set+2],
+      line_ctx_reg[WAYS*s1_set+1],
+      line_ctx_reg[WAYS*s1_set]
+    }),
+    .set_tags({
+      g_tag[3].tag_reg[s1_set],
+      g_tag[2].tag_reg[s1_set],
+      g_tag[1].tag_reg[s1_set],
+      g_tag[0].tag_reg[s1_set]
+    })
 );
