@@ -18,3 +18,10 @@ EQUIV        := eqcheck
 
 # Router
 PNR          := laypnr
+
+# Batches: one build runs many tests one after another, each row with its own
+# seed and plusargs. A test's simulator call is recorded first (SIM_ROW as
+# the runner and the simulator), so the row is exactly what the test gives.
+SIM_BATCH    := poppy batch --plain
+SIM_ROW      := tools/sim_row.sh
+SIM_BATCH_RUN := tools/sim_batch.sh
