@@ -114,7 +114,8 @@ test: results-clear
 	@$(MAKE) --no-print-directory -k test-run || echo "FAIL make exit status $$?" >>$(RESULTS)
 	@dv/bin/summary.sh $(RESULTS) $(TESTS)
 
-test-run: $(addprefix test-,$(TESTS))
+# Its prerequisites follow the batches below
+test-run:
 
 test-one: results-clear test-$(TEST)
 
@@ -167,12 +168,12 @@ test-unit-lsu-alu: $(BUILD)/vec/.done
 
 test-unit-lsu-axi-%:
 	@$(RUN) unit-lsu-axi-$* $(LOGS) \
-	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_axi/tb_ceu_lsu_axi.f --top tb_ceu_lsu_axi \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_lsu-axi) \
 	  --seed $(call seed,lsu_axi_$(subst -,_,$*)) +SEED=$(call seed,lsu_axi_$(subst -,_,$*))
 
 test-unit-lsu-slm-%:
 	@$(RUN) unit-lsu-slm-$* $(LOGS) \
-	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_slm/tb_ceu_lsu_slm.f --top tb_ceu_lsu_slm \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_lsu-slm) \
 	  --seed $(call seed,lsu_slm_$(subst -,_,$*)) +SEED=$(call seed,lsu_slm_$(subst -,_,$*))
 
 test-unit-ram:
@@ -192,22 +193,22 @@ test-unit-regfile:
 
 test-unit-simt-%:
 	@$(RUN) unit-simt-$* $(LOGS) \
-	  $(SIM) $(SIM_FLAGS) -f dv/unit/simt/tb_ceu_simt.f --top tb \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_simt) \
 	  --seed $(call seed,simt_$(subst -,_,$*)) +seed=simt_$(subst -,_,$*)
 
 test-unit-arbiter-%:
 	@$(RUN) unit-arbiter-$* $(LOGS) \
-	  $(SIM) $(SIM_FLAGS) -f dv/unit/arbiter/tb_ceu_arbiter.f --top tb \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_arbiter) \
 	  --seed $(call seed,arb_$(subst -,_,$*)) +seed=arb_$(subst -,_,$*)
 
 test-unit-scoreboard-%:
 	@$(RUN) unit-scoreboard-$* $(LOGS) \
-	  $(SIM) $(SIM_FLAGS) -f dv/unit/scoreboard/tb_ceu_scoreboard.f --top tb \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_scoreboard) \
 	  --seed $(call seed,sb_$(subst -,_,$*)) +seed=sb_$(subst -,_,$*)
 
 test-unit-msg-%:
 	@$(RUN) unit-msg-$* $(LOGS) \
-	  $(SIM) $(SIM_FLAGS) -f dv/unit/msg/tb_ceu_msg.f --top tb \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_msg) \
 	  --seed $(call seed,msg_$(subst -,_,$*)) +seed=msg_$(subst -,_,$*)
 
 test-unit-lsu-front:
@@ -227,7 +228,7 @@ test-unit-issue-lsu:
 
 # The load-store unit's file list can be replaced, for example by a stand-in
 LSU_RTL_F ?= rtl/lsu/lsu.f
-LSU_TB := $(SIM) $(SIM_FLAGS) -f $(LSU_RTL_F) -f dv/unit/lsu/tb_ceu_lsu.f --top tb
+LSU_TB = $(SIM) $(SIM_FLAGS) $(SIM_ARGS_lsu)
 
 $(addprefix test-unit-lsu-,$(LSU_CASES)): test-unit-lsu-%:
 	@$(RUN) unit-lsu-$* $(LOGS) \
@@ -252,28 +253,36 @@ test-unit-lsu-replace test-unit-lsu-drain-slm: test-unit-lsu-%:
 	@$(RUN) unit-lsu-$* $(LOGS) \
 	  $(LSU_TB) --seed $(call seed,lsu-$*) +SEED=$(call seed,lsu-$*) +DIRECTED=$*
 
+# The scripts take the simulator from make, so that a batch can record their calls
+SIM_ENV = SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)"
+
 # Top-level tests, each on its own named seed
+
 $(addprefix test-,$(filter-out %-c reset-mid,$(TOP_TESTS))): test-%:
-	@$(RUN) $* $(LOGS) dv/tests/run.sh $*
+	@$(SIM_ENV) $(RUN) $* $(LOGS) dv/tests/run.sh $*
 
 test-reset-mid:
-	@$(RUN) reset-mid $(LOGS) dv/tests/run.sh reset
+	@$(SIM_ENV) $(RUN) reset-mid $(LOGS) dv/tests/run.sh reset
 
 test-reset-mid-c:
-	@$(RUN) reset-mid-c $(LOGS) dv/tests/run.sh --variant c --seed-name reset-mid-c reset
+	@$(SIM_ENV) $(RUN) reset-mid-c $(LOGS) dv/tests/run.sh --variant c --seed-name reset-mid-c reset
 
 $(addprefix test-,$(filter-out mem-random-% reset-mid-c,$(filter %-c,$(TOP_TESTS)))): test-%-c:
-	@$(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c $*
+	@$(SIM_ENV) $(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c $*
 
 # Give the C runs of the random memory tests seeds of their own
 $(addprefix test-,$(filter mem-random-%-c,$(TOP_TESTS))): test-%-c:
-	@$(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c --seed-name $*-c $*
+	@$(SIM_ENV) $(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c --seed-name $*-c $*
 
 $(addprefix test-,$(CASE_TESTS)): test-case-%:
-	@$(RUN) case-$* $(LOGS) dv/tests/run.sh case:dv/tests/cases/$*.s
+	@$(SIM_ENV) $(RUN) case-$* $(LOGS) dv/tests/run.sh case:dv/tests/cases/$*.s
+
+# A batch writes the directed sources once and sets DIRECTED_PREPARED
+DIRECTED_PREPARED ?= 0
 
 $(addprefix test-,$(DIRECTED_TESTS)): test-%:
-	@SIMULATORS=sim $(RUN) $* $(LOGS) dv/tests/directed/run.sh $*
+	@$(SIM_ENV) SIMULATORS=sim BUILD=$(BUILD)/dv2 DIRECTED_PREPARED=$(DIRECTED_PREPARED) \
+	  $(RUN) $* $(LOGS) dv/tests/directed/run.sh $*
 
 test-rand-arith-randinit test-rand-ctrl-randinit: test-%-randinit:
 	@SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS) $(call SIM_RANDINIT,$(call seed,$*-randinit),ceu_core)" \
@@ -282,6 +291,80 @@ test-rand-arith-randinit test-rand-ctrl-randinit: test-%-randinit:
 test-reset-randinit:
 	@SIMULATORS=sim BUILD=$(BUILD)/dv2-randinit SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS) $(call SIM_RANDINIT,$(call seed,reset-randinit),ceu_core)" \
 	  $(RUN) reset-randinit $(LOGS) dv/tests/directed/run.sh reset
+
+# Batches: under make test, the tests of one build share one compile as the
+# rows of a batch, and each build is cut into BATCH_SPLIT_* batches that make
+# runs side by side. A test run by name (test-NAME, test-one, the mutants,
+# test-macros) compiles for itself. Each test's call is recorded by running
+# its own recipe, and a call that does not match its batch's build fails.
+BATCH_DIR := $(CURDIR)/$(BUILD)/batch
+BATCH_BUILDS := tb-g tb-c directed-g simt arbiter scoreboard msg lsu-axi lsu-slm lsu
+
+SIM_ARGS_tb-g := -f dv/tb/tb.f -f rtl/ceu_g.f --top tb
+SIM_ARGS_tb-c := -f dv/tb/tb.f -f rtl/ceu_c.f --top tb +define+CEU_TB_C
+SIM_ARGS_directed-g = -f $(BUILD)/dv2/g/files.f --top tb
+SIM_ARGS_simt := -f dv/unit/simt/tb_ceu_simt.f --top tb
+SIM_ARGS_arbiter := -f dv/unit/arbiter/tb_ceu_arbiter.f --top tb
+SIM_ARGS_scoreboard := -f dv/unit/scoreboard/tb_ceu_scoreboard.f --top tb
+SIM_ARGS_msg := -f dv/unit/msg/tb_ceu_msg.f --top tb
+SIM_ARGS_lsu-axi := -f dv/unit/lsu_axi/tb_ceu_lsu_axi.f --top tb_ceu_lsu_axi
+SIM_ARGS_lsu-slm := -f dv/unit/lsu_slm/tb_ceu_lsu_slm.f --top tb_ceu_lsu_slm
+SIM_ARGS_lsu = -f $(LSU_RTL_F) -f dv/unit/lsu/tb_ceu_lsu.f --top tb
+
+BATCH_TESTS_tb-g := $(filter-out %-c fp-selftest asm-selftest axi-selftest mem-ref-selftest,$(TOP_TESTS)) \
+  $(CASE_TESTS)
+BATCH_TESTS_tb-c := $(filter %-c,$(TOP_TESTS))
+BATCH_TESTS_directed-g := $(DIRECTED_TESTS)
+BATCH_TESTS_simt := $(filter unit-simt-%,$(UNIT_TESTS))
+BATCH_TESTS_arbiter := $(filter unit-arbiter-%,$(UNIT_TESTS))
+BATCH_TESTS_scoreboard := $(filter unit-scoreboard-%,$(UNIT_TESTS))
+BATCH_TESTS_msg := $(filter unit-msg-%,$(UNIT_TESTS))
+BATCH_TESTS_lsu-axi := $(filter unit-lsu-axi-%,$(UNIT_TESTS))
+BATCH_TESTS_lsu-slm := $(filter unit-lsu-slm-%,$(UNIT_TESTS))
+BATCH_TESTS_lsu := $(filter-out unit-lsu-random-small,$(LSU_UNIT_TESTS))
+
+BATCH_SPLIT_tb-g := 1 2 3 4 5 6 7 8
+BATCH_SPLIT_tb-c := 1 2 3
+BATCH_SPLIT_directed-g := 1 2 3
+BATCH_SPLIT_lsu := 1 2
+$(foreach build,simt arbiter scoreboard msg lsu-axi lsu-slm,$(eval BATCH_SPLIT_$(build) := 1))
+
+# Seconds a row may take, as the scripts give their tests
+BATCH_TIMEOUT := $(or $(TEST_TIMEOUT),1800)
+BATCH_TIMEOUT_directed-g := 900
+
+# Test $(1) of every $(2) in list $(3), dealt round the batches in order
+batch_part = $(shell printf '%s\n' $(3) | awk 'NR % $(2) == $(1) % $(2)')
+
+BATCH_CHUNKS := $(foreach build,$(BATCH_BUILDS),$(addprefix batch-$(build).,$(BATCH_SPLIT_$(build))))
+BATCHED_TESTS := $(foreach build,$(BATCH_BUILDS),$(BATCH_TESTS_$(build)))
+$(foreach build,$(BATCH_BUILDS),$(foreach part,$(BATCH_SPLIT_$(build)),\
+  $(eval BATCH_BUILD_$(build).$(part) := $(build))\
+  $(eval BATCH_LIST_$(build).$(part) := $(call batch_part,$(part),$(words $(BATCH_SPLIT_$(build))),$(BATCH_TESTS_$(build))))))
+
+.PHONY: $(BATCH_CHUNKS) batch-prepare-directed
+
+$(BATCH_CHUNKS): batch-%:
+	@rm -rf $(BATCH_DIR)/$*
+	@mkdir -p $(BATCH_DIR)/$* $(LOGS)
+	-@SIM_ROW_DIR=$(BATCH_DIR)/$* $(MAKE) --no-print-directory -k RUN=$(SIM_ROW) SIM="$(SIM_ROW) --sim" \
+	  DIRECTED_PREPARED=1 $(addprefix test-,$(BATCH_LIST_$*)) >$(BATCH_DIR)/$*/record.log 2>&1
+	@SIM_BATCH="$(SIM_BATCH)" $(SIM_BATCH_RUN) $(BATCH_DIR)/$* $(LOGS) $(RUN) \
+	  $(or $(BATCH_TIMEOUT_$(BATCH_BUILD_$*)),$(BATCH_TIMEOUT)) "$(BATCH_LIST_$*)" \
+	  $(SIM_FLAGS) $(SIM_ARGS_$(BATCH_BUILD_$*))
+
+# The batches go first, because they hold the longest tests
+test-run: $(BATCH_CHUNKS) $(addprefix test-,$(filter-out $(BATCHED_TESTS),$(TESTS)))
+
+# The directed sources are written once, before their batches record any
+# test; a failure leaves no sources, so every directed test fails
+$(filter batch-directed-g.%,$(BATCH_CHUNKS)): batch-prepare-directed
+
+batch-prepare-directed:
+	@mkdir -p $(LOGS)
+	@rm -rf $(BUILD)/dv2/g
+	-@BUILD=$(BUILD)/dv2 VARIANT=g SIMULATORS=none dv/tests/directed/run.sh \
+	  >$(LOGS)/batch-prepare-directed.log 2>&1 || tail -n 5 $(LOGS)/batch-prepare-directed.log
 
 # The register-file write check must catch a writeback that enables every channel
 rf-fault:

@@ -19,7 +19,8 @@ echo "[test] $name: running"
 start=$(date +%s)
 timeout "$limit" "$@" >"$log" 2>&1
 status=$?
-elapsed=$(( $(date +%s) - start ))
+# A test judged on a batch row brings the row's own time
+elapsed=${TEST_ELAPSED:-$(( $(date +%s) - start ))}
 
 summary=$(grep -E '^(.*: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
 passed=$(sed -E 's/^(.*: )?([0-9]+) passed, ([0-9]+) failed.*/\2/' <<<"$summary")

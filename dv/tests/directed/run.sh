@@ -3,7 +3,8 @@
 #
 # usage: run.sh [TEST...]   (default: every test below)
 # Set SIMULATORS to "sim" (the simulator of tools/tools.mk), "verilator" or both (default
-# both), and VARIANT to g or c (default g).
+# both), and VARIANT to g or c (default g). SIMULATORS=none only writes the programs and the
+# file list, and DIRECTED_PREPARED=1 runs on those already written.
 
 set -u
 cd "$(dirname "$0")/../../.."
@@ -51,26 +52,33 @@ if [ $# -gt 0 ]; then
   tests=("${selected[@]}")
 fi
 
-# Assemble the hand-written programs at the addresses the tests load them to
-echo "[directed] assembling programs"
-assemble() {
-  python3 dv/asm/ceu_asm.py "dv/tests/cases/directed/$1.s" --base "$2" -o "$build/cases/$1.hex" ||
-    { echo "[directed] FAIL: cannot assemble $1"; exit 1; }
-}
-assemble r6_ctrl_first 0x00200000
-assemble barrier 0x00210000
-assemble r3_old 0x00300000
-assemble r3_new 0x00300000
-assemble r3_inval_c 0x00310000
-assemble r3_inval_d 0x00310000
+# Under make test the programs and the file list are written once, before the
+# batches record their tests, so that no test rewrites them under another
+if [ "${DIRECTED_PREPARED:-0}" = 1 ]; then
+  for file in "$build/files.f" "$build/tb_directed.sv" "$build/cases/r6_ctrl_first.hex"; do
+    [ -s "$file" ] || { echo "[directed] FAIL: $file was not prepared"; exit 1; }
+  done
+else
+  # Assemble the hand-written programs at the addresses the tests load them to
+  echo "[directed] assembling programs"
+  assemble() {
+    python3 dv/asm/ceu_asm.py "dv/tests/cases/directed/$1.s" --base "$2" -o "$build/cases/$1.hex" ||
+      { echo "[directed] FAIL: cannot assemble $1"; exit 1; }
+  }
+  assemble r6_ctrl_first 0x00200000
+  assemble barrier 0x00210000
+  assemble r3_old 0x00300000
+  assemble r3_new 0x00300000
+  assemble r3_inval_c 0x00310000
+  assemble r3_inval_d 0x00310000
 
-# Testbench top that runs the directed tests in place of the common ones
-sed 's/ceu_tests::run(env, test);/ceu_directed_pkg::ceu_directed::run(env, test);/' \
-  dv/tb/tb_top.sv > "$build/tb_directed.sv"
-grep -q 'ceu_directed::run' "$build/tb_directed.sv" ||
-  { echo "[directed] FAIL: the testbench top no longer has the test call to replace"; exit 1; }
+  # Testbench top that runs the directed tests in place of the common ones
+  sed 's/ceu_tests::run(env, test);/ceu_directed_pkg::ceu_directed::run(env, test);/' \
+    dv/tb/tb_top.sv > "$build/tb_directed.sv"
+  grep -q 'ceu_directed::run' "$build/tb_directed.sv" ||
+    { echo "[directed] FAIL: the testbench top no longer has the test call to replace"; exit 1; }
 
-cat > "$build/files.f" <<FILES
+  cat > "$build/files.f" <<FILES
 $define
 +incdir+rtl/include
 +incdir+dv/model
@@ -91,6 +99,7 @@ dv/tests/directed/ceu_dir_side.sv
 dv/tests/directed/ceu_dir_race_mon.sv
 $build/tb_directed.sv
 FILES
+fi
 
 passed=0
 failed=0
