@@ -56,6 +56,18 @@ class ceu_tests_alu extends ceu_test_lib;
   // ------------------------------------------------------------------
   // occupancy: every mask under SCC and BCC
   // ------------------------------------------------------------------
+  // Warp w sweeps the masks w, w + 16, w + 32 and so on, 16 masks a pass. Channel c of r3 holds
+  // the mask shifted left by 31 - c, so its sign is the channel's bit of the mask and an add
+  // steps it. Bits 0 to 3 are the warp's own for the whole sweep, and bits 8 to 15 hold for a
+  // pass, so each mask steps and compares channels 4 to 7 alone (p2, one pipe cycle each) and
+  // each pass steps channels 8 to 15 (p3). The pass count is a float on the FPU.
+  localparam int SweepUnroll = 16;
+
+  static function int sweep_passes(int masks, int warp);
+    int span = 16 * SweepUnroll;
+    return (masks - warp <= span) ? 1 : (masks - warp + span - 1) / span;
+  endfunction
+
   static function ceu_prog mask_sweep_program(ceu_env env, int masks);
     ceu_prog prog = env.new_program();
     int loop_at;
@@ -63,20 +75,46 @@ class ceu_tests_alu extends ceu_test_lib;
     logic [31:0] body;
     // r0 first mask of the warp, r6 and r7 FP sources, r5 and r8 accumulators
     void'(prog.add(ceu_prog::s2r(2, `CEU_S2R_CHANNEL)));
-    void'(prog.add(ceu_prog::alu(`CEU_OP_MOV, 3, 0)));
+    void'(prog.add(ceu_prog::mov_imm(11, 31)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_ISUB, 11, 11, 2)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_SHL, 3, 0, 11)));
+    void'(prog.add(ceu_prog::mov_imm(12, 16)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_SHL, 12, 12, 11)));
+    void'(prog.add(ceu_prog::mov_imm(14, 16 * SweepUnroll)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_SHL, 14, 14, 11)));
+    void'(prog.add(ceu_prog::alu(`CEU_OP_I2F, 13, 0)));
+
+    // Select quad 1 (p2) and quads 2 and 3 (p3), and guard the first mask
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_SHR, 15, 2, 2)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 2, 15, 1, `CEU_CMP_EQ)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 3, 15, 2, `CEU_CMP_GE)));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 0, 3, 0, `CEU_CMP_LT)));
     loop_at = prog.add(ceu_prog::ctrl(`CEU_OP_LOOP));
     body = prog.here();
-    void'(prog.add(ceu_prog::alu(`CEU_OP_SHR, 4, 3, 2)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_AND, 4, 4, 1)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 0, 4, 0, `CEU_CMP_NE)));
-    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 5, 6, 7, 5), 0, 0)));
-    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IADD, 8, 8, 3), 0, 0)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 3, 3, 16)));
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, 1, 3, masks, 4'b1000 | `CEU_CMP_GE)));
+
+    // Count the pass
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_FADD, 13, 13, float_bits(real'(16 * SweepUnroll)))));
+    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_FCMP, 1, 13, float_bits(real'(masks)),
+                                         `CEU_CMP_GE)));
+
+    // Run each mask under p0, then step to the next
+    for (int k = 0; k < SweepUnroll; k++) begin
+      void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 5, 6, 7, 5), 0, 0)));
+      void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IADD, 8, 8, 3), 0, 0)));
+      void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IADD, 3, 3, 12), 2, 0)));
+      if (k == SweepUnroll - 1) begin
+        void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IADD, 3, 3, 14), 3, 0)));
+        void'(prog.add(ceu_prog::guarded(
+                       ceu_prog::compare_imm(`CEU_OP_ICMP, 0, 3, 0, `CEU_CMP_LT), 3, 0)));
+      end
+      void'(prog.add(ceu_prog::guarded(
+                     ceu_prog::compare_imm(`CEU_OP_ICMP, 0, 3, 0, `CEU_CMP_LT), 2, 0)));
+    end
     break_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_BREAK), 1, 0));
     prog.set_target(break_at, prog.here());
     void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDLOOP, body)));
     prog.set_target(loop_at, prog.here());
+
     // Read back every channel of both accumulators
     void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 9, 8, 0)));
     void'(prog.add(ceu_prog::alu_imm(`CEU_OP_FADD, 10, 5, 0)));
@@ -90,10 +128,17 @@ class ceu_tests_alu extends ceu_test_lib;
     ceu_prog prog;
     int masks;
     string only;
+    longint unsigned fpu_want = 0;
     if (!$value$plusargs("MASKS=%d", masks)) masks = 65536;
     prog = mask_sweep_program(env, masks);
+
+    // FPU occupancies of one sweep: the conversion, the pass count and compare, an FFMA a mask
+    // and the read-back, less the FFMA of mask 0, which takes no pipe cycle
+    for (int w = 0; w < 16; w++) fpu_want += 2 + (2 + SweepUnroll) * sweep_passes(masks, w);
+    fpu_want--;
     setup(env, 1);
     foreach (modes[m]) begin
+      longint unsigned fpu_before = env.scoreboard.occupancy_records[0];
       if ($value$plusargs("MODE=%s", only) && only != mode_name(modes[m])) continue;
       set_mode(env, modes[m]);
       for (int w = 0; w < 16; w++) begin
@@ -108,9 +153,11 @@ class ceu_tests_alu extends ceu_test_lib;
       env.wait_done();
       $display("occupancy %s: %0d FPU and %0d INT instructions checked for pipe cycles", mode_name(
                modes[m]), env.scoreboard.occupancy_records[0], env.scoreboard.occupancy_records[1]);
+      ceu_obs::check(env.scoreboard.occupancy_records[0] - fpu_before == fpu_want, $sformatf(
+                     "occupancy %s: %0d FPU pipe occupancies in the sweep, expected %0d",
+                     mode_name(modes[m]), env.scoreboard.occupancy_records[0] - fpu_before,
+                     fpu_want));
     end
-    ceu_obs::check(env.scoreboard.occupancy_records[0] >= 16 * (masks / 16) - 1,
-                   "fewer guarded FFMAs reached the pipe than the sweep holds");
     env.apb.enable_context(1);
     foreach (modes[m]) begin
       if ($value$plusargs("MODE=%s", only) && only != mode_name(modes[m])) continue;
