@@ -298,7 +298,7 @@ test-reset-randinit:
 # test-macros) compiles for itself. Each test's call is recorded by running
 # its own recipe, and a call that does not match its batch's build fails.
 BATCH_DIR := $(CURDIR)/$(BUILD)/batch
-BATCH_BUILDS := tb-g tb-c directed-g simt arbiter scoreboard msg lsu-axi lsu-slm lsu
+BATCH_BUILDS := tb-g directed-g tb-c simt arbiter scoreboard msg lsu-axi lsu-slm lsu
 
 SIM_ARGS_tb-g := -f dv/tb/tb.f -f rtl/ceu_g.f --top tb
 SIM_ARGS_tb-c := -f dv/tb/tb.f -f rtl/ceu_c.f --top tb +define+CEU_TB_C
