@@ -130,8 +130,14 @@ module ceu_arbiter_chk #(
     end
   end
 
-  // Keep each decision's holder and open contexts for its grant pulse
+  // Keep each decision's holder and open contexts for its grant pulse. The
+  // turn a reset clears is compared one cycle later than the other state, so
+  // the checks on it skip one more cycle after a reset.
+  logic             rst_n_prev2;
+  wire              turn_in_reset = in_reset || !rst_n_prev2;
   logic [CTX_W-1:0] turn_prev;
+
+  always @(posedge clk) rst_n_prev2 <= rst_n_prev;
   logic             holder_decision_reg;
   logic [ CTXS-1:0] open_decision_reg;
   logic [ CTXS-1:0] deficit_left;
@@ -156,18 +162,18 @@ module ceu_arbiter_chk #(
   // Grant the holder of the turn, ahead of every other context, whenever it
   // has an open warp and deficit left with the port ready
   a_holder_granted :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (turn_in_reset)
       holder_decision_reg && deficit_left[turn_prev] |-> grant_valid && grant_ctx == turn_prev);
 
   // Pass the turn only to the context granted, and only when its holder has
   // no deficit left
   a_turn_passes :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (turn_in_reset)
       turn != turn_prev |-> grant_valid && grant_ctx == turn && !deficit_left[turn_prev]);
 
   // See the holder granted while another open context also had deficit left
   c_holder_contested :
-  cover property (@(posedge clk) disable iff (in_reset)
+  cover property (@(posedge clk) disable iff (turn_in_reset)
       holder_decision_reg && deficit_left[turn_prev] &&
       (open_decision_reg & deficit_left & ~(CTXS'(1) << turn_prev)) != '0);
 
