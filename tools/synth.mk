@@ -9,7 +9,9 @@ SYNTH_SUMMARY  = $(BUILD)/syn/summary.txt
 # The timing figure is the tool's estimate of the layout (FLOW-040), because
 # the slacks of its reports take ideal clocks and unbuffered nets.
 # $(3) holds the script's options and sources. With $(4) = ideal, a block
-# also fails when its worst slack with ideal clocks is negative.
+# also fails when its worst slack with ideal clocks is negative. With
+# $(4) = box, the block is a unit box of a top, whose timing is decided by
+# the stitched top, and its line is marked INFO instead of PASS or FAIL.
 define synth_run
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD)/syn/$(1)
@@ -30,9 +32,10 @@ define synth_run
 	  test -n "$$ideal" || { echo "FAIL $(1) no ideal-clock slack"; echo "FAIL $(1) no ideal-clock slack" >>$(SYNTH_SUMMARY); exit 1; }; \
 	  test "$(4)" = ideal && awk -v slack=$$ideal 'BEGIN { exit !(slack !~ /^-?[0-9.]+$$/ || slack < 0) }' && verdict=FAIL; \
 	  ideal=$$(awk -v slack=$$ideal 'BEGIN { if (slack ~ /^-?[0-9.]+$$/) printf "%.0f", slack; else printf "%s", slack }'); \
-	  echo "$$verdict $(1): $$line, $$macros macros, worst slack $$ideal ps with ideal clocks"; \
-	  echo "$$verdict $(1): $$line, $$macros macros, worst slack $$ideal ps with ideal clocks" >>$(SYNTH_SUMMARY); \
-	  test $$verdict = PASS
+	  note=; test "$(4)" = box && { note=" (own estimate $$verdict, not deciding: the box is timed as a part of its top)"; verdict=INFO; }; \
+	  echo "$$verdict $(1): $$line, $$macros macros, worst slack $$ideal ps with ideal clocks$$note"; \
+	  echo "$$verdict $(1): $$line, $$macros macros, worst slack $$ideal ps with ideal clocks$$note" >>$(SYNTH_SUMMARY); \
+	  test $$verdict != FAIL
 endef
 
 # Assembly levels of top $(1) from file list $(2), with every unit of
