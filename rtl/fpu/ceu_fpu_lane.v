@@ -18,6 +18,16 @@ module ceu_fpu_lane (
   localparam [SEL_W-1:0] SEL_MISC = 2'd2;
   localparam [SEL_W-1:0] SEL_CVT = 2'd3;
 
+  localparam MISC_W = 3;
+  localparam [MISC_W-1:0] MISC_ZERO = 3'd0;
+  localparam [MISC_W-1:0] MISC_MIN32 = 3'd1;
+  localparam [MISC_W-1:0] MISC_MAX32 = 3'd2;
+  localparam [MISC_W-1:0] MISC_CMP = 3'd3;
+  localparam [MISC_W-1:0] MISC_MIN16 = 3'd4;
+  localparam [MISC_W-1:0] MISC_MAX16 = 3'd5;
+  localparam [MISC_W-1:0] MISC_NARROW = 3'd6;
+  localparam [MISC_W-1:0] MISC_WIDEN = 3'd7;
+
   localparam [31:0] FP32_ONE = 32'h3F80_0000;
   localparam [31:0] FP32_NEG_ZERO = 32'h8000_0000;
   localparam [15:0] FP16_ONE = 16'h3C00;
@@ -136,8 +146,10 @@ module ceu_fpu_lane (
       // FP16 compares have no instruction, so only min and max are taken.
       ceu_fpu_minmax #(
           .EXP_W (5),
-          .FRAC_W(10)
+          .FRAC_W(10),
+          .DEEP  (1)
       ) u_minmax16 (
+          .clk      (clk),
           .a        (a[16*half+:16]),
           .b        (b[16*half+:16]),
           .minimum  (min16[16*half+:16]),
@@ -155,7 +167,8 @@ module ceu_fpu_lane (
       .IN_EXP_W  (8),
       .IN_FRAC_W (23),
       .OUT_EXP_W (5),
-      .OUT_FRAC_W(10)
+      .OUT_FRAC_W(10),
+      .DEEP      (1)
   ) u_narrow_lo (
       .clk   (clk),
       .value (a),
@@ -166,7 +179,8 @@ module ceu_fpu_lane (
       .IN_EXP_W  (8),
       .IN_FRAC_W (23),
       .OUT_EXP_W (5),
-      .OUT_FRAC_W(10)
+      .OUT_FRAC_W(10),
+      .DEEP      (1)
   ) u_narrow_hi (
       .clk   (clk),
       .value (b),
@@ -193,8 +207,10 @@ module ceu_fpu_lane (
 
   ceu_fpu_minmax #(
       .EXP_W (8),
-      .FRAC_W(23)
+      .FRAC_W(23),
+      .DEEP  (1)
   ) u_minmax32 (
+      .clk      (clk),
       .a        (a),
       .b        (b),
       .minimum  (min32),
@@ -204,11 +220,48 @@ module ceu_fpu_lane (
       .unordered(unordered)
   );
 
+  // Decode the selection of the single-stage results
+  reg [SEL_W-1:0] sel_s0;
+  reg [MISC_W-1:0] misc_sel_s0;
+
+  always @* begin
+    sel_s0 = SEL_MISC;
+    misc_sel_s0 = MISC_ZERO;
+    case (opcode)
+      `CEU_OP_FADD, `CEU_OP_FMUL, `CEU_OP_FFMA: sel_s0 = SEL_FMA32;
+      `CEU_OP_HADD2, `CEU_OP_HMUL2, `CEU_OP_HFMA2: sel_s0 = SEL_FMA16;
+      `CEU_OP_I2F, `CEU_OP_U2F, `CEU_OP_F2I, `CEU_OP_F2U: sel_s0 = SEL_CVT;
+      `CEU_OP_FMIN: misc_sel_s0 = MISC_MIN32;
+      `CEU_OP_FMAX: misc_sel_s0 = MISC_MAX32;
+      `CEU_OP_FCMP: misc_sel_s0 = MISC_CMP;
+      `CEU_OP_HMIN2: misc_sel_s0 = MISC_MIN16;
+      `CEU_OP_HMAX2: misc_sel_s0 = MISC_MAX16;
+      `CEU_OP_F2H2: misc_sel_s0 = MISC_NARROW;
+      `CEU_OP_H2F: misc_sel_s0 = MISC_WIDEN;
+      default: begin
+      end
+    endcase
+  end
+
+  // Register the selection and the widened value. The compare and the
+  // narrowing register their own middle, so every single-stage result is
+  // picked a stage later. The sources fan out to the fused datapath, which
+  // left no time for a compare and a pick in the first stage of a top.
+  reg [MISC_W-1:0] misc_sel_s1_reg;
+  reg [2:0] cmp_s1_reg;
+  reg [31:0] widen_s1_reg;
+
+  always @(posedge clk) begin
+    misc_sel_s1_reg <= misc_sel_s0;
+    cmp_s1_reg      <= func[2:0];
+    widen_s1_reg    <= widen32;
+  end
+
   // Evaluate the compare condition
   reg condition;
 
   always @* begin
-    case (func[2:0])
+    case (cmp_s1_reg)
       `CEU_CMP_EQ: condition = equal;
       `CEU_CMP_NE: condition = ~equal;
       `CEU_CMP_LT: condition = less;
@@ -220,25 +273,18 @@ module ceu_fpu_lane (
   end
 
   // Select the single-stage results
-  reg [31:0] misc_s0;
-  reg [SEL_W-1:0] sel_s0;
+  reg [31:0] misc_s1;
 
   always @* begin
-    misc_s0 = 32'd0;
-    sel_s0  = SEL_MISC;
-    case (opcode)
-      `CEU_OP_FADD, `CEU_OP_FMUL, `CEU_OP_FFMA: sel_s0 = SEL_FMA32;
-      `CEU_OP_HADD2, `CEU_OP_HMUL2, `CEU_OP_HFMA2: sel_s0 = SEL_FMA16;
-      `CEU_OP_I2F, `CEU_OP_U2F, `CEU_OP_F2I, `CEU_OP_F2U: sel_s0 = SEL_CVT;
-      `CEU_OP_FMIN: misc_s0 = min32;
-      `CEU_OP_FMAX: misc_s0 = max32;
-      `CEU_OP_FCMP: misc_s0 = {31'd0, condition};
-      `CEU_OP_HMIN2: misc_s0 = min16;
-      `CEU_OP_HMAX2: misc_s0 = max16;
-      `CEU_OP_F2H2: misc_s0 = narrow16;
-      `CEU_OP_H2F: misc_s0 = widen32;
-      default: begin
-      end
+    case (misc_sel_s1_reg)
+      MISC_MIN32: misc_s1 = min32;
+      MISC_MAX32: misc_s1 = max32;
+      MISC_CMP: misc_s1 = {31'd0, condition};
+      MISC_MIN16: misc_s1 = min16;
+      MISC_MAX16: misc_s1 = max16;
+      MISC_NARROW: misc_s1 = narrow16;
+      MISC_WIDEN: misc_s1 = widen_s1_reg;
+      default: misc_s1 = 32'd0;
     endcase
   end
 
@@ -253,7 +299,6 @@ module ceu_fpu_lane (
 
   // Delay the selection and the single-stage results to stage 4, where the
   // fused datapath and the conversions end
-  reg [31:0] misc_s1_reg;
   reg [31:0] misc_s2_reg;
   reg [31:0] misc_s3_reg;
   reg [31:0] misc_s4_reg;
@@ -264,8 +309,7 @@ module ceu_fpu_lane (
   reg [31:0] cvt_s4_reg;
 
   always @(posedge clk) begin
-    misc_s1_reg <= misc_s0;
-    misc_s2_reg <= misc_s1_reg;
+    misc_s2_reg <= misc_s1;
     misc_s3_reg <= misc_s2_reg;
     misc_s4_reg <= misc_s3_reg;
     sel_s1_reg  <= sel_s0;
