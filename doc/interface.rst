@@ -1001,8 +1001,10 @@ reset.
 by the L1, so the fabric must be able to hold read data. A line is passed on
 with the worst response of its two beats, in the order DECERR, SLVERR,
 OKAY, EXOKAY, so that it reads EXOKAY only when both beats were EXOKAY. A
-read beat or write response with an ID that has nothing outstanding is taken
-and dropped. This never happens on a fabric that keeps the protocol.
+read beat with an ID that has nothing outstanding is taken and dropped. A
+write response is matched to its write in the cycle after it is taken, and
+it is dropped if its ID has no write outstanding in that cycle. Neither
+happens on a fabric that keeps the protocol.
 
 Message ports
 -------------

@@ -975,7 +975,9 @@ unused upper bits of an entry index at zero.
      - Exclusive write, and the context for ``awuser``.
    * - ``wr_rsp_valid``, ``wr_rsp_tag``, ``wr_rsp_resp``
      - 1, 8, 2
-     - A write response. ``ceu_lsu_l1`` always takes it.
+     - A write response, in the second cycle after its B transfer. The B
+       channel is registered before its ID selects a tag queue.
+       ``ceu_lsu_l1`` always takes it.
    * - ``ctx_busy``
      - 4
      - A context has a command taken and not yet answered.

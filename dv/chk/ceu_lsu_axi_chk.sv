@@ -25,6 +25,8 @@ module ceu_lsu_axi_chk (
     input logic [  `CEU_LINE_BYTES-1:0] wr_cmd_strb,
     input logic                         wr_cmd_excl,
     input logic [       `CEU_CTX_W-1:0] wr_cmd_ctx,
+    input logic                         wr_rsp_valid,
+    input logic [                  1:0] wr_rsp_resp,
     input logic [    `CEU_CONTEXTS-1:0] ctx_busy,
     input logic                         m_axi_mem_awvalid,
     input logic                         m_axi_mem_awready,
@@ -375,6 +377,16 @@ module ceu_lsu_axi_chk (
   assert property (@(posedge clk) disable iff (in_reset)
       aw_fire |-> (aw_head_len == int'(m_axi_mem_awlen) + 1));
 
+  // A write response taken for an open burst is passed on two cycles later,
+  // through the B channel's register slice, and nothing else is
+  a_b_passed :
+  assert property (@(posedge clk) disable iff (in_reset)
+      b_fire && b_open[m_axi_mem_bid] != 0 |-> ##2 wr_rsp_valid && wr_rsp_resp == $past(
+      m_axi_mem_bresp, 2
+  ));
+  a_wr_rsp_from_b :
+  assert property (@(posedge clk) disable iff (in_reset) wr_rsp_valid |-> $past(b_fire, 2));
+
   // Bursts outstanding per ID stay within the tag queues
   generate
     for (genvar id = 0; id < IDS; id++) begin : g_id
@@ -433,6 +445,8 @@ bind ceu_lsu_axi ceu_lsu_axi_chk u_lsu_axi_chk (
     .wr_cmd_strb      (wr_cmd_strb),
     .wr_cmd_excl      (wr_cmd_excl),
     .wr_cmd_ctx       (wr_cmd_ctx),
+    .wr_rsp_valid     (wr_rsp_valid),
+    .wr_rsp_resp      (wr_rsp_resp),
     .ctx_busy         (ctx_busy),
     .m_axi_mem_awvalid(m_axi_mem_awvalid),
     .m_axi_mem_awready(m_axi_mem_awready),

@@ -541,24 +541,48 @@ module ceu_lsu_axi (
   reg [CTX_W-1:0] wr_rsp_ctx_reg;
   reg [1:0] wr_rsp_resp_reg;
 
+  // Register the B channel before its ID selects a queue. Nothing holds a
+  // write response after the slice, which empties in the cycle after it is
+  // loaded, and bready stays high out of reset.
+  reg b_valid_reg;
+  reg [ID_W-1:0] b_id_reg;
+  reg [1:0] b_resp_reg;
+
   wire b_fire = m_axi_mem_bvalid && m_axi_mem_bready;
-  wire b_known = !wr_empty[m_axi_mem_bid];
+  wire b_known = !wr_empty[b_id_reg];
+  wire b_take = b_valid_reg && b_known;
 
   assign m_axi_mem_bready = rst_n_reg;
 
   always @(posedge clk) begin
     if (!rst_n_reg) begin
-      wr_rsp_valid_reg <= 1'b0;
+      b_valid_reg <= 1'b0;
     end else begin
-      wr_rsp_valid_reg <= b_fire && b_known;
+      b_valid_reg <= b_fire;
     end
   end
 
   always @(posedge clk) begin
     if (b_fire) begin
+      b_id_reg   <= m_axi_mem_bid;
+      b_resp_reg <= m_axi_mem_bresp;
+    end
+  end
+
+  // Look up the tag of the response
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      wr_rsp_valid_reg <= 1'b0;
+    end else begin
+      wr_rsp_valid_reg <= b_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_valid_reg) begin
       wr_rsp_tag_reg  <= wr_head[TAG_W-1:0];
       wr_rsp_ctx_reg  <= wr_head[QUEUE_W-1:TAG_W];
-      wr_rsp_resp_reg <= m_axi_mem_bresp;
+      wr_rsp_resp_reg <= b_resp_reg;
     end
   end
 
@@ -574,8 +598,8 @@ module ceu_lsu_axi (
       .push     (wr_issue),
       .push_id  (wr_id),
       .push_data({wr_front_ctx, wr_front_tag}),
-      .pop      (b_fire && b_known),
-      .pop_id   (m_axi_mem_bid),
+      .pop      (b_take),
+      .pop_id   (b_id_reg),
       .head_data(wr_head),
       .full     (wr_full),
       .empty    (wr_empty)
