@@ -306,12 +306,12 @@ coverage-run:
 	  --plan doc/test_plan.rst
 
 # Formal proofs, and the planted faults that each proof must catch
-FORMAL_PROOFS := arbiter lsu-miss lsu-ret lsu-wtab
+FORMAL_PROOFS := arbiter share lsu-miss lsu-ret lsu-wtab
 
 formal: results-clear formal-run formal-mutants
 	@dv/bin/summary.sh $(RESULTS)
 
-formal-run: formal-compact $(addprefix formal-,$(FORMAL_PROOFS)) formal-share
+formal-run: formal-compact $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-compact:
 	@CHECK_KIND=tool $(RUN) formal-compact $(LOGS) formal/compact/run.sh
@@ -325,10 +325,6 @@ formal-faults: results-clear
 
 $(addprefix formal-fault-,$(FORMAL_PROOFS)): formal-fault-%:
 	@CHECK_KIND=tool $(RUN) formal-fault-$* $(LOGS) formal/$(subst -,_,$*)/run.sh --fault
-
-# The share proof took 1,257 s on a loaded machine, so it gets a longer limit
-formal-share:
-	@TEST_TIMEOUT=3600 CHECK_KIND=tool $(RUN) formal-share $(LOGS) formal/share/run.sh
 
 # Synthesis of every unit and of both tops
 SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter arbiter_share simt issue opcoll regfile wb ipu sfu \

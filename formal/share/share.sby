@@ -7,8 +7,12 @@ prove: mode prove
 bmc: mode bmc
 bmc: depth 50
 
+# Generalize with the down step and its counterexamples (-n -c), which
+# proves the bound in about a minute where the default settings took eight.
+# The runner adds the anytime schedule (-l), on which this setting stops at
+# an internal assertion of the engine, so a second -l turns it off.
 [engines]
-prove: abc pdr
+prove: abc pdr -n -c -l
 bmc: smtbmc bitwuzla
 
 [script]
