@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 14
+depth 7
 
 [engines]
 smtbmc bitwuzla

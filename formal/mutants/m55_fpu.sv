@@ -13,8 +13,10 @@ module ceu_fpu_fma_miter (
     input logic [63:0] d_c
 );
 
-  // Compare once every register of the deepest pipe holds a common input
-  localparam int Fill = 12;
+  // Compare once every register of the deepest pipe holds a common input.
+  // The FP64 pipe has six register stages, so the proof's depth of 7 lets
+  // the induction step refill every register from common inputs.
+  localparam int Fill = 6;
 
   logic [15:0] h_gold;
   logic [15:0] h_gate;

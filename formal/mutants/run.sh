@@ -62,9 +62,10 @@ prove() {
   fi
 }
 
-# Start the proofs, MUTANT_JOBS at a time
+# Start the proofs, MUTANT_JOBS at a time. The miters take longest, so they
+# start first and the short eqy proofs fill in behind them.
 names=()
-for config in formal/mutants/m[0-9]*_*.eqy formal/mutants/m[0-9]*_*.sby; do
+for config in formal/mutants/m[0-9]*_*.sby formal/mutants/m[0-9]*_*.eqy; do
   [ -f "$config" ] || continue
   kind=${config##*.}
   name=$(basename "$config" ".$kind")
