@@ -14,18 +14,20 @@ mkdir -p "$build/dat" "$build/logs"
 rm -f "$build"/dat/*.dat "$build/merged.dat"
 
 # Tests on each variant: a top-level test with any plusargs appended (NAME+ARG=VALUE), case:NAME
-# for a program in dv/tests/cases, or dir:NAME:SEED for a directed test
+# for a program in dv/tests/cases, or dir:NAME:SEED for a directed test. The longest runs come
+# first in each list.
 tests_g=(
-  smoke rand-arith corner rand-ctrl faults dispatch apb reset
-  mem-review-1 mem-review-4 mem-r3 mem-r4 mem-r5 mem-r10 mem-kill-slm mem-isolation mem-random-1
+  dir:apb-traffic:apb_rules_a rand-arith rand-ctrl reset mem-random-1
+  smoke corner faults dispatch apb
+  mem-review-1 mem-review-4 mem-r3 mem-r4 mem-r5 mem-r10 mem-kill-slm mem-isolation
   mem-backpressure mem-reset mem-errors
   msg-sample msg-rtwrite msg-backpressure msg-kill msg-errors msg-reset
   cov-slm-conflict cov-occupancy cov-miss-full cov-kill-writes cov-kill-stores cov-decerr cov-inval-fill cov-kill-slm
   case:if_else case:loop_break case:sfu_each case:sfu_guarded case:store_data_hazard
-  dir:r6-ctrl-first:r6_pairs_a dir:r3-reenable:r3_rewrite_a dir:apb-traffic:apb_rules_a
+  dir:r6-ctrl-first:r6_pairs_a dir:r3-reenable:r3_rewrite_a
   dir:stack-limit:stack_nest_a dir:reset:reset_midflight_a dir:slm-window:slm_extend_a
 )
-tests_c=(smoke corner faults rand-arith+LENGTH=100)
+tests_c=(rand-arith+LENGTH=100 smoke corner faults)
 [ -n "${COV_TESTS_G+x}" ] && read -r -a tests_g <<<"$COV_TESTS_G"
 [ -n "${COV_TESTS_C+x}" ] && read -r -a tests_c <<<"$COV_TESTS_C"
 
@@ -112,26 +114,43 @@ run_one() {
   fi
 }
 
+# Prepare and build both variants at once, because a build spends its first
+# minutes in one thread
+declare -A setup
 for variant in g c; do
-  if [ "$variant" = g ]; then list=("${tests_g[@]}"); else list=("${tests_c[@]}"); fi
-  [ "${#list[@]}" -gt 0 ] || continue
-  if ! prepare "$variant" || ! build_variant "$variant"; then
+  if [ "$variant" = g ]; then count=${#tests_g[@]}; else count=${#tests_c[@]}; fi
+  [ "$count" -gt 0 ] || continue
+  { prepare "$variant" && build_variant "$variant"; } &
+  setup[$variant]=$!
+done
+built=()
+for variant in g c; do
+  [ -n "${setup[$variant]:-}" ] || continue
+  if wait "${setup[$variant]}"; then
+    built+=("$variant")
+  else
     failed=$((failed + 1))
     failures+=("$variant-build")
-    continue
   fi
-  # Run the tests two at a time
-  export -f run_one
-  export build
-  printf '%s\n' "${list[@]}" | xargs -P "$jobs" -I{} bash -c "run_one $variant '{}'" \
-    >"$build/logs/runs_$variant.txt"
-  cat "$build/logs/runs_$variant.txt"
-  passed=$((passed + $(grep -c '^PASS' "$build/logs/runs_$variant.txt")))
-  while read -r line; do
-    failed=$((failed + 1))
-    failures+=("$(cut -d' ' -f2 <<<"$line")")
-  done < <(grep '^FAIL' "$build/logs/runs_$variant.txt")
 done
+
+# Run the tests of every variant that built in one queue, COV_JOBS at a time,
+# C first, because its model is compiled without optimization and runs slowest
+queue=()
+for variant in c g; do
+  [[ " ${built[*]} " == *" $variant "* ]] || continue
+  if [ "$variant" = g ]; then list=("${tests_g[@]}"); else list=("${tests_c[@]}"); fi
+  for entry in "${list[@]}"; do queue+=("$variant" "$entry"); done
+done
+export -f run_one
+export build
+printf '%s\n' "${queue[@]}" | xargs -r -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"' |
+  tee "$build/logs/runs.txt"
+passed=$((passed + $(grep -c '^PASS' "$build/logs/runs.txt")))
+while read -r line; do
+  failed=$((failed + 1))
+  failures+=("$(cut -d' ' -f2 <<<"$line")")
+done < <(grep '^FAIL' "$build/logs/runs.txt")
 
 # Merge every run
 if ls "$build"/dat/*.dat >/dev/null 2>&1; then
