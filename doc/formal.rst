@@ -1,7 +1,7 @@
 Formal Proofs
 =============
 
-Five properties that simulation reaches only by luck are proved with
+Six properties that simulation reaches only by luck are proved with
 SymbiYosys. Each proof runs on one module, at the size given below, against
 a harness in ``formal/`` that drives the module's inputs freely except for
 the stated assumptions about its neighbours. A proof passes only when the
@@ -40,8 +40,16 @@ Properties
        ``QUANTUM_UNIT`` 1, charges 0 to 3
      - PDR, unbounded
      - The granted warp is never aged, so its context picks the same warp
-       forever. PDR finds the other warp over its wait bound at step 95.
+       forever. PDR finds the other warp over its wait bound at step 89.
      - ``a_wait_bound``, ``a_deficit_range``
+   * - A context that the share rule holds on the load-store port is held
+       for at most 20 consecutive cycles.
+     - ``ceu_arbiter_share`` at 2 warps in 2 contexts, weights 2:1, a pool
+       of 4, counts of 3 bits and served counts of 5 bits
+     - BMC to depth 50, then PDR, unbounded
+     - A served count below its round wraps instead of stopping at 0. BMC
+       finds a hold over the bound at step 37.
+     - ``a_hold_bound``
    * - At most one miss entry in use holds each context and 128-byte region.
      - ``ceu_lsu_miss``, full size (64 entries, 4 contexts) over 4 regions,
        one pair of entries compared
@@ -58,7 +66,7 @@ Properties
      - ``ceu_lsu_ret``, full size (128 entries), one entry followed
      - k-induction, depth 3
      - Every piece that is reported frees its entry, not only the last.
-       The entry retires early at step 5.
+       The entry retires early at step 6.
      - ``a_retire_one``, ``a_retire_complete``, ``a_retire_bound``,
        ``a_write_once``, ``a_retire_written``
    * - At most one write runs per context and line, and a write runs only
@@ -90,6 +98,25 @@ with no enabled channel and for a control instruction, which cost one
 cycle. The bound at the proved size is 72 cycles for a context of weight 2
 and 172 for one of weight 1.
 
+The share unit takes its sizes from parameters, and its proof runs at the
+smallest size at which the contexts still compete for the pool. Each of the
+two contexts can have three instructions in flight, so together they fill
+the pool of 4 and start contention. While both are active, the context of
+weight 2 takes part from two instructions in flight and the one of weight 1
+from one. The round that comes off the served counts is two grants per
+unit of weight. Under the assumptions below, no context is held for more
+than 20 consecutive cycles, and a BMC run with the limit set to 18 finds a
+hold of 19 cycles, so the bound is nearly tight. The bound at full size
+depends on the memory latency, so the checker's ``a_hold_bound`` allows
+1,048,576 cycles and catches only a hold that never ends.
+
+PDR runs with the down step of its generalization and with
+counterexamples to generalization (``abc pdr -n -c``), which cut its
+process time from 331 s to 41 s under the same machine load (33 s in the
+results below). BMC to depth 50 checks the same
+assertion from reset, which the unbounded proof already covers, and it
+stays because it takes about ten seconds.
+
 The return unit, the miss table and the write table have no size
 parameters and are proved at full size. The payloads of the miss table and
 the write table are cut to one bit through their ``PAY_W`` parameters,
@@ -115,8 +142,8 @@ Assumptions
 -----------
 
 Each harness assumes only what the neighbouring logic is meant to
-guarantee. Except for the arbiter's charges and weights, the same facts are concurrent
-assertions in the bound checker.
+guarantee. Except where the table says otherwise, the same facts are
+concurrent assertions in the bound checker.
 
 .. list-table::
    :header-rows: 1
@@ -131,6 +158,16 @@ assertions in the bound checker.
        the weights do not change.
      - ``a_live_requester``. The charges and the weights are not
        asserted.
+   * - share unit
+     - A warp is granted one cycle after the decision, and only while it
+       requests and is not held. A decision is made whenever a warp that is
+       not held requests. A context retires only instructions in flight, has
+       at most three in flight, and retires one at least every second cycle
+       while it has any. Every head is a global instruction, and each global
+       credit comes back with its grant.
+     - ``a_retire_granted``. The grant timing, the in-flight limit, the
+       retirement time and the credits are not asserted, because at full
+       size they depend on the memory path.
    * - miss table
      - A line is allocated only when no entry matches the lookup key, and
        a line is added only to the matching entry.
@@ -159,8 +196,9 @@ What the proofs leave out:
 - The order of writes in the L1 as a whole. The write-table proof relies on
   the L1 lookup stage for the first-pass check, which the checker asserts in
   simulation and the protocol models check at the message level.
-- The share hold of the load-store port, which none of these harnesses
-  models.
+- The share unit's destination holds. Every head in the share harness is a
+  global instruction whose credit comes back with its grant, so only the
+  share rule holds a warp.
 
 Running the proofs
 ------------------
@@ -171,9 +209,9 @@ From the repository root, run:
 
    make formal-run
 
-It runs ``formal-compact``, ``formal-arbiter``, ``formal-lsu-miss``,
-``formal-lsu-ret`` and ``formal-lsu-wtab``, and appends one line for each to
-``build/logs/results.txt``. Each one runs ``formal/NAME/run.sh``, whose work
+It runs ``formal-compact``, ``formal-arbiter``, ``formal-share``,
+``formal-lsu-miss``, ``formal-lsu-ret`` and ``formal-lsu-wtab``, and
+appends one line for each to ``build/logs/results.txt``. Each one runs ``formal/NAME/run.sh``, whose work
 folder is ``build/formal/NAME``. ``make formal`` runs the same proofs and the
 equivalence proofs of mutants, and closes with a count.
 
@@ -181,15 +219,16 @@ equivalence proofs of mutants, and closes with a count.
 its folder) to a copy of the module in ``build/formal/NAME-fault`` and
 passes only when the proof fails on it. The load-store faults are searched
 by bounded model checking (to depth 8 for the miss table and 12 for the
-return unit and the write table), and the arbiter fault by PDR.
+return unit and the write table), the share fault by BMC to depth 50, and
+the arbiter fault by PDR.
 
 Results
 -------
 
-Every proof passed in ``make formal-run`` on a shared machine of eight cores
-under a load of about 25 to 30. The process time is the CPU time that
-SymbiYosys reports for the proof, and the wall time is the one ``make``
-recorded. The whole target took 162 s.
+Every proof passed in ``make formal-run``, pinned to two cores of a shared
+machine of eight cores under a load of about 6 to 12. The process time is
+the CPU time that SymbiYosys reports for the proof, and the wall time is
+the one ``make`` recorded. The whole target took 315 s.
 
 .. list-table::
    :header-rows: 1
@@ -200,27 +239,35 @@ recorded. The whole target took 162 s.
      - Wall time
    * - ``formal-compact``
      - complete proof
-     - 36 s
-     - 30 s
+     - 31 s
+     - 20 s
    * - ``formal-arbiter``
      - complete proof (PDR)
-     - 15 s
-     - 17 s
+     - 56 s
+     - 57 s
+   * - ``formal-share``
+     - BMC to depth 50 passed, complete proof (PDR)
+     - 7 s and 33 s
+     - 41 s
    * - ``formal-lsu-miss``
      - complete proof (induction, depth 1)
-     - 45 s
-     - 47 s
+     - 131 s
+     - 131 s
    * - ``formal-lsu-ret``
      - complete proof (induction, depth 3)
-     - 4 s
-     - 4 s
+     - 6 s
+     - 6 s
    * - ``formal-lsu-wtab``
      - complete proof (induction, depth 2)
-     - 58 s
-     - 63 s
+     - 62 s
+     - 60 s
+
+With the default PDR settings, ``formal-share`` took 506 s on the same two
+cores under a load of about 25 to 30, of which PDR took 331 s of process
+time.
 
 ``make formal-faults`` caught each planted fault at the step named in the
-table of properties, in 100 s in all. The miss-table and write-table faults
+table of properties, in 88 s in all. The miss-table and write-table faults
 were also run in the load-store unit testbench (``unit-lsu-random-a`` with
 the faulty module in place of the original), where
 ``a_one_entry_per_region`` and ``a_oldest_write_runs`` failed on them.
