@@ -49,13 +49,12 @@ report() {
   echo "$2" | tee "$work/$1.result"
 }
 
-# Check that a test passes without a fault, and note how long it took
+# Check that a test passes without a fault
 run_baseline() {
-  local test=$1 copy=$work/baseline-$1 start=$SECONDS
+  local test=$1 copy=$work/baseline-$1
   copy_tree "$copy"
   verdict_of "$copy" "$test" >"$work/baseline-$test.verdict"
-  echo $((SECONDS - start)) >"$work/baseline-$test.seconds"
-  echo "[mutant] baseline $test: $(cat "$work/baseline-$test.verdict") ($((SECONDS - start))s)"
+  echo "[mutant] baseline $test: $(cat "$work/baseline-$test.verdict")"
   rm -rf "$copy"
 }
 
@@ -129,15 +128,7 @@ for test in "${!need[@]}"; do
   run_baseline "$test" &
 done
 wait
-
-# Start the rows whose test took longest first, so that no long row is left
-# running alone at the end
-order=()
 for id in "${ids[@]}"; do
-  IFS=$'\t' read -r _ _ _ _ _ _ test <<<"${row[$id]}"
-  order+=("$(cat "$work/baseline-$test.seconds" 2>/dev/null || echo 0) $id")
-done
-for id in $(printf '%s\n' "${order[@]}" | sort -s -k1,1nr | cut -d' ' -f2); do
   [ -f "$work/$id.result" ] && continue
   IFS=$'\t' read -r unit file line operator old new test <<<"${row[$id]}"
   if [ "$(cat "$work/baseline-$test.verdict" 2>/dev/null)" != PASS ]; then
