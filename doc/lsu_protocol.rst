@@ -405,11 +405,17 @@ choice, it makes the following one.
   the same words. The L1 update is skipped when the line was replaced or
   invalidated between the write's pass through the pipeline and EXOKAY.
 - The channels of a global atomic are applied by one ``ceu_lsu_atom_alu``,
-  one every two cycles (the word is read, then the result is written back)
+  one every two cycles (the word is read, then the result is registered)
   or every four cycles for an FP32 add, whose result the ALU gives two
   cycles after its operands. The sequence waits for that result before it
   reads the next channel's word, so a channel that names the word of an
   earlier channel sees that channel's result.
+- The registered result is merged into the sequence's line in the next
+  cycle, which is always the read of the next channel or the end of the
+  operation. That read takes the registered result when it names the same
+  word. The line is therefore complete in the cycle before the sequence
+  reports that it is done, and an atomic's latency is the same as with a
+  direct write.
 - The SLM's atomic unit applies the channels of an atomic on one word in
   channel order, one per cycle, and each channel takes the result of the
   channel before it as its old value. For an FP32 add it waits instead: a

@@ -206,10 +206,11 @@ module ceu_lsu_atom_alu (
   wire [ALIGN_W-1:0] normal = carry ? {sum_reg[SUM_W-1:2], sum_reg[1] | sum_reg[0]} : shifted_left;
   wire [8:0] exp_base = carry ? {1'b0, sum_exp_reg} : ({1'b0, sum_room_reg} - {4'd0, left_reg});
 
-  // Round to nearest even. The hidden bit carries into the exponent field.
+  // Round to nearest even. The hidden bit carries into the exponent field,
+  // and it shares one adder with the rounding bit, since the two never
+  // overlap.
   wire round_up = normal[2] & (normal[1] | normal[0] | normal[3]);
-  wire [31:0] assembled = {exp_base, normal[25:3]} + {8'd0, normal[26], 23'd0};
-  wire [31:0] rounded = assembled + {31'd0, round_up};
+  wire [31:0] rounded = {exp_base, normal[25:3]} + {8'd0, normal[26], 22'd0, round_up};
   wire overflow = (rounded[31:23] >= 9'd255);
 
   // Select the result

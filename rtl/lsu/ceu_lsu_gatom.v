@@ -59,6 +59,11 @@ module ceu_lsu_gatom (
   reg     [      31:0] op_src2_reg;
   reg                  done_reg;
 
+  // Result of the last channel, written into its line in the next cycle
+  reg                  result_pending_reg;
+  reg     [       3:0] result_word_reg;
+  reg     [      31:0] result_reg;
+
   wire    [      31:0] new_value;
 
   // Pick the lowest channel still to apply
@@ -75,6 +80,8 @@ module ceu_lsu_gatom (
 
   wire [3:0] word = offs_reg[6*chan+2+:4];
   wire [LINE_W-1:0] current_line = line_reg[seq_reg];
+  wire [31:0] current_word = (result_pending_reg && (result_word_reg == word)) ? result_reg :
+      current_line[32*word+:32];
   wire float_add = (func_reg == `CEU_ATOM_FADD);
   wire write_back = busy_reg && ((phase_reg == 2'd3) || ((phase_reg == 2'd1) && !float_add));
 
@@ -135,6 +142,17 @@ module ceu_lsu_gatom (
     end
   end
 
+  // Register each result and merge it into the line in the next cycle, which
+  // is always a read step. The read takes the result directly when it names
+  // the same word, so a chain on one word still advances every two cycles.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      result_pending_reg <= 1'b0;
+    end else begin
+      result_pending_reg <= write_back;
+    end
+  end
+
   // Data of the sequences
   always @(posedge clk) begin
     if (load_valid) begin
@@ -144,13 +162,17 @@ module ceu_lsu_gatom (
       old_reg[load_seq] <= {LINE_W{1'b0}};
     end
     if (busy_reg && (phase_reg == 2'd0) && (left_reg != 0)) begin
-      op_old_reg  <= current_line[32*word+:32];
+      op_old_reg  <= current_word;
       op_src1_reg <= src1_reg[32*chan+:32];
       op_src2_reg <= src2_reg[32*chan+:32];
     end
     if (write_back) begin
-      line_reg[seq_reg][32*op_word_reg+:32] <= new_value;
-      old_reg[seq_reg][32*op_chan_reg+:32]  <= op_old_reg;
+      result_reg <= new_value;
+      result_word_reg <= op_word_reg;
+      old_reg[seq_reg][32*op_chan_reg+:32] <= op_old_reg;
+    end
+    if (result_pending_reg) begin
+      line_reg[seq_reg][32*result_word_reg+:32] <= result_reg;
     end
     if (excl_rsp_valid) begin
       line_reg[excl_rsp_seq] <= excl_rsp_data;
