@@ -416,6 +416,17 @@ choice, it makes the following one.
   word. The line is therefore complete in the cycle before the sequence
   reports that it is done, and an atomic's latency is the same as with a
   direct write.
+- The write table keeps the next free entry in a register. The free entries
+  other than that one are kept as registered flags, and an accept moves the
+  pick to the lowest of them. When none is left, the entry of a piece sent
+  in that cycle becomes the pick. Which free entry is used has no effect on
+  the rules.
+- The write table registers the lookup stage's decision (hold, send, drop
+  or the atomic's write pass) and applies it to the entry one cycle later.
+  In that cycle the entry already reads as the decided state, so the
+  lookup of the next request, a held write's start and a drain see the
+  decision as before. Only a dropped write is offered as a completion piece
+  one cycle later than it would be otherwise.
 - The SLM's atomic unit applies the channels of an atomic on one word in
   channel order, one per cycle, and each channel takes the result of the
   channel before it as its old value. For an FP32 add it waits instead: a

@@ -171,7 +171,7 @@ bind ceu_lsu_wtab ceu_lsu_wtab_chk #(
     .entry_started  (entry_started),
     .entry_line_flat(entry_line_flat),
     .entry_ctx_flat (entry_ctx_flat),
-    .state          (state_reg),
+    .state          (state_view),
     .atom           (atom_reg),
     .seq_entry      (seq_entry_reg),
     .seq_busy       (seq_busy_reg)

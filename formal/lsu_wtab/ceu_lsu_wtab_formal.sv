@@ -272,7 +272,7 @@ module ceu_lsu_wtab_formal (
 
   always_comb begin
     for (int e = 0; e < Writes; e++) begin
-      state[e] = (dut.reserve_valid_reg && dut.reserve_index_reg == 5'(e)) ? S_RES : dut.state_reg[e];
+      state[e] = dut.state_view[e];
       open[e] = state[e] >= S_HELD && state[e] <= S_XUPD;
       running[e] = state[e] >= S_START && state[e] <= S_XUPD;
     end
@@ -344,6 +344,11 @@ module ceu_lsu_wtab_formal (
       assert ((dut.wrsp_entry_reg & (dut.wrsp_entry_reg - 1)) == 0);
       assert (!dut.reserve_valid_reg || dut.state_reg[dut.reserve_index_reg] == 4'd0);
       assert (!dut.free_valid_reg || !entry_used[dut.free_index_reg]);
+      assert (!dut.free_valid_reg || dut.free_onehot_reg == (Writes'(1) << dut.free_index_reg));
+      for (int e = 0; e < Writes; e++) begin
+        assert (!dut.spare_reg[e] || (!entry_used[e] &&
+                                      !(dut.free_valid_reg && dut.free_index_reg == 5'(e))));
+      end
       assert (!dut.calc_go_reg || (state[dut.calc_go_index_reg] == S_XCALC &&
                                    dut.calc_reg[dut.calc_go_index_reg] &&
                                    dut.has_seq_reg[dut.calc_go_index_reg] &&

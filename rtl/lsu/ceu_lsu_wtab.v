@@ -218,14 +218,58 @@ module ceu_lsu_wtab #(
   reg               reserve_valid_reg;
   reg [INDEX_W-1:0] reserve_index_reg;
 
+  // Register the lookup stage's decision and apply it to its entry a cycle
+  // later, so that the late decision reaches a few flops instead of every
+  // entry's fields. Meanwhile the entry reads as the decided state, except
+  // that a dropped entry is offered as a piece only once it is applied.
+  reg  [WRITES-1:0] cmd_here_reg;
+  reg  [       2:0] cmd_op_reg;
+  reg               cmd_blocked_reg;
+  reg               cmd_hit_reg;
+  reg  [       1:0] cmd_way_reg;
+  reg  [       3:0] cmd_state;
+  wire [WRITES-1:0] cmd_apply = (cmd_op_reg <= OP_XSEND) ? cmd_here_reg : {WRITES{1'b0}};
+  wire              cmd_sets_blocked = (cmd_op_reg == OP_HOLD) || (cmd_op_reg == OP_XBACK);
+  wire              cmd_sets_way = (cmd_op_reg == OP_XSEND);
+
+  always @(*) begin
+    case (cmd_op_reg)
+      OP_HOLD:  cmd_state = S_HELD;
+      OP_SEND:  cmd_state = S_SENT;
+      OP_DROP:  cmd_state = S_DONE;
+      OP_XBACK: cmd_state = S_XWAIT;
+      default:  cmd_state = S_XWR;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_here_reg <= {WRITES{1'b0}};
+    end else begin
+      cmd_here_reg <= cmd_valid ? ({{(WRITES - 1) {1'b0}}, 1'b1} << cmd_index) : {WRITES{1'b0}};
+    end
+    cmd_op_reg      <= cmd_op;
+    cmd_blocked_reg <= cmd_blocked;
+    cmd_hit_reg     <= cmd_hit;
+    cmd_way_reg     <= cmd_way;
+  end
+
   // Classify every entry
+  wire [3:0] state_view[0:WRITES-1];
+
   genvar entry;
   generate
     for (entry = 0; entry < WRITES; entry = entry + 1) begin : g_entry
       localparam [INDEX_W-1:0] INDEX = entry;
       wire reserved = reserve_valid_reg && (reserve_index_reg == INDEX);
-      wire [3:0] state = reserved ? S_RES : state_reg[entry];
-      assign used_vec[entry] = (state != S_FREE);
+      wire [3:0] state = cmd_apply[entry] ? cmd_state : reserved ? S_RES : state_reg[entry];
+      wire blocked = (cmd_apply[entry] && cmd_sets_blocked) ? cmd_blocked_reg : blocked_reg[entry];
+      wire [1:0] way = (cmd_apply[entry] && cmd_sets_way) ? cmd_way_reg : way_reg[entry];
+      assign state_view[entry] = state;
+      // A decision never frees its entry, nor leads to a sequence's operation,
+      // its L1 update or its piece, so those flags skip the decided state and
+      // the context status and the L1 update stay off the decision register
+      assign used_vec[entry] = reserved || (state_reg[entry] != S_FREE);
       assign open_vec[entry] = (state >= S_HELD) && (state <= S_XUPD);
       assign started_vec[entry] = (state >= S_START) && (state <= S_XUPD);
       assign drain_vec[entry] = drain_reg[entry];
@@ -233,18 +277,18 @@ module ceu_lsu_wtab #(
                                (line_reg[entry] == look_line);
       assign other_vec[entry] = open_vec[entry] && (ctx_reg[entry] == look_ctx) &&
                                 (line_reg[entry] == {look_line[ADDR_W-1:1], ~look_line[0]});
-      assign start_vec[entry] = wr_space && !blocked_reg[entry] &&
+      assign start_vec[entry] = wr_space && !blocked &&
                                 (((state == S_HELD) && !atom_reg[entry] && (after_reg[entry] == 0)) ||
                                  ((state == S_XWAIT) && !drain_vec[entry]));
       assign excl_rd_vec[entry] = (state == S_HELD) && atom_reg[entry] && (after_reg[entry] == 0) &&
                               !drain_vec[entry] && (has_seq_reg[entry] || !(&seq_busy_reg));
-      assign calc_vec[entry] = (state == S_XCALC) && !calc_reg[entry];
-      assign update_vec[entry] = (state == S_XUPD);
-      assign done_vec[entry] = (state == S_DONE);
+      assign calc_vec[entry] = (state_reg[entry] == S_XCALC) && !calc_reg[entry];
+      assign update_vec[entry] = (state_reg[entry] == S_XUPD);
+      assign done_vec[entry] = (state_reg[entry] == S_DONE);
       assign fill_vec[entry] = fill_valid && (ctx_reg[entry] == fill_ctx) &&
                                (line_reg[entry] == fill_line);
       assign evict_vec[entry] = install_valid_reg && (line_reg[entry][SET_W-1:0] == install_set_reg) &&
-                                (way_reg[entry] == install_way_reg);
+                                (way == install_way_reg);
       assign update_evict[entry] = install_valid_reg && install_match_reg[entry] &&
                                    (way_reg[entry] == install_way_reg);
 
@@ -290,17 +334,19 @@ module ceu_lsu_wtab #(
     end
   end
 
-  // Pick the free entry a cycle ahead, as the lowest entry that is free after
-  // this cycle's accept and piece, so that the payload's write address and
-  // the field loads come from a register. Without an accept the current pick
-  // stays free, and with one the next free entry above it is taken, and a
-  // piece sent frees its entry for the pick if that is lower.
-  reg free_valid_reg;
-  reg [INDEX_W-1:0] free_index_reg;
-  wire [INDEX_W:0] free_pick = {free_valid_reg, free_index_reg};
-  wire [WRITES-1:0] free_taken = {{(WRITES - 1) {1'b0}}, free_valid_reg} << free_index_reg;
-  wire [INDEX_W:0] free_first = first(~used_vec);
-  wire [INDEX_W:0] free_second = first(~used_vec & ~free_taken);
+  // Pick the free entry a cycle ahead from registered flags, so that the
+  // payload's write address and the field loads come from a register. The
+  // spare flags mark the free entries other than the pick. An accept moves
+  // the pick to the lowest spare entry, and a piece sent makes its entry
+  // spare, or the pick itself when there is none.
+  reg                free_valid_reg;
+  reg  [INDEX_W-1:0] free_index_reg;
+  reg  [ WRITES-1:0] free_onehot_reg;
+  reg  [ WRITES-1:0] spare_reg;
+  wire [  INDEX_W:0] free_pick = {free_valid_reg, free_index_reg};
+  wire [  INDEX_W:0] spare_first = first(spare_reg);
+  wire [ WRITES-1:0] spare_lowest = spare_reg & (~spare_reg + 1'b1);
+  wire [ WRITES-1:0] done_lowest = done_vec & (~done_vec + 1'b1);
 
   wire [INDEX_W-1:0] start_at = start_pick[INDEX_W-1:0];
   wire [INDEX_W-1:0] excl_rd_at = excl_rd_pick[INDEX_W-1:0];
@@ -369,16 +415,29 @@ module ceu_lsu_wtab #(
   end
 
   // Advance the free pick
-  wire [INDEX_W:0] free_kept = accept_valid ? free_second : free_first;
-  wire free_from_done = done_take && (!free_kept[INDEX_W] || (done_at < free_kept[INDEX_W-1:0]));
+  wire free_move = accept_valid || !free_valid_reg;
+  wire free_from_spare = free_move && spare_first[INDEX_W];
+  wire free_from_done = free_move && !spare_first[INDEX_W] && done_take;
+  wire free_valid_next = !free_move || spare_first[INDEX_W] || done_take;
+  wire [WRITES-1:0] spare_freed = (done_take && !free_from_done) ? done_lowest : {WRITES{1'b0}};
+  wire [WRITES-1:0] spare_taken = free_from_spare ? spare_lowest : {WRITES{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       free_valid_reg <= 1'b1;
-      free_index_reg <= {INDEX_W{1'b0}};
+      free_index_reg  <= {INDEX_W{1'b0}};
+      free_onehot_reg <= {{(WRITES - 1) {1'b0}}, 1'b1};
+      spare_reg       <= {{(WRITES - 1) {1'b1}}, 1'b0};
     end else begin
-      free_valid_reg <= free_kept[INDEX_W] || done_take;
-      free_index_reg <= free_from_done ? done_at : free_kept[INDEX_W-1:0];
+      free_valid_reg <= free_valid_next;
+      if (free_from_spare) begin
+        free_index_reg  <= spare_first[INDEX_W-1:0];
+        free_onehot_reg <= spare_lowest;
+      end else if (free_from_done) begin
+        free_index_reg  <= done_at;
+        free_onehot_reg <= done_lowest;
+      end
+      spare_reg <= (spare_reg & ~spare_taken) | spare_freed;
     end
   end
 
@@ -391,7 +450,7 @@ module ceu_lsu_wtab #(
     if (!rst_n) begin
       payload_write_reg <= 1'b1;
     end else begin
-      payload_write_reg <= free_kept[INDEX_W] || done_take;
+      payload_write_reg <= free_valid_next;
     end
   end
 
@@ -431,6 +490,27 @@ module ceu_lsu_wtab #(
       calc_reg    <= {WRITES{1'b0}};
     end else begin
       for (e = 0; e < WRITES; e = e + 1) begin
+        // Apply the lookup stage's decision of the cycle before, first,
+        // because every other event of this cycle already sees its state
+        if (cmd_apply[e]) begin
+          state_reg[e] <= cmd_state;
+          case (cmd_op_reg)
+            OP_HOLD, OP_XBACK: begin
+              blocked_reg[e] <= cmd_blocked_reg;
+            end
+            OP_DROP: begin
+              err_reg[e]  <= 1'b1;
+              code_reg[e] <= `CEU_FAULT_KILL;
+            end
+            OP_XSEND: begin
+              hit_reg[e] <= cmd_hit_reg;
+              way_reg[e] <= cmd_way_reg;
+            end
+            default: begin
+            end
+          endcase
+        end
+
         // Enter the reservation of the cycle before
         if (reserve_valid_reg && (reserve_index_reg == e[INDEX_W-1:0])) begin
           state_reg[e] <= S_RES;
@@ -459,7 +539,7 @@ module ceu_lsu_wtab #(
         // Load the free entry in every cycle and reserve it at acceptance
         // below. The fields of a free entry are unused, so only its state
         // waits for the accept, which keeps the request port off the fields.
-        if (free_pick[INDEX_W] && (free_pick[INDEX_W-1:0] == e[INDEX_W-1:0])) begin
+        if (free_valid_reg && free_onehot_reg[e]) begin
           drain_reg[e]   <= ctx_draining[accept_ctx];
           atom_reg[e]    <= accept_atom;
           ctx_reg[e]     <= accept_ctx;
@@ -487,7 +567,7 @@ module ceu_lsu_wtab #(
         end
 
         // Abandon atomics of a draining context between phases
-        if (drain_vec[e] && atom_reg[e] && ((state_reg[e] == S_HELD) || (state_reg[e] == S_XWAIT)) &&
+        if (drain_vec[e] && atom_reg[e] && ((state_view[e] == S_HELD) || (state_view[e] == S_XWAIT)) &&
             !(do_start && (start_at == e[INDEX_W-1:0]))) begin
           state_reg[e] <= S_DONE;
           err_reg[e]   <= 1'b1;
@@ -555,36 +635,6 @@ module ceu_lsu_wtab #(
         if (done_take && (done_at == e[INDEX_W-1:0])) begin
           state_reg[e]   <= S_FREE;
           has_seq_reg[e] <= 1'b0;
-        end
-
-        // Lookup stage outcome, last, because the decision comes late and no
-        // other event meets an entry that is in the pipeline
-        if (cmd_valid && (cmd_index == e[INDEX_W-1:0])) begin
-          case (cmd_op)
-            OP_HOLD: begin
-              state_reg[e]   <= S_HELD;
-              blocked_reg[e] <= cmd_blocked;
-            end
-            OP_SEND: begin
-              state_reg[e] <= S_SENT;
-            end
-            OP_DROP: begin
-              state_reg[e] <= S_DONE;
-              err_reg[e]   <= 1'b1;
-              code_reg[e]  <= `CEU_FAULT_KILL;
-            end
-            OP_XBACK: begin
-              state_reg[e]   <= S_XWAIT;
-              blocked_reg[e] <= cmd_blocked;
-            end
-            OP_XSEND: begin
-              state_reg[e] <= S_XWR;
-              hit_reg[e]   <= cmd_hit;
-              way_reg[e]   <= cmd_way;
-            end
-            default: begin
-            end
-          endcase
         end
       end
     end
