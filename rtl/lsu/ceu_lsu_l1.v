@@ -827,7 +827,7 @@ module ceu_lsu_l1 #(
       .excl_seq    (wtab_xrd_seq),
       .excl_busy   (excl_rd_busy),
       .write_push  (write_sent),
-      .write_atom  (atom_send),
+      .write_atom  (look_is_atom),
       .write_entry (look_entry),
       .write_seq   (wtab_cmd_seq),
       .store_data  (store_data),

@@ -177,9 +177,10 @@ module ceu_lsu_l1_cmd #(
   wire [WR_W-1:0] wr_head_data;
 
   ceu_lsu_l1_fifo #(
-      .WIDTH  (WR_W),
-      .DEPTH  (WRITES),
-      .COUNT_W(2)
+      .WIDTH    (WR_W),
+      .DEPTH    (WRITES),
+      .COUNT_W  (2),
+      .LOAD_FREE(1)
   ) u_wr_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

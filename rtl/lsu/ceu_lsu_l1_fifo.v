@@ -3,7 +3,8 @@
 module ceu_lsu_l1_fifo #(
     parameter WIDTH   = 32,
     parameter DEPTH   = 4,
-    parameter COUNT_W = 3
+    parameter COUNT_W = 3,
+    parameter LOAD_FREE = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -57,12 +58,24 @@ module ceu_lsu_l1_fifo #(
     end
   end
 
-  // Write the entry at the tail
-  always @(posedge clk) begin
-    if (do_push) begin
-      data_reg[tail_reg] <= push_data;
+  // Write the entry at the tail. With LOAD_FREE the tail slot takes the
+  // push data in every cycle in which it is free, so that a late push drives
+  // no data enable. Such a queue is never pushed while it is full.
+  generate
+    if (LOAD_FREE != 0) begin : g_load_free
+      always @(posedge clk) begin
+        if (!valid_reg[tail_reg]) begin
+          data_reg[tail_reg] <= push_data;
+        end
+      end
+    end else begin : g_load_push
+      always @(posedge clk) begin
+        if (do_push) begin
+          data_reg[tail_reg] <= push_data;
+        end
+      end
     end
-  end
+  endgenerate
 
   assign head_valid = valid_reg[head_reg];
   assign head_data  = data_reg[head_reg];
