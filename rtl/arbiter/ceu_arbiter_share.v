@@ -155,34 +155,50 @@ module ceu_arbiter_share #(
 
   // Register the weights, a weight of 0 taken as 1, and the sum of those of
   // the active contexts, formed a cycle ahead from the next active contexts
+  localparam SETS = 1 << CTXS;
+
+  reg [CTXS*WEIGHT_W-1:0] weight_fixed;
   reg [CTXS*WEIGHT_W-1:0] weight_reg;
   reg [WEIGHTS_W-1:0] weights_active_reg;
-  reg [WEIGHTS_W-1:0] weights_active_next;
+  wire [WEIGHTS_W-1:0] weights_active_next;
 
-  always @(posedge clk) begin
+  always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
-      weight_reg[WEIGHT_W*c+:WEIGHT_W] <= (cfg_weight[8*c+:WEIGHT_W] == {WEIGHT_W{1'b0}}) ?
+      weight_fixed[WEIGHT_W*c+:WEIGHT_W] = (cfg_weight[8*c+:WEIGHT_W] == {WEIGHT_W{1'b0}}) ?
           {{WEIGHT_W - 1{1'b0}}, 1'b1} : cfg_weight[8*c+:WEIGHT_W];
     end
   end
 
-  // Add the weights in a tree of pairs, because the active contexts come late
-  reg [WEIGHTS_W-1:0] weight_term[0:CTXS-1];
-  reg [WEIGHTS_W-1:0] pair_sum[0:CTXS/2-1];
+  always @(posedge clk) begin
+    weight_reg <= weight_fixed;
+  end
+
+  // Keep the weight sum of every set of contexts in a table loaded with the
+  // weights, because the active contexts come late. They only select an
+  // entry, so the adders stay off the grant path.
+  reg [WEIGHTS_W-1:0] weight_sum_reg[0:SETS-1];
+  reg [WEIGHTS_W-1:0] weight_sum_next[0:SETS-1];
+  integer set_index;
 
   always @* begin
-    for (c = 0; c < CTXS; c = c + 1) begin
-      weight_term[c] = active_next[c] ?
-          {{WEIGHTS_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*c+:WEIGHT_W]} : {WEIGHTS_W{1'b0}};
-    end
-    for (c = 0; c < CTXS / 2; c = c + 1) begin
-      pair_sum[c] = weight_term[2*c] + weight_term[2*c+1];
-    end
-    weights_active_next = {WEIGHTS_W{1'b0}};
-    for (c = 0; c < CTXS / 2; c = c + 1) begin
-      weights_active_next = weights_active_next + pair_sum[c];
+    for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
+      weight_sum_next[set_index] = {WEIGHTS_W{1'b0}};
+      for (c = 0; c < CTXS; c = c + 1) begin
+        if (set_index[c]) begin
+          weight_sum_next[set_index] = weight_sum_next[set_index] +
+              {{WEIGHTS_W - WEIGHT_W{1'b0}}, weight_fixed[WEIGHT_W*c+:WEIGHT_W]};
+        end
+      end
     end
   end
+
+  always @(posedge clk) begin
+    for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
+      weight_sum_reg[set_index] <= weight_sum_next[set_index];
+    end
+  end
+
+  assign weights_active_next = weight_sum_reg[active_next];
 
   // Take part in the comparison from half the context's quota of the pool in
   // flight until it falls below a quarter, so that a light context never
