@@ -53,11 +53,15 @@ module ceu_lsu_wtab_formal (
   localparam logic [3:0] S_SENT = 4'd4;
   localparam logic [3:0] S_XRD = 4'd5;
   localparam logic [3:0] S_XCALC = 4'd6;
+  localparam logic [3:0] S_XWAIT = 4'd7;
   localparam logic [3:0] S_XPASS = 4'd8;
   localparam logic [3:0] S_XWR = 4'd9;
   localparam logic [3:0] S_XUPD = 4'd10;
+  localparam logic [3:0] S_DONE = 4'd11;
 
+  localparam logic [2:0] OP_HOLD = 3'd0;
   localparam logic [2:0] OP_SEND = 3'd1;
+  localparam logic [2:0] OP_DROP = 3'd2;
   localparam logic [2:0] OP_XBACK = 3'd3;
   localparam logic [2:0] OP_XSEND = 3'd4;
 
@@ -345,7 +349,19 @@ module ceu_lsu_wtab_formal (
       assert (!dut.reserve_valid_reg || dut.state_reg[dut.reserve_index_reg] == 4'd0);
       assert (!dut.free_valid_reg || !entry_used[dut.free_index_reg]);
       assert (!dut.free_valid_reg || dut.free_onehot_reg == (Writes'(1) << dut.free_index_reg));
+      assert ((dut.cmd_here_reg & (dut.cmd_here_reg - 1)) == 0);
+      assert (dut.cmd_open_reg == (dut.cmd_state_reg >= S_HELD && dut.cmd_state_reg <= S_XUPD));
+      assert (dut.cmd_started_reg == (dut.cmd_state_reg >= S_START && dut.cmd_state_reg <= S_XUPD));
+      assert (dut.cmd_held_reg == (dut.cmd_state_reg == S_HELD));
+      assert (dut.cmd_xwait_reg == (dut.cmd_state_reg == S_XWAIT));
+      assert (dut.cmd_here_reg == '0 || dut.cmd_state_reg == (dut.cmd_op_reg == OP_HOLD ? S_HELD :
+              dut.cmd_op_reg == OP_SEND ? S_SENT : dut.cmd_op_reg == OP_DROP ? S_DONE :
+              dut.cmd_op_reg == OP_XBACK ? S_XWAIT : S_XWR));
+      assert (dut.cmd_here_reg == '0 || dut.cmd_op_reg <= OP_XSEND);
       for (int e = 0; e < Writes; e++) begin
+        assert (!dut.cmd_here_reg[e] || ((dut.state_reg[e] == S_RES || dut.state_reg[e] == S_START ||
+                                          dut.state_reg[e] == S_XPASS) &&
+                                         !(dut.reserve_valid_reg && dut.reserve_index_reg == 5'(e))));
         assert (!dut.spare_reg[e] || (!entry_used[e] &&
                                       !(dut.free_valid_reg && dut.free_index_reg == 5'(e))));
       end

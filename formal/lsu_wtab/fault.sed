@@ -1,2 +1,2 @@
 # Start a held store without waiting for the older writes of its line
-s/(((state == S_HELD) \&\& !atom_reg\[entry\] \&\& (after_reg\[entry\] == 0)) ||/(((state == S_HELD) \&\& !atom_reg[entry]) ||/
+s/((held \&\& !atom_reg\[entry\] \&\& (after_reg\[entry\] == 0)) ||/((held \&\& !atom_reg[entry]) ||/

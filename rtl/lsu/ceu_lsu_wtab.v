@@ -224,16 +224,21 @@ module ceu_lsu_wtab #(
   // that a dropped entry is offered as a piece only once it is applied.
   reg  [WRITES-1:0] cmd_here_reg;
   reg  [       2:0] cmd_op_reg;
+  reg  [       3:0] cmd_state_reg;
+  reg               cmd_open_reg;
+  reg               cmd_started_reg;
+  reg               cmd_held_reg;
+  reg               cmd_xwait_reg;
   reg               cmd_blocked_reg;
   reg               cmd_hit_reg;
   reg  [       1:0] cmd_way_reg;
   reg  [       3:0] cmd_state;
-  wire [WRITES-1:0] cmd_apply = (cmd_op_reg <= OP_XSEND) ? cmd_here_reg : {WRITES{1'b0}};
+  wire [WRITES-1:0] cmd_apply = cmd_here_reg;
   wire              cmd_sets_blocked = (cmd_op_reg == OP_HOLD) || (cmd_op_reg == OP_XBACK);
   wire              cmd_sets_way = (cmd_op_reg == OP_XSEND);
 
   always @(*) begin
-    case (cmd_op_reg)
+    case (cmd_op)
       OP_HOLD:  cmd_state = S_HELD;
       OP_SEND:  cmd_state = S_SENT;
       OP_DROP:  cmd_state = S_DONE;
@@ -246,41 +251,58 @@ module ceu_lsu_wtab #(
     if (!rst_n) begin
       cmd_here_reg <= {WRITES{1'b0}};
     end else begin
-      cmd_here_reg <= cmd_valid ? ({{(WRITES - 1) {1'b0}}, 1'b1} << cmd_index) : {WRITES{1'b0}};
+      cmd_here_reg <= (cmd_valid && (cmd_op <= OP_XSEND)) ?
+          ({{(WRITES - 1) {1'b0}}, 1'b1} << cmd_index) : {WRITES{1'b0}};
     end
     cmd_op_reg      <= cmd_op;
+    cmd_state_reg   <= cmd_state;
+    cmd_open_reg    <= (cmd_state >= S_HELD) && (cmd_state <= S_XUPD);
+    cmd_started_reg <= (cmd_state >= S_START) && (cmd_state <= S_XUPD);
+    cmd_held_reg    <= (cmd_state == S_HELD);
+    cmd_xwait_reg   <= (cmd_state == S_XWAIT);
     cmd_blocked_reg <= cmd_blocked;
     cmd_hit_reg     <= cmd_hit;
     cmd_way_reg     <= cmd_way;
   end
 
   // Classify every entry
-  wire [3:0] state_view[0:WRITES-1];
+  // The whole state of each entry, as the checker reads it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       3:0] state_view[0:WRITES-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WRITES-1:0] held_vec;
+  wire [WRITES-1:0] xwait_vec;
 
   genvar entry;
   generate
     for (entry = 0; entry < WRITES; entry = entry + 1) begin : g_entry
       localparam [INDEX_W-1:0] INDEX = entry;
       wire reserved = reserve_valid_reg && (reserve_index_reg == INDEX);
-      wire [3:0] state = cmd_apply[entry] ? cmd_state : reserved ? S_RES : state_reg[entry];
+      wire [3:0] stored = state_reg[entry];
       wire blocked = (cmd_apply[entry] && cmd_sets_blocked) ? cmd_blocked_reg : blocked_reg[entry];
       wire [1:0] way = (cmd_apply[entry] && cmd_sets_way) ? cmd_way_reg : way_reg[entry];
-      assign state_view[entry] = state;
+      wire held = cmd_apply[entry] ? cmd_held_reg : (stored == S_HELD);
+      wire xwait = cmd_apply[entry] ? cmd_xwait_reg : (stored == S_XWAIT);
+      assign held_vec[entry] = held;
+      assign xwait_vec[entry] = xwait;
+      assign state_view[entry] = cmd_apply[entry] ? cmd_state_reg : reserved ? S_RES : stored;
       // A decision never frees its entry, nor leads to a sequence's operation,
       // its L1 update or its piece, so those flags skip the decided state and
       // the context status and the L1 update stay off the decision register
       assign used_vec[entry] = reserved || (state_reg[entry] != S_FREE);
-      assign open_vec[entry] = (state >= S_HELD) && (state <= S_XUPD);
-      assign started_vec[entry] = (state >= S_START) && (state <= S_XUPD);
+      assign open_vec[entry] = cmd_apply[entry] ? cmd_open_reg :
+                                                  ((stored >= S_HELD) && (stored <= S_XUPD));
+      assign started_vec[entry] = cmd_apply[entry] ? cmd_started_reg :
+                                                     ((stored >= S_START) && (stored <= S_XUPD));
       assign drain_vec[entry] = drain_reg[entry];
       assign this_vec[entry] = open_vec[entry] && (ctx_reg[entry] == look_ctx) &&
                                (line_reg[entry] == look_line);
       assign other_vec[entry] = open_vec[entry] && (ctx_reg[entry] == look_ctx) &&
                                 (line_reg[entry] == {look_line[ADDR_W-1:1], ~look_line[0]});
       assign start_vec[entry] = wr_space && !blocked &&
-                                (((state == S_HELD) && !atom_reg[entry] && (after_reg[entry] == 0)) ||
-                                 ((state == S_XWAIT) && !drain_vec[entry]));
-      assign excl_rd_vec[entry] = (state == S_HELD) && atom_reg[entry] && (after_reg[entry] == 0) &&
+                                ((held && !atom_reg[entry] && (after_reg[entry] == 0)) ||
+                                 (xwait && !drain_vec[entry]));
+      assign excl_rd_vec[entry] = held && atom_reg[entry] && (after_reg[entry] == 0) &&
                               !drain_vec[entry] && (has_seq_reg[entry] || !(&seq_busy_reg));
       assign calc_vec[entry] = (state_reg[entry] == S_XCALC) && !calc_reg[entry];
       assign update_vec[entry] = (state_reg[entry] == S_XUPD);
@@ -493,7 +515,7 @@ module ceu_lsu_wtab #(
         // Apply the lookup stage's decision of the cycle before, first,
         // because every other event of this cycle already sees its state
         if (cmd_apply[e]) begin
-          state_reg[e] <= cmd_state;
+          state_reg[e] <= cmd_state_reg;
           case (cmd_op_reg)
             OP_HOLD, OP_XBACK: begin
               blocked_reg[e] <= cmd_blocked_reg;
@@ -567,7 +589,7 @@ module ceu_lsu_wtab #(
         end
 
         // Abandon atomics of a draining context between phases
-        if (drain_vec[e] && atom_reg[e] && ((state_view[e] == S_HELD) || (state_view[e] == S_XWAIT)) &&
+        if (drain_vec[e] && atom_reg[e] && (held_vec[e] || xwait_vec[e]) &&
             !(do_start && (start_at == e[INDEX_W-1:0]))) begin
           state_reg[e] <= S_DONE;
           err_reg[e]   <= 1'b1;
