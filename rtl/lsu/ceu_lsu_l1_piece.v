@@ -125,9 +125,10 @@ module ceu_lsu_l1_piece #(
   wire [PIECES*PIECE_W-1:0] piece_slot_data;
 
   ceu_lsu_l1_fifo #(
-      .WIDTH  (PIECE_W),
-      .DEPTH  (PIECES),
-      .COUNT_W(4)
+      .WIDTH    (PIECE_W),
+      .DEPTH    (PIECES),
+      .COUNT_W  (4),
+      .LOAD_FREE(1)
   ) u_piece_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
