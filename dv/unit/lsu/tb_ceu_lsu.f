@@ -11,5 +11,6 @@ dv/chk/ceu_lsu_chk.sv
 dv/chk/ceu_lsu_miss_chk.sv
 dv/chk/ceu_lsu_wtab_chk.sv
 dv/chk/ceu_lsu_l1_fifo_chk.sv
+dv/chk/ceu_lsu_gatom_chk.sv
 dv/chk/ceu_lsu_l1_array_chk.sv
 dv/unit/lsu/tb_ceu_lsu.sv
