@@ -467,6 +467,10 @@ choice, it makes the following one.
 - The L1 registers ``ctx_state``, so a drain takes effect there one cycle
   after the state changes. A request decided in that cycle completes as it
   would have before the drain.
+- The SLM registers which contexts are draining, so a drain takes effect
+  there one cycle after ``ctx_state`` shows it. An SLM instruction whose
+  first access is made in that cycle finishes normally, as one already in
+  progress does.
 - An invalidation request is carried out in the cycle after ``inval_req``,
   so ``inval_busy`` is high for exactly that cycle.
 - Read tags are ``{0, line, entry}`` for a single-line fill,

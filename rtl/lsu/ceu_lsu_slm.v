@@ -394,8 +394,23 @@ module ceu_lsu_slm (
   reg zero_active_reg;
   reg [CTXS-1:0] zero_pending_reg;
 
-  wire [1:0] cur_state = ctx_state[cur_ctx_reg*2+:2];
-  wire kill_now = !cur_started_reg && (cur_state == `CEU_CTX_DRAINING);
+  // Register the draining contexts, so that the kill decision, which fans
+  // out to the plan and every instruction stage register, starts from a
+  // flop rather than from the port. A drain takes effect here one cycle
+  // after the context state shows it.
+  reg [CTXS-1:0] draining_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      draining_reg <= {CTXS{1'b0}};
+    end else begin
+      for (i = 0; i < CTXS; i = i + 1) begin
+        draining_reg[i] <= (ctx_state[2*i+:2] == `CEU_CTX_DRAINING);
+      end
+    end
+  end
+
+  wire kill_now = !cur_started_reg && draining_reg[cur_ctx_reg];
   wire [FIFO_PTR_W:0]   in_flight = {{FIFO_PTR_W{1'b0}}, r_piece_reg} +
       {{FIFO_PTR_W{1'b0}}, d_piece_reg} + fifo_count_reg;
   wire credit = (in_flight < FIFO_DEPTH);
