@@ -405,11 +405,28 @@ choice, it makes the following one.
   the same words. The L1 update is skipped when the line was replaced or
   invalidated between the write's pass through the pipeline and EXOKAY.
 - The channels of a global atomic are applied by one ``ceu_lsu_atom_alu``,
-  one every two cycles (the word is read, then the result is written back)
+  one every two cycles (the word is read, then the result is registered)
   or every four cycles for an FP32 add, whose result the ALU gives two
   cycles after its operands. The sequence waits for that result before it
   reads the next channel's word, so a channel that names the word of an
   earlier channel sees that channel's result.
+- The registered result is merged into the sequence's line in the next
+  cycle, which is always the read of the next channel or the end of the
+  operation. That read takes the registered result when it names the same
+  word. The line is therefore complete in the cycle before the sequence
+  reports that it is done, and an atomic's latency is the same as with a
+  direct write.
+- The write table keeps the next free entry in a register. The free entries
+  other than that one are kept as registered flags, and an accept moves the
+  pick to the lowest of them. When none is left, the entry of a piece sent
+  in that cycle becomes the pick. Which free entry is used has no effect on
+  the rules.
+- The write table registers the lookup stage's decision (hold, send, drop
+  or the atomic's write pass) and applies it to the entry one cycle later.
+  In that cycle the entry already reads as the decided state, so the
+  lookup of the next request, a held write's start and a drain see the
+  decision as before. Only a dropped write is offered as a completion piece
+  one cycle later than it would be otherwise.
 - The SLM's atomic unit applies the channels of an atomic on one word in
   channel order, one per cycle, and each channel takes the result of the
   channel before it as its old value. For an FP32 add it waits instead: a
@@ -450,6 +467,10 @@ choice, it makes the following one.
 - The L1 registers ``ctx_state``, so a drain takes effect there one cycle
   after the state changes. A request decided in that cycle completes as it
   would have before the drain.
+- The SLM registers which contexts are draining, so a drain takes effect
+  there one cycle after ``ctx_state`` shows it. An SLM instruction whose
+  first access is made in that cycle finishes normally, as one already in
+  progress does.
 - An invalidation request is carried out in the cycle after ``inval_req``,
   so ``inval_busy`` is high for exactly that cycle.
 - Read tags are ``{0, line, entry}`` for a single-line fill,
