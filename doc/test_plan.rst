@@ -48,8 +48,8 @@ because they add no line, branch or bin to these (``kill``,
 ``barrier``, ``icache``, ``kill-drain`` and ``wg-cancel`` were measured to
 add none), or because they run for minutes under coverage (``occupancy``,
 ``benchmark``, ``drr``, ``drr-lsu``, ``mem-bandwidth``, ``launch-time``,
-``drr-loops``, ``drr-empty``, ``drr-late``, ``mem-slm-miss-full``,
-``msg-sample-miss-full``). The directed ``apb-disable-header``,
+``drr-loops``, ``drr-loops-full``, ``drr-latency``, ``drr-empty``,
+``drr-late``, ``mem-slm-miss-full``, ``msg-sample-miss-full``). The directed ``apb-disable-header``,
 ``apb-kill-fault`` and ``apb-disable-fault`` and the top-level
 ``reset-pulse`` have not been run under coverage.
 
