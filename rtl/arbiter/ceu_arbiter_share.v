@@ -236,12 +236,17 @@ module ceu_arbiter_share #(
   // Count the grants of each context under contention. Take a round off
   // every count once each context taking part has had one, and stop at 0, so
   // that a context cannot save up credit while it is light or idle. Clear
-  // the counts while no context takes part or there is no contention.
+  // the counts while no context takes part or there is no contention, and
+  // in the cycle in which a weight changes.
   reg contended_reg;
   reg [SERVED_W-1:0] served_reg[0:CTXS-1];
   reg [SERVED_W-1:0] served_next[0:CTXS-1];
+  reg [SERVED_W-1:0] served_base[0:CTXS-1];
   reg [SERVED_W-1:0] round[0:CTXS-1];
+  reg [CTXS-1:0] round_taken;
   reg round_done;
+  reg [CTXS*WEIGHT_W-1:0] weight_seen_reg;
+  wire counts_clear = !contended_reg || !(|part_reg) || (weight_reg != weight_seen_reg);
 
   always @* begin
     round_done = |part_reg;
@@ -252,27 +257,88 @@ module ceu_arbiter_share #(
       end
     end
     for (c = 0; c < CTXS; c = c + 1) begin
-      served_next[c] = served_reg[c];
+      round_taken[c] = round_done && (served_reg[c] > round[c]);
+      served_base[c] = served_reg[c];
       if (round_done) begin
-        served_next[c] = (served_reg[c] > round[c]) ? served_reg[c] - round[c] : {SERVED_W{1'b0}};
+        served_base[c] = round_taken[c] ? served_reg[c] - round[c] : {SERVED_W{1'b0}};
       end
+      served_next[c] = served_base[c];
       if (grant_hit[c]) begin
-        served_next[c] = served_next[c] + {{SERVED_W - 1{1'b0}}, 1'b1};
+        served_next[c] = served_base[c] + {{SERVED_W - 1{1'b0}}, 1'b1};
       end
-      if (!contended_reg || !(|part_reg)) begin
+      if (counts_clear) begin
         served_next[c] = {SERVED_W{1'b0}};
       end
     end
   end
 
-  // Weigh the counts, registered to keep the multipliers out of the hold path
+  // Weigh the counts. Each product served[c] * weight[d] is kept in a
+  // register and follows its count by additions, because a multiplier fed
+  // by the weight registers, which drive about 80 loads, missed the period
+  // in the synthesis of the tops. A weight change clears the counts, which
+  // keeps every product exact. The round's product comes from a register a
+  // cycle behind the weights, and the clear covers that cycle.
+  reg [LEAD_W-1:0] product_reg[0:CTXS*CTXS-1];
+  reg [LEAD_W-1:0] product_next[0:CTXS*CTXS-1];
+  reg [LEAD_W-1:0] round_weighed_reg[0:CTXS*CTXS-1];
   reg [LEAD_W-1:0] weighed_reg[0:CTXS*CTXS-1];
   reg [LEAD_W-1:0] margin_reg [0:CTXS*CTXS-1];
+  reg [LEAD_W-1:0] weight_wide;
+  reg [LEAD_W-1:0] kept_granted;
+  reg [LEAD_W-1:0] taken_only;
+  reg [LEAD_W-1:0] taken_granted;
+  reg [SERVED_W-1:0] served_taken;
+  reg kept_wraps;
+  reg taken_wraps;
+
+  // Form every outcome from registers and pick one late, because the round
+  // decision and the grant arrive late
+  always @* begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      served_taken = served_reg[c] - round[c];
+      kept_wraps = &served_reg[c];
+      taken_wraps = &served_taken;
+      for (d = 0; d < CTXS; d = d + 1) begin
+        weight_wide = {{LEAD_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*d+:WEIGHT_W]};
+        kept_granted = product_reg[c*CTXS+d] + weight_wide;
+        taken_only = product_reg[c*CTXS+d] - round_weighed_reg[c*CTXS+d];
+        taken_granted = product_reg[c*CTXS+d] - round_weighed_reg[c*CTXS+d] + weight_wide;
+
+        // Wrap with the count at its top value
+        if (counts_clear) begin
+          product_next[c*CTXS+d] = {LEAD_W{1'b0}};
+        end else if (!round_done) begin
+          product_next[c*CTXS+d] = !grant_hit[c] ? product_reg[c*CTXS+d] :
+              kept_wraps ? {LEAD_W{1'b0}} : kept_granted;
+        end else if (round_taken[c]) begin
+          product_next[c*CTXS+d] = !grant_hit[c] ? taken_only :
+              taken_wraps ? {LEAD_W{1'b0}} : taken_granted;
+        end else begin
+          product_next[c*CTXS+d] = grant_hit[c] ? weight_wide : {LEAD_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      weight_seen_reg <= {CTXS * WEIGHT_W{1'b0}};
+      for (c = 0; c < CTXS * CTXS; c = c + 1) begin
+        product_reg[c] <= {LEAD_W{1'b0}};
+      end
+    end else begin
+      weight_seen_reg <= weight_reg;
+      for (c = 0; c < CTXS * CTXS; c = c + 1) begin
+        product_reg[c] <= product_next[c];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (c = 0; c < CTXS; c = c + 1) begin
       for (d = 0; d < CTXS; d = d + 1) begin
-        weighed_reg[c*CTXS+d] <= {{WEIGHT_W{1'b0}}, served_reg[c]} *
+        weighed_reg[c*CTXS+d] <= product_reg[c*CTXS+d];
+        round_weighed_reg[c*CTXS+d] <= {{WEIGHT_W{1'b0}}, round[c]} *
             {{LEAD_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*d+:WEIGHT_W]};
         margin_reg[c*CTXS+d] <=
             ({{LEAD_W - WEIGHT_W{1'b0}}, weight_reg[WEIGHT_W*c+:WEIGHT_W]} << LEAD_SHIFT) *
