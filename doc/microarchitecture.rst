@@ -463,7 +463,10 @@ context which lags, and it applies only while the load-store unit is full.
      - The context's grants counted during contention. When every context
        taking part has been served 16 per unit of weight, that many are
        taken off every count, and a count stops at 0. Every count is cleared
-       while there is no contention or no context takes part.
+       while there is no contention or no context takes part, and in the
+       cycle in which the unit's registered copy of a weight changes, one
+       cycle after the weight reaches ``cfg_weight``. A count wraps at its
+       14 bits.
 
 A context ``c`` is held while there is contention and some other context
 ``d`` that takes part has ``served[c] * weight[d] >= (served[d] + weight[d])

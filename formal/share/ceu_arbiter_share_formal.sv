@@ -135,4 +135,37 @@ module ceu_arbiter_share_formal #(
   assert property (@(posedge clk) !unit_rst_n ||
       (int'(hold_run[0]) <= Bound && int'(hold_run[1]) <= Bound));
 
+  // Lemmas that the weighed products follow their counts, with the weights
+  // settled in the unit. They are proved with the bound and let PDR close
+  // the proof, which without them ran past eight minutes.
+  logic [4:0] served_prev[2];
+  logic       products_settled;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) served_prev[c] <= dut.served_reg[c];
+    products_settled <= unit_rst_n && dut.weight_seen_reg == dut.weight_reg;
+  end
+
+  function automatic int weight_of(int c);
+    return (c == 0) ? Weight0 : Weight1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (unit_rst_n && dut.weight_seen_reg == dut.weight_reg) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int d = 0; d < 2; d++) begin
+          assert (dut.product_reg[c*2+d] == 7'(dut.served_reg[c] * weight_of(d)));
+          assert (dut.round_weighed_reg[c*2+d] == 7'(5'(weight_of(c) << 1) * weight_of(d)));
+        end
+      end
+    end
+    if (unit_rst_n && products_settled) begin
+      for (int c = 0; c < 2; c++) begin
+        for (int d = 0; d < 2; d++) begin
+          assert (dut.weighed_reg[c*2+d] == 7'(served_prev[c] * weight_of(d)));
+        end
+      end
+    end
+  end
+
 endmodule

@@ -1,2 +1,2 @@
 # Let a count below its round wrap instead of stopping at 0
-s/served_next\[c\] = (served_reg\[c\] > round\[c\]) ? served_reg\[c\] - round\[c\] : {SERVED_W{1'b0}};/served_next[c] = served_reg[c] - round[c];/
+s/round_taken\[c\] = round_done && (served_reg\[c\] > round\[c\]);/round_taken[c] = round_done;/
