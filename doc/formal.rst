@@ -106,7 +106,14 @@ weight 2 takes part from two instructions in flight and the one of weight 1
 from one. The round that comes off the served counts is two grants per
 unit of weight. Under the assumptions below, no context is held for more
 than 20 consecutive cycles, and a BMC run with the limit set to 18 finds a
-hold of 19 cycles, so the bound is nearly tight. The bound at full size
+hold of 19 cycles, so the bound is nearly tight. The unit keeps each
+weighed count as a product that follows its count by additions, and the
+harness proves three lemmas with the bound: every product equals its count
+times its weight, the round's product equals the round times the weight,
+and each weighed register holds the previous count times the weight, all
+once the unit's copy of the weights has settled after reset. Without them
+PDR ran past eight minutes. The planted-fault run leaves the lemmas out, so
+that the bound itself catches the fault. The bound at full size
 depends on the memory latency, so the checker's ``a_hold_bound`` allows
 1,048,576 cycles and catches only a hold that never ends.
 

@@ -137,7 +137,9 @@ module ceu_arbiter_share_formal #(
 
   // Lemmas that the weighed products follow their counts, with the weights
   // settled in the unit. They are proved with the bound and let PDR close
-  // the proof, which without them ran past eight minutes.
+  // the proof, which without them ran past eight minutes. The planted-fault
+  // run leaves them out, so that only the bound can catch its fault.
+`ifndef SHARE_NO_LEMMAS
   logic [4:0] served_prev[2];
   logic       products_settled;
 
@@ -167,5 +169,6 @@ module ceu_arbiter_share_formal #(
       end
     end
   end
+`endif
 
 endmodule

@@ -4,7 +4,8 @@
 # Usage: formal/share/run.sh [--fault]
 # BMC to depth 50 runs first, then the unbounded proof by PDR, and both must
 # pass. With --fault, BMC runs on a copy of the share unit with the planted
-# fault of fault.sed, and passes only if it breaks the bound.
+# fault of fault.sed and without the lemmas, and passes only if it breaks the
+# bound.
 
 set -eu
 
@@ -27,7 +28,7 @@ if [ $fault = 1 ]; then
     echo "[formal] share FAIL (fault.sed changed nothing)"
     exit 1
   fi
-  sed -i "s#^$root/$rtl\$#$work/$(basename $rtl)#" "$work/share.sby"
+  sed -i "s#^$root/$rtl\$#$work/$(basename $rtl)#; s#^read_slang #read_slang -D SHARE_NO_LEMMAS #" "$work/share.sby"
   tasks=bmc
 fi
 
