@@ -235,7 +235,9 @@ Results
 Every proof passed in ``make formal-run``, pinned to two cores of a shared
 machine of eight cores under a load of about 6 to 12. The process time is
 the CPU time that SymbiYosys reports for the proof, and the wall time is
-the one ``make`` recorded. The whole target took 315 s.
+the one ``make`` recorded. The whole target took 315 s. The share proof was
+run again alone after its lemmas were added, on two cores of a machine
+under a load of about 8 (``make formal-share``).
 
 .. list-table::
    :header-rows: 1
@@ -254,8 +256,8 @@ the one ``make`` recorded. The whole target took 315 s.
      - 57 s
    * - ``formal-share``
      - BMC to depth 50 passed, complete proof (PDR)
-     - 7 s and 33 s
-     - 41 s
+     - 12 s and 41 s
+     - 54 s
    * - ``formal-lsu-miss``
      - complete proof (induction, depth 1)
      - 131 s

@@ -64,8 +64,12 @@ Targets not yet met or measured
        registered in the RTL. The load-store issue stage forms the load-store
        port's ``port_ready`` from the collector's ``iss_ready`` and the
        grant, which is such a path inside ``ceu_issue``. ``make
-       synth-ceu_issue`` builds the FPU's issue stage, so only the timing of
-       the tops covers it. The operand collector, cut into its parts, has
+       synth-ceu_issue`` builds the FPU's issue stage. ``make synth`` also
+       synthesizes the load-store issue stage on its own, as a unit of the
+       stitched tops, and that run misses its own layout estimate by 72 ps on
+       this path. Its summary line is printed as ``INFO``, because the path
+       is timed from register to register in the stitched tops, where it
+       meets. The operand collector, cut into its parts, has
        such paths between them (``make pnr-ceu_opcoll_feed`` and the other
        part targets, outside ``make pnr``), so it is laid out whole.
 
@@ -147,12 +151,18 @@ Checks not yet run
        checked. The
        proof of ``ceu_opcoll`` had given no answer while its load-store offer
        could read past its last collector unit, which was fixed. The
-       gate-level test (``make gate-sim``) runs the synthesized netlist of
-       each top, not the routed one, because the tops are not laid out as a
-       whole. It checks the completion beats and the stored results of four
-       warps, and that every control output is known after reset, but not
-       every retired instruction, because the testbench's retire monitors
-       bind to modules that the flat netlist no longer has.
+       gate-level test (``make gate-sim``) runs the netlist of each top that
+       ``make synth`` stitches from its units' netlists, not a routed one,
+       because the tops are not laid out as a whole. It checks the
+       completion beats and the stored results of four warps, and that every
+       control output is known after reset, but not every retired
+       instruction, because the testbench's retire monitors bind to modules
+       that the netlist no longer has. Neither the stitched netlist of a top
+       nor its unit netlists are proved equal to the RTL. ``make pnr``
+       proves the routed netlists of its blocks, and a unit that a top
+       instantiates with parameters of its own (``ceu_fpu`` with
+       ``VARIANT=1'b0``, the load-store issue stage, the L1 with its sizes)
+       is synthesized again for the top under its own box name.
 
    * - Top-level tests on the macro models in CI
      - ``make test-macros`` reruns the top-level tests on the simulation
@@ -339,7 +349,9 @@ Weaknesses
        load-store issue stage from its held count, the collector's
        ``iss_ready`` and the grant, because a registered promise moved
        ``drr-lsu`` past 5%. It is a path from an input to an output of
-       ``ceu_issue``, which only the timing of the tops covers.
+       ``ceu_issue``, which only the timing of the tops covers (see Paths
+       from input to output ports). Registering it was not tried again in
+       this version.
 
    * - Dispatch places one warp at a time
      - Dispatch builds one warp at a time. Its zero fill now writes one
