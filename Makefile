@@ -69,7 +69,7 @@ MACRO_TESTS := $(filter-out fp-selftest asm-selftest axi-selftest mem-ref-selfte
 MACRO_LOGS := $(BUILD)/logs-macros
 MACRO_SIM_FLAGS := +define+CEU_RAM_MACROS -f dv/macros/macros.f
 
-.PHONY: all ci lint elab test test-one test-macros build-check synth pnr gate-sim model formal formal-run formal-faults mutants clean results-clear summary rf-fault arb-fault
+.PHONY: all ci lint elab test test-one test-macros build-check synth synth-tops pnr gate-sim model formal formal-run formal-faults mutants clean results-clear summary rf-fault arb-fault
 
 all: lint test elab
 
@@ -475,6 +475,20 @@ else
 endif
 	@cat $(BUILD)/syn/summary.txt; ! grep -q '^FAIL' $(BUILD)/syn/summary.txt
 
+# Both tops for the gate-level tests, with their units' netlists in place:
+# every box under one make, because two makes that build the boxes of both
+# tops at once run a shared unit twice in one folder, then each top alone
+synth-tops:
+ifeq ($(SYNTH_TOP_FLOW),flat)
+	-@$(MAKE) --no-print-directory synth-flat-ceu_g_top
+	-@$(MAKE) --no-print-directory synth-flat-ceu_c_top
+else
+	-@$(MAKE) --no-print-directory -k $(addprefix synth-shell-,$(SYNTH_TOPS))
+	-@$(MAKE) --no-print-directory -k synth-boxes-all
+	-@$(MAKE) --no-print-directory synth-stitch-ceu_g_top
+	-@$(MAKE) --no-print-directory synth-stitch-ceu_c_top
+endif
+
 # A top stitched from its units
 $(addprefix synth-,$(SYNTH_TOPS)): synth-%:
 	@mkdir -p $(BUILD)/syn
@@ -550,7 +564,7 @@ pnr:
 	@rm -f $(BUILD)/pnr/summary.txt
 	-@$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_BLOCKS))
 	-@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_BLOCKS))
-	-@$(MAKE) --no-print-directory -k $(foreach variant,$(GATE_TESTS),synth-$(call SYNTH_TOP_NAME,$(TOP_$(variant))))
+	-@$(MAKE) --no-print-directory synth-tops
 	-@$(MAKE) --no-print-directory -k gate-sim
 	@echo "pnr: summary"; cat $(BUILD)/pnr/summary.txt
 	@missing=0; for block in $(PNR_BLOCKS); do \
