@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 1
+depth 3
 
 [engines]
 smtbmc bitwuzla

@@ -351,10 +351,25 @@ module ceu_lsu_wtab_miter #(
     `SAME(wrsp_entry_reg)
     `SAME(wrsp_resp_reg)
     `SAME(wrsp_retry_ok_reg)
+    `SAME(free_onehot_reg)
+    `SAME(spare_reg)
+    `SAME(cmd_here_reg)
+    `SAME(cmd_op_reg)
+    `SAME(cmd_state_reg)
+    `SAME(cmd_open_reg)
+    `SAME(cmd_started_reg)
+    `SAME(cmd_held_reg)
+    `SAME(cmd_xwait_reg)
+    `SAME(cmd_blocked_reg)
+    `SAME(cmd_hit_reg)
+    `SAME(cmd_way_reg)
     if (boot != 2'd0) assert ((gold.wrsp_entry_reg & ~accepted_reg) == '0);
     if (boot != 2'd0 && !accepted_reg[0]) assert (accepted_reg == '0);
     if (boot != 2'd0 && accepted_reg == '0) assert (gold.free_valid_reg && gold.free_index_reg == 5'd0);
     if (boot != 2'd0 && gold.reserve_valid_reg) assert (accepted_reg[gold.reserve_index_reg]);
+    if (boot != 2'd0 && gold.free_valid_reg) begin
+      assert (gold.free_onehot_reg == (Writes'(1) << gold.free_index_reg));
+    end
   end
 
 endmodule
