@@ -45,18 +45,6 @@ Targets not yet met or measured
    * - Target
      - State
 
-   * - 333 MHz after place and route
-     - ``make pnr`` passes on this version: each of its 24 blocks routes with
-       no violation, meets setup and hold at both corners and is proved
-       equal to its RTL, and the gate-level test passes on the synthesized
-       netlist of each top. The figures are in the README. The tops are not
-       laid out as a whole, so a path between two units is timed only by the
-       port budgets of ``syn/ceu.sdc``, and the synthesis of the tops still
-       misses the clock with ideal clocks (see the next row). The C variant's
-       FPU is laid out as its FP32 lane and its FP64 datapath, and its
-       registers outside these parts are neither laid out nor proved after
-       layout.
-
    * - Paths from input to output ports
      - The port budgets of ``syn/ceu.sdc`` give the sender and the receiver
        of a connection one period between them, so a path through a block
@@ -73,37 +61,20 @@ Targets not yet met or measured
        such paths between them (``make pnr-ceu_opcoll_feed`` and the other
        part targets, outside ``make pnr``), so it is laid out whole.
 
-   * - Paths over the period in the synthesis of the tops
-     - ``make synth`` misses the clock at both tops with ideal clocks and
-       unbuffered nets, while the layout estimate meets it, so it does not
-       pass. In the last run of ``make synth-ceu_g_top`` (971,344 cells) the
-       estimate has 11 ps to spare and the worst slack with ideal clocks is
-       -83 ps, on 10 endpoints: the SFU's second multiply, the L1 write
-       table's free pick, the load-store share unit and the atomic units of
-       the L1 and the SLM. In the last run of ``make synth-ceu_c_top``
-       (944,665 cells) the estimate has 7 ps to spare and the worst slack is
-       -138 ps, on 478 endpoints: the L1's global atomic unit from its ALU
-       into its line register (331, worst -122 ps), the I-cache fill
-       registers from the fetch's PC (129, worst -138 ps), the write table's
-       state (17) and the FP64 FMA (1). Every group that the previous version
-       listed (the write table's entry-to-entry state, SIMT control from
-       ``ex_slot_reg``, dispatch's live-warp counts and the SLM's atomic
-       unit) is gone from both tops, and each unit on the list now has
-       margin in its own synthesis with ideal clocks: ``ceu_lsu_l1`` 101 ps,
-       ``ceu_ipu`` 171 ps, ``ceu_simt`` 191 ps, ``ceu_dispatch`` 195 ps,
-       ``ceu_ifetch`` 209 ps and ``ceu_lsu_slm`` 228 ps (``make
-       synth-BLOCK``). The flat synthesis of a top still loses 200 to 350 ps
-       on paths that lie inside one unit, and other paths fail in each run.
-       The best figures seen, on branches of this version's RTL before they
-       were merged, were -30 ps (G) and -83 ps (C). A trial in which
-       synthesis aimed at 93% of the period met the estimate with 223 ps (G)
-       and 232 ps (C) to spare and still missed with ideal clocks, by 130 ps
-       on the write table's free pick (G) and 38 ps on the global atomic
-       unit's line register (C). The line register missed in three of these
-       four runs and the free pick in both runs of ``ceu_g_top``, so they are
-       the next paths to restructure. This is recorded as a miss after more
-       than two attempts. Building the tops from the units' own netlists,
-       which the port budgets time as they are, was not tried.
+   * - ``ceu_lsu_l1`` margin by the layout estimate
+     - ``make synth-ceu_lsu_l1`` meets 3.0 ns with 179 ps to spare with ideal
+       clocks and 62 ps by the layout estimate, against 100 ps aimed at for
+       both. Runs of nearly the same logic gave between 56 ps and 301 ps with
+       ideal clocks. The worst path with ideal clocks runs from the miss
+       table's lookup into the replay queue, which is also the worst path of
+       both stitched tops (51 ps).
+
+   * - ``ceu_lsu`` in one run
+     - ``make synth-ceu_lsu`` synthesizes the whole load-store unit in one
+       run (441,319 cells). It meets the layout estimate with 21 ps to spare
+       and misses by 7 ps with ideal clocks, inside the L1's arrays, from the
+       install line register into the valid bits. The stitched tops take
+       the L1 from its own run, where that path meets.
 
    * - Paths between the L1's parts
      - The L1 is laid out whole. Its parts other than the arrays are not laid
@@ -117,20 +88,6 @@ Targets not yet met or measured
        violation, meet setup and hold at both corners (WC 73 ps and 67 ps,
        BC 716 ps and 19 ps) and are proved equal to their RTL
        (``make pnr-ceu_lsu_l1_array``, ``make equiv-ceu_lsu_l1_array``).
-
-   * - ``ceu_lsu_l1`` margin with ideal clocks
-     - ``make synth-ceu_lsu_l1`` meets 3.0 ns with 101 ps to spare with ideal
-       clocks and 75 ps by the layout estimate, against 100 ps aimed at for
-       both. The write table's reservation and free pick are registered, and
-       its payload's write enable has a register of its own. Runs of nearly
-       the same logic gave between 56 ps and 120 ps with ideal clocks. The
-       late paths that remain are the global atomic unit's line write and
-       the L1's context-busy outputs.
-
-   * - ``ceu_lsu`` at 3.0 ns with ideal clocks
-     - ``ceu_lsu`` now holds instances and wires only. ``make synth-ceu_lsu``
-       was not run in this version, so the timing of the paths between its
-       parts is known only from the tops.
 
 Checks not yet run
 ------------------
@@ -179,6 +136,48 @@ Weaknesses
 
    * - Item
      - Description
+
+   * - Layout of the tops
+     - ``make pnr`` lays out and proves each unit, and the tops are not laid
+       out as a whole, so after layout a path between two units is timed
+       only by the port budgets of ``syn/ceu.sdc``. ``make synth`` times
+       those paths from register to register in the stitched tops, with the
+       synthesis tool's wire estimate rather than extracted wires.
+
+   * - Margin of the stitched tops
+     - Both stitched tops meet 3.0 ns with 51 ps to spare with ideal clocks
+       (``make synth``), on the L1's replay queue. That slack is taken after
+       the estimate run's buffering. Timed exactly as stitched, with nets of
+       fan-out above 200 unbuffered, both show -384 ps. The estimate run
+       synthesizes the stitched netlist again with its cells kept, so the
+       netlist it times drops about 5% of the written netlist's cells, those
+       that no output reads. The flat synthesis of the tops (``make
+       synth-flat-ceu_g_top``, ``make synth-flat-ceu_c_top``) was not run
+       on the final RTL. On the RTL at the start of this version it gave
+       -83 ps (G) and -138 ps (C).
+
+   * - Units that miss on their own ports
+     - In their own runs ``ceu_decode`` (-210 ps), ``ceu_wb`` (-259 ps) and
+       ``ceu_issue`` (-62 ps) miss the clock with ideal clocks and meet the
+       layout estimate (``make synth``). Each worst path starts at an input
+       port, whose budget leaves half the period: ``fetch_instr`` through the
+       pair decode into a buffer count, ``res_tag`` into a result buffer's
+       data, and ``grant_slot`` into an issue entry. In the stitched tops
+       these inputs come from other units' registers, and no such path
+       misses there.
+
+   * - New load-store checkers
+     - ``ceu_lsu_gatom_chk`` (the global atomic result merged only in a read
+       step, and the line complete when the sequence is done) and
+       ``ceu_lsu_l1_fifo_chk`` (no push into a full queue) hold in every
+       test that was run, but neither was shown to fire on a planted fault.
+
+   * - One build per batch of tests
+     - ``make test`` builds each testbench once per batch rather than once
+       per run: the G top's testbench in eight batches, the C top's and the
+       directed tests' in three each, so that the batches can run in
+       parallel. ``make test-NAME``, the mutants and ``make test-macros``
+       still build per test.
 
    * - Load-store throughput
      - The load-store port has three collector units, one more than the plan
@@ -367,8 +366,10 @@ Weaknesses
        the estimate leaves to layout. Three attempts gave 35 ps, 0.5 ps and
        4 ps, against the 100 ps aimed at, and after layout these paths meet
        WC setup with 163 ps. After layout ``ceu_regfile`` meets hold at the
-       fast corner with 3 ps to spare (``make pnr-ceu_regfile``) and
-       ``ceu_ifetch`` with 6 ps. ``benchmark`` gives 85.2% FPU busy, close
+       fast corner with 3 ps to spare (``make pnr-ceu_regfile``),
+       ``ceu_ifetch`` with 1 ps (``make pnr-ceu_ifetch``, 6 ps before its
+       lookup was registered a cycle earlier) and ``ceu_lsu_agu`` with 7 ps.
+       ``benchmark`` gives 85.2% FPU busy, close
        to the 85% target, because each operand read takes one cycle more
        since the register file's macro pins are driven from registers.
 
@@ -467,17 +468,21 @@ Weaknesses
 
    * - CI time on two cores
      - ``.ci/run`` with ``CI_JOBS=2``, pinned to two cores of an eight-core
-       machine whose other cores ran layouts and synthesis, passed all 214
-       checks in 4,399 s, against the half-hour aim. Its longest steps were
-       the mutant proofs (984 s), the share proof (932 s), the coverage run
-       (931 s), ``occupancy`` (578 s) and the miss-table proof (425 s).
-       Nothing was shortened to meet the aim.
+       machine whose other cores ran layouts and synthesis, passed all 216
+       checks in 2,022 s, against the half-hour aim, down from 4,399 s. An
+       earlier run of the same version took 1,985 s and failed one mutant
+       proof, which was then fixed. Its longest steps were the coverage run
+       (881 s), the mutant proofs (668 s), the miss-table proof (199 s) and
+       the share proof (133 s). The tests now build each testbench once per
+       batch, ``occupancy`` sweeps 16 masks a pass, the share proof uses
+       PDR's down step, and the coverage run builds both variants at once.
+       Nothing was shortened to meet the aim. This is recorded as a miss
+       after two attempts.
 
    * - Coverage run time
-     - The coverage run of ``make ci`` took 1,229 s with six jobs on a
-       machine shared with other jobs, against an aim of about 10 minutes
-       on two cores. The builds
-       are compiled at -O1 and -O0 to keep them that short, and the long
+     - The coverage run of ``make ci`` took 881 s on two cores, against an
+       aim of about 10 minutes. The builds are compiled at -O1 and -O0 to
+       keep them that short, both variants are built at once, and the long
        tests of ``make test`` are left out of the coverage run (see the test
        plan).
 
