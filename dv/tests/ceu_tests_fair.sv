@@ -3,8 +3,10 @@
 class ceu_tests_fair extends ceu_test_lib;
 
   // Short loops with a divergent branch under random 50% guards. Guards p0 to p2 come from the
-  // sign bits of r0 to r2, p3 holds the loop exit.
-  static function ceu_prog loop_program(ceu_env env, int unroll, int iterations);
+  // sign bits of r0 to r2, p3 holds the loop exit. `extra` more FFMA and IMAD in each iteration,
+  // under no guard and independent of each other, let four warps keep both pipes busy. Their
+  // destinations rotate over r32 to r47, which needs six register blocks.
+  static function ceu_prog loop_program(ceu_env env, int unroll, int iterations, int extra = 0);
     ceu_prog prog = env.new_program();
     int loop_at;
     int if_at;
@@ -18,6 +20,12 @@ class ceu_tests_fair extends ceu_test_lib;
       void'(prog.add(
           ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IMAD, 16 + i % 4, 4, 5, 7), (i + 1) % 3, 0)
       ));
+    end
+
+    // Fill the pipes
+    for (int i = 0; i < extra; i++) begin
+      void'(prog.add(ceu_prog::alu(`CEU_OP_FFMA, 32 + i % 8, 4, 5, 6)));
+      void'(prog.add(ceu_prog::alu(`CEU_OP_IMAD, 40 + i % 8, 4, 5, 7)));
     end
 
     // Divergent branch on p2, with guards inside both arms
@@ -305,46 +313,6 @@ class ceu_tests_fair extends ceu_test_lib;
     env.wait_done();
   endtask
 
-  // The loop of drr-loops with `extra` more FFMA and IMAD in each iteration, under no guard and
-  // independent of each other, so that four warps keep both pipes busy. Their destinations
-  // rotate over r32 to r47, which needs six register blocks.
-  static function ceu_prog full_loop_program(ceu_env env, int unroll, int extra, int iterations);
-    ceu_prog prog = env.new_program();
-    int loop_at;
-    int if_at;
-    int else_at;
-    logic [31:0] body;
-    for (int p = 0; p < 3; p++)
-    void'(prog.add(ceu_prog::compare_imm(`CEU_OP_ICMP, p, p, 0, `CEU_CMP_LT)));
-    open_counted_loop(prog, loop_at, body);
-    for (int i = 0; i < unroll; i++) begin
-      void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 8 + i % 4, 4, 5, 6), i % 3, 0)));
-      void'(prog.add(
-          ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IMAD, 16 + i % 4, 4, 5, 7), (i + 1) % 3, 0)
-      ));
-    end
-
-    // Fill the pipes
-    for (int i = 0; i < extra; i++) begin
-      void'(prog.add(ceu_prog::alu(`CEU_OP_FFMA, 32 + i % 8, 4, 5, 6)));
-      void'(prog.add(ceu_prog::alu(`CEU_OP_IMAD, 40 + i % 8, 4, 5, 7)));
-    end
-
-    // Divergent branch on p2, with guards inside both arms
-    if_at = prog.add(ceu_prog::guarded(ceu_prog::ctrl(`CEU_OP_IF), 2, 0));
-    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 12, 4, 5, 6), 0, 0)));
-    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IMAD, 20, 4, 5, 7), 1, 0)));
-    prog.set_target(if_at, prog.here());
-    else_at = prog.add(ceu_prog::ctrl(`CEU_OP_ELSE));
-    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_FFMA, 13, 4, 5, 6), 1, 0)));
-    void'(prog.add(ceu_prog::guarded(ceu_prog::alu(`CEU_OP_IMAD, 21, 4, 5, 7), 0, 0)));
-    prog.set_target(else_at, prog.here());
-    void'(prog.add(ceu_prog::ctrl(`CEU_OP_ENDIF)));
-
-    close_counted_loop(env, prog, loop_at, body, iterations);
-    return prog;
-  endfunction
-
   // Give a warp the payload of another on a new program, so that a run alone and the shared run
   // see the same guards
   static function ceu_warp_packet same_warp(ceu_env env, ceu_warp_packet from, logic [31:0] pc);
@@ -530,8 +498,8 @@ class ceu_tests_fair extends ceu_test_lib;
     if (!$value$plusargs("ITERATIONS=%d", iterations)) iterations = 28;
     if (!$value$plusargs("SOLO_ITERATIONS=%d", solo_iterations)) solo_iterations = 12;
     if (!$value$plusargs("EXTRA=%d", extra)) extra = 64;
-    solo = full_loop_program(env, 4, extra, solo_iterations);
-    shared = full_loop_program(env, 4, extra, iterations);
+    solo = loop_program(env, 4, solo_iterations, extra);
+    shared = loop_program(env, 4, iterations, extra);
     $display(
         "drr-loops-full: loop of 4 FFMA and 4 IMAD under guards, %0d FFMA and %0d IMAD without, an IF/ELSE of two each, %0d iterations alone, %0d shared",
         extra, extra, solo_iterations, iterations);
