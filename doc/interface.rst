@@ -318,8 +318,8 @@ Used warps and blocks count the slots and blocks held by the context's live
 warps and those reserved for its open workgroup. Free slots and blocks exclude
 those reserved.
 
-When the context stops being ENABLED while its workgroup is open, the
-workgroup's reservation is released at once, and its remaining packets are
+When the context stops being ENABLED while its workgroup is open, other
+than by ``PREEMPT``, the workgroup's reservation is released at once, and its remaining packets are
 consumed and dropped as they arrive, even if the context is enabled again in
 the meantime. A warp whose header was accepted before that point has its slot
 and is launched, and is then freed by the drain with status FAULTED or
@@ -354,8 +354,12 @@ Each warp produces one completion beat on ``m_done_*``.
    * - ``CEU_DONE_SLOT``
      - 23:20
      - Warp slot. Zero for a dropped warp.
+   * - ``CEU_DONE_PREEMPTED``
+     - 24
+     - The warp was saved by a preemption and freed. The beat is not final
+       (see Preemption), and its status is OK.
    * - ``CEU_DONE_RSVD``
-     - 31:24
+     - 31:25
      - Zero.
 
 .. list-table:: Completion status
@@ -404,7 +408,9 @@ without holding the stream:
 
 A negative difference, after a quota has been lowered, reads as zero. The
 outputs are registered and show the state of the previous cycle. They do not
-depend on the context state. ``C_HEADROOM`` reads the same values.
+depend on the context state. ``C_HEADROOM`` reads the same values. The
+slots and blocks that a waiting resume has claimed count as used by its
+context and are not free (see Preemption).
 
 Control registers
 -----------------
@@ -488,18 +494,20 @@ are ignored on write.
      - 0
      - [3:0] fault of context 0 to 3. [7:4] kill-done (drain complete) of
        context 0 to 3. [8] message error (``CEU_IRQ_MSG_ERROR``), set by
-       every event that counts in ``MSG_ERRORS``. Write 1 to clear a bit. An
-       event in the same cycle as the clear leaves the bit set.
+       every event that counts in ``MSG_ERRORS``. [12:9] preempt-done of
+       context 0 to 3 (``CEU_IRQ_PREEMPT_DONE``), set when the context
+       becomes PREEMPTED. Write 1 to clear a bit. An event in the same cycle
+       as the clear leaves the bit set.
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [8:0] same layout as ``IRQ_STATUS``.
+     - [12:0] same layout as ``IRQ_STATUS``.
    * - 0x018
      - ``CTX_STATE``
      - RO
      - 0
-     - [2c+1:2c] state of context ``c`` (below).
+     - [4c+2:4c] state of context ``c`` (below). Bit 4c+3 reads 0.
    * - 0x020
      - ``CYCLES``
      - RO
@@ -567,9 +575,10 @@ Each context ``c`` has a block of registers at ``0x100 + 0x40 * c``.
      - ``C_CTRL``
      - RW
      - 0
-     - Write: one command bit, [0] ENABLE, [1] KILL, [2] INVAL, [3] DISABLE.
-       A write with none or more than one of these bits set is refused.
-       Read: [1:0] state, [4] busy (an ENABLE or INVAL is in progress).
+     - Write: one command bit, [0] ENABLE, [1] KILL, [2] INVAL, [3] DISABLE,
+       [4] PREEMPT, [5] RESUME. A write with none or more than one of these
+       bits set is refused.
+       Read: [2:0] state, [4] busy (an ENABLE or INVAL is in progress).
    * - 0x04
      - ``C_QUOTA``
      - RW
@@ -625,9 +634,23 @@ Each context ``c`` has a block of registers at ``0x100 + 0x40 * c``.
      - ``C_RETIRED``
      - RO
      - 0
-     - Warps completed with status OK.
+     - Warps completed with status OK. A beat with the PREEMPTED flag does
+       not count.
+   * - 0x30
+     - ``C_SAVE_BASE``
+     - RW
+     - 0
+     - Byte address of the context's save image, in the context's own
+       address space. A write with bits 5:0 not zero, or while the context
+       is PREEMPTING or RESUMING, is refused.
+   * - 0x34
+     - ``C_SAVE_SIZE``
+     - RO
+     - 0
+     - [17:0] bytes of the last save image written, set when the context
+       becomes PREEMPTED.
 
-The global offset 0x01C, offsets 0x048 to 0x0FF, offsets 0x30 to 0x3F of
+The global offset 0x01C, offsets 0x048 to 0x0FF, offsets 0x38 to 0x3F of
 each context block and every offset from 0x200 up are unmapped.
 
 SLM window
@@ -671,6 +694,17 @@ Context states
      - 3
      - The drain is complete. Dispatches are dropped, and the fault record
        is kept for software.
+   * - PREEMPTING
+     - 4
+     - ``PREEMPT`` stopped the context. Its instructions in flight complete
+       and its warps are being saved. Dispatches are dropped.
+   * - PREEMPTED
+     - 5
+     - The context's warps are in its save image and hold no slot or
+       block. Dispatches are dropped.
+   * - RESUMING
+     - 6
+     - ``RESUME`` is placing the saved warps again. Dispatches are dropped.
 
 The commands of ``C_CTRL`` act as follows. A command refused with
 ``PSLVERR`` has no effect.
@@ -690,10 +724,11 @@ The commands of ``C_CTRL`` act as follows. A command refused with
        DISABLED or HALTED and ``C_CTRL`` bit 4 is set, so you poll
        ``CTX_STATE`` or ``C_CTRL`` for ENABLED.
    * - KILL
-     - ENABLED
+     - ENABLED, PREEMPTING, PREEMPTED, RESUMING
      - Starts a drain (DRAINING). Its warps end with status KILLED. When
        no fault is recorded, the code ``CEU_FAULT_KILL`` is recorded with
        slot, PC and address 0, and the fault interrupt is not raised.
+       Preemption gives the cases of the last three states.
    * - INVAL
      - any state
      - Invalidates the context's I-cache and L1 lines, and marks its fills
@@ -704,6 +739,16 @@ The commands of ``C_CTRL`` act as follows. A command refused with
        is decided on, no fault of it is reported and no ENABLE is in
        progress
      - The state becomes DISABLED.
+   * - PREEMPT
+     - ENABLED, while no fault of the context is reported and no ENABLE or
+       INVAL of it is in progress
+     - The state becomes PREEMPTING (see Preemption).
+   * - RESUME
+     - PREEMPTED, while no INVAL of the context is in progress
+     - The state becomes RESUMING (see Preemption).
+
+ENABLE, DISABLE and writes to ``C_SLM_BASE`` and ``C_SLM_LIMIT`` are refused
+in PREEMPTING, PREEMPTED and RESUMING.
 
 A context in DRAINING becomes HALTED in the first cycle in which it has no
 live warp and no I-cache or L1 fill outstanding, and then sets its kill-done
@@ -789,6 +834,16 @@ one cycle, the report of the lowest source number below is recorded.
      - no
      - A sampler response reported an error or had the wrong length. No
        register is written (G only).
+   * - ``CEU_FAULT_SAVE``
+     - 15
+     - n/a
+     - A write of the save image was answered with an error. The save is
+       abandoned.
+   * - ``CEU_FAULT_RESTORE``
+     - 16
+     - n/a
+     - A read of the save image was answered with an error, or a field of
+       the image is out of range. The restore is abandoned.
 
 .. list-table:: Fault record
    :header-rows: 1
@@ -806,7 +861,8 @@ one cycle, the report of the lowest source number below is recorded.
    * - address
      - The byte address of the faulting access for memory and fetch faults.
        For a quota fault, bits 31:0 of the first header. For a message
-       fault, the word given in Message ports. Otherwise 0.
+       fault, the word given in Message ports. For a save or restore fault,
+       the byte address of the image line that failed. Otherwise 0.
 
 .. list-table:: Fault sources, in priority order
    :header-rows: 1
@@ -839,6 +895,9 @@ one cycle, the report of the lowest source number below is recorded.
    * - ``CEU_FSRC_LSU_AGU``
      - 7
      - Load-store address check (misaligned, SLM bounds).
+   * - ``CEU_FSRC_CTXSAVE``
+     - 8
+     - Context save engine (save and restore faults).
 
 A precise fault means that the faulting instruction has no effect and no
 younger instruction of the warp has any effect. Older instructions complete.
@@ -897,6 +956,251 @@ DRAINING:
 * dispatches of the context are dropped;
 * kill-done is signalled only after the context's outstanding I-cache and L1
   fills have returned.
+
+Preemption
+----------
+
+A context can be stopped in the middle of its warps and resumed later in
+other slots and blocks. ``PREEMPT`` stops the context at an instruction
+boundary, writes every live warp's architectural state and registers to a
+save image in memory at ``C_SAVE_BASE``, and frees the warps' slots and
+blocks. ``RESUME`` reads the image back, places the warps again and lets
+them continue. A kernel that is preempted and resumed produces the results
+of the same kernel run without preemption. The SLM window, quotas and
+weight of the context are kept, and its SLM contents stay in place, because
+no other context can reach them and the window cannot change in these
+states.
+
+Save
+~~~~
+
+A ``PREEMPT`` takes effect at the end of its access cycle (cycle ``A``),
+and ``CTX_STATE`` reads PREEMPTING from cycle ``A + 1``. The save then runs
+in three steps.
+
+1. Stop. Each port can still grant one instruction of the context in cycle
+   ``A + 1`` (its grant pulses in ``A + 2``), as after a ``KILL``, and none
+   later. Nothing is discarded. A header of the context that dispatch places
+   up to and including cycle ``A`` opens a workgroup that is completed: its
+   remaining packets are accepted and its warps launched. Headers of the
+   context that dispatch decides on from ``A + 1`` are dropped by rule 1 of
+   the workgroup rules.
+2. Quiesce. Instructions already granted complete, control instructions
+   included, loads, atomics and sampler messages write their registers, and
+   stores are acknowledged. A BAR in flight registers its arrival, and an
+   arrival that completes its barrier releases it as usual. A warp that
+   executes EXIT for its last channel ends with its OK beat. The context is
+   quiescent when none of its instructions is anywhere in the block, its
+   workgroup is not open, and every warp that has ended has been freed. A
+   warp waiting at a barrier counts as quiescent.
+3. Write. Every arrival still waiting at a barrier of the context is
+   withdrawn, and the image is written. When every write of the image has
+   been acknowledged, each saved warp is freed with a completion beat that
+   has ``CEU_DONE_PREEMPTED`` set, ``C_SAVE_SIZE`` is set, the state becomes
+   PREEMPTED and the preempt-done bit is set. The slots and blocks of the
+   saved warps are held until the last acknowledgement.
+
+The resume PC of a warp is the address of its next unissued instruction,
+and for a warp whose barrier arrival was withdrawn, the address of that BAR,
+so the warp executes the BAR again after the resume and the barrier waits
+for every warp of the workgroup again. A context with no live warp is saved
+as a header line alone.
+
+One save or restore stream runs at a time. A ``PREEMPT`` of another context
+while one runs is accepted, its context stops and quiesces at once, and its
+image is written once the engine is free. Streams wait for the engine in
+the order of their commands.
+
+Resume
+~~~~~~
+
+A ``RESUME`` takes effect at the end of its access cycle, and the state
+reads RESUMING from the next cycle. The context's I-cache and L1 lines are
+invalidated, because the image is written and read past the L1. Once the
+invalidation is done and the engine is free, the header line is read. The
+resume is a restore fault when a field of the header is out of range (see
+the table below), in particular when its warps or blocks exceed the
+context's quota.
+
+Otherwise the whole context's warp slots, register blocks and workgroup
+barriers are reserved before any record is read. A resume that cannot be
+reserved at once waits without holding the engine, and claims slots and
+blocks as they become free, ahead of new workgroups of the dispatch stream.
+Only the oldest waiting resume claims, so two resumes never hold halves of
+what each needs. A header of another context is placed only with what is
+free after the claims of the same cycle. Claimed slots and blocks count as
+used by the resuming context on the headroom outputs and in
+``C_HEADROOM``.
+
+When the reservation is whole, the records are read. Each workgroup is
+placed from the reservation, its barrier starting with no arrival, its
+warps' registers, SIMT state and resume PC are written, and each warp is
+launched when all of its state is written. The slots may differ from those
+the warps held before, and so may the blocks. When the last warp has
+launched, the state becomes ENABLED. A launched warp runs from its launch
+on, also while the context still reads RESUMING.
+
+Completion beats
+~~~~~~~~~~~~~~~~
+
+A saved warp's beat has ``CEU_DONE_PREEMPTED`` set, status OK and the slot
+it was freed from. The beat is not final: the warp's dispatch tag stays in
+use until the warp's final beat after a resume, which has the flag clear.
+Each launched warp therefore gives exactly one final beat and, before it,
+one beat with the flag for each time it was saved. When a context is
+killed while PREEMPTED, or while RESUMING before a saved warp has been
+launched again, no further beat comes for that warp, and its tag is free
+once the context's kill-done bit is set.
+
+Save image
+~~~~~~~~~~
+
+The image is a run of 64-byte lines at ``C_SAVE_BASE``, written and read
+with ``aruser`` and ``awuser`` set to the context. It holds a header line
+and then one record per saved warp. Each record is two state lines followed
+by the warp's ``8 * BLOCKS`` registers in register order, one line each,
+with channel ``c`` in bytes ``4c`` to ``4c + 3`` as a unit-stride store of
+the register would write them. The records of one workgroup follow each
+other. Workgroups appear in increasing order of their lowest slot, and the
+warps of a workgroup in increasing slot order. An image of ``W`` warps with
+``B`` blocks in all takes ``64 + 128 * W + 512 * B`` bytes, at most 133,184.
+Record ``k`` starts at byte ``64 + 128 * k + 512 * (D0 + ... + Dk-1)`` of
+the image, where ``Dj`` is the directory entry of record ``j``, so every
+record's address is known from the header. Bytes not named below are
+written as zero and ignored by a restore.
+
+.. list-table:: Header line
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bytes
+     - Meaning
+   * - ``CEU_SH_FORMAT``
+     - 0 to 3
+     - Format word ``CEU_SAVE_FORMAT``, 0x43455331.
+   * - ``CEU_SH_CTX``
+     - 4
+     - Context, 0 to 3.
+   * - ``CEU_SH_WGS``
+     - 5
+     - Workgroups, 0 to 16.
+   * - ``CEU_SH_WARPS``
+     - 6
+     - Saved warps ``W``, 0 to 16.
+   * - ``CEU_SH_BLOCKS``
+     - 8 to 9
+     - Register blocks of all saved warps ``B``, 0 to 256.
+   * - ``CEU_SH_BYTES``
+     - 12 to 15
+     - Image size in bytes, ``64 + 128 * W + 512 * B``.
+   * - ``CEU_SH_DIR``
+     - 16 to 31
+     - Byte ``16 + k``: register blocks of record ``k``, 0 to 32, for
+       ``k`` below ``W``, and 0 beyond.
+   * - ``CEU_SH_FIRST``
+     - 32 to 33
+     - Bit ``k``: record ``k`` is the first of its workgroup. Bit 0 is set
+       when ``W`` is not 0, and no bit at or above ``W`` is set.
+
+.. list-table:: First state line of a record
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bytes
+     - Meaning
+   * - ``CEU_SS_PC``
+     - 0 to 3
+     - Resume PC. Bits 3:0 are ignored by a restore.
+   * - ``CEU_SS_ACTIVE``
+     - 4 to 5
+     - Active mask.
+   * - ``CEU_SS_TAG``
+     - 6 to 7
+     - Dispatch tag.
+   * - ``CEU_SS_PREDS``
+     - 8 to 15
+     - Predicate register ``p`` in bytes ``8 + 2p`` to ``9 + 2p``.
+   * - ``CEU_SS_DEPTH``
+     - 16
+     - Mask stack depth, 0 to 16.
+   * - ``CEU_SS_BLOCKS``
+     - 17
+     - Register blocks of the warp, equal to the record's directory entry.
+   * - ``CEU_SS_WG_WARPS``
+     - 18
+     - Live warps of the warp's workgroup, equal to the number of records
+       from the workgroup's first record up to the next first record.
+   * - ``CEU_SS_LOOP``
+     - 20 to 21
+     - Bit ``f``: stack frame ``f`` (0 at the bottom) is a LOOP frame, and
+       otherwise an IF frame.
+   * - ``CEU_SS_ELSE``
+     - 22 to 23
+     - Bit ``f``: IF frame ``f`` has taken its ELSE.
+
+.. list-table:: Second state line of a record
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bytes
+     - Meaning
+   * - ``CEU_SS_ENTRY``
+     - 0 to 31
+     - Bytes ``2f`` to ``2f + 1``: the entry mask of frame ``f``.
+   * - ``CEU_SS_OTHER``
+     - 32 to 63
+     - Bytes ``32 + 2f`` to ``33 + 2f``: the else mask of an IF frame, or
+       the continue mask of a LOOP frame.
+
+Frames at and above the depth are written as zero. The masks of a frame are
+those the instruction set's stack holds, with the channels that BREAK,
+CONTINUE and EXIT removed from it.
+
+A restore checks every field that the tables give a range or an equality
+for. A value out of range or a mismatch is a restore fault with the address
+of the line that holds it, and so is a warp count above the context's warp
+quota or a block count above its block quota at the time the header is
+read.
+
+Meeting requests
+~~~~~~~~~~~~~~~~
+
+* A ``PREEMPT`` is refused with ``PSLVERR`` when a unit reports a fault of
+  the context in its setup cycle. A fault reported in its access cycle wins
+  over it: the write ends without ``PSLVERR``, and the context drains and
+  halts with the fault recorded. A fault reported while the context is
+  PREEMPTING starts a drain in the same way, and the save stops once its
+  requests in flight are answered. The warps, which are still held, end
+  FAULTED.
+* A ``PREEMPT`` while an ENABLE or INVAL of the context is in progress is
+  refused. A ``RESUME`` while an INVAL of the context is in progress is
+  refused. An INVAL is accepted in every state.
+* A ``PREEMPT`` of a context whose workgroup is open is accepted, and the
+  workgroup is completed before the context quiesces, so a front end that
+  holds back the last packets of a workgroup holds back the save too.
+* A ``KILL`` in PREEMPTING or RESUMING starts a drain. The save or restore
+  stops once its requests in flight are answered, and read data that
+  arrive after the stop are discarded. A resume's reservation is released,
+  launched warps end KILLED, and placed warps that were not yet launched
+  are freed with no beat. A ``KILL`` in PREEMPTED makes the context HALTED
+  at once, sets its kill-done bit and sends no beat.
+* A write error on a save line is a ``CEU_FAULT_SAVE`` fault of the context
+  with the line's address. A read error on the image or a field out of
+  range is a ``CEU_FAULT_RESTORE`` fault with the line's address. Warps
+  already launched then drain, and image reads in flight are received and
+  discarded before the context halts.
+* A quota lowered while the context is PREEMPTED applies to the resume.
+* A ``C_SAVE_BASE`` write in PREEMPTED is accepted and moves the image that
+  the next ``RESUME`` reads.
+* A shader access to the save area of a context that is PREEMPTING,
+  PREEMPTED or RESUMING, from any context, gives undefined image contents
+  and undefined load results. The order between such an access and the
+  image's own reads and writes is free.
+* Reset abandons any save or restore. The image in memory is then
+  undefined and the context is DISABLED.
 
 AXI masters
 -----------

@@ -823,6 +823,237 @@ otherwise make the context live or draining in the access cycle, after the
 response is registered. ``ceu_ctrl`` also keeps the APB address of the setup
 phase in a register and decodes its writes from it in the access phase.
 
+Context save and restore
+------------------------
+
+``ceu_ctrl`` keeps the context state that software reads on ``ctx_pstate``
+(``CEU_PST_*``, three bits per context). The execution units follow the
+two-bit run state ``ctx_state``, in which PREEMPTING and RESUMING read
+ENABLED and PREEMPTED reads HALTED, so that a preempted context's
+instructions in flight complete as in any enabled context. ``ctx_stop`` is
+high for a context in PREEMPTING or PREEMPTED. It is registered in
+``ceu_ctrl`` and holds the context's warps in the scoreboard and in fetch
+as ``DRAINING`` does, without discarding anything.
+
+``ceu_ctxsave`` runs one save or restore stream at a time, taking jobs in
+the order of their commands. Every interface below is valid/ready unless
+it is named a pulse or a level.
+
+.. list-table:: Control block and save engine
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cs_preempt_req``
+     - 4
+     - Pulse from ``ceu_ctrl`` in the cycle after a ``PREEMPT`` takes
+       effect.
+   * - ``cs_resume_req``
+     - 4
+     - Pulse from ``ceu_ctrl`` once a ``RESUME`` has taken effect and the
+       context's invalidation is done.
+   * - ``cfg_save_base``
+     - 4 x 32
+     - ``C_SAVE_BASE`` of each context, stable while the context is
+       PREEMPTING or RESUMING.
+   * - ``cs_save_done``
+     - 4
+     - Pulse from ``ceu_ctxsave``: every write of the image has been
+       acknowledged. Dispatch then frees the context's warps with PREEMPTED
+       beats, and ``ceu_ctrl`` makes the context PREEMPTED once
+       ``ctx_live`` is low.
+   * - ``cs_save_bytes``
+     - 18
+     - Image size, valid with ``cs_save_done``.
+   * - ``cs_resume_done``
+     - 4
+     - Pulse: every saved warp has been launched. ``ceu_ctrl`` makes the
+       context ENABLED.
+   * - ``cs_ctx_busy``
+     - 4
+     - Level: the engine holds a job of the context or has a request of
+       it in flight. A drain of the context does not end while it is high.
+   * - ``fault_valid``, ``fault_report``
+     - 1, 78
+     - Source ``CEU_FSRC_CTXSAVE``, codes ``CEU_FAULT_SAVE`` and
+       ``CEU_FAULT_RESTORE``, slot and PC 0, address of the failing line.
+
+The engine ends a job of a context whose ``ctx_pstate`` leaves PREEMPTING or
+RESUMING (kill or fault) once its requests in flight are answered, and
+discards read data that arrive after that.
+
+Quiescence
+~~~~~~~~~~
+
+A context in PREEMPTING is quiescent when, for two cycles in a row, every
+live warp of it is quiet, ``lsu_ctx_busy``, ``msg_ctx_busy`` and
+``fetch_busy`` of the context are low, and ``disp_quiet`` of the context is
+high. A warp is quiet when the scoreboard's ``idle`` is high, or its
+``quiet`` is high and SIMT control's ``bar_wait`` is high.
+
+.. list-table:: Quiescence inputs
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``quiet`` (scoreboard)
+     - 16
+     - As ``idle``, except that a control instruction still outstanding
+       does not count.
+   * - ``bar_wait`` (SIMT control)
+     - 16
+     - The warp executed BAR and has not been released. Low from the cycle
+       in which a release is taken.
+   * - ``fetch_busy`` (fetch)
+     - 4
+     - A fetch of a warp of the context is between the pick and the write
+       into its instruction buffer, or waits for a fill.
+   * - ``disp_quiet`` (dispatch)
+     - 4
+     - The context has no open workgroup and no ended warp still to be
+       freed.
+
+At the start of the write step the engine pulses ``bar_withdraw`` for the
+context. Dispatch then forgets every recorded arrival of the context's
+barriers. A drain that follows still releases the withdrawn warps, which
+still wait in SIMT control.
+
+Save stream
+~~~~~~~~~~~
+
+The engine walks the context's live warps in image order from dispatch's
+warp table: ``warp_valid``, ``warp_ctx``, ``warp_blocks``, ``warp_map``,
+and the new flat buses ``warp_tag`` (16 bits per slot) and ``warp_wg``
+(the workgroup's barrier slot, 4 bits per slot). For each warp it reads the
+SIMT state through SIMT control's read port, forms the resume PC, writes
+the two state lines and then reads every register through the save read
+port of the operand collector.
+
+The resume PC is ``bar_pc`` from the read port when the warp waits at a
+barrier, else the head's ``head_pc`` when ``head_valid`` is high, else the
+warp's entry of fetch's ``warp_pc`` bus (the address of its next fetch).
+
+.. list-table:: SIMT control read and load ports
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``st_rd_valid``, ``st_rd_ready``, ``st_rd_slot``
+     - 1, 1, 4
+     - Read the state of a slot.
+   * - ``st_rd_done``
+     - 1
+     - Pulse: the fields below hold the state of the slot last taken, and
+       hold it until the next read is taken.
+   * - ``st_active``, ``st_preds``
+     - 16, 64
+     - Active mask, and predicate ``p`` at bits ``16p+15:16p``.
+   * - ``st_depth``, ``st_loop``, ``st_else``
+     - 5, 16, 16
+     - Stack depth and the frame flags, as in the image.
+   * - ``st_entry``, ``st_other``
+     - 256, 256
+     - Frame masks as in the image, with removed channels cleared and zero
+       at and above the depth.
+   * - ``st_bar``, ``st_bar_pc``
+     - 1, 32
+     - The warp waits at a barrier, and the PC of its BAR.
+   * - ``st_ld_valid``, ``st_ld_ready``, ``st_ld_slot``
+     - 1, 1, 4
+     - Load the state of a slot that is not live, from the fields below.
+   * - ``st_ld_preds``, ``st_ld_depth``, ``st_ld_loop``, ``st_ld_else``,
+       ``st_ld_entry``, ``st_ld_other``
+     - as above
+     - The state to load. The active mask comes with the launch.
+
+A launch with ``launch_restore`` high keeps the predicates and stack that
+the load port wrote for the slot and takes ``launch_mask`` as the active
+mask. Every other launch clears them as before.
+
+.. list-table:: Save read port of the operand collector
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sv_rd_req``, ``sv_rd_bank``, ``sv_rd_row``
+     - 1, 2, 9
+     - A read of one register row.
+   * - ``sv_rd_gnt``
+     - 1
+     - The read is promised in this cycle, as a collector's read is, and
+       ``rf_rd_data`` of the bank holds the row two cycles later. The bank
+       scheduler serves it ahead of every collector, so it waits only for
+       writes.
+
+Writes and reads of the image go through the load-store unit's AXI master,
+on a port of their own (``cs_rd_*``, ``cs_wr_*``) that the master takes in
+round-robin turn with the L1's commands. The port has the fields of the
+L1's command port without ``excl``. Read responses (``cs_rd_rsp_*``) and
+write responses (``cs_wr_rsp_*``) have no ready, because the engine
+reserves a landing place for every read it issues.
+
+Restore stream
+~~~~~~~~~~~~~~
+
+.. list-table:: Save engine and dispatch
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``rs_resv_valid``, ``rs_resv_ready``
+     - 1, 1
+     - Ask for the reservation of a whole context, with the three fields
+       below. Taken at once. The request waits in dispatch.
+   * - ``rs_resv_ctx``, ``rs_resv_warps``, ``rs_resv_blocks``
+     - 2, 5, 9
+     - The context and its counts from the header.
+   * - ``rs_resv_whole``
+     - 4
+     - Level: the context's reservation is whole. Cleared when the context
+       leaves RESUMING.
+   * - ``rs_place_valid``, ``rs_place_ready``
+     - 1, 1
+     - Place one warp from the reservation, in image order, with the fields
+       below.
+   * - ``rs_place_ctx``, ``rs_place_blocks``, ``rs_place_first``,
+       ``rs_place_wg_warps``
+     - 2, 6, 1, 5
+     - Its context and blocks, whether it opens a workgroup, and the
+       workgroup's warp count.
+   * - ``rs_slot_valid``, ``rs_slot``
+     - 1, 4
+     - Pulse: the slot of a placed warp, in the order of the requests.
+   * - ``rs_reg_valid``, ``rs_reg_ready``
+     - 1, 1
+     - Write one restored register with the fields below.
+   * - ``rs_reg_slot``, ``rs_reg_index``, ``rs_reg_data``
+     - 4, 8, 512
+     - The slot, the register and its line.
+   * - ``rs_launch_valid``, ``rs_launch_ready``
+     - 1, 1
+     - Launch a placed warp once every register write of it has been
+       taken, with the fields below.
+   * - ``rs_launch_slot``, ``rs_launch_pc``, ``rs_launch_mask``,
+       ``rs_launch_tag``
+     - 4, 32, 16, 16
+     - Slot, resume PC, active mask and dispatch tag.
+
+Dispatch writes restored registers through its four writers, each on its
+bank, and launches the warp with ``launch_restore`` high once every write
+of it has been accepted by the register file. The launch event on
+``CEU_RET_DISPATCH`` has ``CEU_RET_RESTORE`` set, and every launch event
+carries the warp's tag in ``CEU_RET_TAG``.
+
 Load-store path
 ---------------
 

@@ -1144,4 +1144,8 @@ module ceu_core #(
     end
   endgenerate
 
+  // Save engine fault source, until the engine is joined
+  assign fault_valid[`CEU_FSRC_CTXSAVE] = 1'b0;
+  assign fault_report[`CEU_FSRC_CTXSAVE*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
+
 endmodule

@@ -311,7 +311,10 @@
 `define CEU_RET_PART        177
 // Issue-slot cycles of an instruction that retires at issue, as its schedule counts them
 `define CEU_RET_CHARGE      182:178
-`define CEU_RET_RSVD        255:183
+// Launch events: a warp placed from a save image, and the warp's dispatch tag
+`define CEU_RET_RESTORE     183
+`define CEU_RET_TAG         199:184
+`define CEU_RET_RSVD        255:200
 `define CEU_RET_DATA        767:256
 `define CEU_RET_DATA_HI     1279:768
 
@@ -370,6 +373,8 @@
 `define CEU_FAULT_QUOTA         8'd12
 `define CEU_FAULT_KILL          8'd13
 `define CEU_FAULT_MSG           8'd14
+`define CEU_FAULT_SAVE          8'd15
+`define CEU_FAULT_RESTORE       8'd16
 
 // Fault report bus: {code, ctx, slot, pc, addr}
 `define CEU_FREP_W          78
@@ -378,7 +383,7 @@
 `define CEU_FREP_SLOT       13:10
 `define CEU_FREP_PC         45:14
 `define CEU_FREP_ADDR       77:46
-`define CEU_FSRC            8
+`define CEU_FSRC            9
 `define CEU_FSRC_DISPATCH   0
 `define CEU_FSRC_SIMT       1
 `define CEU_FSRC_FPU_ISS    2
@@ -387,6 +392,7 @@
 `define CEU_FSRC_LSU        5
 `define CEU_FSRC_MSG        6
 `define CEU_FSRC_LSU_AGU    7
+`define CEU_FSRC_CTXSAVE    8
 
 // ---------------------------------------------------------------------------
 // Context states
@@ -395,6 +401,18 @@
 `define CEU_CTX_ENABLED     2'd1
 `define CEU_CTX_DRAINING    2'd2
 `define CEU_CTX_HALTED      2'd3
+
+// Context state as software reads it. The execution units follow the run
+// state above, in which PREEMPTING and RESUMING read ENABLED and PREEMPTED
+// reads HALTED.
+`define CEU_PST_W           3
+`define CEU_PST_DISABLED    3'd0
+`define CEU_PST_ENABLED     3'd1
+`define CEU_PST_DRAINING    3'd2
+`define CEU_PST_HALTED      3'd3
+`define CEU_PST_PREEMPTING  3'd4
+`define CEU_PST_PREEMPTED   3'd5
+`define CEU_PST_RESUMING    3'd6
 
 // ---------------------------------------------------------------------------
 // Dispatch header beat and completion beat
@@ -417,7 +435,8 @@
 `define CEU_DONE_CTX        17:16
 `define CEU_DONE_STATUS     19:18
 `define CEU_DONE_SLOT       23:20
-`define CEU_DONE_RSVD       31:24
+`define CEU_DONE_PREEMPTED  24
+`define CEU_DONE_RSVD       31:25
 `define CEU_DONE_OK         2'd0
 `define CEU_DONE_FAULTED    2'd1
 `define CEU_DONE_KILLED     2'd2
@@ -540,6 +559,9 @@
 
 // IRQ_STATUS bits beyond the per-context fault and kill-done bits
 `define CEU_IRQ_MSG_ERROR   8
+// Preempt-done of context c is bit CEU_IRQ_PREEMPT_DONE + c
+`define CEU_IRQ_PREEMPT_DONE 9
+`define CEU_IRQ_W           13
 
 // Per-context block: 0x100 + 0x40 * context
 `define CEU_REG_CTX_BASE    12'h100
@@ -556,17 +578,62 @@
 `define CEU_REG_C_DROPPED   6'h24
 `define CEU_REG_C_ISSUED    6'h28
 `define CEU_REG_C_RETIRED   6'h2C
+`define CEU_REG_C_SAVE_BASE 6'h30
+`define CEU_REG_C_SAVE_SIZE 6'h34
 
 // Context control command bits
 `define CEU_CCTRL_ENABLE    0
 `define CEU_CCTRL_KILL      1
 `define CEU_CCTRL_INVAL     2
 `define CEU_CCTRL_DISABLE   3
+`define CEU_CCTRL_PREEMPT   4
+`define CEU_CCTRL_RESUME    5
 
 // SLM
 `define CEU_SLM_BYTES       65536
 `define CEU_SLM_ADDR_W      16
 `define CEU_SLM_BANKS       32
 `define CEU_SLM_GRANULE     128
+
+// ---------------------------------------------------------------------------
+// Save image (lines of 64 bytes)
+// ---------------------------------------------------------------------------
+`define CEU_SAVE_FORMAT     32'h4345_5331
+`define CEU_SAVE_BYTES_W    18
+`define CEU_SAVE_MAX_LINES  2081
+
+// Header line
+`define CEU_SH_FORMAT       31:0
+`define CEU_SH_CTX          39:32
+`define CEU_SH_WGS          47:40
+`define CEU_SH_WARPS        55:48
+`define CEU_SH_RSVD0        63:56
+`define CEU_SH_BLOCKS       79:64
+`define CEU_SH_RSVD1        95:80
+`define CEU_SH_BYTES        127:96
+// Record k needs blocks DIR[8k+7:8k]
+`define CEU_SH_DIR          255:128
+// Bit k: record k opens a workgroup
+`define CEU_SH_FIRST        271:256
+`define CEU_SH_RSVD2        511:272
+
+// First state line of a warp record
+`define CEU_SS_PC           31:0
+`define CEU_SS_ACTIVE       47:32
+`define CEU_SS_TAG          63:48
+// Predicate p at bits 16p+79:16p+64
+`define CEU_SS_PREDS        127:64
+`define CEU_SS_DEPTH        135:128
+`define CEU_SS_BLOCKS       143:136
+`define CEU_SS_WG_WARPS     151:144
+`define CEU_SS_RSVD0        159:152
+// Bit f: frame f is a loop frame; an IF frame has taken its ELSE
+`define CEU_SS_LOOP         175:160
+`define CEU_SS_ELSE         191:176
+`define CEU_SS_RSVD1        511:192
+
+// Second state line: the two masks of frame f at bits 16f+15:16f of each half
+`define CEU_SS_ENTRY        255:0
+`define CEU_SS_OTHER        511:256
 
 `endif
