@@ -134,6 +134,109 @@ module ceu_core #(
   wire [CTXS-1:0]                     ifetch_ctx_busy;
   wire [CTXS-1:0]                     slm_zero_req;
 
+  // Preemption: state as software reads it, stop, save bases
+  wire [CTXS*`CEU_PST_W-1:0]          ctx_pstate;
+  wire [CTXS-1:0]                     ctx_stop;
+  wire [CTXS*32-1:0]                  cfg_save_base;
+  wire [CTXS-1:0]                     cs_preempt_req;
+  wire [CTXS-1:0]                     cs_resume_req;
+  wire [CTXS-1:0]                     cs_save_done;
+  wire [`CEU_SAVE_BYTES_W-1:0]        cs_save_bytes;
+  wire [CTXS-1:0]                     cs_resume_done;
+  wire [CTXS-1:0]                     cs_ctx_busy;
+
+  // Quiescence and barrier withdrawal
+  wire [WARPS-1:0]                    sb_quiet;
+  wire [WARPS-1:0]                    bar_wait;
+  wire [CTXS-1:0]                     fetch_busy;
+  wire [CTXS-1:0]                     disp_quiet;
+  wire [CTXS-1:0]                     bar_withdraw;
+
+  // Saved warp state
+  wire [WARPS*16-1:0]                 warp_tag;
+  wire [WARPS*`CEU_SLOT_W-1:0]        warp_wg;
+  wire [WARPS*`CEU_PC_W-1:0]          warp_pc;
+  wire                                launch_restore;
+
+  // SIMT state read and load ports
+  wire                                st_rd_valid;
+  wire                                st_rd_ready;
+  wire [`CEU_SLOT_W-1:0]              st_rd_slot;
+  wire                                st_rd_done;
+  wire [`CEU_CHANNELS-1:0]            st_active;
+  wire [`CEU_PREDS*`CEU_CHANNELS-1:0] st_preds;
+  wire [4:0]                          st_depth;
+  wire [`CEU_STACK_DEPTH-1:0]         st_loop;
+  wire [`CEU_STACK_DEPTH-1:0]         st_else;
+  wire [`CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_entry;
+  wire [`CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_other;
+  wire                                st_bar;
+  wire [`CEU_PC_W-1:0]                st_bar_pc;
+  wire                                st_ld_valid;
+  wire                                st_ld_ready;
+  wire [`CEU_SLOT_W-1:0]              st_ld_slot;
+  wire [`CEU_PREDS*`CEU_CHANNELS-1:0] st_ld_preds;
+  wire [4:0]                          st_ld_depth;
+  wire [`CEU_STACK_DEPTH-1:0]         st_ld_loop;
+  wire [`CEU_STACK_DEPTH-1:0]         st_ld_else;
+  wire [`CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_ld_entry;
+  wire [`CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_ld_other;
+
+  // Register save reads
+  wire                                sv_rd_req;
+  wire [1:0]                          sv_rd_bank;
+  wire [`CEU_ROW_W-1:0]               sv_rd_row;
+  wire                                sv_rd_gnt;
+
+  // Save engine port on the data master
+  wire                                cs_rd_cmd_valid;
+  wire                                cs_rd_cmd_ready;
+  wire [`CEU_AXI_TAG_W-1:0]           cs_rd_cmd_tag;
+  wire [`CEU_AXI_ADDR_W-1:0]          cs_rd_cmd_addr;
+  wire                                cs_rd_cmd_pair;
+  wire [`CEU_CTX_W-1:0]               cs_rd_cmd_ctx;
+  wire                                cs_rd_rsp_valid;
+  wire [`CEU_AXI_TAG_W-1:0]           cs_rd_rsp_tag;
+  wire                                cs_rd_rsp_half;
+  wire [`CEU_LINE_W-1:0]              cs_rd_rsp_data;
+  wire [1:0]                          cs_rd_rsp_resp;
+  wire                                cs_wr_cmd_valid;
+  wire                                cs_wr_cmd_ready;
+  wire [`CEU_AXI_TAG_W-1:0]           cs_wr_cmd_tag;
+  wire [`CEU_AXI_ADDR_W-1:0]          cs_wr_cmd_addr;
+  wire [`CEU_LINE_W-1:0]              cs_wr_cmd_data;
+  wire [`CEU_CTX_W-1:0]               cs_wr_cmd_ctx;
+  wire                                cs_wr_rsp_valid;
+  wire [`CEU_AXI_TAG_W-1:0]           cs_wr_rsp_tag;
+  wire [1:0]                          cs_wr_rsp_resp;
+
+  // Restore into dispatch
+  wire                                rs_resv_valid;
+  wire                                rs_resv_ready;
+  wire [`CEU_CTX_W-1:0]               rs_resv_ctx;
+  wire [4:0]                          rs_resv_warps;
+  wire [8:0]                          rs_resv_blocks;
+  wire [CTXS-1:0]                     rs_resv_whole;
+  wire                                rs_place_valid;
+  wire                                rs_place_ready;
+  wire [`CEU_CTX_W-1:0]               rs_place_ctx;
+  wire [`CEU_NBLK_W-1:0]              rs_place_blocks;
+  wire                                rs_place_first;
+  wire [4:0]                          rs_place_wg_warps;
+  wire                                rs_slot_valid;
+  wire [`CEU_SLOT_W-1:0]              rs_slot;
+  wire                                rs_reg_valid;
+  wire                                rs_reg_ready;
+  wire [`CEU_SLOT_W-1:0]              rs_reg_slot;
+  wire [`CEU_REG_W-1:0]               rs_reg_index;
+  wire [`CEU_VEC_W-1:0]               rs_reg_data;
+  wire                                rs_launch_valid;
+  wire                                rs_launch_ready;
+  wire [`CEU_SLOT_W-1:0]              rs_launch_slot;
+  wire [`CEU_PC_W-1:0]                rs_launch_pc;
+  wire [`CEU_CHANNELS-1:0]            rs_launch_mask;
+  wire [15:0]                         rs_launch_tag;
+
   // Faults
   wire [`CEU_FSRC-1:0]                fault_valid;
   wire [`CEU_FSRC*`CEU_FREP_W-1:0]    fault_report;
@@ -354,7 +457,16 @@ module ceu_core #(
       .fpu_feed_valid     (fpu_feed_valid),
       .fpu_feed_ready     (fpu_feed_ready),
       .int_feed_valid     (int_feed_valid),
-      .int_feed_ready     (int_feed_ready)
+      .int_feed_ready     (int_feed_ready),
+      .ctx_pstate         (ctx_pstate),
+      .ctx_stop           (ctx_stop),
+      .cfg_save_base      (cfg_save_base),
+      .cs_preempt_req     (cs_preempt_req),
+      .cs_resume_req      (cs_resume_req),
+      .cs_save_done       (cs_save_done),
+      .cs_save_bytes      (cs_save_bytes),
+      .cs_resume_done     (cs_resume_done),
+      .cs_ctx_busy        (cs_ctx_busy)
   );
 
   // Dispatch and warp table
@@ -403,7 +515,39 @@ module ceu_core #(
       .fault_valid        (fault_valid[`CEU_FSRC_DISPATCH]),
       .fault_report       (fault_report[`CEU_FSRC_DISPATCH*`CEU_FREP_W+:`CEU_FREP_W]),
       .ret_valid          (ret_valid[`CEU_RET_DISPATCH]),
-      .ret_bus            (ret_bus[`CEU_RET_DISPATCH*`CEU_RET_W+:`CEU_RET_W])
+      .ret_bus            (ret_bus[`CEU_RET_DISPATCH*`CEU_RET_W+:`CEU_RET_W]),
+      .ctx_pstate         (ctx_pstate),
+      .bar_withdraw       (bar_withdraw),
+      .cs_save_done       (cs_save_done),
+      .warp_tag           (warp_tag),
+      .warp_wg            (warp_wg),
+      .disp_quiet         (disp_quiet),
+      .launch_restore     (launch_restore),
+      .rs_resv_valid      (rs_resv_valid),
+      .rs_resv_ready      (rs_resv_ready),
+      .rs_resv_ctx        (rs_resv_ctx),
+      .rs_resv_warps      (rs_resv_warps),
+      .rs_resv_blocks     (rs_resv_blocks),
+      .rs_resv_whole      (rs_resv_whole),
+      .rs_place_valid     (rs_place_valid),
+      .rs_place_ready     (rs_place_ready),
+      .rs_place_ctx       (rs_place_ctx),
+      .rs_place_blocks    (rs_place_blocks),
+      .rs_place_first     (rs_place_first),
+      .rs_place_wg_warps  (rs_place_wg_warps),
+      .rs_slot_valid      (rs_slot_valid),
+      .rs_slot            (rs_slot),
+      .rs_reg_valid       (rs_reg_valid),
+      .rs_reg_ready       (rs_reg_ready),
+      .rs_reg_slot        (rs_reg_slot),
+      .rs_reg_index       (rs_reg_index),
+      .rs_reg_data        (rs_reg_data),
+      .rs_launch_valid    (rs_launch_valid),
+      .rs_launch_ready    (rs_launch_ready),
+      .rs_launch_slot     (rs_launch_slot),
+      .rs_launch_pc       (rs_launch_pc),
+      .rs_launch_mask     (rs_launch_mask),
+      .rs_launch_tag      (rs_launch_tag)
   );
 
   // Instruction fetch
@@ -450,7 +594,10 @@ module ceu_core #(
       .fetch_error          (fetch_error),
       .inval_req            (inval_req),
       .inval_busy           (ifetch_inval_busy),
-      .ctx_busy             (ifetch_ctx_busy)
+      .ctx_busy             (ifetch_ctx_busy),
+      .ctx_stop             (ctx_stop),
+      .fetch_busy           (fetch_busy),
+      .warp_pc              (warp_pc)
   );
 
   // Decode and instruction buffers
@@ -509,7 +656,9 @@ module ceu_core #(
       .fault_report    (fault_report),
       .req             (port_req),
       .head_kind       (head_kind),
-      .idle            (sb_idle)
+      .idle            (sb_idle),
+      .ctx_stop        (ctx_stop),
+      .quiet           (sb_quiet)
   );
 
   // Arbiters
@@ -801,7 +950,31 @@ module ceu_core #(
       .fault_valid      (fault_valid[`CEU_FSRC_SIMT]),
       .fault_report     (fault_report[`CEU_FSRC_SIMT*`CEU_FREP_W+:`CEU_FREP_W]),
       .ret_valid        (ret_valid[`CEU_RET_CTRL]),
-      .ret_bus          (ret_bus[`CEU_RET_CTRL*`CEU_RET_W+:`CEU_RET_W])
+      .ret_bus          (ret_bus[`CEU_RET_CTRL*`CEU_RET_W+:`CEU_RET_W]),
+      .launch_restore   (launch_restore),
+      .bar_wait         (bar_wait),
+      .st_rd_valid      (st_rd_valid),
+      .st_rd_ready      (st_rd_ready),
+      .st_rd_slot       (st_rd_slot),
+      .st_rd_done       (st_rd_done),
+      .st_active        (st_active),
+      .st_preds         (st_preds),
+      .st_depth         (st_depth),
+      .st_loop          (st_loop),
+      .st_else          (st_else),
+      .st_entry         (st_entry),
+      .st_other         (st_other),
+      .st_bar           (st_bar),
+      .st_bar_pc        (st_bar_pc),
+      .st_ld_valid      (st_ld_valid),
+      .st_ld_ready      (st_ld_ready),
+      .st_ld_slot       (st_ld_slot),
+      .st_ld_preds      (st_ld_preds),
+      .st_ld_depth      (st_ld_depth),
+      .st_ld_loop       (st_ld_loop),
+      .st_ld_else       (st_ld_else),
+      .st_ld_entry      (st_ld_entry),
+      .st_ld_other      (st_ld_other)
   );
 
   // Operand collectors
@@ -855,7 +1028,11 @@ module ceu_core #(
       .fpu_src_done_valid (src_done_valid[`CEU_SD_FPU_COLL]),
       .fpu_src_done_slot  (src_done_slot[`CEU_SD_FPU_COLL*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .int_src_done_valid (src_done_valid[`CEU_SD_INT_COLL]),
-      .int_src_done_slot  (src_done_slot[`CEU_SD_INT_COLL*`CEU_SLOT_W+:`CEU_SLOT_W])
+      .int_src_done_slot  (src_done_slot[`CEU_SD_INT_COLL*`CEU_SLOT_W+:`CEU_SLOT_W]),
+      .sv_rd_req        (sv_rd_req),
+      .sv_rd_bank       (sv_rd_bank),
+      .sv_rd_row        (sv_rd_row),
+      .sv_rd_gnt        (sv_rd_gnt)
   );
 
 
@@ -1063,7 +1240,134 @@ module ceu_core #(
       .m_axi_mem_rid     (m_axi_mem_rid),
       .m_axi_mem_rdata   (m_axi_mem_rdata),
       .m_axi_mem_rresp   (m_axi_mem_rresp),
-      .m_axi_mem_rlast   (m_axi_mem_rlast)
+      .m_axi_mem_rlast   (m_axi_mem_rlast),
+      .cs_rd_cmd_valid   (cs_rd_cmd_valid),
+      .cs_rd_cmd_ready   (cs_rd_cmd_ready),
+      .cs_rd_cmd_tag     (cs_rd_cmd_tag),
+      .cs_rd_cmd_addr    (cs_rd_cmd_addr),
+      .cs_rd_cmd_pair    (cs_rd_cmd_pair),
+      .cs_rd_cmd_ctx     (cs_rd_cmd_ctx),
+      .cs_rd_rsp_valid   (cs_rd_rsp_valid),
+      .cs_rd_rsp_tag     (cs_rd_rsp_tag),
+      .cs_rd_rsp_half    (cs_rd_rsp_half),
+      .cs_rd_rsp_data    (cs_rd_rsp_data),
+      .cs_rd_rsp_resp    (cs_rd_rsp_resp),
+      .cs_wr_cmd_valid   (cs_wr_cmd_valid),
+      .cs_wr_cmd_ready   (cs_wr_cmd_ready),
+      .cs_wr_cmd_tag     (cs_wr_cmd_tag),
+      .cs_wr_cmd_addr    (cs_wr_cmd_addr),
+      .cs_wr_cmd_data    (cs_wr_cmd_data),
+      .cs_wr_cmd_ctx     (cs_wr_cmd_ctx),
+      .cs_wr_rsp_valid   (cs_wr_rsp_valid),
+      .cs_wr_rsp_tag     (cs_wr_rsp_tag),
+      .cs_wr_rsp_resp    (cs_wr_rsp_resp)
+  );
+
+  // Context save engine
+  ceu_ctxsave u_ctxsave (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctx_pstate        (ctx_pstate),
+      .cfg_save_base     (cfg_save_base),
+      .cfg_quota_warps   (cfg_quota_warps),
+      .cfg_quota_blocks  (cfg_quota_blocks),
+      .cs_preempt_req    (cs_preempt_req),
+      .cs_resume_req     (cs_resume_req),
+      .cs_save_done      (cs_save_done),
+      .cs_save_bytes     (cs_save_bytes),
+      .cs_resume_done    (cs_resume_done),
+      .cs_ctx_busy       (cs_ctx_busy),
+      .fault_valid       (fault_valid[`CEU_FSRC_CTXSAVE]),
+      .fault_report      (fault_report[`CEU_FSRC_CTXSAVE*`CEU_FREP_W+:`CEU_FREP_W]),
+      .sb_idle           (sb_idle),
+      .sb_quiet          (sb_quiet),
+      .bar_wait          (bar_wait),
+      .lsu_ctx_busy      (lsu_ctx_busy),
+      .msg_ctx_busy      (msg_ctx_busy),
+      .fetch_busy        (fetch_busy),
+      .disp_quiet        (disp_quiet),
+      .bar_withdraw      (bar_withdraw),
+      .warp_valid        (warp_valid),
+      .warp_ctx          (warp_ctx),
+      .warp_blocks       (warp_blocks),
+      .warp_map          (warp_map),
+      .warp_tag          (warp_tag),
+      .warp_wg           (warp_wg),
+      .head_valid        (head_valid),
+      .head_pc           (head_pc),
+      .warp_pc           (warp_pc),
+      .st_rd_valid       (st_rd_valid),
+      .st_rd_ready       (st_rd_ready),
+      .st_rd_slot        (st_rd_slot),
+      .st_rd_done        (st_rd_done),
+      .st_active         (st_active),
+      .st_preds          (st_preds),
+      .st_depth          (st_depth),
+      .st_loop           (st_loop),
+      .st_else           (st_else),
+      .st_entry          (st_entry),
+      .st_other          (st_other),
+      .st_bar            (st_bar),
+      .st_bar_pc         (st_bar_pc),
+      .st_ld_valid       (st_ld_valid),
+      .st_ld_ready       (st_ld_ready),
+      .st_ld_slot        (st_ld_slot),
+      .st_ld_preds       (st_ld_preds),
+      .st_ld_depth       (st_ld_depth),
+      .st_ld_loop        (st_ld_loop),
+      .st_ld_else        (st_ld_else),
+      .st_ld_entry       (st_ld_entry),
+      .st_ld_other       (st_ld_other),
+      .sv_rd_req         (sv_rd_req),
+      .sv_rd_bank        (sv_rd_bank),
+      .sv_rd_row         (sv_rd_row),
+      .sv_rd_gnt         (sv_rd_gnt),
+      .rf_rd_data        (rf_rd_data),
+      .cs_rd_cmd_valid   (cs_rd_cmd_valid),
+      .cs_rd_cmd_ready   (cs_rd_cmd_ready),
+      .cs_rd_cmd_tag     (cs_rd_cmd_tag),
+      .cs_rd_cmd_addr    (cs_rd_cmd_addr),
+      .cs_rd_cmd_pair    (cs_rd_cmd_pair),
+      .cs_rd_cmd_ctx     (cs_rd_cmd_ctx),
+      .cs_rd_rsp_valid   (cs_rd_rsp_valid),
+      .cs_rd_rsp_tag     (cs_rd_rsp_tag),
+      .cs_rd_rsp_half    (cs_rd_rsp_half),
+      .cs_rd_rsp_data    (cs_rd_rsp_data),
+      .cs_rd_rsp_resp    (cs_rd_rsp_resp),
+      .cs_wr_cmd_valid   (cs_wr_cmd_valid),
+      .cs_wr_cmd_ready   (cs_wr_cmd_ready),
+      .cs_wr_cmd_tag     (cs_wr_cmd_tag),
+      .cs_wr_cmd_addr    (cs_wr_cmd_addr),
+      .cs_wr_cmd_data    (cs_wr_cmd_data),
+      .cs_wr_cmd_ctx     (cs_wr_cmd_ctx),
+      .cs_wr_rsp_valid   (cs_wr_rsp_valid),
+      .cs_wr_rsp_tag     (cs_wr_rsp_tag),
+      .cs_wr_rsp_resp    (cs_wr_rsp_resp),
+      .rs_resv_valid     (rs_resv_valid),
+      .rs_resv_ready     (rs_resv_ready),
+      .rs_resv_ctx       (rs_resv_ctx),
+      .rs_resv_warps     (rs_resv_warps),
+      .rs_resv_blocks    (rs_resv_blocks),
+      .rs_resv_whole     (rs_resv_whole),
+      .rs_place_valid    (rs_place_valid),
+      .rs_place_ready    (rs_place_ready),
+      .rs_place_ctx      (rs_place_ctx),
+      .rs_place_blocks   (rs_place_blocks),
+      .rs_place_first    (rs_place_first),
+      .rs_place_wg_warps (rs_place_wg_warps),
+      .rs_slot_valid     (rs_slot_valid),
+      .rs_slot           (rs_slot),
+      .rs_reg_valid      (rs_reg_valid),
+      .rs_reg_ready      (rs_reg_ready),
+      .rs_reg_slot       (rs_reg_slot),
+      .rs_reg_index      (rs_reg_index),
+      .rs_reg_data       (rs_reg_data),
+      .rs_launch_valid   (rs_launch_valid),
+      .rs_launch_ready   (rs_launch_ready),
+      .rs_launch_slot    (rs_launch_slot),
+      .rs_launch_pc      (rs_launch_pc),
+      .rs_launch_mask    (rs_launch_mask),
+      .rs_launch_tag     (rs_launch_tag)
   );
 
   // Message unit on the graphics variant only
@@ -1143,9 +1447,5 @@ module ceu_core #(
       assign m_rt_tlast = 1'b0;
     end
   endgenerate
-
-  // Save engine fault source, until the engine is joined
-  assign fault_valid[`CEU_FSRC_CTXSAVE] = 1'b0;
-  assign fault_report[`CEU_FSRC_CTXSAVE*`CEU_FREP_W+:`CEU_FREP_W] = {`CEU_FREP_W{1'b0}};
 
 endmodule
