@@ -37,9 +37,20 @@ module ceu_ctrl #(
     output wire [`CEU_CONTEXTS*17-1:0] cfg_slm_limit,
 
     // Context state
-    output wire [`CEU_CONTEXTS*2-1:0] ctx_state,
-    output wire [  `CEU_CONTEXTS-1:0] ctx_drain_kill,
-    input  wire [  `CEU_CONTEXTS-1:0] ctx_live,
+    output wire [`CEU_CONTEXTS*`CEU_PST_W-1:0] ctx_pstate,
+    output wire [         `CEU_CONTEXTS*2-1:0] ctx_state,
+    output wire [           `CEU_CONTEXTS-1:0] ctx_stop,
+    output wire [           `CEU_CONTEXTS-1:0] ctx_drain_kill,
+    input  wire [           `CEU_CONTEXTS-1:0] ctx_live,
+
+    // Save engine
+    output wire [ `CEU_CONTEXTS*32-1:0] cfg_save_base,
+    output wire [    `CEU_CONTEXTS-1:0] cs_preempt_req,
+    output wire [    `CEU_CONTEXTS-1:0] cs_resume_req,
+    input  wire [    `CEU_CONTEXTS-1:0] cs_save_done,
+    input  wire [`CEU_SAVE_BYTES_W-1:0] cs_save_bytes,
+    input  wire [    `CEU_CONTEXTS-1:0] cs_resume_done,
+    input  wire [    `CEU_CONTEXTS-1:0] cs_ctx_busy,
 
     // Faults
     input wire [            `CEU_FSRC-1:0] fault_valid,
@@ -68,7 +79,7 @@ module ceu_ctrl #(
     // Performance events
     input wire [            `CEU_PORTS-1:0] grant_valid,
     input wire [`CEU_PORTS*`CEU_SLOT_W-1:0] grant_slot,
-    input wire [`CEU_WARPS*`CEU_CTX_W-1:0] warp_ctx,
+    input wire [ `CEU_WARPS*`CEU_CTX_W-1:0] warp_ctx,
     input wire                              fpu_feed_valid,
     input wire                              fpu_feed_ready,
     input wire                              int_feed_valid,
@@ -95,10 +106,11 @@ module ceu_ctrl #(
   localparam [7:0] CAPS_CONTEXTS = `CEU_CONTEXTS;
   localparam [4:0] QUOTA_WARPS_MAX = `CEU_WARPS;
   localparam [8:0] QUOTA_BLOCKS_MAX = `CEU_BLOCKS;
-  localparam [31:0] SLM_MAX = `CEU_SLM_BYTES;
   localparam [7:0] RETRY_RESET = 8'd16;
   localparam [7:0] WEIGHT_RESET = 8'd1;
-  localparam IRQ_BITS = `CEU_IRQ_MSG_ERROR + 1;
+  localparam IRQ_BITS = `CEU_IRQ_W;
+  localparam PST_W = `CEU_PST_W;
+  localparam BYTES_W = `CEU_SAVE_BYTES_W;
   localparam COUNTERS = 7;
   localparam CNT_CYCLES = 0;
   localparam CNT_FPU_BUSY = 1;
@@ -110,7 +122,6 @@ module ceu_ctrl #(
   localparam integer PORT_CTRL = {30'd0, `CEU_PORT_CTRL};
 
   genvar ctx;
-  genvar other;
 
   // Configuration registers
   reg  [                1:0] mode_reg;
@@ -122,17 +133,14 @@ module ceu_ctrl #(
   reg  [     CTXS*SLM_W-1:0] slm_limit_reg;
 
   // Context state and fault records
-  reg  [         CTXS*2-1:0] state_reg;
-  reg  [           CTXS-1:0] drain_kill_reg;
-  reg  [           CTXS-1:0] enabling_reg;
-  reg  [           CTXS-1:0] req_sent_reg;
-  reg  [           CTXS-1:0] inval_req_reg;
-  reg  [           CTXS-1:0] slm_zero_req_reg;
+  wire [     CTXS*PST_W-1:0] pstate;
+  wire [           CTXS-1:0] ctx_busy;
   reg  [           CTXS-1:0] fault_recorded_reg;
   reg  [         CTXS*8-1:0] fault_code_reg;
   reg  [         CTXS*4-1:0] fault_slot_reg;
   reg  [        CTXS*32-1:0] fault_pc_reg;
   reg  [        CTXS*32-1:0] fault_addr_reg;
+  wire [   CTXS*BYTES_W-1:0] save_size;
   reg  [       IRQ_BITS-1:0] irq_status_reg;
   reg  [       IRQ_BITS-1:0] irq_enable_reg;
 
@@ -191,84 +199,40 @@ module ceu_ctrl #(
   wire [CTXS-1:0] enable_ok;
   wire [CTXS-1:0] kill_ok;
   wire [CTXS-1:0] disable_ok;
+  wire [CTXS-1:0] preempt_ok;
+  wire [CTXS-1:0] resume_ok;
+  wire [CTXS-1:0] save_base_ok;
+  wire [     5:0] command;
+  wire            command_one;
+  wire            command_ok;
+  wire            save_base_value_ok;
 
-  generate
-    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_judge
-      wire [1:0] state = state_reg[ctx*2+:2];
-
-      assign stopped[ctx] = ((state == `CEU_CTX_DISABLED) || (state == `CEU_CTX_HALTED)) &&
-          !enabling_reg[ctx];
-      assign enable_ok[ctx] = stopped[ctx];
-      assign kill_ok[ctx] = state == `CEU_CTX_ENABLED;
-      assign disable_ok[ctx] = !enabling_reg[ctx] && !ctx_header[ctx] && !fault_hit[ctx] &&
-          ((state == `CEU_CTX_HALTED) || ((state == `CEU_CTX_ENABLED) && !ctx_live[ctx]));
-    end
-  endgenerate
-
-  wire [1:0] sel_state;
-  wire [3:0] command;
-  wire       command_one;
-  wire       command_ok;
-
-  assign sel_state = state_reg[sel_ctx*2+:2];
-  assign command = s_apb_pwdata[3:0];
-  assign command_one = (command != 4'd0) && ((command & (command - 4'd1)) == 4'd0);
-  assign command_ok   = command_one &&
+  assign command = s_apb_pwdata[5:0];
+  assign command_one = (command != 6'd0) && ((command & (command - 6'd1)) == 6'd0);
+  assign command_ok = command_one &&
       (!command[`CEU_CCTRL_ENABLE] || enable_ok[sel_ctx]) &&
       (!command[`CEU_CCTRL_KILL] || kill_ok[sel_ctx]) &&
-      (!command[`CEU_CCTRL_DISABLE] || disable_ok[sel_ctx]);
+      (!command[`CEU_CCTRL_DISABLE] || disable_ok[sel_ctx]) &&
+      (!command[`CEU_CCTRL_PREEMPT] || preempt_ok[sel_ctx]) &&
+      (!command[`CEU_CCTRL_RESUME] || resume_ok[sel_ctx]);
+  assign save_base_value_ok = s_apb_pwdata[5:0] == 6'd0;
 
   // Check a new SLM window against the other contexts
   // Every context's base and limit write is judged in parallel, and the
   // address picks one result at the end to keep it off the compare chains.
-  wire [     31:0] window_value;
-  wire             window_value_ok;
-  wire [ CTXS-1:0] value_below_limit;
-  wire [ CTXS-1:0] value_above_base;
-  wire [ CTXS-1:0] window_set;
-  wire [ CTXS-1:0] base_ok;
-  wire [ CTXS-1:0] limit_ok;
-  wire             window_ok;
+  wire            window_value_ok;
+  wire [CTXS-1:0] base_ok;
+  wire [CTXS-1:0] limit_ok;
+  wire            window_ok;
 
-  assign window_value = s_apb_pwdata;
-  assign window_value_ok = (window_value <= SLM_MAX) && (window_value[6:0] == 7'd0);
-
-  generate
-    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_window
-      wire [SLM_W-1:0] base = slm_base_reg[ctx*SLM_W+:SLM_W];
-      wire [SLM_W-1:0] limit = slm_limit_reg[ctx*SLM_W+:SLM_W];
-
-      assign value_below_limit[ctx] = window_value[SLM_W-1:0] < limit;
-      assign value_above_base[ctx] = base < window_value[SLM_W-1:0];
-      assign window_set[ctx] = base < limit;
-    end
-
-    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_clash
-      wire [CTXS-1:0] base_clash;
-      wire [CTXS-1:0] limit_clash;
-
-      for (other = 0; other < CTXS; other = other + 1) begin : g_other
-        if (other == ctx) begin : g_self
-          assign base_clash[other]  = 1'b0;
-          assign limit_clash[other] = 1'b0;
-        end else begin : g_pair
-          wire [SLM_W-1:0] own_base = slm_base_reg[ctx*SLM_W+:SLM_W];
-          wire [SLM_W-1:0] own_limit = slm_limit_reg[ctx*SLM_W+:SLM_W];
-          wire [SLM_W-1:0] other_base = slm_base_reg[other*SLM_W+:SLM_W];
-          wire [SLM_W-1:0] other_limit = slm_limit_reg[other*SLM_W+:SLM_W];
-
-          // New base against the own limit, or the own base against a new limit
-          assign base_clash[other] = value_below_limit[ctx] && window_set[other] &&
-              value_below_limit[other] && (other_base < own_limit);
-          assign limit_clash[other] = value_above_base[ctx] && window_set[other] &&
-              (own_base < other_limit) && value_above_base[other];
-        end
-      end
-
-      assign base_ok[ctx]  = base_clash == {CTXS{1'b0}};
-      assign limit_ok[ctx] = limit_clash == {CTXS{1'b0}};
-    end
-  endgenerate
+  ceu_ctrl_window u_window (
+      .slm_base (slm_base_reg),
+      .slm_limit(slm_limit_reg),
+      .value    (s_apb_pwdata),
+      .value_ok (window_value_ok),
+      .base_ok  (base_ok),
+      .limit_ok (limit_ok)
+  );
 
   assign window_ok = stopped[sel_ctx] && window_value_ok &&
       ((sel_reg == `CEU_REG_C_SLM_BASE) ? base_ok[sel_ctx] : limit_ok[sel_ctx]);
@@ -295,6 +259,7 @@ module ceu_ctrl #(
         `CEU_REG_C_WEIGHT: wr_legal = 1'b1;
         `CEU_REG_C_SLM_BASE: wr_legal = window_ok;
         `CEU_REG_C_SLM_LIMIT: wr_legal = window_ok;
+        `CEU_REG_C_SAVE_BASE: wr_legal = save_base_value_ok && save_base_ok[sel_ctx];
         default: wr_legal = 1'b0;
       endcase
     end
@@ -331,102 +296,100 @@ module ceu_ctrl #(
     end
   endgenerate
 
-  // Context commands and state machine
+  // Context commands and state machines
   wire [CTXS-1:0] cmd_enable;
   wire [CTXS-1:0] cmd_kill;
   wire [CTXS-1:0] cmd_inval;
   wire [CTXS-1:0] cmd_disable;
+  wire [CTXS-1:0] cmd_preempt;
+  wire [CTXS-1:0] cmd_resume;
   wire [CTXS-1:0] kill_done;
+  wire [CTXS-1:0] preempt_done;
   wire [CTXS-1:0] fault_new;
-  wire [CTXS-1:0] ctx_busy;
   wire [CTXS-1:0] drain_busy;
 
   assign drain_busy = lsu_ctx_busy | msg_ctx_busy;
 
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_ctx
-      wire [1:0] state;
-      wire       control_write;
-      wire       enable_done;
+      wire control_write;
+      wire save_base_write;
 
-      assign state = state_reg[ctx*2+:2];
       assign control_write = ctx_write[ctx] && (write_reg == `CEU_REG_C_CTRL);
+      assign save_base_write = ctx_write[ctx] && (write_reg == `CEU_REG_C_SAVE_BASE);
       assign cmd_enable[ctx] = control_write && command[`CEU_CCTRL_ENABLE];
       assign cmd_kill[ctx] = control_write && command[`CEU_CCTRL_KILL];
       assign cmd_inval[ctx] = control_write && command[`CEU_CCTRL_INVAL];
       assign cmd_disable[ctx] = control_write && command[`CEU_CCTRL_DISABLE];
-      assign fault_new[ctx] = fault_hit[ctx] && !fault_recorded_reg[ctx];
-      assign ctx_busy[ctx] = ifetch_inval_busy[ctx] || lsu_inval_busy[ctx] || slm_zero_busy[ctx];
-      assign enable_done = enabling_reg[ctx] && !req_sent_reg[ctx] && !ctx_busy[ctx];
-      assign kill_done[ctx] = (state == `CEU_CTX_DRAINING) && !ctx_live[ctx] &&
-          !ifetch_ctx_busy[ctx] && !drain_busy[ctx];
+      assign cmd_preempt[ctx] = control_write && command[`CEU_CCTRL_PREEMPT];
+      assign cmd_resume[ctx] = control_write && command[`CEU_CCTRL_RESUME];
 
-      always @(posedge clk) begin
-        if (!rst_n_reg) begin
-          state_reg[ctx*2+:2]   <= `CEU_CTX_DISABLED;
-          drain_kill_reg[ctx]   <= 1'b0;
-          enabling_reg[ctx]     <= 1'b0;
-          req_sent_reg[ctx]     <= 1'b0;
-          inval_req_reg[ctx]    <= 1'b0;
-          slm_zero_req_reg[ctx] <= 1'b0;
-        end else begin
-          inval_req_reg[ctx]    <= cmd_enable[ctx] || cmd_inval[ctx];
-          slm_zero_req_reg[ctx] <= cmd_enable[ctx];
-          req_sent_reg[ctx]     <= cmd_enable[ctx];
-          case (state)
-            `CEU_CTX_ENABLED: begin
-              if (cmd_kill[ctx] || fault_hit[ctx]) begin
-                state_reg[ctx*2+:2] <= `CEU_CTX_DRAINING;
-                drain_kill_reg[ctx] <= cmd_kill[ctx];
-              end else if (cmd_disable[ctx]) begin
-                state_reg[ctx*2+:2] <= `CEU_CTX_DISABLED;
-              end
-            end
-            `CEU_CTX_DRAINING: begin
-              if (kill_done[ctx]) begin
-                state_reg[ctx*2+:2] <= `CEU_CTX_HALTED;
-              end
-            end
-            default: begin
-              if (cmd_enable[ctx]) begin
-                enabling_reg[ctx] <= 1'b1;
-              end else if (enable_done) begin
-                enabling_reg[ctx]   <= 1'b0;
-                drain_kill_reg[ctx] <= 1'b0;
-                state_reg[ctx*2+:2] <= `CEU_CTX_ENABLED;
-              end else if (cmd_disable[ctx]) begin
-                state_reg[ctx*2+:2] <= `CEU_CTX_DISABLED;
-              end
-            end
-          endcase
-        end
-      end
+      ceu_ctrl_ctx u_ctx (
+          .clk              (clk),
+          .rst_n            (rst_n_reg),
+          .cmd_enable       (cmd_enable[ctx]),
+          .cmd_kill         (cmd_kill[ctx]),
+          .cmd_inval        (cmd_inval[ctx]),
+          .cmd_disable      (cmd_disable[ctx]),
+          .cmd_preempt      (cmd_preempt[ctx]),
+          .cmd_resume       (cmd_resume[ctx]),
+          .save_base_write  (save_base_write),
+          .save_base_data   (s_apb_pwdata[31:6]),
+          .ctx_header       (ctx_header[ctx]),
+          .stopped          (stopped[ctx]),
+          .enable_ok        (enable_ok[ctx]),
+          .kill_ok          (kill_ok[ctx]),
+          .disable_ok       (disable_ok[ctx]),
+          .preempt_ok       (preempt_ok[ctx]),
+          .resume_ok        (resume_ok[ctx]),
+          .save_base_ok     (save_base_ok[ctx]),
+          .pstate           (pstate[ctx*PST_W+:PST_W]),
+          .run_state        (ctx_state[ctx*2+:2]),
+          .stop             (ctx_stop[ctx]),
+          .drain_kill       (ctx_drain_kill[ctx]),
+          .busy             (ctx_busy[ctx]),
+          .ctx_live         (ctx_live[ctx]),
+          .fault_hit        (fault_hit[ctx]),
+          .inval_req        (inval_req[ctx]),
+          .ifetch_inval_busy(ifetch_inval_busy[ctx]),
+          .lsu_inval_busy   (lsu_inval_busy[ctx]),
+          .slm_zero_req     (slm_zero_req[ctx]),
+          .slm_zero_busy    (slm_zero_busy[ctx]),
+          .ifetch_ctx_busy  (ifetch_ctx_busy[ctx]),
+          .drain_busy       (drain_busy[ctx]),
+          .preempt_req      (cs_preempt_req[ctx]),
+          .resume_req       (cs_resume_req[ctx]),
+          .save_done_pulse  (cs_save_done[ctx]),
+          .save_bytes       (cs_save_bytes),
+          .resume_done      (cs_resume_done[ctx]),
+          .save_busy        (cs_ctx_busy[ctx]),
+          .save_base        (cfg_save_base[ctx*32+:32]),
+          .save_size        (save_size[ctx*BYTES_W+:BYTES_W]),
+          .kill_done        (kill_done[ctx]),
+          .preempt_done     (preempt_done[ctx])
+      );
 
       // Keep the first fault, or the kill, until the next enable
+      assign fault_new[ctx] = fault_hit[ctx] && !fault_recorded_reg[ctx];
+
       always @(posedge clk) begin
-        if (!rst_n_reg) begin
-          fault_recorded_reg[ctx] <= 1'b0;
-          fault_code_reg[ctx*8+:8] <= `CEU_FAULT_NONE;
-          fault_slot_reg[ctx*4+:4] <= 4'd0;
-          fault_pc_reg[ctx*32+:32] <= 32'd0;
-          fault_addr_reg[ctx*32+:32] <= 32'd0;
-        end else if (cmd_enable[ctx]) begin
-          fault_recorded_reg[ctx] <= 1'b0;
-          fault_code_reg[ctx*8+:8] <= `CEU_FAULT_NONE;
-          fault_slot_reg[ctx*4+:4] <= 4'd0;
-          fault_pc_reg[ctx*32+:32] <= 32'd0;
+        if (!rst_n_reg || cmd_enable[ctx]) begin
+          fault_recorded_reg[ctx]    <= 1'b0;
+          fault_code_reg[ctx*8+:8]   <= `CEU_FAULT_NONE;
+          fault_slot_reg[ctx*4+:4]   <= 4'd0;
+          fault_pc_reg[ctx*32+:32]   <= 32'd0;
           fault_addr_reg[ctx*32+:32] <= 32'd0;
         end else if (fault_new[ctx]) begin
-          fault_recorded_reg[ctx] <= 1'b1;
-          fault_code_reg[ctx*8+:8] <= fault_pick[ctx*FREP_W+0+:8];
-          fault_slot_reg[ctx*4+:4] <= fault_pick[ctx*FREP_W+10+:4];
-          fault_pc_reg[ctx*32+:32] <= fault_pick[ctx*FREP_W+14+:32];
+          fault_recorded_reg[ctx]    <= 1'b1;
+          fault_code_reg[ctx*8+:8]   <= fault_pick[ctx*FREP_W+0+:8];
+          fault_slot_reg[ctx*4+:4]   <= fault_pick[ctx*FREP_W+10+:4];
+          fault_pc_reg[ctx*32+:32]   <= fault_pick[ctx*FREP_W+14+:32];
           fault_addr_reg[ctx*32+:32] <= fault_pick[ctx*FREP_W+46+:32];
         end else if (cmd_kill[ctx] && !fault_recorded_reg[ctx]) begin
-          fault_recorded_reg[ctx] <= 1'b1;
-          fault_code_reg[ctx*8+:8] <= `CEU_FAULT_KILL;
-          fault_slot_reg[ctx*4+:4] <= 4'd0;
-          fault_pc_reg[ctx*32+:32] <= 32'd0;
+          fault_recorded_reg[ctx]    <= 1'b1;
+          fault_code_reg[ctx*8+:8]   <= `CEU_FAULT_KILL;
+          fault_slot_reg[ctx*4+:4]   <= 4'd0;
+          fault_pc_reg[ctx*32+:32]   <= 32'd0;
           fault_addr_reg[ctx*32+:32] <= 32'd0;
         end
       end
@@ -484,7 +447,7 @@ module ceu_ctrl #(
     end else begin
       irq_status_reg <= (irq_status_reg &
           ~(irq_status_write ? s_apb_pwdata[IRQ_BITS-1:0] : {IRQ_BITS{1'b0}})) |
-          {msg_error, kill_done, fault_new};
+          {preempt_done, msg_error, kill_done, fault_new};
     end
   end
 
@@ -499,7 +462,7 @@ module ceu_ctrl #(
 
   // Find the context of each port's grant
   reg [CTXS*3-1:0] ctx_grants;
-  reg [ CTX_W-1:0] grant_ctx;
+  reg [CTX_W-1:0] grant_ctx;
   integer port;
   always @(*) begin
     ctx_grants = {CTXS * 3{1'b0}};
@@ -517,8 +480,8 @@ module ceu_ctrl #(
   // The grants of a cycle are added to C_ISSUED a cycle later, and a read
   // adds the grants still held, so C_ISSUED reads as if counted at once.
   wire [COUNTERS-1:0] counter_event;
-  reg  [CTXS*3-1:0] ctx_grants_reg;
-  wire [CTXS*32-1:0] ctx_issued_view;
+  reg  [  CTXS*3-1:0] ctx_grants_reg;
+  wire [ CTXS*32-1:0] ctx_issued_view;
 
   assign counter_event[CNT_CYCLES] = 1'b1;
   assign counter_event[CNT_FPU_BUSY] = fpu_feed_valid && fpu_feed_ready;
@@ -558,6 +521,19 @@ module ceu_ctrl #(
     end
   endgenerate
 
+  // Show each context's state in a nibble of CTX_STATE
+  wire [31:0] ctx_state_view;
+
+  generate
+    for (ctx = 0; ctx < 8; ctx = ctx + 1) begin : g_state_view
+      if (ctx < CTXS) begin : g_used
+        assign ctx_state_view[ctx*4+:4] = {1'b0, pstate[ctx*PST_W+:PST_W]};
+      end else begin : g_unused
+        assign ctx_state_view[ctx*4+:4] = 4'd0;
+      end
+    end
+  endgenerate
+
   // Read data
   reg [31:0] read_value;
   reg        read_legal;
@@ -575,7 +551,7 @@ module ceu_ctrl #(
         `CEU_REG_RETRY: read_value = {24'd0, retry_reg};
         `CEU_REG_IRQ_STATUS: read_value = {{32 - IRQ_BITS{1'b0}}, irq_status_reg};
         `CEU_REG_IRQ_ENABLE: read_value = {{32 - IRQ_BITS{1'b0}}, irq_enable_reg};
-        `CEU_REG_CTX_STATE: read_value = {{32 - CTXS * 2{1'b0}}, state_reg};
+        `CEU_REG_CTX_STATE: read_value = ctx_state_view;
         `CEU_REG_CYCLES: read_value = counter_reg[CNT_CYCLES*32+:32];
         `CEU_REG_FPU_BUSY: read_value = counter_reg[CNT_FPU_BUSY*32+:32];
         `CEU_REG_INT_BUSY: read_value = counter_reg[CNT_INT_BUSY*32+:32];
@@ -590,12 +566,7 @@ module ceu_ctrl #(
     end else if (in_ctx) begin
       case (sel_reg)
         `CEU_REG_C_CTRL:
-        read_value = {
-          27'd0,
-          enabling_reg[sel_ctx] || inval_req_reg[sel_ctx] || ctx_busy[sel_ctx],
-          2'd0,
-          sel_state
-        };
+        read_value = {27'd0, ctx_busy[sel_ctx], 1'b0, pstate[sel_ctx*PST_W+:PST_W]};
         `CEU_REG_C_QUOTA:
         read_value = {7'd0, quota_blocks_reg[sel_ctx*9+:9], 11'd0, quota_warps_reg[sel_ctx*5+:5]};
         `CEU_REG_C_WEIGHT: read_value = {24'd0, weight_reg[sel_ctx*8+:8]};
@@ -618,6 +589,9 @@ module ceu_ctrl #(
         `CEU_REG_C_DROPPED: read_value = ctx_dropped_reg[sel_ctx*32+:32];
         `CEU_REG_C_ISSUED: read_value = ctx_issued_view[sel_ctx*32+:32];
         `CEU_REG_C_RETIRED: read_value = ctx_retired_reg[sel_ctx*32+:32];
+        `CEU_REG_C_SAVE_BASE: read_value = cfg_save_base[sel_ctx*32+:32];
+        `CEU_REG_C_SAVE_SIZE:
+        read_value = {{32 - BYTES_W{1'b0}}, save_size[sel_ctx*BYTES_W+:BYTES_W]};
         default: read_legal = 1'b0;
       endcase
     end else begin
@@ -680,9 +654,6 @@ module ceu_ctrl #(
   assign cfg_quota_blocks = quota_blocks_reg;
   assign cfg_slm_base     = slm_base_reg;
   assign cfg_slm_limit    = slm_limit_reg;
-  assign ctx_state        = state_reg;
-  assign ctx_drain_kill   = drain_kill_reg;
-  assign inval_req        = inval_req_reg;
-  assign slm_zero_req     = slm_zero_req_reg;
+  assign ctx_pstate       = pstate;
 
 endmodule
