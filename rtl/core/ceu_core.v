@@ -124,6 +124,14 @@ module ceu_core #(
   wire [CTXS*17-1:0]                  cfg_slm_base;
   wire [CTXS*17-1:0]                  cfg_slm_limit;
   wire [CTXS*2-1:0]                   ctx_state;
+  // Preemption outputs, unused until the save engine is wired
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CTXS*`CEU_PST_W-1:0]          ctx_pstate;
+  wire [CTXS-1:0]                     ctx_stop;
+  wire [CTXS*32-1:0]                  cfg_save_base;
+  wire [CTXS-1:0]                     cs_preempt_req;
+  wire [CTXS-1:0]                     cs_resume_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [CTXS-1:0]                     ctx_drain_kill;
   wire [CTXS-1:0]                     ctx_live;
   wire [CTXS-1:0]                     ctx_header;
@@ -329,9 +337,18 @@ module ceu_core #(
       .cfg_quota_blocks   (cfg_quota_blocks),
       .cfg_slm_base       (cfg_slm_base),
       .cfg_slm_limit      (cfg_slm_limit),
+      .ctx_pstate         (ctx_pstate),
       .ctx_state          (ctx_state),
+      .ctx_stop           (ctx_stop),
       .ctx_drain_kill     (ctx_drain_kill),
       .ctx_live           (ctx_live),
+      .cfg_save_base      (cfg_save_base),
+      .cs_preempt_req     (cs_preempt_req),
+      .cs_resume_req      (cs_resume_req),
+      .cs_save_done       ({CTXS{1'b0}}),
+      .cs_save_bytes      ({`CEU_SAVE_BYTES_W{1'b0}}),
+      .cs_resume_done     ({CTXS{1'b0}}),
+      .cs_ctx_busy        ({CTXS{1'b0}}),
       .fault_valid        (fault_valid),
       .fault_report       (fault_report),
       .inval_req          (inval_req),
