@@ -806,22 +806,31 @@ Faults and drain
 ----------------
 
 Each fault source reports on ``fault_valid`` with a ``CEU_FREP_*`` word.
-``ceu_ctrl`` records the first fault of each context and puts it into the
-draining state. In that state no warp of the context is ready, collected
-instructions complete, barriers are released, and dispatch frees each slot
-when it is idle. The context halts when it has no live warp and no fill
-outstanding.
+``ceu_ctrl`` records the first fault of each context and puts an ENABLED,
+PREEMPTING or RESUMING context into the draining state. In that state no
+warp of the context is ready, collected instructions complete, barriers are
+released, and dispatch frees each slot when it is idle. The context halts in
+the cycle after the first cycle in which it has no live warp, no fill is
+outstanding (``ifetch_ctx_busy``, ``lsu_ctx_busy`` and ``msg_ctx_busy`` are
+low) and ``cs_ctx_busy`` is low. A fault of a context in any other state is
+recorded and sets its fault bit, but does not change the state, because the
+context has no warp to drain.
 
 After an ``inval_req`` or ``slm_zero_req`` pulse, the matching busy input must
 be high from the following cycle until the work is done, and ``ceu_ctrl``
-samples it from the cycle after the pulse.
+samples it from the cycle after the pulse. ``ENABLE``, ``INVAL`` and
+``RESUME`` each pulse ``inval_req``, and only ``ENABLE`` pulses
+``slm_zero_req``.
 
 ``ceu_dispatch`` raises ``ctx_header`` for the context of the header it is
 deciding on, from registers alone, and ``ceu_ctrl`` refuses a ``DISABLE`` of
 that context in the setup cycle, as it does for a fault report. Either could
 otherwise make the context live or draining in the access cycle, after the
-response is registered. ``ceu_ctrl`` also keeps the APB address of the setup
-phase in a register and decodes its writes from it in the access phase.
+response is registered. A ``PREEMPT`` is refused for a fault report in its
+setup cycle for the same reason, but not for a header, because a workgroup
+placed up to the access cycle is completed before the context quiesces.
+``ceu_ctrl`` also keeps the APB address of the setup phase in a register and
+decodes its writes from it in the access phase.
 
 Context save and restore
 ------------------------
@@ -1053,6 +1062,99 @@ bank, and launches the warp with ``launch_restore`` high once every write
 of it has been accepted by the register file. The launch event on
 ``CEU_RET_DISPATCH`` has ``CEU_RET_RESTORE`` set, and every launch event
 carries the warp's tag in ``CEU_RET_TAG``.
+
+Control block
+~~~~~~~~~~~~~
+
+Each context has its own state machine (``ceu_ctrl_ctx``), which holds the
+state that software reads and registers the run state and ``ctx_stop`` from
+the same next-state logic, so the three outputs change at the same edge. The
+APB decode in ``ceu_ctrl`` judges every command in its setup cycle against
+the state machine's outputs and passes it on as a one-cycle command in the
+access cycle.
+
+.. list-table:: Outputs for each state
+   :header-rows: 1
+   :widths: 28 28 16 28
+
+   * - ``ctx_pstate``
+     - ``ctx_state``
+     - ``ctx_stop``
+     - C_CTRL busy
+   * - DISABLED, ENABLED, DRAINING, HALTED
+     - the same state
+     - 0
+     - ENABLE or INVAL in progress
+   * - PREEMPTING
+     - ENABLED
+     - 1
+     - INVAL in progress
+   * - PREEMPTED
+     - HALTED
+     - 1
+     - INVAL in progress
+   * - RESUMING
+     - ENABLED
+     - 0
+     - from ``A + 1`` of the ``RESUME`` to the cycle before ``cs_resume_req``,
+       and while an INVAL is in progress
+
+The transitions of the preemption states are given below. Cycle ``A`` is the
+access cycle of the command. A fault report or a ``KILL`` takes precedence
+over every other transition of PREEMPTING and RESUMING.
+
+.. list-table:: Preemption transitions
+   :header-rows: 1
+   :widths: 18 18 40 24
+
+   * - From
+     - To
+     - Condition in cycle ``T``
+     - Outputs
+   * - ENABLED
+     - PREEMPTING
+     - ``PREEMPT`` in ``T = A`` and no fault report in ``A``
+     - ``cs_preempt_req`` in ``A + 1``
+   * - PREEMPTING
+     - PREEMPTED
+     - ``cs_save_done`` came before ``T`` and ``ctx_live`` is low in ``T``
+     - ``C_SAVE_SIZE`` and preempt-done from ``T + 1``
+   * - PREEMPTING, RESUMING
+     - DRAINING
+     - fault report or ``KILL`` in ``T``
+     - as for a drain from ENABLED
+   * - PREEMPTED
+     - RESUMING
+     - ``RESUME`` in ``T = A``
+     - ``inval_req`` in ``A + 1``
+   * - PREEMPTED
+     - HALTED
+     - ``KILL`` in ``T = A``
+     - kill-done from ``A + 1``
+   * - RESUMING
+     - ENABLED
+     - ``cs_resume_done`` in ``T``
+     - none
+
+Each state becomes visible in the cycle after ``T``. The ``cs_save_done``
+pulse is registered before it is used, so a context with no live warp
+becomes PREEMPTED two cycles after the pulse, and ``cs_save_bytes`` is kept
+from the pulse until then. A pulse of ``cs_save_done`` outside PREEMPTING,
+or of ``cs_resume_done`` outside RESUMING, is ignored.
+
+A ``RESUME`` waits for the invalidation that it starts. From cycle ``A + 2``
+the state machine watches ``inval_req``, ``ifetch_inval_busy`` and
+``lsu_inval_busy``, and in the cycle after the first cycle in which all three
+are low it pulses ``cs_resume_req``. An ``INVAL`` accepted while the
+``RESUME`` waits therefore delays the request until that invalidation is
+done too. A fault or ``KILL`` before the request cancels it, so the engine
+gets no request for a context that is already draining.
+
+``C_SAVE_BASE`` keeps bits 31:6 only, because a write with any of bits 5:0
+set is refused, and ``cfg_save_base`` reads with those bits zero. The
+refusals while PREEMPTING and RESUMING keep it stable for the whole save or
+restore. A ``KILL`` in PREEMPTED sets ``ctx_drain_kill`` as any ``KILL``
+does, although no warp is left to end KILLED.
 
 Load-store path
 ---------------
