@@ -15,4 +15,5 @@ rtl/lib/ceu_ram_1r1w.v
 -f rtl/regfile/regfile.f
 -f rtl/wb/wb.f
 -f rtl/lsu/lsu.f
+-f rtl/ctxsave/ctxsave.f
 rtl/core/ceu_core.v

@@ -24,3 +24,5 @@ dv/chk/ceu_lsu_miss_chk.sv
 dv/chk/ceu_lsu_wtab_chk.sv
 dv/chk/ceu_lsu_l1_fifo_chk.sv
 dv/chk/ceu_lsu_gatom_chk.sv
+dv/chk/ceu_ctxsave_save_chk.sv
+dv/chk/ceu_ctxsave_chk.sv
