@@ -413,7 +413,9 @@ module ceu_ctxsave (
     end
   end
 
-  assign cs_save_done  = save_done_reg;
+  // A kill that takes effect in the cycle after the last acknowledgement
+  // wins, so the done pulse is dropped for a context that has left PREEMPTING
+  assign cs_save_done  = save_done_reg & preempting;
   assign cs_save_bytes = save_bytes_reg;
 
   // ---------------------------------------------------------------------

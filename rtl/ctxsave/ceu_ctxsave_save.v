@@ -767,7 +767,7 @@ module ceu_ctxsave_save #(
       !line_a_pending_reg && !line_b_pending_reg && data_empty;
 
   assign job_end = active_reg && !start && answered && (halt_reg || written);
-  assign job_ok = job_end && !halt_reg;
+  assign job_ok = job_end && !halt_reg && !stop;
   assign job_bytes = image_bytes;
   assign busy = active_reg;
   assign clear = job_end;
