@@ -24,9 +24,13 @@ LSU_UNIT_TESTS := $(addprefix unit-lsu-,$(LSU_CASES)) unit-lsu-random-a unit-lsu
   unit-lsu-random-small \
   unit-lsu-replace unit-lsu-drain-slm
 
-# Save stream tests: the part of each name before its first dash selects the test
+# Save engine tests, of the save stream and of the whole engine with a
+# stand-in restore stream: the part of each name before its first dash
+# selects the test
 CTXSAVE_UNIT_TESTS := unit-ctxsave-random-a unit-ctxsave-random-b unit-ctxsave-rate \
   unit-ctxsave-errors unit-ctxsave-abort unit-ctxsave-reset
+CTXSAVE_ENGINE_TESTS := unit-ctxsave-engine-queue-a unit-ctxsave-engine-queue-b \
+  unit-ctxsave-engine-reset
 
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
@@ -37,7 +41,8 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
   unit-lsu-front unit-opcoll-lsu unit-issue-lsu \
-  unit-ram unit-ram-macros unit-regfile $(LSU_UNIT_TESTS) $(CTXSAVE_UNIT_TESTS)
+  unit-ram unit-ram-macros unit-regfile $(LSU_UNIT_TESTS) $(CTXSAVE_UNIT_TESTS) \
+  $(CTXSAVE_ENGINE_TESTS)
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -216,6 +221,12 @@ test-unit-msg-%:
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_msg) \
 	  --seed $(call seed,msg_$(subst -,_,$*)) +seed=msg_$(subst -,_,$*)
 
+test-unit-ctxsave-engine-%:
+	@$(RUN) unit-ctxsave-engine-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_ctxsave-engine) \
+	  --seed $(call seed,ctxsave_engine_$(subst -,_,$*)) \
+	  +SEED=$(call seed,ctxsave_engine_$(subst -,_,$*)) +TEST=$(firstword $(subst -, ,$*))
+
 test-unit-ctxsave-%:
 	@$(RUN) unit-ctxsave-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_ctxsave) \
@@ -309,7 +320,7 @@ test-reset-randinit:
 # test-macros) compiles for itself. Each test's call is recorded by running
 # its own recipe, and a call that does not match its batch's build fails.
 BATCH_DIR := $(CURDIR)/$(BUILD)/batch
-BATCH_BUILDS := tb-g directed-g tb-c simt arbiter scoreboard msg lsu-axi lsu-slm lsu ctxsave
+BATCH_BUILDS := tb-g directed-g tb-c simt arbiter scoreboard msg lsu-axi lsu-slm lsu ctxsave ctxsave-engine
 
 SIM_ARGS_tb-g := -f dv/tb/tb.f -f rtl/ceu_g.f --top tb
 SIM_ARGS_tb-c := -f dv/tb/tb.f -f rtl/ceu_c.f --top tb +define+CEU_TB_C
@@ -322,6 +333,7 @@ SIM_ARGS_lsu-axi := -f dv/unit/lsu_axi/tb_ceu_lsu_axi.f --top tb_ceu_lsu_axi
 SIM_ARGS_lsu-slm := -f dv/unit/lsu_slm/tb_ceu_lsu_slm.f --top tb_ceu_lsu_slm
 SIM_ARGS_lsu = -f $(LSU_RTL_F) -f dv/unit/lsu/tb_ceu_lsu.f --top tb
 SIM_ARGS_ctxsave := -f dv/unit/ctxsave/tb_ceu_ctxsave_save.f --top tb_ceu_ctxsave_save
+SIM_ARGS_ctxsave-engine := -f dv/unit/ctxsave/tb_ceu_ctxsave.f --top tb_ceu_ctxsave
 
 BATCH_TESTS_tb-g := $(filter-out %-c fp-selftest asm-selftest axi-selftest mem-ref-selftest,$(TOP_TESTS)) \
   $(CASE_TESTS)
@@ -335,12 +347,13 @@ BATCH_TESTS_lsu-axi := $(filter unit-lsu-axi-%,$(UNIT_TESTS))
 BATCH_TESTS_lsu-slm := $(filter unit-lsu-slm-%,$(UNIT_TESTS))
 BATCH_TESTS_lsu := $(filter-out unit-lsu-random-small,$(LSU_UNIT_TESTS))
 BATCH_TESTS_ctxsave := $(CTXSAVE_UNIT_TESTS)
+BATCH_TESTS_ctxsave-engine := $(CTXSAVE_ENGINE_TESTS)
 
 BATCH_SPLIT_tb-g := 1 2 3 4 5 6 7 8
 BATCH_SPLIT_tb-c := 1 2 3
 BATCH_SPLIT_directed-g := 1 2 3
 BATCH_SPLIT_lsu := 1 2
-$(foreach build,simt arbiter scoreboard msg lsu-axi lsu-slm ctxsave,$(eval BATCH_SPLIT_$(build) := 1))
+$(foreach build,simt arbiter scoreboard msg lsu-axi lsu-slm ctxsave ctxsave-engine,$(eval BATCH_SPLIT_$(build) := 1))
 
 # Seconds a row may take, as the scripts give their tests
 BATCH_TIMEOUT := $(or $(TEST_TIMEOUT),1800)

@@ -105,10 +105,12 @@ module ceu_ctxsave_chk #(
   assert property (@(posedge clk) disable iff (in_reset)
       save_start |-> bar_withdraw == (Ctxs'(1) << active_ctx) && active_kind == JobSave);
 
+  logic [Ctxs-1:0] quiescent_prev;
+
+  always @(posedge clk) quiescent_prev <= quiescent;
+
   a_save_after_quiet :
-  assert property (@(posedge clk) disable iff (in_reset) save_start |-> $past(
-      quiescent[active_ctx]
-  ));
+  assert property (@(posedge clk) disable iff (in_reset) save_start |-> quiescent_prev[active_ctx]);
 
   a_withdraw_start :
   assert property (@(posedge clk) disable iff (in_reset) bar_withdraw != '0 |-> save_start);
