@@ -337,7 +337,17 @@ module ceu_ctxsave (
   // ---------------------------------------------------------------------
 
   wire [ADDR_W-1:0] active_base = cfg_save_base[ADDR_W*active_ctx_reg+:ADDR_W];
-  wire save_stop = active_reg && (active_kind_reg == JOB_SAVE) && !preempting[active_ctx_reg];
+  reg save_stop_reg;
+
+  // Register the stop, which would otherwise reach the write command enables
+  // from the control block's state in one cycle
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      save_stop_reg <= 1'b0;
+    end else begin
+      save_stop_reg <= active_reg && (active_kind_reg == JOB_SAVE) && !preempting[active_ctx_reg];
+    end
+  end
   wire save_fault_valid;
   wire [FREP_W-1:0] save_fault_report;
   // The job's busy level is the engine's own active flag
@@ -351,7 +361,7 @@ module ceu_ctxsave (
       .start          (save_start_reg),
       .start_ctx      (active_ctx_reg),
       .start_base     (active_base),
-      .stop           (save_stop),
+      .stop           (save_stop_reg),
       .job_end        (save_end),
       .job_ok         (save_ok),
       .job_bytes      (save_bytes),
@@ -405,17 +415,16 @@ module ceu_ctxsave (
       save_done_reg  <= {CTXS{1'b0}};
       save_bytes_reg <= {`CEU_SAVE_BYTES_W{1'b0}};
     end else begin
-      save_done_reg <= (active_reg && (active_kind_reg == JOB_SAVE) && save_ok) ?
-          finish_mask : {CTXS{1'b0}};
+      // A save whose context leaves PREEMPTING in its last cycle has lost to a kill
+      save_done_reg <= (active_reg && (active_kind_reg == JOB_SAVE) && save_ok &&
+          preempting[active_ctx_reg]) ? finish_mask : {CTXS{1'b0}};
       if (save_ok) begin
         save_bytes_reg <= save_bytes;
       end
     end
   end
 
-  // A kill that takes effect in the cycle after the last acknowledgement
-  // wins, so the done pulse is dropped for a context that has left PREEMPTING
-  assign cs_save_done  = save_done_reg & preempting;
+  assign cs_save_done  = save_done_reg;
   assign cs_save_bytes = save_bytes_reg;
 
   // ---------------------------------------------------------------------
@@ -492,7 +501,7 @@ module ceu_ctxsave (
   // Busy levels and fault reports
   // ---------------------------------------------------------------------
 
-  assign cs_ctx_busy = pending_reg | cs_preempt_req | cs_resume_req | restore_busy;
+  assign cs_ctx_busy = pending_reg | restore_busy;
 
   // Register one report per cycle, the save stream's first. A restore report
   // in the same cycle waits one cycle in a holding register.

@@ -185,6 +185,7 @@ module ceu_ctxsave_save #(
   reg [1:0] walk_state_reg;
   reg [WARPS-1:0] remaining_reg;
   reg [WG_W-1:0] group_wg_reg;
+  reg [WARPS-1:0] group_left_reg;
   reg [COUNT_W-1:0] group_warps_reg;
   reg group_first_reg;
   reg [COUNT_W-1:0] record_count_reg;
@@ -203,7 +204,7 @@ module ceu_ctxsave_save #(
 
   wire [WARPS-1:0] group_left = remaining_reg & group_match;
   wire [SLOT_W-1:0] pick_slot = lowest_slot(remaining_reg);
-  wire [SLOT_W-1:0] emit_slot = lowest_slot(group_left);
+  wire [SLOT_W-1:0] emit_slot = lowest_slot(group_left_reg);
   wire [WARPS-1:0] emit_mask = {{(WARPS - 1) {1'b0}}, 1'b1} << emit_slot;
   wire [NBLK_W-1:0] emit_blocks = warp_blocks[NBLK_W*emit_slot+:NBLK_W];
   wire [LINE_W-1:0] emit_lines = {{(LINE_W - NBLK_W - 3) {1'b0}}, emit_blocks, 3'b000} + LINE_TWO;
@@ -219,6 +220,7 @@ module ceu_ctxsave_save #(
       walk_state_reg   <= WALK_DONE;
       remaining_reg    <= {WARPS{1'b0}};
       group_wg_reg     <= {WG_W{1'b0}};
+      group_left_reg   <= {WARPS{1'b0}};
       group_warps_reg  <= {COUNT_W{1'b0}};
       group_first_reg  <= 1'b0;
       record_count_reg <= {COUNT_W{1'b0}};
@@ -241,6 +243,7 @@ module ceu_ctxsave_save #(
           end
         end
         WALK_COUNT: begin
+          group_left_reg  <= group_left;
           group_warps_reg <= count_ones(group_left);
           group_first_reg <= 1'b1;
           group_count_reg <= group_count_reg + 1'b1;
@@ -249,13 +252,14 @@ module ceu_ctxsave_save #(
         WALK_EMIT: begin
           if (record_room) begin
             remaining_reg <= remaining_reg & ~emit_mask;
+            group_left_reg <= group_left_reg & ~emit_mask;
             group_first_reg <= 1'b0;
             record_count_reg <= record_count_reg + 1'b1;
             block_total_reg <= block_total_reg + {{(TOTAL_W - NBLK_W) {1'b0}}, emit_blocks};
             dir_reg[NBLK_W*record_count_reg[3:0]+:NBLK_W] <= emit_blocks;
             first_bits_reg[record_count_reg[3:0]] <= group_first_reg;
             record_line_reg <= record_line_reg + emit_lines;
-            if ((group_left & ~emit_mask) == {WARPS{1'b0}}) begin
+            if ((group_left_reg & ~emit_mask) == {WARPS{1'b0}}) begin
               walk_state_reg <= WALK_PICK;
             end
           end
@@ -766,8 +770,8 @@ module ceu_ctxsave_save #(
   wire written = walk_done && header_sent_reg && state_rec_empty && reg_rec_empty &&
       !line_a_pending_reg && !line_b_pending_reg && data_empty;
 
-  assign job_end = active_reg && !start && answered && (halt_reg || written);
-  assign job_ok = job_end && !halt_reg && !stop;
+  assign job_end = active_reg && answered && (halt_reg || written);
+  assign job_ok = job_end && !halt_reg;
   assign job_bytes = image_bytes;
   assign busy = active_reg;
   assign clear = job_end;

@@ -480,14 +480,15 @@ module tb_ceu_ctxsave;
           saves_started++;
         end
         if (cs_save_done[c]) begin
-          check(save_active[c] && pstate[c] == `CEU_PST_PREEMPTING && !error_fired[c], $sformatf(
-                "unexpected save done of context %0d at %0d: active %0d state %0d error %0d",
-                c,
-                cycle,
-                save_active[c],
-                pstate[c],
-                error_fired[c]
-                ));
+          // A kill that takes effect in the cycle of the done pulse meets it,
+          // and the control block then ignores the pulse
+          bit late_kill;
+          late_kill = killed_cycle[c] >= cycle - 1;
+          check(
+              (save_active[c] || late_kill) && !error_fired[c] &&
+                    (pstate[c] == `CEU_PST_PREEMPTING || late_kill),
+              $sformatf("unexpected save done of context %0d at %0d: state %0d", c, cycle, pstate[c]
+              ));
           // An error armed too late for this save's writes is dropped
           if (error_ctx == c) error_ctx = -1;
           save_error[c] = 0;
@@ -495,7 +496,7 @@ module tb_ceu_ctxsave;
                 "save of context %0d: %0d bytes, expected %0d", c, cs_save_bytes, image_bytes[c]));
           save_active[c] = 0;
           saves_done++;
-          pstate[c] <= `CEU_PST_PREEMPTED;
+          if (pstate[c] == `CEU_PST_PREEMPTING) pstate[c] <= `CEU_PST_PREEMPTED;
         end
         if (cs_resume_done[c]) begin
           // A kill in the cycle of the last launch wins
