@@ -30,7 +30,7 @@ module ceu_ctxsave_restore #(
     output wire [`CEU_CONTEXTS-1:0] resume_done,
     output wire [`CEU_CONTEXTS-1:0] busy,
     output wire                     fault_valid,
-    output wire [   `CEU_FREP_W-1:0] fault_report,
+    output wire [  `CEU_FREP_W-1:0] fault_report,
 
     // Image reads
     output wire                       cs_rd_cmd_valid,

@@ -20,7 +20,7 @@ module ceu_ctxsave_rs_drain #(
     // Placement results
     input wire [                  4:0] slot_count,
     input wire [WARPS*`CEU_SLOT_W-1:0] slot_table,
-    input wire [            WARPS*5-1:0] wg_table,
+    input wire [          WARPS*5-1:0] wg_table,
 
     // Head of the landing buffer
     input  wire                   head_valid,
@@ -135,10 +135,10 @@ module ceu_ctxsave_rs_drain #(
     end else if (pop) begin
       line_no_reg <= line_no_reg + 1'b1;
       if (head_last) begin
-        rec_reg <= next_rec;
+        rec_reg  <= next_rec;
         line_reg <= {LINE_IN_W{1'b0}};
         last_reg <= {next_dir, 3'b001};
-        dir_reg <= next_dir;
+        dir_reg  <= next_dir;
       end else begin
         line_reg <= line_reg + 1'b1;
       end
@@ -225,31 +225,31 @@ module ceu_ctxsave_rs_drain #(
 
   always @(posedge clk) begin
     if (push_first) begin
-      reg_slot_reg[0] <= d1_slot_reg;
-      reg_index_reg[0] <= d1_index_reg;
-      reg_data_reg[0] <= pop_data;
-      reg_last_reg[0] <= d1_last_reg;
+      reg_slot_reg[0]   <= d1_slot_reg;
+      reg_index_reg[0]  <= d1_index_reg;
+      reg_data_reg[0]   <= pop_data;
+      reg_last_reg[0]   <= d1_last_reg;
       reg_launch_reg[0] <= d1_launch_reg;
     end else if (reg_take) begin
-      reg_slot_reg[0] <= reg_slot_reg[1];
-      reg_index_reg[0] <= reg_index_reg[1];
-      reg_data_reg[0] <= reg_data_reg[1];
-      reg_last_reg[0] <= reg_last_reg[1];
+      reg_slot_reg[0]   <= reg_slot_reg[1];
+      reg_index_reg[0]  <= reg_index_reg[1];
+      reg_data_reg[0]   <= reg_data_reg[1];
+      reg_last_reg[0]   <= reg_last_reg[1];
       reg_launch_reg[0] <= reg_launch_reg[1];
     end
     if (push_second) begin
-      reg_slot_reg[1] <= d1_slot_reg;
-      reg_index_reg[1] <= d1_index_reg;
-      reg_data_reg[1] <= pop_data;
-      reg_last_reg[1] <= d1_last_reg;
+      reg_slot_reg[1]   <= d1_slot_reg;
+      reg_index_reg[1]  <= d1_index_reg;
+      reg_data_reg[1]   <= pop_data;
+      reg_last_reg[1]   <= d1_last_reg;
       reg_launch_reg[1] <= d1_launch_reg;
     end
   end
 
   assign rs_reg_valid = (reg_count_reg != 2'd0) && !stop;
-  assign rs_reg_slot = reg_slot_reg[0];
+  assign rs_reg_slot  = reg_slot_reg[0];
   assign rs_reg_index = reg_index_reg[0];
-  assign rs_reg_data = reg_data_reg[0];
+  assign rs_reg_data  = reg_data_reg[0];
 
   // -----------------------------------------------------------------------
   // SIMT state load
@@ -292,13 +292,13 @@ module ceu_ctxsave_rs_drain #(
 
   always @(posedge clk) begin
     if (load_state) begin
-      st_slot_reg <= d1_slot_reg;
-      st_preds_reg <= hold_preds_reg;
-      st_depth_reg <= hold_depth_reg;
-      st_loop_reg <= hold_loop_reg;
-      st_else_reg <= hold_else_reg;
-      st_entry_reg <= pop_data[`CEU_SS_ENTRY];
-      st_other_reg <= pop_data[`CEU_SS_OTHER];
+      st_slot_reg   <= d1_slot_reg;
+      st_preds_reg  <= hold_preds_reg;
+      st_depth_reg  <= hold_depth_reg;
+      st_loop_reg   <= hold_loop_reg;
+      st_else_reg   <= hold_else_reg;
+      st_entry_reg  <= pop_data[`CEU_SS_ENTRY];
+      st_other_reg  <= pop_data[`CEU_SS_OTHER];
       st_launch_reg <= d1_launch_reg;
     end
   end
@@ -386,7 +386,7 @@ module ceu_ctxsave_rs_drain #(
     end else begin
       if (launch_load) begin
         launch_valid_reg <= 1'b1;
-        launch_pop_reg <= launch_pop_reg + 1'b1;
+        launch_pop_reg   <= launch_pop_reg + 1'b1;
       end else if (launch_take) begin
         launch_valid_reg <= 1'b0;
       end

@@ -3,28 +3,28 @@
 `include "ceu_defs.vh"
 
 module ceu_ctxsave_rs_hdr #(
-    parameter WARPS = `CEU_WARPS,
+    parameter WARPS   = `CEU_WARPS,
     parameter LINES_W = 12
 ) (
     input wire clk,
     input wire rst_n,
 
     // Header line and the limits it is checked against
-    input wire                       line_valid,
+    input wire                   line_valid,
     // Reserved bytes of the header are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [    `CEU_LINE_W-1:0] line_data,
+    input wire [`CEU_LINE_W-1:0] line_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [     `CEU_CTX_W-1:0] line_ctx,
-    input wire [                4:0] quota_warps,
-    input wire [                8:0] quota_blocks,
+    input wire [ `CEU_CTX_W-1:0] line_ctx,
+    input wire [            4:0] quota_warps,
+    input wire [            8:0] quota_blocks,
 
     // Result, two cycles after the line
-    output wire                       check_done,
-    output wire                       check_ok,
-    output wire [                4:0] hdr_warps,
-    output wire [                8:0] hdr_blocks,
-    output wire [ WARPS*`CEU_NBLK_W-1:0] hdr_dir,
+    output wire                         check_done,
+    output wire                         check_ok,
+    output wire [                  4:0] hdr_warps,
+    output wire [                  8:0] hdr_blocks,
+    output wire [WARPS*`CEU_NBLK_W-1:0] hdr_dir,
     output wire [            WARPS-1:0] hdr_first,
     output wire [          LINES_W-1:0] hdr_lines
 );
@@ -84,18 +84,18 @@ module ceu_ctxsave_rs_hdr #(
   endfunction
 
   // Stage 1: field checks
-  reg        stage1_valid_reg;
-  reg        format_ok_reg;
-  reg        ctx_ok_reg;
-  reg        warps_ok_reg;
-  reg        blocks_ok_reg;
-  reg        dir_ok_reg;
-  reg        first_ok_reg;
-  reg        wgs_ok_reg;
+  reg stage1_valid_reg;
+  reg format_ok_reg;
+  reg ctx_ok_reg;
+  reg warps_ok_reg;
+  reg blocks_ok_reg;
+  reg dir_ok_reg;
+  reg first_ok_reg;
+  reg wgs_ok_reg;
   reg [11:0] dir_sum_reg;
   reg [31:0] bytes_reg;
-  reg [ 4:0] warps_reg;
-  reg [ 8:0] blocks_reg;
+  reg [4:0] warps_reg;
+  reg [8:0] blocks_reg;
   reg [WARPS*NBLK_W-1:0] dir_reg;
   reg [WARPS-1:0] first_reg;
 
@@ -135,12 +135,12 @@ module ceu_ctxsave_rs_hdr #(
   end
 
   // Stage 2: totals against the counts
-  reg         done_reg;
-  reg         ok_reg;
-  reg [LINES_W-1:0] lines_reg;
+  reg                done_reg;
+  reg                ok_reg;
+  reg  [LINES_W-1:0] lines_reg;
 
-  wire [31:0] bytes_expected = {14'd0, blocks_reg, 9'd0} + {20'd0, warps_reg, 7'd0} + 32'd64;
-  wire sum_ok = (dir_sum_reg == {3'd0, blocks_reg});
+  wire [       31:0] bytes_expected = {14'd0, blocks_reg, 9'd0} + {20'd0, warps_reg, 7'd0} + 32'd64;
+  wire               sum_ok = (dir_sum_reg == {3'd0, blocks_reg});
 
   always @(posedge clk) begin
     if (!rst_n) begin

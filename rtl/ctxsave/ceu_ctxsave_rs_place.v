@@ -9,12 +9,12 @@ module ceu_ctxsave_rs_place #(
     input wire rst_n,
 
     // Job
-    input wire                        start,
-    input wire                        stop,
-    input wire [      `CEU_CTX_W-1:0] job_ctx,
-    input wire [                   4:0] job_warps,
+    input wire                         start,
+    input wire                         stop,
+    input wire [       `CEU_CTX_W-1:0] job_ctx,
+    input wire [                  4:0] job_warps,
     input wire [WARPS*`CEU_NBLK_W-1:0] job_dir,
-    input wire [           WARPS-1:0] job_first,
+    input wire [            WARPS-1:0] job_first,
 
     // Placement requests and the slots they return
     output wire                   rs_place_valid,
@@ -30,7 +30,7 @@ module ceu_ctxsave_rs_place #(
     output wire [                  4:0] placed_count,
     output wire [                  4:0] slot_count,
     output wire [WARPS*`CEU_SLOT_W-1:0] slot_table,
-    output wire [        WARPS*5-1:0] wg_table
+    output wire [          WARPS*5-1:0] wg_table
 );
 
   localparam COUNT_W = 5;
