@@ -24,3 +24,4 @@ dv/chk/ceu_lsu_miss_chk.sv
 dv/chk/ceu_lsu_wtab_chk.sv
 dv/chk/ceu_lsu_l1_fifo_chk.sv
 dv/chk/ceu_lsu_gatom_chk.sv
+dv/chk/ceu_ctxsave_restore_chk.sv
