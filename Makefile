@@ -24,6 +24,9 @@ LSU_UNIT_TESTS := $(addprefix unit-lsu-,$(LSU_CASES)) unit-lsu-random-a unit-lsu
   unit-lsu-random-small \
   unit-lsu-replace unit-lsu-drain-slm
 
+# Restore stream of the context save engine: one run per test name
+CTXSAVE_RESTORE_TESTS := $(addprefix unit-ctxsave-restore-,random rate checks errors abort reset)
+
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-simt-random-a unit-simt-random-b unit-simt-nested-c \
@@ -33,7 +36,7 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
   unit-lsu-front unit-opcoll-lsu unit-issue-lsu \
-  unit-ram unit-ram-macros unit-regfile $(LSU_UNIT_TESTS)
+  unit-ram unit-ram-macros unit-regfile $(LSU_UNIT_TESTS) $(CTXSAVE_RESTORE_TESTS)
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -211,6 +214,12 @@ test-unit-msg-%:
 	@$(RUN) unit-msg-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_msg) \
 	  --seed $(call seed,msg_$(subst -,_,$*)) +seed=msg_$(subst -,_,$*)
+
+test-unit-ctxsave-restore-%:
+	@$(RUN) unit-ctxsave-restore-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ctxsave_restore/tb_ceu_ctxsave_restore.f \
+	  --top tb_ceu_ctxsave_restore --seed $(call seed,ctxsave-restore-$*) \
+	  +SEED=$(call seed,ctxsave-restore-$*) +TEST=$*
 
 test-unit-lsu-front:
 	@$(RUN) unit-lsu-front $(LOGS) \
