@@ -25,7 +25,8 @@ LSU_UNIT_TESTS := $(addprefix unit-lsu-,$(LSU_CASES)) unit-lsu-random-a unit-lsu
   unit-lsu-replace unit-lsu-drain-slm
 
 # Restore stream of the context save engine: one run per test name
-CTXSAVE_RESTORE_TESTS := $(addprefix unit-ctxsave-restore-,random rate checks errors abort reset)
+CTXSAVE_RESTORE_TESTS := $(addprefix unit-ctxsave-restore-,random rate checks errors abort reset) \
+  unit-ctxsave-restore-small-ring
 
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
@@ -214,6 +215,13 @@ test-unit-msg-%:
 	@$(RUN) unit-msg-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_msg) \
 	  --seed $(call seed,msg_$(subst -,_,$*)) +seed=msg_$(subst -,_,$*)
+
+# A 16-line landing buffer, so that a full buffer holds the reads back often
+test-unit-ctxsave-restore-small-ring:
+	@$(RUN) unit-ctxsave-restore-small-ring $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ctxsave_restore/tb_ceu_ctxsave_restore.f \
+	  --top tb_ceu_ctxsave_restore -G RingLines=16 --seed $(call seed,ctxsave-restore-small-ring) \
+	  +SEED=$(call seed,ctxsave-restore-small-ring) +TEST=random
 
 test-unit-ctxsave-restore-%:
 	@$(RUN) unit-ctxsave-restore-$* $(LOGS) \

@@ -155,6 +155,10 @@ module ceu_ctxsave_restore_chk #(
   assert property (@(posedge clk) rst_n && (hdr_done || rec_done) |-> outstanding == 0);
   a_stop_ends :
   assert property (@(posedge clk) rst_n && records_drained |=> !rst_n || idle && rec_done);
+  a_abort_stops :
+  assert property (@(posedge clk) rst_n && running && abort |=> !rst_n || stop || idle);
+  a_land_in_job :
+  assert property (@(posedge clk) rst_n && land_valid |-> !idle);
   a_whole_ends :
   assert property (@(posedge clk) rst_n && records_whole |=> !rst_n || idle && rec_done);
 

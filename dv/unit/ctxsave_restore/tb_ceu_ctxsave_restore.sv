@@ -2,7 +2,9 @@
 
 `include "ceu_defs.vh"
 
-module tb_ceu_ctxsave_restore;
+module tb_ceu_ctxsave_restore #(
+    parameter int RingLines = 128
+);
 
   localparam int Ctxs = `CEU_CONTEXTS;
   localparam int Slots = `CEU_WARPS;
@@ -81,7 +83,9 @@ module tb_ceu_ctxsave_restore;
   logic [255:0] st_ld_entry;
   logic [255:0] st_ld_other;
 
-  ceu_ctxsave_restore u_dut (
+  ceu_ctxsave_restore #(
+      .RING_LINES(RingLines)
+  ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .ctx_pstate       (ctx_pstate),
@@ -321,6 +325,11 @@ module tb_ceu_ctxsave_restore;
   longint first_record_cmd = -1;
   longint last_record_line = -1;
 
+  // Reads must stop soon after an error response or an abort: the command
+  // register can still hold one
+  longint stop_after = -1;
+  int reads_after_stop = 0;
+
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
@@ -339,6 +348,10 @@ module tb_ceu_ctxsave_restore;
             ((latency_jitter == 0) ? 0 : $urandom_range(0, latency_jitter));
         check(cs_rd_cmd_ctx == 2'(img.ctx), "read command with the wrong context");
         check(cs_rd_cmd_addr[5:0] == 6'd0, "read command not line aligned");
+        if (stop_after >= 0 && cycle > stop_after) begin
+          reads_after_stop++;
+          check(reads_after_stop <= 1, "reads issued after an error response or an abort");
+        end
         if (cs_rd_cmd_tag[7]) begin
           header_reads++;
         end else if (first_record_cmd < 0) begin
@@ -371,6 +384,7 @@ module tb_ceu_ctxsave_restore;
           cs_rd_rsp_resp <= read_error.exists(req.line) ? `CEU_RESP_SLVERR : `CEU_RESP_OKAY;
           lines_returned++;
           if (!req.tag[7]) last_record_line = cycle;
+          if (read_error.exists(req.line) && stop_after < 0) stop_after = cycle + 3;
           bus_next = cycle + 2;
         end
       end
@@ -593,6 +607,8 @@ module tb_ceu_ctxsave_restore;
     header_reads = 0;
     first_record_cmd = -1;
     last_record_line = -1;
+    stop_after = -1;
+    reads_after_stop = 0;
   endtask
 
   // Wait for a done pulse, or fail after a limit
@@ -951,8 +967,10 @@ module tb_ceu_ctxsave_restore;
           rec_ctx <= 2'(img.ctx);
           @(posedge clk);
           rec_start <= 1'b0;
-          repeat ($urandom_range(20, 1500)) @(posedge clk);
+          // The first abort comes while the landing buffer still has room
+          repeat ((n == 0) ? $urandom_range(20, 60) : $urandom_range(20, 1500)) @(posedge clk);
           set_state(img.ctx, `CEU_PST_DRAINING);
+          stop_after = cycle + 4;
           $display("tb_ceu_ctxsave_restore: abort %0d after %0d launches, %0d lines in flight", n,
                    launches, reads_in_flight());
           wait_for(1'b1, 2000, "aborted records phase", seen);
@@ -1053,7 +1071,7 @@ module tb_ceu_ctxsave_restore;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    $display("tb_ceu_ctxsave_restore: test %s", test_name);
+    $display("tb_ceu_ctxsave_restore: test %s, landing buffer of %0d lines", test_name, RingLines);
     case (test_name)
       "random": test_random();
       "rate": test_rate();
