@@ -1054,6 +1054,199 @@ of it has been accepted by the register file. The launch event on
 ``CEU_RET_DISPATCH`` has ``CEU_RET_RESTORE`` set, and every launch event
 carries the warp's tag in ``CEU_RET_TAG``.
 
+The restore stream is ``ceu_ctxsave_restore``. The engine's queue gives it
+the two jobs of a resume, the header phase and the records phase, one at a
+time, and only the reads of the running job are ever in flight. Its parts
+are the header checks (``ceu_ctxsave_rs_hdr``), the landing buffer
+(``ceu_ctxsave_rs_land``), the placement walker (``ceu_ctxsave_rs_place``)
+and the record drain (``ceu_ctxsave_rs_drain``). The warp count
+(``WARPS``) and the landing buffer depth (``RING_LINES``) are parameters,
+so you can build the stream at a reduced size for a proof.
+
+.. list-table:: Jobs of the restore stream
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``hdr_start``, ``hdr_ctx``, ``hdr_base``, ``hdr_quota_warps``,
+       ``hdr_quota_blocks``
+     - 1, 2, 32, 5, 9
+     - Pulse: read the header line of the context's image at ``hdr_base``
+       and check it against the quotas given with the pulse.
+   * - ``hdr_done``
+     - 1
+     - Pulse: the header phase has ended, with the reservation requested,
+       a restore fault reported or the job aborted.
+   * - ``rec_start``, ``rec_ctx``
+     - 1, 2
+     - Pulse: the context's reservation is whole. Stream its records.
+   * - ``rec_done``
+     - 1
+     - Pulse: every warp has launched, or the job has stopped and every
+       read and every accepted placement has been answered.
+   * - ``resume_done``
+     - 4
+     - Pulse: every saved warp of the context has launched.
+   * - ``busy``
+     - 4
+     - Level: a job of the context is running.
+
+Header phase
+^^^^^^^^^^^^
+
+The header line is read alone, with tag 0x80. It is registered where it
+lands and checked in two register stages. The first stage checks every
+field against its range, the quotas and the ``FIRST`` bits, and sums the
+directory. The second compares the sum with ``BLOCKS`` and ``BYTES`` with
+``64 + 128 * W + 512 * B``. A read error or any failed check gives one
+restore fault with the address of the header line.
+
+A header that passes is kept for its context: the warp count, the
+directory, the ``FIRST`` bits, the record line count ``2 * W + 8 * B`` and
+the address of the first record. Each context has its own copy, so all four
+contexts can wait between their two phases at once. The stream then asks
+dispatch for the reservation and ends the phase when ``rs_resv_ready`` takes
+it. A header with ``W`` equal to 0 asks for no reservation. Its context has
+no records, so ``resume_done`` pulses together with ``hdr_done`` and the
+control block makes the context ENABLED.
+
+Records phase
+^^^^^^^^^^^^^
+
+At ``rec_start`` the kept header of the context is copied into the job
+registers, and the placement walker, the read issue and the drain start in
+the next cycle. The walker sends one ``rs_place`` per cycle in image order.
+Each carries the record's directory entry, its ``FIRST`` bit and the size of
+its workgroup, which is the distance from the workgroup's first record to
+the next ``FIRST`` bit or to ``W``. The slots that ``rs_slot`` returns are
+stored in order.
+
+The records follow each other from the line after the header, so the read
+of record line ``n`` goes to ``base + 64 + 64 * n`` and the issue needs no
+record state. One command is sent per cycle. A line on a 128-byte boundary
+with another line after it is read as a pair (``cs_rd_cmd_pair``), and any
+other line alone. The tag is the landing entry of the first line, ``n`` mod
+128, and the second line of a pair lands in the next entry. A command is
+loaded only when the landing buffer has a free entry for each of its lines,
+counted as lines issued minus lines taken out of the buffer, so every
+response has its place when it arrives. Responses are registered and
+written into the buffer in the next cycle. The stream takes a response in
+every cycle and never holds the read data channel.
+
+The drain takes lines out of the buffer in image order, at most one per
+cycle. The head line leaves when it has landed, the slot of its warp has
+returned, and its destination has room. It is read from the RAM and handled
+in the next cycle, by its place in the record.
+
+.. list-table:: Record lines in the drain
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Line
+     - Check
+     - Destination
+   * - First state line
+     - ``DEPTH`` at most 16, ``BLOCKS`` equal to the directory entry,
+       ``WG_WARPS`` equal to the workgroup size
+     - A launch entry (slot, resume PC, active mask, tag), and a hold
+       register for the predicates, depth and frame flags.
+   * - Second state line
+     - None
+     - The SIMT load register, with the held fields, offered on ``st_ld``.
+   * - Register line ``j``
+     - None
+     - The register queue, offered on ``rs_reg`` with index ``j``.
+
+A launch entry is complete when its SIMT load has been taken and its last
+register line has been taken by ``rs_reg``, or at once for a warp with no
+blocks. Complete entries leave through a launch register in image order.
+Within a warp the SIMT load comes before the register writes, which follow
+in register order, and every write of a warp is taken before any write of
+the next warp. Bits 3:0 of ``rs_launch_pc`` are zero. When the last warp has
+launched, ``resume_done`` and ``rec_done`` pulse.
+
+Faults and abort
+^^^^^^^^^^^^^^^^
+
+An error response stops new reads in the cycle after it lands and marks its
+entry. The fault is reported when the drain reaches the first marked line,
+or a first state line that fails its check, with the address of that line.
+Because reads and the drain both follow image order, the reported line is
+the lowest failing line of the image. After the fault the job stops. It
+withdraws its requests to dispatch and SIMT control in the next cycle,
+takes no more lines out of the buffer, discards every line that lands, and
+pulses ``rec_done`` once every read has landed and every placement that
+dispatch took has returned its slot. Warps already launched are left to
+drain.
+
+The job's context state is compared with RESUMING in a register. Once the
+state has left RESUMING, a records phase stops in the same way two cycles
+later, with no fault report and no ``resume_done``, and a request offered
+in those two cycles can still be taken. An aborted header phase waits for
+its header read to land and ends with no reservation. A reservation request
+still waiting is withdrawn.
+
+Note that ``rs_place``, ``rs_reg``, ``st_ld`` and ``rs_launch`` can be
+withdrawn without being taken when a job stops. Dispatch and SIMT control
+must not wait for such a request, and dispatch must still pulse ``rs_slot``
+for every placement that it took.
+
+Rates and sizes
+^^^^^^^^^^^^^^^
+
+The data bus returns at most one line every two cycles, 32 bytes per cycle.
+With the 170-cycle memory model and the registers of the AXI master, a line
+is in flight for about 180 cycles, so about 68 lines must be in flight for
+24 bytes per cycle and 90 to fill the bus. The 128-line landing buffer
+covers 0.7 lines per cycle, and its spare entries absorb stalls of
+``rs_reg``. The register queue offers two lines every three cycles, because
+its credit counts the line being read out of the RAM, which is more than
+the bus brings.
+
+.. list-table:: Storage of the restore stream
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Storage
+     - Size
+     - Kind
+   * - Landing buffer
+     - 128 x 512 bits
+     - ``ceu_ram_1r1w``
+   * - Landed and error flags
+     - 2 x 128 bits
+     - Flops
+   * - Register queue
+     - 2 x 527 bits
+     - Flops
+   * - SIMT load and hold registers
+     - 619 and 101 bits
+     - Flops
+   * - Launch entries and launch register
+     - 4 x 71 and 68 bits
+     - Flops
+   * - Kept headers
+     - 4 x 155 bits
+     - Flops
+
+The unit test ``unit-ctxsave-restore-rate`` restores an image of 16 warps
+and 256 blocks from a memory that answers 174 cycles after each command
+(170 cycles and the master's four registers), one line every two cycles,
+with ``rs_reg_ready`` low three cycles in every sixteen.
+
+.. list-table:: Restore rate
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measurement
+     - Result
+     - Target
+   * - Bytes per cycle from ``rec_start`` to ``rec_done``
+     - 29.3
+     - At least 24
+
 Load-store path
 ---------------
 
