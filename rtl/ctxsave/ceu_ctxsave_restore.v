@@ -262,7 +262,7 @@ module ceu_ctxsave_restore #(
     end
   end
 
-  // Count lines requested and not yet landed
+  // Count lines from the load of their command, which is never withdrawn
   wire [OUT_W-1:0] lines_requested = load_header ? {{(OUT_W - 1) {1'b0}}, 1'b1} :
       (load_record ? issue_step[OUT_W-1:0] : {OUT_W{1'b0}});
 
@@ -358,7 +358,8 @@ module ceu_ctxsave_restore #(
     end
   end
 
-  // Abort when the context leaves RESUMING, then stop issuing and wait
+  // Stop when the context leaves RESUMING or a line fails. The state is
+  // compared in a register, so the stop follows a state change by two cycles.
   always @(posedge clk) begin
     if (!rst_n) begin
       abort_reg <= 1'b0;

@@ -107,9 +107,8 @@ module ceu_ctxsave_rs_drain #(
   wire in_image = (rec_reg != job_warps);
   wire slot_known = (slot_count > rec_reg);
 
-  // Room behind the head: a launch entry for a first state line, the empty
-  // state load register for a second one, and a credit of the register
-  // buffer, which counts the line in the read stage too
+  // Find room for the head line. The register credit also counts a line in
+  // the read stage, because the RAM gives its data for one cycle only.
   wire [4:0] launch_held = rec_reg - launch_pop_reg;
   wire launch_room = (launch_held < LAUNCH);
   wire [1:0] reg_credit_used = reg_count_reg + {1'b0, d1_valid_reg && d1_register_reg};
@@ -146,7 +145,7 @@ module ceu_ctxsave_rs_drain #(
   end
 
   // -----------------------------------------------------------------------
-  // Read stage: the line is out of the buffer for this cycle only
+  // Read stage
   // -----------------------------------------------------------------------
 
   always @(posedge clk) begin
@@ -246,6 +245,8 @@ module ceu_ctxsave_rs_drain #(
     end
   end
 
+  // Withdraw every request when the job stops, because dispatch then
+  // releases the context's placed warps and takes no more of them
   assign rs_reg_valid = (reg_count_reg != 2'd0) && !stop;
   assign rs_reg_slot  = reg_slot_reg[0];
   assign rs_reg_index = reg_index_reg[0];

@@ -150,8 +150,7 @@ module ceu_ctxsave_rs_hdr #(
     end
   end
 
-  // A field out of range makes the other checks meaningless, so they are
-  // folded into one result and the fault takes the header's address
+  // Fold the checks into one result
   always @(posedge clk) begin
     if (stage1_valid_reg) begin
       ok_reg <= format_ok_reg && ctx_ok_reg && warps_ok_reg && blocks_ok_reg && dir_ok_reg &&
