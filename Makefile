@@ -31,6 +31,9 @@ CTXSAVE_UNIT_TESTS := unit-ctxsave-random-a unit-ctxsave-random-b unit-ctxsave-r
   unit-ctxsave-errors unit-ctxsave-abort unit-ctxsave-reset
 CTXSAVE_ENGINE_TESTS := unit-ctxsave-engine-queue-a unit-ctxsave-engine-queue-b \
   unit-ctxsave-engine-reset
+# Restore stream of the context save engine: one run per test name
+CTXSAVE_RESTORE_TESTS := $(addprefix unit-ctxsave-restore-,random rate checks errors abort reset) \
+  unit-ctxsave-restore-small-ring
 
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
@@ -42,7 +45,7 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
   unit-lsu-front unit-opcoll-lsu unit-issue-lsu \
   unit-ram unit-ram-macros unit-regfile $(LSU_UNIT_TESTS) $(CTXSAVE_UNIT_TESTS) \
-  $(CTXSAVE_ENGINE_TESTS)
+  $(CTXSAVE_ENGINE_TESTS) $(CTXSAVE_RESTORE_TESTS)
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -232,6 +235,18 @@ test-unit-ctxsave-%:
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_ctxsave) \
 	  --seed $(call seed,ctxsave_$(subst -,_,$*)) +SEED=$(call seed,ctxsave_$(subst -,_,$*)) \
 	  +TEST=$(firstword $(subst -, ,$*))
+# A 16-line landing buffer, so that a full buffer holds the reads back often
+test-unit-ctxsave-restore-small-ring:
+	@$(RUN) unit-ctxsave-restore-small-ring $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ctxsave_restore/tb_ceu_ctxsave_restore.f \
+	  --top tb_ceu_ctxsave_restore -G RingLines=16 --seed $(call seed,ctxsave-restore-small-ring) \
+	  +SEED=$(call seed,ctxsave-restore-small-ring) +TEST=random
+
+test-unit-ctxsave-restore-%:
+	@$(RUN) unit-ctxsave-restore-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ctxsave_restore/tb_ceu_ctxsave_restore.f \
+	  --top tb_ceu_ctxsave_restore --seed $(call seed,ctxsave-restore-$*) \
+	  +SEED=$(call seed,ctxsave-restore-$*) +TEST=$*
 
 test-unit-lsu-front:
 	@$(RUN) unit-lsu-front $(LOGS) \
