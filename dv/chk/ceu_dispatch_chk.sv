@@ -216,8 +216,8 @@ bind ceu_dispatch ceu_dispatch_chk u_dispatch_chk (
     .cur_slot_reg(u_build.cur_slot_reg),
     .cur_blocks_reg(u_build.cur_blocks_reg),
     .cur_popped_reg(u_build.cur_popped_reg),
-    .ret_active_reg(ret_active_reg),
-    .ret_index_reg(ret_index_reg),
+    .ret_active_reg(u_retire.ret_active_reg),
+    .ret_index_reg(u_retire.ret_index_reg),
     .hdr_place(hdr_place),
     .live_warps_flat({live_warps_reg[3], live_warps_reg[2], live_warps_reg[1], live_warps_reg[0]}),
     .held_blocks_flat({

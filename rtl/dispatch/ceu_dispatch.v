@@ -18,10 +18,11 @@ module ceu_dispatch (
     output wire [`CEU_DONE_W-1:0] m_done_tdata,
 
     // Quotas and context state
-    input wire [`CEU_CONTEXTS*5-1:0] cfg_quota_warps,
-    input wire [`CEU_CONTEXTS*9-1:0] cfg_quota_blocks,
-    input wire [`CEU_CONTEXTS*2-1:0] ctx_state,
-    input wire [  `CEU_CONTEXTS-1:0] ctx_drain_kill,
+    input wire [          `CEU_CONTEXTS*5-1:0] cfg_quota_warps,
+    input wire [          `CEU_CONTEXTS*9-1:0] cfg_quota_blocks,
+    input wire [          `CEU_CONTEXTS*2-1:0] ctx_state,
+    input wire [`CEU_CONTEXTS*`CEU_PST_W-1:0] ctx_pstate,
+    input wire [            `CEU_CONTEXTS-1:0] ctx_drain_kill,
 
     // Register file write ports, writer b on bank b
     output wire [              `CEU_BANKS-1:0] rf_wr_valid,
@@ -36,22 +37,26 @@ module ceu_dispatch (
     output wire [  `CEU_SLOT_W-1:0] launch_slot,
     output wire [    `CEU_PC_W-1:0] launch_pc,
     output wire [`CEU_CHANNELS-1:0] launch_mask,
+    output wire                     launch_restore,
 
     // Warp table
-    output wire [            `CEU_WARPS-1:0] warp_valid,
-    output wire [ `CEU_WARPS*`CEU_CTX_W-1:0] warp_ctx,
-    output wire [`CEU_WARPS*`CEU_NBLK_W-1:0] warp_blocks,
-    output wire [            `CEU_MAP_W-1:0] warp_map,
+    output wire [             `CEU_WARPS-1:0] warp_valid,
+    output wire [  `CEU_WARPS*`CEU_CTX_W-1:0] warp_ctx,
+    output wire [ `CEU_WARPS*`CEU_NBLK_W-1:0] warp_blocks,
+    output wire [             `CEU_MAP_W-1:0] warp_map,
+    output wire [          `CEU_WARPS*16-1:0] warp_tag,
+    output wire [`CEU_WARPS*`CEU_SLOT_W-1:0] warp_wg,
 
     // Barriers, exit and free
-    input  wire                   bar_arrive_valid,
-    input  wire [`CEU_SLOT_W-1:0] bar_arrive_slot,
-    output wire [ `CEU_WARPS-1:0] bar_release,
-    input  wire                   exit_valid,
-    input  wire [`CEU_SLOT_W-1:0] exit_slot,
-    input  wire [ `CEU_WARPS-1:0] sb_idle,
-    output wire                   free_valid,
-    output wire [`CEU_SLOT_W-1:0] free_slot,
+    input  wire                     bar_arrive_valid,
+    input  wire [  `CEU_SLOT_W-1:0] bar_arrive_slot,
+    output wire [   `CEU_WARPS-1:0] bar_release,
+    input  wire [`CEU_CONTEXTS-1:0] bar_withdraw,
+    input  wire                     exit_valid,
+    input  wire [  `CEU_SLOT_W-1:0] exit_slot,
+    input  wire [   `CEU_WARPS-1:0] sb_idle,
+    output wire                     free_valid,
+    output wire [  `CEU_SLOT_W-1:0] free_slot,
 
     // Context status
     output wire [  `CEU_CONTEXTS-1:0] ctx_live,
@@ -60,6 +65,43 @@ module ceu_dispatch (
     output wire [`CEU_CONTEXTS*9-1:0] ctx_headroom_blocks,
     output wire [  `CEU_CONTEXTS-1:0] drop_pulse,
     output wire [  `CEU_CONTEXTS-1:0] retire_pulse,
+    output wire [  `CEU_CONTEXTS-1:0] disp_quiet,
+
+    // Save engine: end of a save
+    input wire [`CEU_CONTEXTS-1:0] cs_save_done,
+
+    // Save engine: reservation of a resume
+    input  wire                     rs_resv_valid,
+    output wire                     rs_resv_ready,
+    input  wire [   `CEU_CTX_W-1:0] rs_resv_ctx,
+    input  wire [              4:0] rs_resv_warps,
+    input  wire [              8:0] rs_resv_blocks,
+    output wire [`CEU_CONTEXTS-1:0] rs_resv_whole,
+
+    // Save engine: placement of restored warps
+    input  wire                   rs_place_valid,
+    output wire                   rs_place_ready,
+    input  wire [ `CEU_CTX_W-1:0] rs_place_ctx,
+    input  wire [            5:0] rs_place_blocks,
+    input  wire                   rs_place_first,
+    input  wire [            4:0] rs_place_wg_warps,
+    output wire                   rs_slot_valid,
+    output wire [`CEU_SLOT_W-1:0] rs_slot,
+
+    // Save engine: restored registers
+    input  wire                   rs_reg_valid,
+    output wire                   rs_reg_ready,
+    input  wire [`CEU_SLOT_W-1:0] rs_reg_slot,
+    input  wire [            7:0] rs_reg_index,
+    input  wire [ `CEU_VEC_W-1:0] rs_reg_data,
+
+    // Save engine: launch of restored warps
+    input  wire                     rs_launch_valid,
+    output wire                     rs_launch_ready,
+    input  wire [  `CEU_SLOT_W-1:0] rs_launch_slot,
+    input  wire [    `CEU_PC_W-1:0] rs_launch_pc,
+    input  wire [`CEU_CHANNELS-1:0] rs_launch_mask,
+    input  wire [             15:0] rs_launch_tag,
 
     // Fault report and launch retire event
     output wire                   fault_valid,
@@ -81,8 +123,7 @@ module ceu_dispatch (
   localparam CTX_W = `CEU_CTX_W;
   localparam BLOCK_W = `CEU_BLOCK_W;
   localparam NBLK_W = `CEU_NBLK_W;
-  localparam MAP_ENTRIES = `CEU_MAP_ENTRIES;
-  localparam MAP_INDEX_W = $clog2(`CEU_MAP_ENTRIES);
+  localparam PST_W = `CEU_PST_W;
   localparam QWARP_W = 5;
   localparam QBLK_W = 9;
   localparam NEED_W = 11;
@@ -140,6 +181,7 @@ module ceu_dispatch (
   reg  [       WARPS-1:0] slot_busy_reg;
   reg  [       WARPS-1:0] slot_live_reg;
   reg  [       WARPS-1:0] slot_ended_reg;
+  reg  [       WARPS-1:0] slot_saved_reg;
   reg  [ WARPS*CTX_W-1:0] slot_ctx_reg;
   reg  [WARPS*NBLK_W-1:0] slot_blocks_reg;
   reg  [WARPS*SLOT_W-1:0] slot_bar_reg;
@@ -149,21 +191,9 @@ module ceu_dispatch (
   reg  [     QWARP_W-1:0] live_warps_reg      [0:CTXS-1];
   reg  [      QBLK_W-1:0] held_blocks_reg     [0:CTXS-1];
 
-  // Retire and outputs
-  reg                     ret_active_reg;
-  reg  [      SLOT_W-1:0] ret_slot_reg;
-  reg  [      NBLK_W-1:0] ret_index_reg;
-  reg                     free_valid_reg;
-  reg  [      SLOT_W-1:0] free_slot_reg;
-  reg                     done_valid_reg;
-  reg  [ `CEU_DONE_W-1:0] done_data_reg;
-  reg  [        CTXS-1:0] drop_pulse_reg;
-  reg  [        CTXS-1:0] retire_pulse_reg;
+  // Quota fault
   reg                     fault_valid_reg;
   reg  [ `CEU_FREP_W-1:0] fault_report_reg;
-  reg  [CTXS*QWARP_W-1:0] headroom_warps_reg;
-  reg  [        CTXS-1:0] ctx_live_reg;
-  reg  [ CTXS*QBLK_W-1:0] headroom_blocks_reg;
 
   // Buffer the stream so that tready comes from a register
   assign s_dispatch_tready = rst_n_reg && (fifo_count_reg != 2'd2);
@@ -217,10 +247,16 @@ module ceu_dispatch (
   end
 
   // Usage totals and free resources
+  // Claims of resumes are not free. The oldest waiting resume claims ahead
+  // of the header decision, so the stream sees what is left after it.
   wire [QWARP_W-1:0] pend_warps;
   wire [ NEED_W-1:0] pend_blocks;
   wire [QWARP_W-1:0] total_live;
   wire [ QBLK_W-1:0] total_held;
+  wire [QWARP_W-1:0] claim_total_warps;
+  wire [ QBLK_W-1:0] claim_total_blocks;
+  wire [QWARP_W-1:0] unclaimed_slots;
+  wire [ NEED_W-1:0] unclaimed_blocks;
   wire [QWARP_W-1:0] free_slots;
   wire [ NEED_W-1:0] free_blocks;
 
@@ -229,10 +265,14 @@ module ceu_dispatch (
   assign total_live = live_warps_reg[0] + live_warps_reg[1] + live_warps_reg[2] + live_warps_reg[3];
   assign total_held  = held_blocks_reg[0] + held_blocks_reg[1] + held_blocks_reg[2] +
       held_blocks_reg[3];
-  assign free_slots = WARP_COUNT - total_live - pend_warps;
-  assign free_blocks = `CEU_BLOCKS - {2'b00, total_held} - pend_blocks;
+  assign unclaimed_slots = WARP_COUNT - total_live - pend_warps - claim_total_warps;
+  assign unclaimed_blocks = `CEU_BLOCKS - {2'b00, total_held} - pend_blocks -
+      {2'b00, claim_total_blocks};
 
   // Decode the header at the head of the buffer
+  // A first header needs the context ENABLED as software sees it, so a
+  // preempted or resuming context drops it. A workgroup already open follows
+  // the run state, in which PREEMPTING reads ENABLED, so it is completed.
   wire [  CTX_W-1:0] field_ctx;
   wire [ NBLK_W-1:0] field_blocks;
   wire [QWARP_W-1:0] field_warps;
@@ -240,6 +280,8 @@ module ceu_dispatch (
   wire [ NEED_W-1:0] first_need;
   wire [  CTX_W-1:0] hdr_ctx;
   wire [ NBLK_W-1:0] hdr_blocks;
+  wire               hdr_running;
+  wire               first_enabled;
   wire               hdr_enabled;
   wire               first_over;
   wire               first_fits;
@@ -251,7 +293,9 @@ module ceu_dispatch (
   assign first_need = fifo_need_reg[field_ptr_reg];
   assign hdr_ctx = wg_open_reg ? wg_ctx_reg : field_ctx;
   assign hdr_blocks = wg_open_reg ? wg_blocks_reg : field_blocks;
-  assign hdr_enabled = ctx_state[hdr_ctx*2+:2] == `CEU_CTX_ENABLED;
+  assign hdr_running = ctx_state[wg_ctx_reg*2+:2] == `CEU_CTX_ENABLED;
+  assign first_enabled = ctx_pstate[field_ctx*PST_W+:PST_W] == `CEU_PST_ENABLED;
+  assign hdr_enabled = wg_open_reg ? hdr_running : first_enabled;
 
   // Compare the first header with every context's quota
   // The quotas arrive late at the port, so each context is compared on its
@@ -321,6 +365,12 @@ module ceu_dispatch (
   // Build state and block pool
   wire                  build_in_packet;
   wire                  build_active;
+  wire                  build_launch_soon;
+  wire                  build_launch_valid;
+  wire [    SLOT_W-1:0] build_launch_slot;
+  wire [     CTX_W-1:0] build_launch_ctx;
+  wire [ `CEU_PC_W-1:0] build_launch_pc;
+  wire [`CEU_CHANNELS-1:0] build_launch_mask;
   wire                  body_take;
   wire                  pop_block;
   wire [   BLOCK_W-1:0] pool_block;
@@ -329,8 +379,37 @@ module ceu_dispatch (
   wire                  pool_any;
   wire [           8:0] pool_free;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     CTX_W-1:0] launch_ctx;
   wire [`CEU_MAP_W-1:0] warp_map_flat;
+
+  // Restore placement, writes and launch
+  wire                     restore_place;
+  wire [       SLOT_W-1:0] restore_slot;
+  wire [        CTX_W-1:0] restore_ctx;
+  wire [       NBLK_W-1:0] restore_blocks;
+  wire [       SLOT_W-1:0] restore_bar;
+  wire                     restore_wg_pend;
+  wire [       SLOT_W-1:0] restore_wg_bar;
+  wire                     restore_pool_take;
+  wire [      BLOCK_W-1:0] restore_pool_block;
+  wire                     restore_map_valid;
+  wire [       SLOT_W-1:0] restore_map_slot;
+  wire [       NBLK_W-1:0] restore_map_index;
+  wire [      BLOCK_W-1:0] restore_map_block;
+  wire [   `CEU_BANKS-1:0] restore_wait;
+  wire [`CEU_BANKS*`CEU_ROW_W-1:0] restore_row;
+  wire [`CEU_BANKS*`CEU_VEC_W-1:0] restore_data;
+  wire [   `CEU_BANKS-1:0] restore_issue;
+  wire [   `CEU_BANKS-1:0] restore_accept;
+  wire                     restore_launch_valid;
+  wire [       SLOT_W-1:0] restore_launch_slot;
+  wire [    `CEU_PC_W-1:0] restore_launch_pc;
+  wire [`CEU_CHANNELS-1:0] restore_launch_mask;
+  wire [             15:0] restore_launch_tag;
+  wire [        WARPS-1:0] restore_discard;
+  wire [ CTXS*QWARP_W-1:0] claim_warps;
+  wire [  CTXS*QBLK_W-1:0] claim_blocks;
+  wire [ CTXS*QWARP_W-1:0] claim_used_warps;
+  wire [  CTXS*QBLK_W-1:0] claim_used_blocks;
 
   // Decide on the header: drop, place or hold
   wire                  header_phase;
@@ -349,10 +428,10 @@ module ceu_dispatch (
   wire [    SLOT_W-1:0] new_slot;
   wire [     WARPS-1:0] bar_in_use;
   wire [    SLOT_W-1:0] new_bar;
+  wire [     CTXS-1:0] ctx_running;
 
   assign header_phase = !build_in_packet && !build_active;
   assign header_here  = head_valid && header_phase;
-  assign done_free    = !done_valid_reg || m_done_tready;
   assign drop_ok      = done_free && !retire_load;
   assign later_drop   = wg_cancel_reg || !hdr_enabled;
   assign first_drop   = !hdr_enabled || first_over;
@@ -360,7 +439,7 @@ module ceu_dispatch (
   assign first_place  = hdr_enabled && first_fits && (field_blocks <= MAX_BLOCKS);
   assign hdr_drop     = header_here && drop_ok && (wg_open_reg ? later_drop : first_drop);
   assign hdr_fit      = header_here && (wg_open_reg ? !later_drop : first_place);
-  assign hdr_place    = hdr_fit && ctx_live_reg[hdr_ctx];
+  assign hdr_place    = hdr_fit && ctx_live[hdr_ctx];
   assign hdr_take     = hdr_drop || hdr_place;
   assign hdr_fault    = hdr_drop && !wg_open_reg && hdr_enabled;
   assign new_slot     = lowest_set(~slot_busy_reg);
@@ -385,53 +464,97 @@ module ceu_dispatch (
       .body_take   (body_take),
       .pop_block   (pop_block),
       .pool_block  (pool_block),
+      .rs_wait     (restore_wait),
+      .rs_row      (restore_row),
+      .rs_data     (restore_data),
+      .rs_issue    (restore_issue),
+      .rs_accept   (restore_accept),
+      .map_valid   (restore_map_valid),
+      .map_slot    (restore_map_slot),
+      .map_index   (restore_map_index),
+      .map_block   (restore_map_block),
       .rf_wr_valid (rf_wr_valid),
       .rf_wr_ready (rf_wr_ready),
       .rf_wr_bank  (rf_wr_bank),
       .rf_wr_row   (rf_wr_row),
       .rf_wr_data  (rf_wr_data),
       .rf_wr_mask  (rf_wr_mask),
-      .launch_valid(launch_valid),
-      .launch_slot (launch_slot),
-      .launch_ctx  (launch_ctx),
-      .launch_pc   (launch_pc),
-      .launch_mask (launch_mask),
+      .launch_soon (build_launch_soon),
+      .launch_valid(build_launch_valid),
+      .launch_slot (build_launch_slot),
+      .launch_ctx  (build_launch_ctx),
+      .launch_pc   (build_launch_pc),
+      .launch_mask (build_launch_mask),
       .warp_map    (warp_map_flat)
   );
 
   assign fifo_pop = hdr_take || body_take;
 
-  // Retirement of idle warps that ended or whose context stopped
-  wire [WARPS-1:0] slot_stopped;
-  wire [WARPS-1:0] retire_eligible;
-  wire [SLOT_W-1:0] retire_slot;
-  wire [NBLK_W-1:0] ret_blocks;
-  wire [CTX_W-1:0] ret_ctx;
-  wire ret_release;
-  wire ret_finish;
+  // Retirement of idle warps that ended or whose context stopped, of saved
+  // warps, and of placed warps whose resume ended
+  wire [ WARPS-1:0] slot_stopped;
+  wire [ WARPS-1:0] slot_free_saved;
+  wire [ WARPS-1:0] slot_withdraw;
+  wire [ CTXS-1:0] ctx_preempting;
+  wire              ret_release;
+  wire              ret_finish;
   wire [BLOCK_W-1:0] ret_block;
-  wire [1:0] retire_status;
-  wire [CTX_W-1:0] retire_ctx;
+  wire [SLOT_W-1:0] ret_slot;
+  wire [ CTX_W-1:0] ret_ctx;
+  wire [NBLK_W-1:0] ret_blocks;
+
+  genvar ctx;
+  generate
+    for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_ctx_state
+      assign ctx_running[ctx] = ctx_state[ctx*2+:2] == `CEU_CTX_ENABLED;
+      assign ctx_preempting[ctx] = ctx_pstate[ctx*PST_W+:PST_W] == `CEU_PST_PREEMPTING;
+    end
+  endgenerate
 
   genvar slot;
   generate
     for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_slot_state
-      assign slot_stopped[slot] = ctx_state[slot_ctx_reg[slot*CTX_W+:CTX_W]*2+:2] !=
-          `CEU_CTX_ENABLED;
+      wire [CTX_W-1:0] owner = slot_ctx_reg[slot*CTX_W+:CTX_W];
+
+      assign slot_stopped[slot] = !ctx_running[owner];
+      assign slot_free_saved[slot] = slot_saved_reg[slot] && ctx_preempting[owner];
+      assign slot_withdraw[slot] = slot_busy_reg[slot] && bar_withdraw[owner];
     end
   endgenerate
 
-  assign retire_eligible = slot_live_reg & sb_idle & (slot_ended_reg | slot_stopped);
-  assign retire_slot = lowest_set(retire_eligible);
-  assign retire_load = !ret_active_reg && (retire_eligible != {WARPS{1'b0}}) && done_free;
-  assign retire_ctx = slot_ctx_reg[retire_slot*CTX_W+:CTX_W];
-  assign retire_status   = slot_ended_reg[retire_slot] ? `CEU_DONE_OK :
-      (ctx_drain_kill[retire_ctx] ? `CEU_DONE_KILLED : `CEU_DONE_FAULTED);
-  assign ret_blocks = slot_blocks_reg[ret_slot_reg*NBLK_W+:NBLK_W];
-  assign ret_ctx = slot_ctx_reg[ret_slot_reg*CTX_W+:CTX_W];
-  assign ret_release = ret_active_reg && (ret_index_reg < ret_blocks);
-  assign ret_finish = ret_active_reg && (ret_index_reg == ret_blocks);
-  assign ret_block = warp_map_flat[(ret_slot_reg*MAP_ENTRIES+ret_index_reg[MAP_INDEX_W-1:0])*BLOCK_W+:BLOCK_W];
+  ceu_dispatch_retire u_retire (
+      .clk           (clk),
+      .rst_n         (rst_n_reg),
+      .slot_live     (slot_live_reg),
+      .slot_ended    (slot_ended_reg),
+      .slot_stopped  (slot_stopped),
+      .slot_saved    (slot_free_saved),
+      .slot_discard  (restore_discard),
+      .slot_ctx      (slot_ctx_reg),
+      .slot_blocks   (slot_blocks_reg),
+      .slot_tag      (slot_tag_reg),
+      .warp_map      (warp_map_flat),
+      .sb_idle       (sb_idle),
+      .ctx_drain_kill(ctx_drain_kill),
+      .hdr_drop      (hdr_drop),
+      .drop_ctx      (hdr_ctx),
+      .drop_tag      (head_data[`CEU_DH_TAG]),
+      .retire_load   (retire_load),
+      .ret_release   (ret_release),
+      .ret_block     (ret_block),
+      .ret_finish    (ret_finish),
+      .ret_slot      (ret_slot),
+      .ret_ctx       (ret_ctx),
+      .ret_blocks    (ret_blocks),
+      .free_valid    (free_valid),
+      .free_slot     (free_slot),
+      .done_free     (done_free),
+      .m_done_tvalid (m_done_tvalid),
+      .m_done_tready (m_done_tready),
+      .m_done_tdata  (m_done_tdata),
+      .drop_pulse    (drop_pulse),
+      .retire_pulse  (retire_pulse)
+  );
 
   ceu_dispatch_pool u_pool (
       .clk          (clk),
@@ -439,6 +562,8 @@ module ceu_dispatch (
       .alloc_valid  (pop_block),
       .alloc_block  (pool_block),
       .alloc_any    (pool_any),
+      .restore_valid(restore_pool_take),
+      .restore_block(restore_pool_block),
       .release_valid(ret_release),
       .release_block(ret_block),
       .free_count   (pool_free)
@@ -446,27 +571,120 @@ module ceu_dispatch (
 
   // Barriers
   wire [WARPS-1:0] slot_clear;
+  // Withdrawn waiters are read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WARPS-1:0] bar_withdrawn;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_clear
-      assign slot_clear[slot] = ret_finish && (ret_slot_reg == slot);
+      assign slot_clear[slot] = ret_finish && (ret_slot == slot);
     end
   endgenerate
 
   ceu_dispatch_bar u_bar (
-      .clk         (clk),
-      .rst_n       (rst_n_reg),
-      .slot_busy   (slot_busy_reg),
-      .slot_ended  (slot_ended_reg),
-      .slot_bar    (slot_bar_reg),
-      .slot_drain  (slot_stopped),
-      .slot_clear  (slot_clear),
-      .pend_valid  (wg_open_reg && !wg_cancel_reg),
-      .pend_bar    (wg_bar_reg),
-      .arrive_valid(bar_arrive_valid),
-      .arrive_slot (bar_arrive_slot),
-      .bar_release (bar_release),
-      .bar_in_use  (bar_in_use)
+      .clk               (clk),
+      .rst_n             (rst_n_reg),
+      .slot_busy         (slot_busy_reg),
+      .slot_ended        (slot_ended_reg),
+      .slot_bar          (slot_bar_reg),
+      .slot_drain        (slot_stopped),
+      .slot_clear        (slot_clear),
+      .slot_withdraw     (slot_withdraw),
+      .pend_valid        (wg_open_reg && !wg_cancel_reg),
+      .pend_bar          (wg_bar_reg),
+      .restore_pend_valid(restore_wg_pend),
+      .restore_pend_bar  (restore_wg_bar),
+      .arrive_valid      (bar_arrive_valid),
+      .arrive_slot       (bar_arrive_slot),
+      .bar_release       (bar_release),
+      .bar_in_use        (bar_in_use),
+      .withdrawn         (bar_withdrawn)
+  );
+
+  // Resume reservations
+  ceu_dispatch_resv u_resv (
+      .clk               (clk),
+      .rst_n             (rst_n_reg),
+      .ctx_pstate        (ctx_pstate),
+      .rs_resv_valid     (rs_resv_valid),
+      .rs_resv_ready     (rs_resv_ready),
+      .rs_resv_ctx       (rs_resv_ctx),
+      .rs_resv_warps     (rs_resv_warps),
+      .rs_resv_blocks    (rs_resv_blocks),
+      .rs_resv_whole     (rs_resv_whole),
+      .free_slots        (unclaimed_slots),
+      .free_blocks       (unclaimed_blocks),
+      .place_valid       (restore_place),
+      .place_ctx         (restore_ctx),
+      .place_blocks      (restore_blocks),
+      .claim_warps       (claim_warps),
+      .claim_blocks      (claim_blocks),
+      .claim_used_warps  (claim_used_warps),
+      .claim_used_blocks (claim_used_blocks),
+      .claim_total_warps (claim_total_warps),
+      .claim_total_blocks(claim_total_blocks),
+      .stream_free_slots (free_slots),
+      .stream_free_blocks(free_blocks)
+  );
+
+  // Restored warps
+  ceu_dispatch_restore u_restore (
+      .clk              (clk),
+      .rst_n            (rst_n_reg),
+      .ctx_pstate       (ctx_pstate),
+      .claim_warps      (claim_warps),
+      .claim_blocks     (claim_blocks),
+      .slot_busy        (slot_busy_reg),
+      .slot_ctx         (slot_ctx_reg),
+      .slot_blocks      (slot_blocks_reg),
+      .warp_map         (warp_map_flat),
+      .bar_in_use       (bar_in_use),
+      .rs_place_valid   (rs_place_valid),
+      .rs_place_ready   (rs_place_ready),
+      .rs_place_ctx     (rs_place_ctx),
+      .rs_place_blocks  (rs_place_blocks),
+      .rs_place_first   (rs_place_first),
+      .rs_place_wg_warps(rs_place_wg_warps),
+      .rs_slot_valid    (rs_slot_valid),
+      .rs_slot          (rs_slot),
+      .place_valid      (restore_place),
+      .place_slot       (restore_slot),
+      .place_ctx        (restore_ctx),
+      .place_blocks     (restore_blocks),
+      .place_bar        (restore_bar),
+      .wg_pend_valid    (restore_wg_pend),
+      .wg_pend_bar      (restore_wg_bar),
+      .pool_take        (restore_pool_take),
+      .pool_block       (restore_pool_block),
+      .map_valid        (restore_map_valid),
+      .map_slot         (restore_map_slot),
+      .map_index        (restore_map_index),
+      .map_block        (restore_map_block),
+      .rs_reg_valid     (rs_reg_valid),
+      .rs_reg_ready     (rs_reg_ready),
+      .rs_reg_slot      (rs_reg_slot),
+      .rs_reg_index     (rs_reg_index),
+      .rs_reg_data      (rs_reg_data),
+      .rs_wait          (restore_wait),
+      .rs_row           (restore_row),
+      .rs_data          (restore_data),
+      .rs_issue         (restore_issue),
+      .rs_accept        (restore_accept),
+      .rs_launch_valid  (rs_launch_valid),
+      .rs_launch_ready  (rs_launch_ready),
+      .rs_launch_slot   (rs_launch_slot),
+      .rs_launch_pc     (rs_launch_pc),
+      .rs_launch_mask   (rs_launch_mask),
+      .rs_launch_tag    (rs_launch_tag),
+      .build_launch_soon(build_launch_soon),
+      .launch_valid     (restore_launch_valid),
+      .launch_slot      (restore_launch_slot),
+      .launch_pc        (restore_launch_pc),
+      .launch_mask      (restore_launch_mask),
+      .launch_tag       (restore_launch_tag),
+      .slot_clear       (slot_clear),
+      .discard          (restore_discard)
   );
 
   // Track the open workgroup and its reservation
@@ -506,6 +724,7 @@ module ceu_dispatch (
       slot_busy_reg   <= {WARPS{1'b0}};
       slot_live_reg   <= {WARPS{1'b0}};
       slot_ended_reg  <= {WARPS{1'b0}};
+      slot_saved_reg  <= {WARPS{1'b0}};
       slot_ctx_reg    <= {WARPS * CTX_W{1'b0}};
       slot_blocks_reg <= {WARPS * NBLK_W{1'b0}};
       slot_bar_reg    <= {WARPS * SLOT_W{1'b0}};
@@ -516,23 +735,42 @@ module ceu_dispatch (
         slot_blocks_reg[new_slot*NBLK_W+:NBLK_W] <= hdr_blocks;
         slot_bar_reg[new_slot*SLOT_W+:SLOT_W]    <= wg_open_reg ? wg_bar_reg : new_bar;
       end
+      if (restore_place) begin
+        slot_busy_reg[restore_slot]                  <= 1'b1;
+        slot_ctx_reg[restore_slot*CTX_W+:CTX_W]      <= restore_ctx;
+        slot_blocks_reg[restore_slot*NBLK_W+:NBLK_W] <= restore_blocks;
+        slot_bar_reg[restore_slot*SLOT_W+:SLOT_W]    <= restore_bar;
+      end
       if (launch_valid) begin
         slot_live_reg[launch_slot] <= 1'b1;
       end
       if (exit_valid && slot_live_reg[exit_slot]) begin
         slot_ended_reg[exit_slot] <= 1'b1;
       end
+
+      // Mark every warp of a saved context for its PREEMPTED beat
+      for (index = 0; index < WARPS; index = index + 1) begin
+        if (slot_busy_reg[index] && cs_save_done[slot_ctx_reg[index*CTX_W+:CTX_W]]) begin
+          slot_saved_reg[index] <= 1'b1;
+        end
+      end
+
       if (ret_finish) begin
-        slot_busy_reg[ret_slot_reg]  <= 1'b0;
-        slot_live_reg[ret_slot_reg]  <= 1'b0;
-        slot_ended_reg[ret_slot_reg] <= 1'b0;
+        slot_busy_reg[ret_slot]  <= 1'b0;
+        slot_live_reg[ret_slot]  <= 1'b0;
+        slot_ended_reg[ret_slot] <= 1'b0;
+        slot_saved_reg[ret_slot] <= 1'b0;
       end
     end
   end
 
+  // Take the tag from the header, or from the save image at a restored launch
   always @(posedge clk) begin
     if (hdr_place) begin
       slot_tag_reg[new_slot*16+:16] <= head_data[`CEU_DH_TAG];
+    end
+    if (restore_launch_valid) begin
+      slot_tag_reg[restore_launch_slot*16+:16] <= restore_launch_tag;
     end
   end
 
@@ -540,10 +778,14 @@ module ceu_dispatch (
   // The sums are formed ahead and the late placement only selects one.
   reg [CTXS-1:0] ctx_add;
   reg [CTXS-1:0] ctx_sub;
+  reg [CTXS-1:0] ctx_fit;
+  reg [CTXS-1:0] ctx_restore;
 
   always @(*) begin
     for (index = 0; index < CTXS; index = index + 1) begin
-      ctx_add[index] = hdr_place && (hdr_ctx == index[CTX_W-1:0]);
+      ctx_fit[index] = hdr_fit && (hdr_ctx == index[CTX_W-1:0]);
+      ctx_restore[index] = restore_place && (restore_ctx == index[CTX_W-1:0]);
+      ctx_add[index] = (hdr_place && (hdr_ctx == index[CTX_W-1:0])) || ctx_restore[index];
       ctx_sub[index] = ret_finish && (ret_ctx == index[CTX_W-1:0]);
     end
   end
@@ -551,6 +793,7 @@ module ceu_dispatch (
   genvar count_ctx;
   generate
     for (count_ctx = 0; count_ctx < CTXS; count_ctx = count_ctx + 1) begin : g_count
+      wire [NBLK_W-1:0] add_blocks = ctx_restore[count_ctx] ? restore_blocks : hdr_blocks;
       wire [QWARP_W-1:0] warps_up = live_warps_reg[count_ctx] + 1'b1;
       wire [QWARP_W-1:0] warps_down = live_warps_reg[count_ctx] - 1'b1;
       wire [ QBLK_W-1:0] blocks_up;
@@ -563,7 +806,7 @@ module ceu_dispatch (
           .WIDTH(QBLK_W)
       ) u_blocks_up (
           .a       (held_blocks_reg[count_ctx]),
-          .b       ({3'b000, hdr_blocks}),
+          .b       ({3'b000, add_blocks}),
           .carry_in(1'b0),
           .sum     (blocks_up)
       );
@@ -612,73 +855,11 @@ module ceu_dispatch (
     end
   endgenerate
 
-  // Walk the block map of the retiring warp
+  // Quota fault
   always @(posedge clk) begin
     if (!rst_n_reg) begin
-      ret_active_reg <= 1'b0;
-      ret_slot_reg   <= {SLOT_W{1'b0}};
-      ret_index_reg  <= {NBLK_W{1'b0}};
-      free_valid_reg <= 1'b0;
-      free_slot_reg  <= {SLOT_W{1'b0}};
+      fault_valid_reg <= 1'b0;
     end else begin
-      free_valid_reg <= ret_finish;
-      if (ret_finish) begin
-        ret_active_reg <= 1'b0;
-        free_slot_reg  <= ret_slot_reg;
-      end else if (ret_release) begin
-        ret_index_reg <= ret_index_reg + 1'b1;
-      end else if (retire_load) begin
-        ret_active_reg <= 1'b1;
-        ret_slot_reg   <= retire_slot;
-        ret_index_reg  <= {NBLK_W{1'b0}};
-      end
-    end
-  end
-
-  assign free_valid = free_valid_reg;
-  assign free_slot  = free_slot_reg;
-
-  // Completion beats, freed warps ahead of dropped ones
-  always @(posedge clk) begin
-    if (!rst_n_reg) begin
-      done_valid_reg <= 1'b0;
-    end else if (retire_load || hdr_drop) begin
-      done_valid_reg <= 1'b1;
-    end else if (m_done_tready) begin
-      done_valid_reg <= 1'b0;
-    end
-  end
-
-  // Load the beat whenever the output register is free, so that the late
-  // drop decision only sets the valid. Without a retire or a drop the valid
-  // falls, and the data loaded is never seen.
-  always @(posedge clk) begin
-    if (done_free) begin
-      if (retire_load) begin
-        done_data_reg <= {
-          8'd0, retire_slot, retire_status, retire_ctx, slot_tag_reg[retire_slot*16+:16]
-        };
-      end else begin
-        done_data_reg <= {8'd0, {SLOT_W{1'b0}}, `CEU_DONE_DROPPED, hdr_ctx, head_data[`CEU_DH_TAG]};
-      end
-    end
-  end
-
-  assign m_done_tvalid = done_valid_reg && rst_n_reg;
-  assign m_done_tdata  = done_data_reg;
-
-  // Per-context pulses and the quota fault
-  always @(posedge clk) begin
-    if (!rst_n_reg) begin
-      drop_pulse_reg   <= {CTXS{1'b0}};
-      retire_pulse_reg <= {CTXS{1'b0}};
-      fault_valid_reg  <= 1'b0;
-    end else begin
-      for (index = 0; index < CTXS; index = index + 1) begin
-        drop_pulse_reg[index] <= hdr_drop && (hdr_ctx == index[CTX_W-1:0]);
-        retire_pulse_reg[index] <= retire_load && (retire_status == `CEU_DONE_OK) &&
-            (retire_ctx == index[CTX_W-1:0]);
-      end
       fault_valid_reg <= hdr_fault;
     end
   end
@@ -693,123 +874,71 @@ module ceu_dispatch (
     end
   end
 
-  assign drop_pulse   = drop_pulse_reg;
-  assign retire_pulse = retire_pulse_reg;
   assign fault_valid  = fault_valid_reg;
   assign fault_report = fault_report_reg;
 
-  // Live warps per context, counting a header about to be placed
-  // A header of a context with no live warp waits one cycle in which the
-  // context already reads as live, so that ctx_live can come from a register.
-  genvar ctx;
+  // Live warps and headroom per context
+  ceu_dispatch_usage u_usage (
+      .clk                (clk),
+      .rst_n              (rst_n_reg),
+      .cfg_quota_warps    (cfg_quota_warps),
+      .cfg_quota_blocks   (cfg_quota_blocks),
+      .live_warps         ({live_warps_reg[3], live_warps_reg[2], live_warps_reg[1], live_warps_reg[0]}),
+      .held_blocks        ({held_blocks_reg[3], held_blocks_reg[2], held_blocks_reg[1], held_blocks_reg[0]}),
+      .ctx_fit            (ctx_fit),
+      .ctx_restore        (ctx_restore),
+      .ctx_finish         (ctx_sub),
+      .pend_ctx           (wg_ctx_reg),
+      .pend_warps         (pend_warps),
+      .pend_blocks        (pend_blocks),
+      .claim_warps        (claim_used_warps),
+      .claim_blocks       (claim_used_blocks),
+      .free_slots         (free_slots),
+      .free_blocks        (free_blocks),
+      .ctx_live           (ctx_live),
+      .ctx_headroom_warps (ctx_headroom_warps),
+      .ctx_headroom_blocks(ctx_headroom_blocks)
+  );
+
+  // Show a waiting header, from registers alone, for the DISABLE check
+  // Report a context quiet for its save when it has no open workgroup and
+  // no warp still to be launched or freed after its end.
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_ctx
-      wire               fit_here;
-      wire               finish_here;
-      wire [QWARP_W-1:0] used_warps;
-      wire [ NEED_W-1:0] used_blocks;
-      wire [QWARP_W-1:0] cap_warps;
-      wire [ NEED_W-1:0] cap_blocks;
-      wire [  QWARP_W:0] reach_warps;
-      wire [   NEED_W:0] reach_blocks;
-      wire [QWARP_W+1:0] room_warps;
-      wire [ NEED_W+1:0] room_blocks;
-      wire [QWARP_W+1:0] beyond_warps;
-      wire [ NEED_W+1:0] beyond_blocks;
-      wire               pend_here;
+      wire [WARPS-1:0] owned;
 
-      assign fit_here = hdr_fit && (hdr_ctx == ctx);
+      for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_owned
+        assign owned[slot] = slot_ctx_reg[slot*CTX_W+:CTX_W] == ctx;
+      end
 
-      // Show a waiting header, from registers alone, for the DISABLE check
       assign ctx_header[ctx] = header_here && (wg_open_reg ? (wg_ctx_reg == ctx) :
           (fifo_data_reg[header_ptr_reg][`CEU_DH_CTX] == ctx));
-      assign finish_here = ret_finish && (ret_ctx == ctx);
-
-      always @(posedge clk) begin
-        if (!rst_n_reg) begin
-          ctx_live_reg[ctx] <= 1'b0;
-        end else begin
-          ctx_live_reg[ctx] <= fit_here || (live_warps_reg[ctx] > 5'd1) ||
-              ((live_warps_reg[ctx] == 5'd1) && !finish_here);
-        end
-      end
-
-      // Headroom under the quota and the free resources
-      assign pend_here = wg_ctx_reg == ctx;
-      assign used_warps = live_warps_reg[ctx] + (pend_here ? pend_warps : {QWARP_W{1'b0}});
-      assign used_blocks = {2'b00, held_blocks_reg[ctx]} +
-          (pend_here ? pend_blocks : {NEED_W{1'b0}});
-      assign cap_warps = cfg_quota_warps[ctx*QWARP_W+:QWARP_W];
-      assign cap_blocks = {2'b00, cfg_quota_blocks[ctx*QBLK_W+:QBLK_W]};
-
-      // Take the smaller of the room and the free resources
-      // The room is below the free count exactly when the quota is below the
-      // used and free counts together. That sum comes from registers, so both
-      // differences from the late quota are formed side by side in prefix
-      // adders, and their signs pick the result.
-      assign reach_warps = {1'b0, used_warps} + {1'b0, free_slots};
-      assign reach_blocks = {1'b0, used_blocks} + {1'b0, free_blocks};
-
-      ceu_fpu_add #(
-          .WIDTH(QWARP_W + 2)
-      ) u_room_warps (
-          .a       ({2'b00, cap_warps}),
-          .b       (~{2'b00, used_warps}),
-          .carry_in(1'b1),
-          .sum     (room_warps)
-      );
-
-      ceu_fpu_add #(
-          .WIDTH(QWARP_W + 2)
-      ) u_beyond_warps (
-          .a       ({2'b00, cap_warps}),
-          .b       (~{1'b0, reach_warps}),
-          .carry_in(1'b1),
-          .sum     (beyond_warps)
-      );
-
-      ceu_fpu_add #(
-          .WIDTH(NEED_W + 2)
-      ) u_room_blocks (
-          .a       ({2'b00, cap_blocks}),
-          .b       (~{2'b00, used_blocks}),
-          .carry_in(1'b1),
-          .sum     (room_blocks)
-      );
-
-      ceu_fpu_add #(
-          .WIDTH(NEED_W + 2)
-      ) u_beyond_blocks (
-          .a       ({2'b00, cap_blocks}),
-          .b       (~{1'b0, reach_blocks}),
-          .carry_in(1'b1),
-          .sum     (beyond_blocks)
-      );
-
-      always @(posedge clk) begin
-        if (!rst_n_reg) begin
-          headroom_warps_reg[ctx*QWARP_W+:QWARP_W] <= {QWARP_W{1'b0}};
-          headroom_blocks_reg[ctx*QBLK_W+:QBLK_W]  <= {QBLK_W{1'b0}};
-        end else begin
-          headroom_warps_reg[ctx*QWARP_W+:QWARP_W] <= room_warps[QWARP_W+1] ? {QWARP_W{1'b0}} :
-              beyond_warps[QWARP_W+1] ? room_warps[QWARP_W-1:0] : free_slots;
-          headroom_blocks_reg[ctx*QBLK_W+:QBLK_W] <= room_blocks[NEED_W+1] ? {QBLK_W{1'b0}} :
-              beyond_blocks[NEED_W+1] ? room_blocks[QBLK_W-1:0] : free_blocks[QBLK_W-1:0];
-        end
-      end
+      assign disp_quiet[ctx] = !(wg_open_reg && !wg_cancel_reg && (wg_ctx_reg == ctx)) &&
+          !(|(owned & slot_busy_reg & (~slot_live_reg | slot_ended_reg)));
     end
   endgenerate
-
-  assign ctx_live = ctx_live_reg;
-
-  assign ctx_headroom_warps  = headroom_warps_reg & {CTXS * QWARP_W{rst_n_reg}};
-  assign ctx_headroom_blocks = headroom_blocks_reg & {CTXS * QBLK_W{rst_n_reg}};
 
   // Warp table outputs
   assign warp_valid  = slot_live_reg;
   assign warp_ctx    = slot_ctx_reg;
   assign warp_blocks = slot_blocks_reg;
   assign warp_map    = warp_map_flat;
+  assign warp_tag    = slot_tag_reg;
+  assign warp_wg     = slot_bar_reg;
+
+  // Launch from the build or from a restore, never both in one cycle
+  wire [CTX_W-1:0] launch_ctx;
+  wire [     15:0] launch_tag;
+
+  assign launch_valid = build_launch_valid || restore_launch_valid;
+  assign launch_slot = restore_launch_valid ? restore_launch_slot : build_launch_slot;
+  assign launch_pc = restore_launch_valid ? restore_launch_pc : build_launch_pc;
+  assign launch_mask = restore_launch_valid ? restore_launch_mask : build_launch_mask;
+  assign launch_restore = restore_launch_valid;
+  assign launch_ctx = restore_launch_valid ?
+      slot_ctx_reg[restore_launch_slot*CTX_W+:CTX_W] : build_launch_ctx;
+  assign launch_tag = restore_launch_valid ? restore_launch_tag :
+      slot_tag_reg[build_launch_slot*16+:16];
 
   // Launch retire event
   reg [`CEU_RET_W-1:0] launch_event;
@@ -820,6 +949,8 @@ module ceu_dispatch (
     launch_event[`CEU_RET_PC] = launch_pc;
     launch_event[`CEU_RET_OP] = `CEU_RET_OP_LAUNCH;
     launch_event[`CEU_RET_EXEC] = launch_mask;
+    launch_event[`CEU_RET_RESTORE] = launch_restore;
+    launch_event[`CEU_RET_TAG] = launch_tag;
   end
 
   assign ret_valid = launch_valid;

@@ -28,6 +28,17 @@ module ceu_dispatch_build (
     output wire                    pop_block,
     input  wire [`CEU_BLOCK_W-1:0] pool_block,
 
+    // Restore writes and map entries
+    input  wire [              `CEU_BANKS-1:0] rs_wait,
+    input  wire [   `CEU_BANKS*`CEU_ROW_W-1:0] rs_row,
+    input  wire [   `CEU_BANKS*`CEU_VEC_W-1:0] rs_data,
+    output wire [              `CEU_BANKS-1:0] rs_issue,
+    output wire [              `CEU_BANKS-1:0] rs_accept,
+    input  wire                                map_valid,
+    input  wire [             `CEU_SLOT_W-1:0] map_slot,
+    input  wire [      `CEU_NBLK_W-1:0]        map_index,
+    input  wire [            `CEU_BLOCK_W-1:0] map_block,
+
     // Register file write ports, writer b on bank b
     output wire [              `CEU_BANKS-1:0] rf_wr_valid,
     input  wire [              `CEU_BANKS-1:0] rf_wr_ready,
@@ -37,6 +48,7 @@ module ceu_dispatch_build (
     output wire [`CEU_BANKS*`CEU_CHANNELS-1:0] rf_wr_mask,
 
     // Launch
+    output wire                     launch_soon,
     output wire                     launch_valid,
     output wire [  `CEU_SLOT_W-1:0] launch_slot,
     output wire [   `CEU_CTX_W-1:0] launch_ctx,
@@ -80,6 +92,7 @@ module ceu_dispatch_build (
   // Register file write
   reg  [   `CEU_BANKS-1:0] wr_valid_reg;
   reg  [   `CEU_BANKS-1:0] wr_payload_reg;
+  reg  [   `CEU_BANKS-1:0] wr_restore_reg;
   reg  [   `CEU_ROW_W-1:0] wr_row_reg       [ 0:`CEU_BANKS-1];
   reg  [   `CEU_VEC_W-1:0] payload_data_reg;
 
@@ -101,6 +114,7 @@ module ceu_dispatch_build (
   wire [      BLOCK_W-1:0] body_block;
   wire [              1:0] body_bank;
   wire                     payload_busy;
+  wire [   `CEU_BANKS-1:0] writer_free;
   wire [   `CEU_BANKS-1:0] bank_free;
 
   assign body_index = beat_count_reg[9:2];
@@ -142,7 +156,12 @@ module ceu_dispatch_build (
   assign reg_total = {cur_blocks_reg, 3'b000};
   assign pop_block = cur_active_reg && (cur_popped_reg < cur_blocks_reg);
   assign payload_busy = |(wr_valid_reg & wr_payload_reg);
-  assign bank_free = ~wr_valid_reg | rf_wr_ready;
+  assign writer_free = ~wr_valid_reg | rf_wr_ready;
+
+  // Give a waiting restore write its writer ahead of the build
+  assign bank_free = writer_free & ~rs_wait;
+  assign rs_issue = writer_free & rs_wait;
+  assign rs_accept = wr_valid_reg & wr_restore_reg & rf_wr_ready;
 
   // Find a payload commit held by nothing but its bank
   // A commit is written when its bank is free, so the write decision and the
@@ -176,7 +195,7 @@ module ceu_dispatch_build (
   endgenerate
 
   assign launch_now = cur_active_reg && cur_rx_done_reg && (&zero_done) &&
-      !(|wr_valid_reg) && (cur_popped_reg == cur_blocks_reg);
+      !(|(wr_valid_reg & ~wr_restore_reg)) && (cur_popped_reg == cur_blocks_reg);
 
   // Receive packets
   always @(posedge clk) begin
@@ -256,6 +275,9 @@ module ceu_dispatch_build (
       cur_map_reg[cur_popped_reg[4:0]] <= pool_block;
       warp_map_reg[(cur_slot_reg*MAP_ENTRIES+cur_popped_reg)*BLOCK_W+:BLOCK_W] <= pool_block;
     end
+    if (map_valid) begin
+      warp_map_reg[(map_slot*MAP_ENTRIES+map_index)*BLOCK_W+:BLOCK_W] <= map_block;
+    end
   end
 
   // Step each bank's fill row
@@ -282,14 +304,21 @@ module ceu_dispatch_build (
     if (!rst_n) begin
       wr_valid_reg   <= {`CEU_BANKS{1'b0}};
       wr_payload_reg <= {`CEU_BANKS{1'b0}};
+      wr_restore_reg <= {`CEU_BANKS{1'b0}};
     end else begin
       for (wr_bank = 0; wr_bank < `CEU_BANKS; wr_bank = wr_bank + 1) begin
-        if (payload_write[wr_bank]) begin
+        if (rs_issue[wr_bank]) begin
+          wr_valid_reg[wr_bank]   <= 1'b1;
+          wr_payload_reg[wr_bank] <= 1'b0;
+          wr_restore_reg[wr_bank] <= 1'b1;
+        end else if (payload_write[wr_bank]) begin
           wr_valid_reg[wr_bank]   <= 1'b1;
           wr_payload_reg[wr_bank] <= 1'b1;
+          wr_restore_reg[wr_bank] <= 1'b0;
         end else if (zero_write[wr_bank]) begin
           wr_valid_reg[wr_bank]   <= 1'b1;
           wr_payload_reg[wr_bank] <= 1'b0;
+          wr_restore_reg[wr_bank] <= 1'b0;
         end else if (rf_wr_ready[wr_bank]) begin
           wr_valid_reg[wr_bank] <= 1'b0;
         end
@@ -307,8 +336,9 @@ module ceu_dispatch_build (
 
     // Load a free bank's row every cycle. It is read only behind valid.
     for (data_bank = 0; data_bank < `CEU_BANKS; data_bank = data_bank + 1) begin
-      if (bank_free[data_bank]) begin
-        wr_row_reg[data_bank] <= payload_ready[data_bank] ? {body_block, body_index[2]} :
+      if (writer_free[data_bank]) begin
+        wr_row_reg[data_bank] <= rs_wait[data_bank] ? rs_row[data_bank*`CEU_ROW_W+:`CEU_ROW_W] :
+            payload_ready[data_bank] ? {body_block, body_index[2]} :
             zero_row[data_bank*`CEU_ROW_W+:`CEU_ROW_W];
       end
     end
@@ -321,6 +351,7 @@ module ceu_dispatch_build (
       assign rf_wr_bank[out_bank*2+:2] = out_bank[1:0];
       assign rf_wr_row[out_bank*`CEU_ROW_W+:`CEU_ROW_W] = wr_row_reg[out_bank];
       assign rf_wr_data[out_bank*`CEU_VEC_W+:`CEU_VEC_W] =
+          wr_restore_reg[out_bank] ? rs_data[out_bank*`CEU_VEC_W+:`CEU_VEC_W] :
           wr_payload_reg[out_bank] ? payload_data_reg : {`CEU_VEC_W{1'b0}};
       assign rf_wr_mask[out_bank*`CEU_CHANNELS+:`CEU_CHANNELS] = {`CEU_CHANNELS{1'b1}};
     end
@@ -344,6 +375,7 @@ module ceu_dispatch_build (
     end
   end
 
+  assign launch_soon  = launch_now;
   assign in_packet    = in_packet_reg;
   assign active       = cur_active_reg;
   assign launch_valid = launch_valid_reg;
