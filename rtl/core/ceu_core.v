@@ -357,6 +357,32 @@ module ceu_core #(
       .int_feed_ready     (int_feed_ready)
   );
 
+  // Dispatch preemption ports, until the control block and the save engine
+  // are joined. The state software reads equals the run state without
+  // preemption.
+  wire [`CEU_CONTEXTS*`CEU_PST_W-1:0] disp_ctx_pstate;
+  // Outputs for the save engine, unused until it is joined
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                disp_launch_restore;
+  wire [`CEU_WARPS*16-1:0]            disp_warp_tag;
+  wire [`CEU_WARPS*`CEU_SLOT_W-1:0]   disp_warp_wg;
+  wire [`CEU_CONTEXTS-1:0]            disp_quiet;
+  wire                                disp_rs_resv_ready;
+  wire [`CEU_CONTEXTS-1:0]            disp_rs_resv_whole;
+  wire                                disp_rs_place_ready;
+  wire                                disp_rs_slot_valid;
+  wire [`CEU_SLOT_W-1:0]              disp_rs_slot;
+  wire                                disp_rs_reg_ready;
+  wire                                disp_rs_launch_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar pstate_ctx;
+  generate
+    for (pstate_ctx = 0; pstate_ctx < `CEU_CONTEXTS; pstate_ctx = pstate_ctx + 1) begin : g_disp_pstate
+      assign disp_ctx_pstate[pstate_ctx*`CEU_PST_W+:`CEU_PST_W] = {1'b0, ctx_state[pstate_ctx*2+:2]};
+    end
+  endgenerate
+
   // Dispatch and warp table
   ceu_dispatch u_dispatch (
       .clk                (clk),
@@ -371,6 +397,7 @@ module ceu_core #(
       .cfg_quota_warps    (cfg_quota_warps),
       .cfg_quota_blocks   (cfg_quota_blocks),
       .ctx_state          (ctx_state),
+      .ctx_pstate         (disp_ctx_pstate),
       .ctx_drain_kill     (ctx_drain_kill),
       .rf_wr_valid        (rf_wr_valid[`CEU_RFW_DISPATCH+:`CEU_RFW_DISP_PORTS]),
       .rf_wr_ready        (rf_wr_ready[`CEU_RFW_DISPATCH+:`CEU_RFW_DISP_PORTS]),
@@ -382,13 +409,17 @@ module ceu_core #(
       .launch_slot        (launch_slot),
       .launch_pc          (launch_pc),
       .launch_mask        (launch_mask),
+      .launch_restore     (disp_launch_restore),
       .warp_valid         (warp_valid),
       .warp_ctx           (warp_ctx),
       .warp_blocks        (warp_blocks),
       .warp_map           (warp_map),
+      .warp_tag           (disp_warp_tag),
+      .warp_wg            (disp_warp_wg),
       .bar_arrive_valid   (bar_arrive_valid),
       .bar_arrive_slot    (bar_arrive_slot),
       .bar_release        (bar_release),
+      .bar_withdraw       ({`CEU_CONTEXTS{1'b0}}),
       .exit_valid         (exit_valid),
       .exit_slot          (exit_slot),
       .sb_idle            (sb_idle),
@@ -400,6 +431,33 @@ module ceu_core #(
       .ctx_headroom_blocks(ctx_headroom_blocks),
       .drop_pulse         (drop_pulse),
       .retire_pulse       (retire_pulse),
+      .disp_quiet         (disp_quiet),
+      .cs_save_done       ({`CEU_CONTEXTS{1'b0}}),
+      .rs_resv_valid      (1'b0),
+      .rs_resv_ready      (disp_rs_resv_ready),
+      .rs_resv_ctx        ({`CEU_CTX_W{1'b0}}),
+      .rs_resv_warps      (5'd0),
+      .rs_resv_blocks     (9'd0),
+      .rs_resv_whole      (disp_rs_resv_whole),
+      .rs_place_valid     (1'b0),
+      .rs_place_ready     (disp_rs_place_ready),
+      .rs_place_ctx       ({`CEU_CTX_W{1'b0}}),
+      .rs_place_blocks    (6'd0),
+      .rs_place_first     (1'b0),
+      .rs_place_wg_warps  (5'd0),
+      .rs_slot_valid      (disp_rs_slot_valid),
+      .rs_slot            (disp_rs_slot),
+      .rs_reg_valid       (1'b0),
+      .rs_reg_ready       (disp_rs_reg_ready),
+      .rs_reg_slot        ({`CEU_SLOT_W{1'b0}}),
+      .rs_reg_index       (8'd0),
+      .rs_reg_data        ({`CEU_VEC_W{1'b0}}),
+      .rs_launch_valid    (1'b0),
+      .rs_launch_ready    (disp_rs_launch_ready),
+      .rs_launch_slot     ({`CEU_SLOT_W{1'b0}}),
+      .rs_launch_pc       ({`CEU_PC_W{1'b0}}),
+      .rs_launch_mask     ({`CEU_CHANNELS{1'b0}}),
+      .rs_launch_tag      (16'd0),
       .fault_valid        (fault_valid[`CEU_FSRC_DISPATCH]),
       .fault_report       (fault_report[`CEU_FSRC_DISPATCH*`CEU_FREP_W+:`CEU_FREP_W]),
       .ret_valid          (ret_valid[`CEU_RET_DISPATCH]),
