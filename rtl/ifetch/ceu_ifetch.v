@@ -44,6 +44,7 @@ module ceu_ifetch #(
     input  wire [           `CEU_WARPS-1:0] warp_valid,
     input  wire [`CEU_WARPS*`CEU_CTX_W-1:0] warp_ctx,
     input  wire [      `CEU_CONTEXTS*2-1:0] ctx_state,
+    input  wire [        `CEU_CONTEXTS-1:0] ctx_stop,
     input  wire [         `CEU_WARPS*2-1:0] ibuf_count,
     output wire                             fetch_valid,
     output wire [          `CEU_SLOT_W-1:0] fetch_slot,
@@ -53,7 +54,9 @@ module ceu_ifetch #(
     output wire                             fetch_error,
     input  wire [        `CEU_CONTEXTS-1:0] inval_req,
     output wire [        `CEU_CONTEXTS-1:0] inval_busy,
-    output wire [        `CEU_CONTEXTS-1:0] ctx_busy
+    output wire [        `CEU_CONTEXTS-1:0] ctx_busy,
+    output wire [        `CEU_CONTEXTS-1:0] fetch_busy,
+    output wire [ `CEU_WARPS*`CEU_PC_W-1:0] warp_pc
 );
 
   // Register the block's reset at its edge
@@ -221,7 +224,7 @@ module ceu_ifetch #(
       for (w = 0; w < WARPS; w = w + 1) begin
         warp_ready_reg[w] <= warp_valid[w] &&
             (ctx_state[2*warp_ctx[CTX_W*w+:CTX_W]+:2] == `CEU_CTX_ENABLED) &&
-            (ibuf_count[2*w+:2] == 2'd0);
+            !ctx_stop[warp_ctx[CTX_W*w+:CTX_W]] && (ibuf_count[2*w+:2] == 2'd0);
       end
     end
   end
@@ -724,6 +727,36 @@ module ceu_ifetch #(
     end
   end
 
+  // Report contexts with a fetch under way
+  // A fetch is under way from its pick until its pair is in the buffer or
+  // its warp stops behind a control instruction. The pick itself counts,
+  // because a stop reaches the pick a cycle late.
+  reg [ CTXS-1:0] ctx_fetch;
+  reg [WARPS-1:0] warp_fetch;
+
+  always @* begin
+    for (w = 0; w < WARPS; w = w + 1) begin
+      warp_fetch[w] = pick_bits[w] || (state_reg[w] == ST_LOOKUP) || (state_reg[w] == ST_MISS) ||
+          (state_reg[w] == ST_SENT);
+    end
+    for (c = 0; c < CTXS; c = c + 1) begin
+      ctx_fetch[c] = 1'b0;
+      for (w = 0; w < WARPS; w = w + 1) begin
+        if (warp_fetch[w] && (warp_ctx[CTX_W*w+:CTX_W] == c[CTX_W-1:0])) begin
+          ctx_fetch[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Next fetch address of every warp
+  genvar slot;
+  generate
+    for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_warp_pc
+      assign warp_pc[`CEU_PC_W*slot+:`CEU_PC_W] = {pc_reg[slot], 4'b0000};
+    end
+  endgenerate
+
   // Outputs, with the AXI channels closed during reset
   assign m_axi_ifetch_arvalid = ar_valid_reg && rst_n_reg;
   assign m_axi_ifetch_arid = ar_id_reg;
@@ -746,5 +779,6 @@ module ceu_ifetch #(
   assign fetch_error = out_error_reg;
   assign inval_busy = inval_pending_reg;
   assign ctx_busy = ctx_fill;
+  assign fetch_busy = ctx_fetch;
 
 endmodule

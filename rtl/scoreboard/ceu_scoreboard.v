@@ -11,6 +11,8 @@ module ceu_scoreboard (
     input  wire [              `CEU_WARPS-1:0] warp_valid,
     input  wire [   `CEU_WARPS*`CEU_CTX_W-1:0] warp_ctx,
     input  wire [`CEU_CONTEXTS*`CEU_CTX_W-1:0] ctx_state,
+    input  wire [           `CEU_CONTEXTS-1:0] ctx_stop,
+    input  wire [              `CEU_WARPS-1:0] ctrl_hold,
     input  wire                                launch_valid,
     input  wire [             `CEU_SLOT_W-1:0] launch_slot,
     input  wire [              `CEU_PORTS-1:0] grant_valid,
@@ -31,7 +33,8 @@ module ceu_scoreboard (
     input  wire [   `CEU_FSRC*`CEU_FREP_W-1:0] fault_report,
     output wire [   `CEU_PORTS*`CEU_WARPS-1:0] req,
     output wire [            `CEU_WARPS*2-1:0] head_kind,
-    output wire [              `CEU_WARPS-1:0] idle
+    output wire [              `CEU_WARPS-1:0] idle,
+    output wire [              `CEU_WARPS-1:0] quiet
 );
 
   // Register the block's reset for this unit
@@ -75,6 +78,7 @@ module ceu_scoreboard (
       wire [CTX_W-1:0] ctx = warp_ctx[slot*CTX_W+:CTX_W];
       wire live = warp_valid[slot] & (ctx_state[ctx*CTX_W+:CTX_W] == `CEU_CTX_ENABLED) &
           ~faulted[ctx];
+      wire stop = ctx_stop[ctx];
       wire ready;
       wire [`CEU_PORT_W-1:0] ready_port;
 
@@ -110,6 +114,8 @@ module ceu_scoreboard (
           .head_instr   (head_instr[slot*`CEU_INSTR_W+:`CEU_INSTR_W]),
           .head_info    (head_info[slot*`CEU_INFO_W+:`CEU_INFO_W]),
           .live         (live),
+          .stop         (stop),
+          .ctrl_hold    (ctrl_hold[slot]),
           .granted_issue(granted_issue),
           .granted_ctrl (granted_ctrl),
           .rel_hit      (rel_hit),
@@ -122,7 +128,8 @@ module ceu_scoreboard (
           .ready        (ready),
           .ready_port   (ready_port),
           .ready_kind   (head_kind[slot*2+:2]),
-          .idle         (idle[slot])
+          .idle         (idle[slot]),
+          .quiet        (quiet[slot])
       );
 
       // Request the port of the head

@@ -13,6 +13,8 @@ module ceu_scoreboard_warp (
     input  wire [           `CEU_INFO_W-1:0] head_info,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                              live,
+    input  wire                              stop,
+    input  wire                              ctrl_hold,
     input  wire                              granted_issue,
     input  wire                              granted_ctrl,
     input  wire [             `CEU_RELS-1:0] rel_hit,
@@ -25,7 +27,8 @@ module ceu_scoreboard_warp (
     output wire                              ready,
     output wire [           `CEU_PORT_W-1:0] ready_port,
     output wire [                       1:0] ready_kind,
-    output wire                              idle
+    output wire                              idle,
+    output wire                              quiet
 );
 
   localparam ENTRIES = `CEU_SB_ENTRIES;
@@ -51,6 +54,7 @@ module ceu_scoreboard_warp (
   reg [`CEU_PORT_W-1:0] port_reg;
   reg [1:0] kind_reg;
   reg idle_reg;
+  reg quiet_reg;
 
   // Decode the head operands
   wire no_operands = head_info[`CEU_INFO_ILLEGAL] | head_info[`CEU_INFO_FETCH_ERR];
@@ -186,12 +190,15 @@ module ceu_scoreboard_warp (
   // The head and the context are those of this cycle. A grant in this cycle
   // sets a wait, so the head that follows it is judged once the wait ends,
   // and the arbiter that granted the warp ignores it in its grant cycle.
-  wire ready_next = head_valid & live & ~launch & ~hazard_next & (~writes | ~full_next) &
-      ~collecting_next & ~ctrl_wait_next &
+  // A stopped context and a held control port are judged like the context
+  // state, in the cycle before the request.
+  wire ready_next = head_valid & live & ~stop & ~launch & ~hazard_next & (~writes | ~full_next) &
+      ~collecting_next & ~ctrl_wait_next & ~(on_ctrl & ctrl_hold) &
       (~fence | (mem_count_next == {MEM_CNT_W{1'b0}}));
 
-  wire idle_next = (launch | (~|valid_next & ~collecting_next & ~ctrl_wait_next &
-      (mem_count_next == {MEM_CNT_W{1'b0}}))) & ~ready_reg;
+  wire drained_next = ~|valid_next & ~collecting_next & (mem_count_next == {MEM_CNT_W{1'b0}});
+  wire idle_next = (launch | (drained_next & ~ctrl_wait_next)) & ~ready_reg;
+  wire quiet_next = (launch | drained_next) & ~ready_reg;
 
   always @(posedge clk) begin
     if (!rst_n || launch) begin
@@ -211,9 +218,11 @@ module ceu_scoreboard_warp (
     if (!rst_n) begin
       ready_reg <= 1'b0;
       idle_reg  <= 1'b1;
+      quiet_reg <= 1'b1;
     end else begin
       ready_reg <= ready_next;
       idle_reg  <= idle_next;
+      quiet_reg <= quiet_next;
     end
   end
 
@@ -233,6 +242,7 @@ module ceu_scoreboard_warp (
   assign ready_port = port_reg;
   assign ready_kind = kind_reg;
   assign idle = idle_reg & ~ready_reg;
+  assign quiet = quiet_reg & ~ready_reg;
 
   // Record the destination of an allocated entry
   always @(posedge clk) begin

@@ -8,6 +8,7 @@ module ceu_simt (
     input  wire                                           launch_valid,
     input  wire [                        `CEU_SLOT_W-1:0] launch_slot,
     input  wire [                      `CEU_CHANNELS-1:0] launch_mask,
+    input  wire                                           launch_restore,
     input  wire                                           grant_valid,
     input  wire [                        `CEU_SLOT_W-1:0] grant_slot,
     input  wire [            `CEU_WARPS*`CEU_INSTR_W-1:0] head_instr,
@@ -35,7 +36,31 @@ module ceu_simt (
     output reg                                            fault_valid,
     output wire [                        `CEU_FREP_W-1:0] fault_report,
     output reg                                            ret_valid,
-    output wire [                         `CEU_RET_W-1:0] ret_bus
+    output wire [                         `CEU_RET_W-1:0] ret_bus,
+    output wire [                         `CEU_WARPS-1:0] bar_wait,
+    output wire [                         `CEU_WARPS-1:0] ctrl_hold,
+    input  wire                                           st_rd_valid,
+    output wire                                           st_rd_ready,
+    input  wire [                        `CEU_SLOT_W-1:0] st_rd_slot,
+    output wire                                           st_rd_done,
+    output wire [                      `CEU_CHANNELS-1:0] st_active,
+    output wire [           `CEU_PREDS*`CEU_CHANNELS-1:0] st_preds,
+    output wire [                                    4:0] st_depth,
+    output wire [                   `CEU_STACK_DEPTH-1:0] st_loop,
+    output wire [                   `CEU_STACK_DEPTH-1:0] st_else,
+    output wire [     `CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_entry,
+    output wire [     `CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_other,
+    output wire                                           st_bar,
+    output wire [                          `CEU_PC_W-1:0] st_bar_pc,
+    input  wire                                           st_ld_valid,
+    output wire                                           st_ld_ready,
+    input  wire [                        `CEU_SLOT_W-1:0] st_ld_slot,
+    input  wire [           `CEU_PREDS*`CEU_CHANNELS-1:0] st_ld_preds,
+    input  wire [                                    4:0] st_ld_depth,
+    input  wire [                   `CEU_STACK_DEPTH-1:0] st_ld_loop,
+    input  wire [                   `CEU_STACK_DEPTH-1:0] st_ld_else,
+    input  wire [     `CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_ld_entry,
+    input  wire [     `CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_ld_other
 );
 
   // Register the block's reset for this unit
@@ -60,78 +85,78 @@ module ceu_simt (
   localparam STACK_ADDR_W = SLOT_W + LEVEL_W;
   localparam PRED_BITS = `CEU_PREDS * CH;
 
-  integer                          w;
-  integer                          p;
-  integer                          k;
+  integer w;
+  integer p;
+  integer k;
 
   // Per-warp state
-  reg     [          WARPS*CH-1:0] active_reg;
-  reg     [          WARPS*CH-1:0] active_next;
-  reg     [          WARPS*CH-1:0] alive_reg;
-  reg     [          WARPS*CH-1:0] alive_next;
-  reg     [          WARPS*CH-1:0] removed_reg;
-  reg     [          WARPS*CH-1:0] removed_next;
-  reg     [          WARPS*CH-1:0] cont_reg;
-  reg     [          WARPS*CH-1:0] cont_next;
-  reg     [     WARPS*DEPTH_W-1:0] depth_reg;
-  reg     [     WARPS*DEPTH_W-1:0] depth_next;
-  reg     [     WARPS*DEPTH_W-1:0] loops_reg;
-  reg     [     WARPS*DEPTH_W-1:0] loops_next;
-  reg     [   WARPS*PRED_BITS-1:0] pred_reg;
-  reg     [   WARPS*PRED_BITS-1:0] pred_next;
-  reg     [             WARPS-1:0] bar_wait_reg;
-  reg     [             WARPS-1:0] bar_wait_next;
-  reg     [             WARPS-1:0] pending_reg;
-  reg     [             WARPS-1:0] pending_next;
-  reg     [            SLOT_W-1:0] turn_reg;
-  reg     [        WARPS*PC_W-1:0] hold_pc_reg;
-  reg     [       WARPS*SEQ_W-1:0] hold_seq_reg;
-  reg     [           WARPS*8-1:0] hold_op_reg;
-  reg     [          WARPS*CH-1:0] hold_exec_reg;
-  reg     [        WARPS*PC_W-1:0] hold_next_pc_reg;
-  reg     [WARPS*`CEU_FAULT_W-1:0] hold_code_reg;
-  reg     [             WARPS-1:0] hold_ended_reg;
+  reg [WARPS*CH-1:0] active_reg;
+  reg [WARPS*CH-1:0] active_next;
+  reg [WARPS*CH-1:0] alive_reg;
+  reg [WARPS*CH-1:0] alive_next;
+  reg [WARPS*CH-1:0] removed_reg;
+  reg [WARPS*CH-1:0] removed_next;
+  reg [WARPS*CH-1:0] cont_reg;
+  reg [WARPS*CH-1:0] cont_next;
+  reg [WARPS*DEPTH_W-1:0] depth_reg;
+  reg [WARPS*DEPTH_W-1:0] depth_next;
+  reg [WARPS*DEPTH_W-1:0] loops_reg;
+  reg [WARPS*DEPTH_W-1:0] loops_next;
+  reg [WARPS*PRED_BITS-1:0] pred_reg;
+  reg [WARPS*PRED_BITS-1:0] pred_next;
+  reg [WARPS-1:0] bar_wait_reg;
+  reg [WARPS-1:0] bar_wait_next;
+  reg [WARPS-1:0] pending_reg;
+  reg [WARPS-1:0] pending_next;
+  reg [SLOT_W-1:0] turn_reg;
+  reg [WARPS*PC_W-1:0] hold_pc_reg;
+  reg [WARPS*SEQ_W-1:0] hold_seq_reg;
+  reg [WARPS*8-1:0] hold_op_reg;
+  reg [WARPS*CH-1:0] hold_exec_reg;
+  reg [WARPS*PC_W-1:0] hold_next_pc_reg;
+  reg [WARPS*`CEU_FAULT_W-1:0] hold_code_reg;
+  reg [WARPS-1:0] hold_ended_reg;
 
   // Execute stage registers
-  reg                              ex_valid_reg;
-  reg     [             WARPS-1:0] ex_done_reg;
-  reg     [            SLOT_W-1:0] ex_slot_reg;
-  reg     [                   7:0] ex_op_reg;
-  reg                              ex_illegal_reg;
-  reg                              ex_fetch_error_reg;
-  reg                              ex_gen_reg;
-  reg                              ex_gneg_reg;
-  reg     [              PC_W-1:0] ex_pc_reg;
-  reg     [              PC_W-1:0] ex_target_reg;
-  reg     [             SEQ_W-1:0] ex_seq_reg;
-  reg     [                CH-1:0] ex_active_reg;
-  reg     [                CH-1:0] ex_alive_reg;
-  reg     [                CH-1:0] ex_removed_reg;
-  reg     [                CH-1:0] ex_cont_reg;
-  reg     [           DEPTH_W-1:0] ex_depth_reg;
-  reg     [           DEPTH_W-1:0] ex_loops_reg;
-  reg     [                   1:0] ex_gpred_reg;
-  reg     [         PRED_BITS-1:0] ex_preds_reg;
+  reg ex_valid_reg;
+  reg [WARPS-1:0] ex_done_reg;
+  reg [SLOT_W-1:0] ex_slot_reg;
+  reg [7:0] ex_op_reg;
+  reg ex_illegal_reg;
+  reg ex_fetch_error_reg;
+  reg ex_gen_reg;
+  reg ex_gneg_reg;
+  reg [PC_W-1:0] ex_pc_reg;
+  reg [PC_W-1:0] ex_target_reg;
+  reg [SEQ_W-1:0] ex_seq_reg;
+  reg [CH-1:0] ex_active_reg;
+  reg [CH-1:0] ex_alive_reg;
+  reg [CH-1:0] ex_removed_reg;
+  reg [CH-1:0] ex_cont_reg;
+  reg [DEPTH_W-1:0] ex_depth_reg;
+  reg [DEPTH_W-1:0] ex_loops_reg;
+  reg [1:0] ex_gpred_reg;
+  reg [PRED_BITS-1:0] ex_preds_reg;
 
   // Retire and fault fields
-  reg     [            SLOT_W-1:0] ret_slot_reg;
-  reg     [        `CEU_CTX_W-1:0] ret_ctx_reg;
-  reg     [             SEQ_W-1:0] ret_seq_reg;
-  reg     [              PC_W-1:0] ret_pc_reg;
-  reg     [                   7:0] ret_op_reg;
-  reg     [                CH-1:0] ret_exec_reg;
-  reg     [                CH-1:0] ret_active_reg;
-  reg     [              PC_W-1:0] ret_next_pc_reg;
-  reg                              ret_fault_reg;
-  reg     [      `CEU_FAULT_W-1:0] ret_code_reg;
-  reg     [           DEPTH_W-1:0] ret_depth_reg;
+  reg [SLOT_W-1:0] ret_slot_reg;
+  reg [`CEU_CTX_W-1:0] ret_ctx_reg;
+  reg [SEQ_W-1:0] ret_seq_reg;
+  reg [PC_W-1:0] ret_pc_reg;
+  reg [7:0] ret_op_reg;
+  reg [CH-1:0] ret_exec_reg;
+  reg [CH-1:0] ret_active_reg;
+  reg [PC_W-1:0] ret_next_pc_reg;
+  reg ret_fault_reg;
+  reg [`CEU_FAULT_W-1:0] ret_code_reg;
+  reg [DEPTH_W-1:0] ret_depth_reg;
 
   // Select the granted head
   // Only the control fields of the head are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [      `CEU_INSTR_W-1:0] grant_instr = head_instr[grant_slot*`CEU_INSTR_W+:`CEU_INSTR_W];
-  wire    [       `CEU_INFO_W-1:0] grant_info = head_info[grant_slot*`CEU_INFO_W+:`CEU_INFO_W];
-  wire    [           DEPTH_W-1:0] grant_depth = depth_reg[grant_slot*DEPTH_W+:DEPTH_W];
+  wire [`CEU_INSTR_W-1:0] grant_instr = head_instr[grant_slot*`CEU_INSTR_W+:`CEU_INSTR_W];
+  wire [`CEU_INFO_W-1:0] grant_info = head_info[grant_slot*`CEU_INFO_W+:`CEU_INFO_W];
+  wire [DEPTH_W-1:0] grant_depth = depth_reg[grant_slot*DEPTH_W+:DEPTH_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Mark the warp that completes from the execute stage
@@ -157,9 +182,9 @@ module ceu_simt (
   // A warp has at most one control instruction in flight, so only a
   // predicate write can change its state between the grant and the execute
   // cycle, and the predicate writes of the grant cycle are merged here.
-  reg     [         PRED_BITS-1:0] grant_preds;
-  integer                          write_port;
-  integer                          channel;
+  reg     [PRED_BITS-1:0] grant_preds;
+  integer                 write_port;
+  integer                 channel;
 
   always @* begin
     grant_preds = pred_reg[grant_slot*PRED_BITS+:PRED_BITS];
@@ -208,10 +233,25 @@ module ceu_simt (
   // Each frame also holds its kind and its else flag, so the top frame's kind
   // arrives with its masks. ELSE writes its frame back with the flag set.
   wire [     FRAME_W-1:0] top_frame;
-  wire                    frame_wr_en;
-  wire [STACK_ADDR_W-1:0] frame_wr_addr;
-  wire [     FRAME_W-1:0] frame_wr_data;
-  wire [STACK_ADDR_W-1:0] frame_rd_addr = {grant_slot, grant_depth[LEVEL_W-1:0] - 4'd1};
+  wire                    exec_wr_en;
+  wire [STACK_ADDR_W-1:0] exec_wr_addr;
+  wire [     FRAME_W-1:0] exec_wr_data;
+  wire [STACK_ADDR_W-1:0] grant_rd_addr = {grant_slot, grant_depth[LEVEL_W-1:0] - 4'd1};
+  wire                    port_rd_en;
+  wire [STACK_ADDR_W-1:0] port_rd_addr;
+  wire                    port_wr_en;
+  wire [STACK_ADDR_W-1:0] port_wr_addr;
+  wire [     FRAME_W-1:0] port_wr_data;
+
+  // Share the RAM with the state ports
+  // A grant always reads, and the read port uses only cycles without one.
+  // The load port writes only while no control instruction executes, so
+  // the write side is chosen by a register.
+  wire                    frame_rd_en = grant_valid | port_rd_en;
+  wire [STACK_ADDR_W-1:0] frame_rd_addr = grant_valid ? grant_rd_addr : port_rd_addr;
+  wire                    frame_wr_en = exec_wr_en | port_wr_en;
+  wire [STACK_ADDR_W-1:0] frame_wr_addr = ex_valid_reg ? exec_wr_addr : port_wr_addr;
+  wire [     FRAME_W-1:0] frame_wr_data = ex_valid_reg ? exec_wr_data : port_wr_data;
 
   ceu_ram_1r1w #(
       .DEPTH (STACK_WORDS),
@@ -222,7 +262,7 @@ module ceu_simt (
       .wr_en  (frame_wr_en),
       .wr_addr(frame_wr_addr),
       .wr_data(frame_wr_data),
-      .rd_en  (grant_valid),
+      .rd_en  (frame_rd_en),
       .rd_addr(frame_rd_addr),
       .rd_data(top_frame)
   );
@@ -301,10 +341,63 @@ module ceu_simt (
   );
 
   // Write a pushed frame, or mark the top frame's else
-  assign frame_wr_en   = ex_valid_reg & (x_push | x_mark_else);
-  assign frame_wr_addr = {ex_slot_reg, x_push ? x_push_level : ex_top_level};
-  assign frame_wr_data = x_push ? {1'b0, x_push_loop, x_push_third, x_push_second, x_push_entry} :
+  assign exec_wr_en = ex_valid_reg & (x_push | x_mark_else);
+  assign exec_wr_addr = {ex_slot_reg, x_push ? x_push_level : ex_top_level};
+  assign exec_wr_data = x_push ? {1'b0, x_push_loop, x_push_third, x_push_second, x_push_entry} :
       {1'b1, top_frame[FRAME_LOOP:0]};
+
+  // Read and load the state of a stopped warp
+  wire               load_take;
+  wire [DEPTH_W-1:0] load_loops;
+  wire [     CH-1:0] load_cont;
+  wire [     CH-1:0] load_alive;
+
+  ceu_simt_port u_port (
+      .clk          (clk),
+      .rst_n        (rst_n_reg),
+      .st_rd_valid  (st_rd_valid),
+      .st_rd_ready  (st_rd_ready),
+      .st_rd_slot   (st_rd_slot),
+      .st_rd_done   (st_rd_done),
+      .st_active    (st_active),
+      .st_preds     (st_preds),
+      .st_depth     (st_depth),
+      .st_loop      (st_loop),
+      .st_else      (st_else),
+      .st_entry     (st_entry),
+      .st_other     (st_other),
+      .st_bar       (st_bar),
+      .st_bar_pc    (st_bar_pc),
+      .slot_active  (active_reg[st_rd_slot*CH+:CH]),
+      .slot_alive   (alive_reg[st_rd_slot*CH+:CH]),
+      .slot_removed (removed_reg[st_rd_slot*CH+:CH]),
+      .slot_cont    (cont_reg[st_rd_slot*CH+:CH]),
+      .slot_depth   (depth_reg[st_rd_slot*DEPTH_W+:DEPTH_W]),
+      .slot_preds   (pred_reg[st_rd_slot*PRED_BITS+:PRED_BITS]),
+      .slot_bar     (bar_wait_reg[st_rd_slot]),
+      .slot_bar_pc  (hold_pc_reg[st_rd_slot*PC_W+:PC_W]),
+      .st_ld_valid  (st_ld_valid),
+      .st_ld_ready  (st_ld_ready),
+      .st_ld_slot   (st_ld_slot),
+      .st_ld_depth  (st_ld_depth),
+      .st_ld_loop   (st_ld_loop),
+      .st_ld_else   (st_ld_else),
+      .st_ld_entry  (st_ld_entry),
+      .st_ld_other  (st_ld_other),
+      .load_take    (load_take),
+      .load_loops   (load_loops),
+      .load_cont    (load_cont),
+      .load_alive   (load_alive),
+      .grant_valid  (grant_valid),
+      .ex_valid     (ex_valid_reg),
+      .frame_rd_en  (port_rd_en),
+      .frame_rd_addr(port_rd_addr),
+      .frame_rd_data(top_frame),
+      .frame_wr_en  (port_wr_en),
+      .frame_wr_addr(port_wr_addr),
+      .frame_wr_data(port_wr_data),
+      .ctrl_hold    (ctrl_hold)
+  );
 
   // Queue completions per warp and send one per cycle
   // Completions leave in round-robin order, so a released barrier is not
@@ -382,17 +475,31 @@ module ceu_simt (
       end
     end
 
+    // Load the registers of a slot placed for a restore
+    if (load_take) begin
+      alive_next[st_ld_slot*CH+:CH] = load_alive;
+      removed_next[st_ld_slot*CH+:CH] = {CH{1'b0}};
+      cont_next[st_ld_slot*CH+:CH] = load_cont;
+      depth_next[st_ld_slot*DEPTH_W+:DEPTH_W] = st_ld_depth;
+      loops_next[st_ld_slot*DEPTH_W+:DEPTH_W] = load_loops;
+      pred_next[st_ld_slot*PRED_BITS+:PRED_BITS] = st_ld_preds;
+    end
+
     // Start a launched warp
     if (launch_valid) begin
       active_next[launch_slot*CH+:CH] = launch_mask;
-      alive_next[launch_slot*CH+:CH] = launch_mask;
-      removed_next[launch_slot*CH+:CH] = {CH{1'b0}};
-      cont_next[launch_slot*CH+:CH] = {CH{1'b0}};
-      depth_next[launch_slot*DEPTH_W+:DEPTH_W] = {DEPTH_W{1'b0}};
-      loops_next[launch_slot*DEPTH_W+:DEPTH_W] = {DEPTH_W{1'b0}};
-      pred_next[launch_slot*PRED_BITS+:PRED_BITS] = {PRED_BITS{1'b0}};
       bar_wait_next[launch_slot] = 1'b0;
       pending_next[launch_slot] = 1'b0;
+      if (launch_restore) begin
+        alive_next[launch_slot*CH+:CH] = alive_reg[launch_slot*CH+:CH] | launch_mask;
+      end else begin
+        alive_next[launch_slot*CH+:CH] = launch_mask;
+        removed_next[launch_slot*CH+:CH] = {CH{1'b0}};
+        cont_next[launch_slot*CH+:CH] = {CH{1'b0}};
+        depth_next[launch_slot*DEPTH_W+:DEPTH_W] = {DEPTH_W{1'b0}};
+        loops_next[launch_slot*DEPTH_W+:DEPTH_W] = {DEPTH_W{1'b0}};
+        pred_next[launch_slot*PRED_BITS+:PRED_BITS] = {PRED_BITS{1'b0}};
+      end
     end
   end
 
@@ -528,6 +635,9 @@ module ceu_simt (
   end
 
   assign fault_report = fault_word;
+
+  // A barrier wait ends in the cycle in which its release is taken
+  assign bar_wait = bar_wait_reg & ~bar_release;
   assign active_mask = active_reg;
   assign pred_file = pred_reg;
 
