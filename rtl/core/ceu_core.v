@@ -182,6 +182,30 @@ module ceu_core #(
 
   // Scoreboard
   wire [WARPS-1:0]                    sb_idle;
+
+  // Preemption wiring of the front end, tied off until the control block,
+  // dispatch and the save engine drive it
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CTXS-1:0]                     ctx_stop = {CTXS{1'b0}};
+  wire                                launch_restore = 1'b0;
+  wire [WARPS-1:0]                    sb_quiet;
+  wire [WARPS-1:0]                    simt_bar_wait;
+  wire [WARPS-1:0]                    simt_ctrl_hold;
+  wire [CTXS-1:0]                     fetch_busy;
+  wire [WARPS*`CEU_PC_W-1:0]          fetch_warp_pc;
+  wire                                st_rd_ready;
+  wire                                st_rd_done;
+  wire [`CEU_CHANNELS-1:0]            st_active;
+  wire [`CEU_PREDS*`CEU_CHANNELS-1:0] st_preds;
+  wire [4:0]                          st_depth;
+  wire [`CEU_STACK_DEPTH-1:0]         st_loop;
+  wire [`CEU_STACK_DEPTH-1:0]         st_else;
+  wire [`CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_entry;
+  wire [`CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_other;
+  wire                                st_bar;
+  wire [`CEU_PC_W-1:0]                st_bar_pc;
+  wire                                st_ld_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [WARPS*2-1:0]                  head_kind;
   wire [WARPS*`CEU_SB_ID_W-1:0]       sb_free_id;
   wire [`CEU_RELS-1:0]                rel_valid;
@@ -450,7 +474,10 @@ module ceu_core #(
       .fetch_error          (fetch_error),
       .inval_req            (inval_req),
       .inval_busy           (ifetch_inval_busy),
-      .ctx_busy             (ifetch_ctx_busy)
+      .ctx_busy             (ifetch_ctx_busy),
+      .ctx_stop             (ctx_stop),
+      .fetch_busy           (fetch_busy),
+      .warp_pc              (fetch_warp_pc)
   );
 
   // Decode and instruction buffers
@@ -509,7 +536,10 @@ module ceu_core #(
       .fault_report    (fault_report),
       .req             (port_req),
       .head_kind       (head_kind),
-      .idle            (sb_idle)
+      .idle            (sb_idle),
+      .ctx_stop        (ctx_stop),
+      .ctrl_hold       (simt_ctrl_hold),
+      .quiet           (sb_quiet)
   );
 
   // Arbiters
@@ -801,7 +831,32 @@ module ceu_core #(
       .fault_valid      (fault_valid[`CEU_FSRC_SIMT]),
       .fault_report     (fault_report[`CEU_FSRC_SIMT*`CEU_FREP_W+:`CEU_FREP_W]),
       .ret_valid        (ret_valid[`CEU_RET_CTRL]),
-      .ret_bus          (ret_bus[`CEU_RET_CTRL*`CEU_RET_W+:`CEU_RET_W])
+      .ret_bus          (ret_bus[`CEU_RET_CTRL*`CEU_RET_W+:`CEU_RET_W]),
+      .launch_restore   (launch_restore),
+      .bar_wait         (simt_bar_wait),
+      .ctrl_hold        (simt_ctrl_hold),
+      .st_rd_valid      (1'b0),
+      .st_rd_ready      (st_rd_ready),
+      .st_rd_slot       ({`CEU_SLOT_W{1'b0}}),
+      .st_rd_done       (st_rd_done),
+      .st_active        (st_active),
+      .st_preds         (st_preds),
+      .st_depth         (st_depth),
+      .st_loop          (st_loop),
+      .st_else          (st_else),
+      .st_entry         (st_entry),
+      .st_other         (st_other),
+      .st_bar           (st_bar),
+      .st_bar_pc        (st_bar_pc),
+      .st_ld_valid      (1'b0),
+      .st_ld_ready      (st_ld_ready),
+      .st_ld_slot       ({`CEU_SLOT_W{1'b0}}),
+      .st_ld_preds      ({`CEU_PREDS*`CEU_CHANNELS{1'b0}}),
+      .st_ld_depth      (5'd0),
+      .st_ld_loop       ({`CEU_STACK_DEPTH{1'b0}}),
+      .st_ld_else       ({`CEU_STACK_DEPTH{1'b0}}),
+      .st_ld_entry      ({`CEU_STACK_DEPTH*`CEU_CHANNELS{1'b0}}),
+      .st_ld_other      ({`CEU_STACK_DEPTH*`CEU_CHANNELS{1'b0}})
   );
 
   // Operand collectors
