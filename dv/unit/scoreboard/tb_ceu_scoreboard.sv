@@ -58,6 +58,9 @@ module tb;
   logic [Warps*2-1:0] head_kind;
   logic [Warps-1:0] ready;
   logic [Warps-1:0] idle;
+  logic [Ctxs-1:0] ctx_stop;
+  logic [Warps-1:0] ctrl_hold;
+  logic [Warps-1:0] quiet;
 
   // A warp is ready when it requests any port
   always_comb begin
@@ -96,7 +99,10 @@ module tb;
       .fault_report   (fault_report),
       .req            (req),
       .head_kind      (head_kind),
-      .idle           (idle)
+      .idle           (idle),
+      .ctx_stop       (ctx_stop),
+      .ctrl_hold      (ctrl_hold),
+      .quiet          (quiet)
   );
 
   // Reference state of each warp
@@ -138,6 +144,15 @@ module tb;
   int stat_fault_off;
   int stat_quad_hazard;
   int stat_quad_heads;
+  int stat_stopped;
+  int stat_held;
+  int stat_quiet_not_idle;
+  int stat_stop_quiesced;
+
+  // Stop contexts often and for long in the preemption runs
+  bit preempt_mode;
+  int stop_odds;
+  int unstop_odds;
 
   function automatic void fail(string msg);
     errors++;
@@ -244,14 +259,19 @@ module tb;
     bit full = head_writes(w) && !entry_free(w);
     bit fence_wait = instr_of(w) [`CEU_I_OP] == `CEU_OP_FENCE && mem_count[w] != 0;
     bit ctrl_wait = ctrl_timer[w] != 0;
+    bit stopped = ctx_stop[warp_ctx[w*CtxW+:CtxW]];
+    bit held = ctrl_hold[w] && info_of(w) [`CEU_INFO_PORT] == `CEU_PORT_CTRL;
     if (head_valid[w] && warp_valid[w] && !context_enabled(w)) stat_ctx_off++;
+    if (live && stopped) stat_stopped++;
+    if (live && held) stat_held++;
     if (live && hazard) stat_hazard++;
     if (live && hazard && !head_hazard(w, 0)) stat_quad_hazard++;
     if (live && full) stat_full++;
     if (live && collecting[w]) stat_collecting++;
     if (live && ctrl_wait) stat_ctrl_wait++;
     if (live && fence_wait) stat_fence_wait++;
-    return live && !hazard && !full && !collecting[w] && !ctrl_wait && !fence_wait;
+    return live && !stopped && !held && !hazard && !full && !collecting[w] && !ctrl_wait &&
+        !fence_wait;
   endfunction
 
   // Draw a new head instruction for a warp
@@ -407,6 +427,16 @@ module tb;
           CtxW'($urandom_range(0, 3)) : `CEU_CTX_ENABLED;
     end
 
+    // Stop and restart contexts as a preemption does
+    for (int c = 0; c < Ctxs; c++) begin
+      if (!ctx_stop[c] && $urandom_range(1, stop_odds) == 1) ctx_stop[c] = 1'b1;
+      else if (ctx_stop[c] && $urandom_range(1, unstop_odds) == 1) ctx_stop[c] = 1'b0;
+    end
+
+    // Hold the control port of some warps, as SIMT control does for its state ports
+    if ($urandom_range(0, 49) == 0) ctrl_hold = $urandom_range(0, 3) == 0 ? '1 : Warps'($urandom);
+    else if ($urandom_range(0, 9) == 0) ctrl_hold = '0;
+
     // Launch a new warp into an untouched slot
     launch_valid = 1'b0;
     if ($urandom_range(0, 99) == 0) begin
@@ -454,6 +484,14 @@ module tb;
       if (idle[w] !== (!any_entry && !collecting[w] && ctrl_timer[w] == 0 && mem_count[w] == 0 &&
                        !ready_expected[w] && !ready_before[w]))
         fail($sformatf("warp %0d idle %b, expected %b", w, idle[w], !idle[w]));
+
+      // Quiet is idle with the control instruction left out
+      checks++;
+      if (quiet[w] !== (!any_entry && !collecting[w] && mem_count[w] == 0 &&
+                        !ready_expected[w] && !ready_before[w]))
+        fail($sformatf("warp %0d quiet %b, expected %b", w, quiet[w], !quiet[w]));
+      if (quiet[w] && !idle[w]) stat_quiet_not_idle++;
+      if (quiet[w] && warp_valid[w] && ctx_stop[warp_ctx[w*CtxW+:CtxW]]) stat_stop_quiesced++;
 
       if (entry_free(w)) begin
         checks++;
@@ -594,6 +632,9 @@ module tb;
 
   initial begin
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "sb_default";
+    preempt_mode = $test$plusargs("preempt");
+    stop_odds = preempt_mode ? 300 : 3000;
+    unstop_odds = preempt_mode ? 600 : 100;
     seed_value = 32'h811C9DC5;
     foreach (seed_name[i]) seed_value = (seed_value ^ seed_name[i]) * 32'h0100_0193;
     void'($urandom(seed_value));
@@ -605,6 +646,8 @@ module tb;
     head_instr = '0;
     head_info = '0;
     warp_valid = '1;
+    ctx_stop = '0;
+    ctrl_hold = '0;
     ctx_state = '0;
     for (int c = 0; c < Ctxs; c++) ctx_state[c*CtxW+:CtxW] = `CEU_CTX_ENABLED;
     for (int w = 0; w < Warps; w++) begin
@@ -656,6 +699,10 @@ module tb;
     $display("tb_ceu_scoreboard: held back by control %0d, fence %0d, context %0d", stat_ctrl_wait,
              stat_fence_wait, stat_ctx_off);
     $display("tb_ceu_scoreboard: held back by a fault report %0d", stat_fault_off);
+    $display("tb_ceu_scoreboard: held back by a stop %0d, by a control hold %0d", stat_stopped,
+             stat_held);
+    $display("tb_ceu_scoreboard: quiet but not idle %0d, quiet in a stopped context %0d",
+             stat_quiet_not_idle, stat_stop_quiesced);
     $display("tb_ceu_scoreboard: %0d quad heads, %0d holds seen only through a quad operand",
              stat_quad_heads, stat_quad_hazard);
 
@@ -663,7 +710,8 @@ module tb;
     checks++;
     if (stat_hazard == 0 || stat_full == 0 || stat_collecting == 0 || stat_ctrl_wait == 0 ||
         stat_fence_wait == 0 || stat_ctx_off == 0 || stat_fault_off == 0 || stat_launches == 0 ||
-        stat_quad_hazard == 0)
+        stat_quad_hazard == 0 || stat_stopped == 0 || stat_held == 0 ||
+        stat_quiet_not_idle == 0 || stat_stop_quiesced == 0)
       fail("the stimulus did not reach every ready rule");
 
     $display("tb_ceu_scoreboard: %0d passed, %0d failed", checks - errors, errors);

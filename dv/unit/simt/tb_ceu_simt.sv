@@ -48,6 +48,31 @@ module tb;
   logic [`CEU_FREP_W-1:0] fault_report;
   logic ret_valid;
   logic [`CEU_RET_W-1:0] ret_bus;
+  logic launch_restore;
+  logic [Warps-1:0] bar_wait;
+  logic [Warps-1:0] ctrl_hold;
+  logic st_rd_valid;
+  logic st_rd_ready;
+  logic [`CEU_SLOT_W-1:0] st_rd_slot;
+  logic st_rd_done;
+  logic [Ch-1:0] st_active;
+  logic [`CEU_PREDS*Ch-1:0] st_preds;
+  logic [4:0] st_depth;
+  logic [Frames-1:0] st_loop;
+  logic [Frames-1:0] st_else;
+  logic [Frames*Ch-1:0] st_entry;
+  logic [Frames*Ch-1:0] st_other;
+  logic st_bar;
+  logic [`CEU_PC_W-1:0] st_bar_pc;
+  logic st_ld_valid;
+  logic st_ld_ready;
+  logic [`CEU_SLOT_W-1:0] st_ld_slot;
+  logic [`CEU_PREDS*Ch-1:0] st_ld_preds;
+  logic [4:0] st_ld_depth;
+  logic [Frames-1:0] st_ld_loop;
+  logic [Frames-1:0] st_ld_else;
+  logic [Frames*Ch-1:0] st_ld_entry;
+  logic [Frames*Ch-1:0] st_ld_other;
 
   ceu_simt dut (
       .clk             (clk),
@@ -82,7 +107,32 @@ module tb;
       .fault_valid     (fault_valid),
       .fault_report    (fault_report),
       .ret_valid       (ret_valid),
-      .ret_bus         (ret_bus)
+      .ret_bus         (ret_bus),
+      .launch_restore  (launch_restore),
+      .bar_wait        (bar_wait),
+      .ctrl_hold       (ctrl_hold),
+      .st_rd_valid     (st_rd_valid),
+      .st_rd_ready     (st_rd_ready),
+      .st_rd_slot      (st_rd_slot),
+      .st_rd_done      (st_rd_done),
+      .st_active       (st_active),
+      .st_preds        (st_preds),
+      .st_depth        (st_depth),
+      .st_loop         (st_loop),
+      .st_else         (st_else),
+      .st_entry        (st_entry),
+      .st_other        (st_other),
+      .st_bar          (st_bar),
+      .st_bar_pc       (st_bar_pc),
+      .st_ld_valid     (st_ld_valid),
+      .st_ld_ready     (st_ld_ready),
+      .st_ld_slot      (st_ld_slot),
+      .st_ld_preds     (st_ld_preds),
+      .st_ld_depth     (st_ld_depth),
+      .st_ld_loop      (st_ld_loop),
+      .st_ld_else      (st_ld_else),
+      .st_ld_entry     (st_ld_entry),
+      .st_ld_other     (st_ld_other)
   );
 
   // ---------------------------------------------------------------------------
@@ -915,6 +965,17 @@ module tb;
     launch_valid = 0;
     launch_slot = '0;
     launch_mask = '0;
+    launch_restore = 0;
+    st_rd_valid = 0;
+    st_rd_slot = '0;
+    st_ld_valid = 0;
+    st_ld_slot = '0;
+    st_ld_preds = '0;
+    st_ld_depth = '0;
+    st_ld_loop = '0;
+    st_ld_else = '0;
+    st_ld_entry = '0;
+    st_ld_other = '0;
     grant_valid = 0;
     grant_slot = '0;
     pw_valid = '0;
