@@ -31,6 +31,7 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-scoreboard-random-a unit-scoreboard-random-b \
   unit-msg-random-a unit-msg-random-b \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
+  unit-lsu-axi-engine-mix unit-lsu-axi-engine-rate \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
   unit-lsu-front unit-opcoll-lsu unit-issue-lsu \
   unit-ram unit-ram-macros unit-regfile $(LSU_UNIT_TESTS)
@@ -167,10 +168,12 @@ test-unit-lsu-alu: $(BUILD)/vec/.done
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_alu/tb_ceu_lsu_atom_alu.f --top tb_ceu_lsu_atom_alu \
 	  --seed $(call seed,lsu-alu-mix) +SEED=$(call seed,lsu-alu-mix) +VEC_DIR=$(BUILD)/vec
 
+# The engine tests name their mode, the random ones run with the engine idle
 test-unit-lsu-axi-%:
 	@$(RUN) unit-lsu-axi-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_lsu-axi) \
-	  --seed $(call seed,lsu_axi_$(subst -,_,$*)) +SEED=$(call seed,lsu_axi_$(subst -,_,$*))
+	  --seed $(call seed,lsu_axi_$(subst -,_,$*)) +SEED=$(call seed,lsu_axi_$(subst -,_,$*)) \
+	  $(if $(filter engine-%,$*),+MODE=$*)
 
 test-unit-lsu-slm-%:
 	@$(RUN) unit-lsu-slm-$* $(LOGS) \

@@ -28,6 +28,26 @@ module ceu_lsu_axi_chk (
     input logic                         wr_rsp_valid,
     input logic [                  1:0] wr_rsp_resp,
     input logic [    `CEU_CONTEXTS-1:0] ctx_busy,
+    input logic                         cs_rd_cmd_valid,
+    input logic                         cs_rd_cmd_ready,
+    input logic [   `CEU_AXI_TAG_W-1:0] cs_rd_cmd_tag,
+    input logic [  `CEU_AXI_ADDR_W-1:0] cs_rd_cmd_addr,
+    input logic                         cs_rd_cmd_pair,
+    input logic [       `CEU_CTX_W-1:0] cs_rd_cmd_ctx,
+    input logic                         cs_rd_rsp_valid,
+    input logic [   `CEU_AXI_TAG_W-1:0] cs_rd_rsp_tag,
+    input logic                         cs_rd_rsp_half,
+    input logic [                  1:0] cs_rd_rsp_resp,
+    input logic                         cs_wr_cmd_valid,
+    input logic                         cs_wr_cmd_ready,
+    input logic [   `CEU_AXI_TAG_W-1:0] cs_wr_cmd_tag,
+    input logic [  `CEU_AXI_ADDR_W-1:0] cs_wr_cmd_addr,
+    input logic [      `CEU_LINE_W-1:0] cs_wr_cmd_data,
+    input logic [       `CEU_CTX_W-1:0] cs_wr_cmd_ctx,
+    input logic                         cs_wr_rsp_valid,
+    input logic [   `CEU_AXI_TAG_W-1:0] cs_wr_rsp_tag,
+    input logic [                  1:0] cs_wr_rsp_resp,
+    input logic [   `CEU_AXI_TAG_W-1:0] wr_rsp_tag,
     input logic                         m_axi_mem_awvalid,
     input logic                         m_axi_mem_awready,
     input logic [    `CEU_MEM_ID_W-1:0] m_axi_mem_awid,
@@ -65,9 +85,20 @@ module ceu_lsu_axi_chk (
     input logic                         rd_issue,
     input logic                         rd_front_excl,
     input logic [   `CEU_AXI_TAG_W-1:0] rd_front_tag,
+    input logic [       `CEU_CTX_W-1:0] rd_front_ctx,
     input logic                         wr_issue,
     input logic                         wr_front_excl,
-    input logic [   `CEU_AXI_TAG_W-1:0] wr_front_tag
+    input logic [   `CEU_AXI_TAG_W-1:0] wr_front_tag,
+    input logic [       `CEU_CTX_W-1:0] wr_front_ctx,
+    // Issues of each source
+    input logic                         rd_l1_issue,
+    input logic                         rd_cs_issue,
+    input logic [   `CEU_AXI_TAG_W-1:0] cs_rd_front_tag,
+    input logic [       `CEU_CTX_W-1:0] cs_rd_front_ctx,
+    input logic                         wr_l1_issue,
+    input logic                         wr_cs_issue,
+    input logic [   `CEU_AXI_TAG_W-1:0] cs_wr_front_tag,
+    input logic [       `CEU_CTX_W-1:0] cs_wr_front_ctx
 );
 
   // Also skip attempts that sample the cycle in which the reset register is low, because the
@@ -94,11 +125,14 @@ module ceu_lsu_axi_chk (
   logic [7:0] r_len[IDS][$];
   logic [1:0] r_ctx[IDS][$];
   logic [1:0] b_ctx[IDS][$];
+  bit r_src[IDS][$];
+  bit b_src[IDS][$];
   logic [7:0] head_len[IDS];
   logic [CTXS-1:0] axi_ctx_open;
   int w_owed;
   int w_len_q[$];
   int aw_len_q[$];
+  int l1_len_q[$];
   int w_beat;
   logic wr_single;
   int w_head_len;
@@ -112,6 +146,29 @@ module ceu_lsu_axi_chk (
   assign rd_accept = rd_cmd_valid && rd_cmd_ready;
   assign wr_accept = wr_cmd_valid && wr_cmd_ready;
 
+  // Issued commands in address channel order, with their source, tag and
+  // context, up to the address handshake
+  typedef struct {
+    bit src;
+    logic [`CEU_AXI_TAG_W-1:0] tag;
+    logic [`CEU_CTX_W-1:0] ctx;
+  } issued_t;
+
+  issued_t ar_issued_q[$];
+  issued_t aw_issued_q[$];
+  issued_t r_cmd[IDS][$];
+  issued_t b_cmd[IDS][$];
+  bit w_src_q[$];
+  bit ar_src_head;
+  bit aw_src_head;
+  bit w_src_head;
+
+  always_comb begin
+    ar_src_head = (ar_issued_q.size() != 0) ? ar_issued_q[0].src : 1'b0;
+    aw_src_head = (aw_issued_q.size() != 0) ? aw_issued_q[0].src : 1'b0;
+    w_src_head  = (w_src_q.size() != 0) ? w_src_q[0] : 1'b0;
+  end
+
   // Track bursts per ID, in order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -122,24 +179,30 @@ module ceu_lsu_axi_chk (
         r_len[id].delete();
         r_ctx[id].delete();
         b_ctx[id].delete();
+        r_src[id].delete();
+        b_src[id].delete();
       end
     end else begin
       if (ar_fire) begin
         r_len[m_axi_mem_arid].push_back(m_axi_mem_arlen);
         r_ctx[m_axi_mem_arid].push_back(m_axi_mem_aruser);
+        r_src[m_axi_mem_arid].push_back(ar_src_head);
       end
       if (aw_fire) begin
         b_ctx[m_axi_mem_awid].push_back(m_axi_mem_awuser);
+        b_src[m_axi_mem_awid].push_back(aw_src_head);
       end
       if (r_fire && r_open[m_axi_mem_rid] != 0) begin
         r_beats[m_axi_mem_rid] <= m_axi_mem_rlast ? 0 : r_beats[m_axi_mem_rid] + 1;
         if (m_axi_mem_rlast) begin
           void'(r_len[m_axi_mem_rid].pop_front());
           void'(r_ctx[m_axi_mem_rid].pop_front());
+          void'(r_src[m_axi_mem_rid].pop_front());
         end
       end
       if (b_fire && b_open[m_axi_mem_bid] != 0) begin
         void'(b_ctx[m_axi_mem_bid].pop_front());
+        void'(b_src[m_axi_mem_bid].pop_front());
       end
       for (int id = 0; id < IDS; id++) begin
         r_open[id] <= r_open[id] + ((ar_fire && m_axi_mem_arid == id) ? 1 : 0) -
@@ -154,8 +217,8 @@ module ceu_lsu_axi_chk (
     axi_ctx_open = '0;
     for (int id = 0; id < IDS; id++) begin
       head_len[id] = (r_len[id].size() != 0) ? r_len[id][0] : 8'd0;
-      for (int n = 0; n < r_ctx[id].size(); n++) axi_ctx_open[r_ctx[id][n]] = 1'b1;
-      for (int n = 0; n < b_ctx[id].size(); n++) axi_ctx_open[b_ctx[id][n]] = 1'b1;
+      for (int n = 0; n < r_ctx[id].size(); n++) if (!r_src[id][n]) axi_ctx_open[r_ctx[id][n]] = 1'b1;
+      for (int n = 0; n < b_ctx[id].size(); n++) if (!b_src[id][n]) axi_ctx_open[b_ctx[id][n]] = 1'b1;
     end
   end
 
@@ -164,23 +227,47 @@ module ceu_lsu_axi_chk (
   // command that was never taken.
   logic [`CEU_AXI_TAG_W-1:0] rd_taken_q[$];
   logic [`CEU_AXI_TAG_W-1:0] wr_taken_q[$];
+  logic [`CEU_AXI_TAG_W-1:0] cs_rd_taken_q[$];
+  logic [`CEU_AXI_TAG_W-1:0] cs_wr_taken_q[$];
   bit reset_seen = 1'b0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_taken_q.delete();
       wr_taken_q.delete();
+      cs_rd_taken_q.delete();
+      cs_wr_taken_q.delete();
       reset_seen <= 1'b1;
     end else if (reset_seen) begin
       if (rd_accept) rd_taken_q.push_back(rd_cmd_tag);
       if (wr_accept) wr_taken_q.push_back(wr_cmd_tag);
-      if (rd_issue) begin
+      if (cs_rd_cmd_valid && cs_rd_cmd_ready) cs_rd_taken_q.push_back(cs_rd_cmd_tag);
+      if (cs_wr_cmd_valid && cs_wr_cmd_ready) cs_wr_taken_q.push_back(cs_wr_cmd_tag);
+      if (rd_cs_issue) begin
+        a_cs_rd_issue_order :
+        assert (cs_rd_taken_q.size() != 0 && cs_rd_taken_q[0] == cs_rd_front_tag)
+        else $error("engine read issued out of the order it was taken");
+        if (cs_rd_taken_q.size() != 0) void'(cs_rd_taken_q.pop_front());
+      end
+      if (wr_cs_issue) begin
+        a_cs_wr_issue_order :
+        assert (cs_wr_taken_q.size() != 0 && cs_wr_taken_q[0] == cs_wr_front_tag)
+        else $error("engine write issued out of the order it was taken");
+        if (cs_wr_taken_q.size() != 0) void'(cs_wr_taken_q.pop_front());
+      end
+      a_cs_rd_held_one :
+      assert (cs_rd_taken_q.size() <= 1)
+      else $error("more than one engine read held");
+      a_cs_wr_held_one :
+      assert (cs_wr_taken_q.size() <= 1)
+      else $error("more than one engine write held");
+      if (rd_l1_issue) begin
         a_rd_issue_order :
         assert (rd_taken_q.size() != 0 && rd_taken_q[0] == rd_front_tag)
         else $error("read command issued out of the order it was taken");
         if (rd_taken_q.size() != 0) void'(rd_taken_q.pop_front());
       end
-      if (wr_issue) begin
+      if (wr_l1_issue) begin
         a_wr_issue_order :
         assert (wr_taken_q.size() != 0 && wr_taken_q[0] == wr_front_tag)
         else $error("write command issued out of the order it was taken");
@@ -194,6 +281,156 @@ module ceu_lsu_axi_chk (
       else $error("more than one write command held");
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Sources: every command is answered once, on the port of its source
+  // ---------------------------------------------------------------------
+
+  // Lines owed to each port: the L1's in completion order, the engine's in
+  // the cycle after the beat that completes them
+  typedef struct {
+    logic [`CEU_AXI_TAG_W-1:0] tag;
+    bit half;
+  } line_t;
+
+  line_t l1_line_q[$];
+  bit cs_line_due;
+  line_t cs_line;
+  issued_t wr_due[2];
+  bit wr_due_valid[2];
+  int unsigned l1_lines_waiting;
+  bit l1_half_any;
+
+  always_comb begin
+    l1_half_any = 1'b0;
+    for (int id = 0; id < IDS; id++) begin
+      if (r_cmd[id].size() != 0 && !r_cmd[id][0].src && r_beats[id][0]) l1_half_any = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_issued_q.delete();
+      aw_issued_q.delete();
+      w_src_q.delete();
+      l1_line_q.delete();
+      for (int id = 0; id < IDS; id++) begin
+        r_cmd[id].delete();
+        b_cmd[id].delete();
+      end
+      cs_line_due <= 1'b0;
+      wr_due_valid[0] <= 1'b0;
+      wr_due_valid[1] <= 1'b0;
+    end else begin
+      if (rd_issue) begin
+        ar_issued_q.push_back('{src: rd_cs_issue, tag: rd_cs_issue ? cs_rd_front_tag : rd_front_tag,
+                                ctx: rd_cs_issue ? cs_rd_front_ctx : rd_front_ctx});
+      end
+      if (wr_issue) begin
+        aw_issued_q.push_back('{src: wr_cs_issue, tag: wr_cs_issue ? cs_wr_front_tag : wr_front_tag,
+                                ctx: wr_cs_issue ? cs_wr_front_ctx : wr_front_ctx});
+        w_src_q.push_back(wr_cs_issue);
+      end
+      if (ar_fire && ar_issued_q.size() != 0) begin
+        a_aruser_ctx :
+        assert (m_axi_mem_aruser == ar_issued_q[0].ctx)
+        else $error("aruser %0d is not the context of the command", m_axi_mem_aruser);
+        a_ar_cs_plain :
+        assert (!ar_issued_q[0].src || (m_axi_mem_arid < PLAIN_IDS && !m_axi_mem_arlock))
+        else $error("engine read on ID %0d", m_axi_mem_arid);
+        r_cmd[m_axi_mem_arid].push_back(ar_issued_q.pop_front());
+      end
+      if (aw_fire && aw_issued_q.size() != 0) begin
+        a_awuser_ctx :
+        assert (m_axi_mem_awuser == aw_issued_q[0].ctx)
+        else $error("awuser %0d is not the context of the command", m_axi_mem_awuser);
+        a_aw_cs_plain :
+        assert (!aw_issued_q[0].src ||
+                (m_axi_mem_awid < PLAIN_IDS && !m_axi_mem_awlock && m_axi_mem_awlen == 8'd1))
+        else $error("engine write on ID %0d length %0d", m_axi_mem_awid, m_axi_mem_awlen);
+        b_cmd[m_axi_mem_awid].push_back(aw_issued_q.pop_front());
+      end
+      if (w_fire && w_src_q.size() != 0) begin
+        a_w_cs_strobes :
+        assert (!w_src_head || m_axi_mem_wstrb == '1)
+        else $error("engine write beat without every strobe");
+        if (m_axi_mem_wlast) void'(w_src_q.pop_front());
+      end
+
+      // Lines of read data
+      cs_line_due <= 1'b0;
+      if (r_fire && r_open[m_axi_mem_rid] != 0 && r_cmd[m_axi_mem_rid].size() != 0 &&
+          r_beats[m_axi_mem_rid][0]) begin
+        automatic issued_t cmd = r_cmd[m_axi_mem_rid][0];
+        automatic line_t line = '{tag: cmd.tag, half: r_beats[m_axi_mem_rid][1]};
+        if (cmd.src) begin
+          cs_line_due <= 1'b1;
+          cs_line <= line;
+        end else begin
+          l1_line_q.push_back(line);
+        end
+      end
+      if (r_fire && m_axi_mem_rlast && r_open[m_axi_mem_rid] != 0 &&
+          r_cmd[m_axi_mem_rid].size() != 0) begin
+        void'(r_cmd[m_axi_mem_rid].pop_front());
+      end
+      if (!in_reset) begin
+        a_cs_rd_rsp_due :
+        assert (cs_rd_rsp_valid == cs_line_due)
+        else $error("engine read line %0s", cs_line_due ? "not passed on" : "with no line owed");
+      end
+      if (cs_rd_rsp_valid && cs_line_due) begin
+        a_cs_rd_rsp_line :
+        assert (cs_rd_rsp_tag == cs_line.tag && cs_rd_rsp_half == cs_line.half)
+        else $error("engine read line tag %0d half %0d, owed tag %0d half %0d", cs_rd_rsp_tag,
+                    cs_rd_rsp_half, cs_line.tag, cs_line.half);
+      end
+      if (rd_rsp_valid && rd_rsp_ready) begin
+        a_l1_rd_rsp_owed :
+        assert (l1_line_q.size() != 0 && l1_line_q[0].tag == rd_rsp_tag &&
+                l1_line_q[0].half == rd_rsp_half)
+        else $error("L1 read line tag %0d half %0d is not the next L1 line owed", rd_rsp_tag,
+                    rd_rsp_half);
+        if (l1_line_q.size() != 0) void'(l1_line_q.pop_front());
+      end
+
+      // Write responses, two cycles after their B transfer
+      wr_due_valid[0] <= 1'b0;
+      if (b_fire && b_open[m_axi_mem_bid] != 0 && b_cmd[m_axi_mem_bid].size() != 0) begin
+        wr_due_valid[0] <= 1'b1;
+        wr_due[0] <= b_cmd[m_axi_mem_bid].pop_front();
+      end
+      wr_due_valid[1] <= wr_due_valid[0];
+      wr_due[1] <= wr_due[0];
+      if (wr_due_valid[1]) begin
+        a_wr_rsp_port :
+        assert (wr_due[1].src ? (cs_wr_rsp_valid && !wr_rsp_valid && cs_wr_rsp_tag == wr_due[1].tag) :
+                (wr_rsp_valid && !cs_wr_rsp_valid && wr_rsp_tag == wr_due[1].tag))
+        else $error("write response of %0s tag %0d not on its own port",
+                    wr_due[1].src ? "engine" : "L1", wr_due[1].tag);
+      end
+    end
+  end
+
+  // The R channel stops only for an L1 line: two L1 lines wait, and an L1
+  // line has had its first beat and not its second
+  always_comb begin
+    l1_lines_waiting = l1_line_q.size();
+  end
+
+  a_rready_for_l1_only :
+  assert property (@(posedge clk) disable iff (in_reset)
+      !m_axi_mem_rready |-> l1_lines_waiting >= 2 && l1_half_any);
+
+  c_cs_line_past_l1 :
+  cover property (@(posedge clk) disable iff (in_reset)
+      cs_rd_rsp_valid && rd_rsp_valid && !rd_rsp_ready && l1_lines_waiting >= 2);
+  c_both_read_issue :
+  cover property (@(posedge clk) disable iff (in_reset)
+      rd_l1_issue ##1 rd_cs_issue ##1 rd_l1_issue);
+  c_both_write_issue :
+  cover property (@(posedge clk) disable iff (in_reset)
+      wr_l1_issue ##[1:2] wr_cs_issue ##[1:2] wr_l1_issue);
 
   // Count W beats owed to accepted AW bursts, which may also run ahead
   always_ff @(posedge clk) begin
@@ -215,11 +452,20 @@ module ceu_lsu_axi_chk (
     if (!rst_n) begin
       w_len_q.delete();
       aw_len_q.delete();
+      l1_len_q.delete();
       w_beat <= 0;
     end else begin
-      if (wr_accept) begin
-        w_len_q.push_back(wr_single ? 1 : 2);
-        aw_len_q.push_back(wr_single ? 1 : 2);
+      // Lengths are known at the take and join the channel order at the
+      // issue, where the two sources meet
+      if (wr_accept) l1_len_q.push_back(wr_single ? 1 : 2);
+      if (wr_l1_issue && l1_len_q.size() != 0) begin
+        w_len_q.push_back(l1_len_q[0]);
+        aw_len_q.push_back(l1_len_q[0]);
+        void'(l1_len_q.pop_front());
+      end
+      if (wr_cs_issue) begin
+        w_len_q.push_back(2);
+        aw_len_q.push_back(2);
       end
       if (w_fire) begin
         w_beat <= m_axi_mem_wlast ? 0 : w_beat + 1;
@@ -350,10 +596,10 @@ module ceu_lsu_axi_chk (
       m_axi_mem_awvalid |-> (m_axi_mem_awlock == (m_axi_mem_awid >= PLAIN_IDS)));
   a_rd_excl_id :
   assert property (@(posedge clk) disable iff (in_reset)
-      rd_issue && rd_front_excl |-> rd_id == {2'b11, rd_front_tag[1:0]});
+      rd_l1_issue && rd_front_excl |-> rd_id == {2'b11, rd_front_tag[1:0]});
   a_wr_excl_id :
   assert property (@(posedge clk) disable iff (in_reset)
-      wr_issue && wr_front_excl |-> wr_id == {2'b11, wr_front_tag[1:0]});
+      wr_l1_issue && wr_front_excl |-> wr_id == {2'b11, wr_front_tag[1:0]});
 
   // Tag queues: a command is taken only into a queue with room
   a_rd_queue_room :
@@ -381,11 +627,18 @@ module ceu_lsu_axi_chk (
   // through the B channel's register slice, and nothing else is
   a_b_passed :
   assert property (@(posedge clk) disable iff (in_reset)
-      b_fire && b_open[m_axi_mem_bid] != 0 |-> ##2 wr_rsp_valid && wr_rsp_resp == $past(
+      b_fire && b_open[m_axi_mem_bid] != 0 |-> ##2 (wr_rsp_valid || cs_wr_rsp_valid) &&
+      wr_rsp_resp == $past(
       m_axi_mem_bresp, 2
   ));
   a_wr_rsp_from_b :
-  assert property (@(posedge clk) disable iff (in_reset) wr_rsp_valid |-> $past(b_fire, 2));
+  assert property (@(posedge clk) disable iff (in_reset)
+      wr_rsp_valid || cs_wr_rsp_valid |-> $past(b_fire, 2));
+  a_wr_rsp_one_port :
+  assert property (@(posedge clk) disable iff (in_reset) !(wr_rsp_valid && cs_wr_rsp_valid));
+  a_cs_wr_rsp_resp :
+  assert property (@(posedge clk) disable iff (in_reset)
+      cs_wr_rsp_valid |-> cs_wr_rsp_resp == wr_rsp_resp && cs_wr_rsp_tag == wr_rsp_tag);
 
   // Bursts outstanding per ID stay within the tag queues
   generate
@@ -448,6 +701,26 @@ bind ceu_lsu_axi ceu_lsu_axi_chk u_lsu_axi_chk (
     .wr_rsp_valid     (wr_rsp_valid),
     .wr_rsp_resp      (wr_rsp_resp),
     .ctx_busy         (ctx_busy),
+    .cs_rd_cmd_valid  (cs_rd_cmd_valid),
+    .cs_rd_cmd_ready  (cs_rd_cmd_ready),
+    .cs_rd_cmd_tag    (cs_rd_cmd_tag),
+    .cs_rd_cmd_addr   (cs_rd_cmd_addr),
+    .cs_rd_cmd_pair   (cs_rd_cmd_pair),
+    .cs_rd_cmd_ctx    (cs_rd_cmd_ctx),
+    .cs_rd_rsp_valid  (cs_rd_rsp_valid),
+    .cs_rd_rsp_tag    (cs_rd_rsp_tag),
+    .cs_rd_rsp_half   (cs_rd_rsp_half),
+    .cs_rd_rsp_resp   (cs_rd_rsp_resp),
+    .cs_wr_cmd_valid  (cs_wr_cmd_valid),
+    .cs_wr_cmd_ready  (cs_wr_cmd_ready),
+    .cs_wr_cmd_tag    (cs_wr_cmd_tag),
+    .cs_wr_cmd_addr   (cs_wr_cmd_addr),
+    .cs_wr_cmd_data   (cs_wr_cmd_data),
+    .cs_wr_cmd_ctx    (cs_wr_cmd_ctx),
+    .cs_wr_rsp_valid  (cs_wr_rsp_valid),
+    .cs_wr_rsp_tag    (cs_wr_rsp_tag),
+    .cs_wr_rsp_resp   (cs_wr_rsp_resp),
+    .wr_rsp_tag       (wr_rsp_tag),
     .m_axi_mem_awvalid(m_axi_mem_awvalid),
     .m_axi_mem_awready(m_axi_mem_awready),
     .m_axi_mem_awid   (m_axi_mem_awid),
@@ -484,7 +757,17 @@ bind ceu_lsu_axi ceu_lsu_axi_chk u_lsu_axi_chk (
     .rd_issue         (rd_issue),
     .rd_front_excl    (rd_front_excl),
     .rd_front_tag     (rd_front_tag),
+    .rd_front_ctx     (rd_front_ctx),
     .wr_issue         (wr_issue),
     .wr_front_excl    (wr_front_excl),
-    .wr_front_tag     (wr_front_tag)
+    .wr_front_tag     (wr_front_tag),
+    .wr_front_ctx     (wr_front_ctx),
+    .rd_l1_issue      (rd_l1_issue),
+    .rd_cs_issue      (rd_cs_issue),
+    .cs_rd_front_tag  (cs_rd_front_tag),
+    .cs_rd_front_ctx  (cs_rd_front_ctx),
+    .wr_l1_issue      (wr_l1_issue),
+    .wr_cs_issue      (wr_cs_issue),
+    .cs_wr_front_tag  (cs_wr_front_tag),
+    .cs_wr_front_ctx  (cs_wr_front_ctx)
 );

@@ -36,6 +36,28 @@ module ceu_lsu_axi (
 
     output wire [`CEU_CONTEXTS-1:0] ctx_busy,
 
+    // Save engine reads and writes
+    input  wire                       cs_rd_cmd_valid,
+    output wire                       cs_rd_cmd_ready,
+    input  wire [ `CEU_AXI_TAG_W-1:0] cs_rd_cmd_tag,
+    input  wire [`CEU_AXI_ADDR_W-1:0] cs_rd_cmd_addr,
+    input  wire                       cs_rd_cmd_pair,
+    input  wire [     `CEU_CTX_W-1:0] cs_rd_cmd_ctx,
+    output wire                       cs_rd_rsp_valid,
+    output wire [ `CEU_AXI_TAG_W-1:0] cs_rd_rsp_tag,
+    output wire                       cs_rd_rsp_half,
+    output wire [    `CEU_LINE_W-1:0] cs_rd_rsp_data,
+    output wire [                1:0] cs_rd_rsp_resp,
+    input  wire                       cs_wr_cmd_valid,
+    output wire                       cs_wr_cmd_ready,
+    input  wire [ `CEU_AXI_TAG_W-1:0] cs_wr_cmd_tag,
+    input  wire [`CEU_AXI_ADDR_W-1:0] cs_wr_cmd_addr,
+    input  wire [    `CEU_LINE_W-1:0] cs_wr_cmd_data,
+    input  wire [     `CEU_CTX_W-1:0] cs_wr_cmd_ctx,
+    output wire                       cs_wr_rsp_valid,
+    output wire [ `CEU_AXI_TAG_W-1:0] cs_wr_rsp_tag,
+    output wire [                1:0] cs_wr_rsp_resp,
+
     // AXI4 data master
     output wire                         m_axi_mem_awvalid,
     input  wire                         m_axi_mem_awready,
@@ -98,7 +120,14 @@ module ceu_lsu_axi (
   localparam CTXS = `CEU_CONTEXTS;
   localparam BEAT_W = `CEU_MEM_DATA_W;
   localparam STRB_W = `CEU_MEM_DATA_W / 8;
-  localparam QUEUE_W = CTX_W + TAG_W;
+  localparam ADDR_W = `CEU_AXI_ADDR_W;
+  localparam LINE_W = `CEU_LINE_W;
+  localparam LINE_BYTES = `CEU_LINE_BYTES;
+
+  // Tag queue entries carry their source above the context and tag
+  localparam QUEUE_W = 1 + CTX_W + TAG_W;
+  localparam SRC_L1 = 1'b0;
+  localparam SRC_CS = 1'b1;
   localparam RD_COUNT_W = 9;
   localparam WR_COUNT_W = 8;
 
@@ -159,62 +188,69 @@ module ceu_lsu_axi (
 
   wire [IDS-1:0] rd_full;
   wire [IDS-1:0] rd_empty;
+  wire [IDS-1:0] rd_head_cs;
   wire [QUEUE_W-1:0] rd_head;
 
   reg ar_valid_reg;
   reg [ID_W-1:0] ar_id_reg;
-  reg [`CEU_AXI_ADDR_W-1:0] ar_addr_reg;
+  reg [ADDR_W-1:0] ar_addr_reg;
   reg ar_pair_reg;
   reg ar_lock_reg;
   reg [CTX_W-1:0] ar_ctx_reg;
   reg [ID_W-1:0] rd_rr_reg;
 
-  // Hold a command that cannot go on at once, so that rd_cmd_ready comes
-  // from a register and not from the ID queues or arready
-  reg rd_skid_valid_reg;
-  reg [TAG_W-1:0] rd_skid_tag_reg;
-  reg [`CEU_AXI_ADDR_W-1:0] rd_skid_addr_reg;
-  reg rd_skid_pair_reg;
-  reg rd_skid_excl_reg;
-  reg [CTX_W-1:0] rd_skid_ctx_reg;
+  localparam RD_L1_W = TAG_W + ADDR_W + 1 + 1 + CTX_W;
+  localparam RD_CS_W = TAG_W + ADDR_W + 1 + CTX_W;
 
-  wire rd_front_valid = rd_skid_valid_reg || rd_cmd_valid;
-  wire [TAG_W-1:0] rd_front_tag = rd_skid_valid_reg ? rd_skid_tag_reg : rd_cmd_tag;
-  wire [`CEU_AXI_ADDR_W-1:0] rd_front_addr = rd_skid_valid_reg ? rd_skid_addr_reg : rd_cmd_addr;
-  wire rd_front_pair = rd_skid_valid_reg ? rd_skid_pair_reg : rd_cmd_pair;
-  wire rd_front_excl = rd_skid_valid_reg ? rd_skid_excl_reg : rd_cmd_excl;
-  wire [CTX_W-1:0] rd_front_ctx = rd_skid_valid_reg ? rd_skid_ctx_reg : rd_cmd_ctx;
+  wire [RD_L1_W-1:0] rd_front;
+  wire [RD_CS_W-1:0] cs_rd_front;
+  wire rd_l1_issue;
+  wire rd_cs_issue;
 
+  wire [TAG_W-1:0] rd_front_tag;
+  wire [ADDR_W-1:0] rd_front_addr;
+  wire rd_front_pair;
+  wire rd_front_excl;
+  wire [CTX_W-1:0] rd_front_ctx;
+  wire [TAG_W-1:0] cs_rd_front_tag;
+  wire [ADDR_W-1:0] cs_rd_front_addr;
+  wire cs_rd_front_pair;
+  wire [CTX_W-1:0] cs_rd_front_ctx;
+
+  assign {rd_front_tag, rd_front_addr, rd_front_pair, rd_front_excl, rd_front_ctx} = rd_front;
+  assign {cs_rd_front_tag, cs_rd_front_addr, cs_rd_front_pair, cs_rd_front_ctx} = cs_rd_front;
+
+  // The engine takes plain IDs only, from the same round-robin pointer
   wire [ID_W:0] rd_plain = pick_plain(~rd_full[PLAIN_IDS-1:0], rd_rr_reg);
   wire [ID_W-1:0] rd_excl_id = {2'b11, rd_front_tag[1:0]};
-  wire [ID_W-1:0] rd_id = rd_front_excl ? rd_excl_id : rd_plain[ID_W-1:0];
-  wire rd_id_open = rd_front_excl ? !rd_full[rd_excl_id] : !rd_plain[ID_W];
+  wire rd_l1_open = rd_front_excl ? !rd_full[rd_excl_id] : !rd_plain[ID_W];
+  wire rd_cs_open = !rd_plain[ID_W];
   wire ar_free = !ar_valid_reg || m_axi_mem_arready;
   wire rd_accept = rd_cmd_valid && rd_cmd_ready;
-  wire rd_issue = rd_front_valid && ar_free && rd_id_open;
+  wire rd_issue = rd_l1_issue || rd_cs_issue;
+  wire rd_issue_excl = rd_l1_issue && rd_front_excl;
+  wire [ID_W-1:0] rd_id = rd_issue_excl ? rd_excl_id : rd_plain[ID_W-1:0];
 
-  assign rd_cmd_ready = !rd_skid_valid_reg;
-
-  // Fill the command buffer when the front cannot issue
-  always @(posedge clk) begin
-    if (!rst_n_reg) begin
-      rd_skid_valid_reg <= 1'b0;
-    end else if (rd_skid_valid_reg) begin
-      rd_skid_valid_reg <= !rd_issue;
-    end else begin
-      rd_skid_valid_reg <= rd_accept && !rd_issue;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rd_skid_valid_reg) begin
-      rd_skid_tag_reg  <= rd_cmd_tag;
-      rd_skid_addr_reg <= rd_cmd_addr;
-      rd_skid_pair_reg <= rd_cmd_pair;
-      rd_skid_excl_reg <= rd_cmd_excl;
-      rd_skid_ctx_reg  <= rd_cmd_ctx;
-    end
-  end
+  ceu_lsu_axi_front #(
+      .L1_W(RD_L1_W),
+      .CS_W(RD_CS_W)
+  ) u_rd_front (
+      .clk           (clk),
+      .rst_n         (rst_n_reg),
+      .l1_valid      (rd_cmd_valid),
+      .l1_ready      (rd_cmd_ready),
+      .l1_data       ({rd_cmd_tag, rd_cmd_addr, rd_cmd_pair, rd_cmd_excl, rd_cmd_ctx}),
+      .cs_valid      (cs_rd_cmd_valid),
+      .cs_ready      (cs_rd_cmd_ready),
+      .cs_data       ({cs_rd_cmd_tag, cs_rd_cmd_addr, cs_rd_cmd_pair, cs_rd_cmd_ctx}),
+      .l1_front      (rd_front),
+      .cs_front      (cs_rd_front),
+      .l1_open       (rd_l1_open),
+      .cs_open       (rd_cs_open),
+      .free          (ar_free),
+      .l1_go         (rd_l1_issue),
+      .cs_go         (rd_cs_issue)
+  );
 
   // Load the address register
   always @(posedge clk) begin
@@ -227,7 +263,7 @@ module ceu_lsu_axi (
       end else if (m_axi_mem_arready) begin
         ar_valid_reg <= 1'b0;
       end
-      if (rd_issue && !rd_front_excl) begin
+      if (rd_issue && !rd_issue_excl) begin
         rd_rr_reg <= (rd_id == LAST_PLAIN) ? {ID_W{1'b0}} : rd_id + 1'b1;
       end
     end
@@ -236,10 +272,10 @@ module ceu_lsu_axi (
   always @(posedge clk) begin
     if (rd_issue) begin
       ar_id_reg   <= rd_id;
-      ar_addr_reg <= rd_front_addr;
-      ar_pair_reg <= rd_front_pair;
-      ar_lock_reg <= rd_front_excl;
-      ar_ctx_reg  <= rd_front_ctx;
+      ar_addr_reg <= rd_cs_issue ? cs_rd_front_addr : rd_front_addr;
+      ar_pair_reg <= rd_cs_issue ? cs_rd_front_pair : rd_front_pair;
+      ar_lock_reg <= rd_issue_excl;
+      ar_ctx_reg  <= rd_cs_issue ? cs_rd_front_ctx : rd_front_ctx;
     end
   end
 
@@ -287,15 +323,33 @@ module ceu_lsu_axi (
   reg [`CEU_LINE_W-1:0] rsp_skid_data_reg;
 
   wire line_done = r_fire && r_second && r_known;
+  wire line_cs = rd_head[QUEUE_W-1];
+  wire l1_line_done = line_done && !line_cs;
+  wire cs_line_done = line_done && line_cs;
   wire rsp_free = !rsp_valid_reg || rd_rsp_fire;
   wire [TAG_W-1:0] line_tag = rd_head[TAG_W-1:0];
-  wire [CTX_W-1:0] line_ctx = rd_head[QUEUE_W-1:TAG_W];
+  wire [CTX_W-1:0] line_ctx = rd_head[TAG_W+CTX_W-1:TAG_W];
   wire line_half = r_beat[1];
   wire line_last = m_axi_mem_rlast;
   wire [1:0] line_resp = worst(first_resp_reg[m_axi_mem_rid], m_axi_mem_rresp);
-  wire [`CEU_LINE_W-1:0] line_data = {m_axi_mem_rdata, first_beat_reg[m_axi_mem_rid]};
+  wire [LINE_W-1:0] line_data = {m_axi_mem_rdata, first_beat_reg[m_axi_mem_rid]};
 
-  assign m_axi_mem_rready = rst_n_reg && !rsp_skid_valid_reg;
+  // An ID owes the second beat of an L1 line once its first beat is in
+  reg [IDS-1:0] l1_half_open;
+  integer half_id;
+  always @* begin
+    for (half_id = 0; half_id < IDS; half_id = half_id + 1) begin
+      l1_half_open[half_id] = beat_reg[half_id][0] && !rd_empty[half_id] && !rd_head_cs[half_id];
+    end
+  end
+
+  // Engine lines land on their own port, which has no ready, so the only
+  // beat that can find no room is the one that completes an L1 line. Drop
+  // rready only when both L1 places are taken and such a beat is owed.
+  // First beats always land in the per-ID holding registers.
+  wire l1_owed = |l1_half_open;
+
+  assign m_axi_mem_rready = rst_n_reg && !(rsp_skid_valid_reg && l1_owed);
 
   // Count beats per ID
   genvar id;
@@ -327,12 +381,12 @@ module ceu_lsu_axi (
       rsp_skid_valid_reg <= 1'b0;
     end else begin
       if (rsp_free) begin
-        rsp_valid_reg <= rsp_skid_valid_reg || line_done;
+        rsp_valid_reg <= rsp_skid_valid_reg || l1_line_done;
       end
       if (rsp_skid_valid_reg) begin
         rsp_skid_valid_reg <= !rsp_free;
       end else begin
-        rsp_skid_valid_reg <= line_done && !rsp_free;
+        rsp_skid_valid_reg <= l1_line_done && !rsp_free;
       end
     end
   end
@@ -346,7 +400,7 @@ module ceu_lsu_axi (
       rsp_last_reg <= rsp_skid_last_reg;
       rsp_resp_reg <= rsp_skid_resp_reg;
       rsp_data_reg <= rsp_skid_data_reg;
-    end else if (rsp_free && line_done) begin
+    end else if (rsp_free && l1_line_done) begin
       rsp_tag_reg  <= line_tag;
       rsp_ctx_reg  <= line_ctx;
       rsp_half_reg <= line_half;
@@ -357,7 +411,7 @@ module ceu_lsu_axi (
   end
 
   always @(posedge clk) begin
-    if (!rsp_skid_valid_reg && line_done) begin
+    if (!rsp_skid_valid_reg && l1_line_done) begin
       rsp_skid_tag_reg  <= line_tag;
       rsp_skid_ctx_reg  <= line_ctx;
       rsp_skid_half_reg <= line_half;
@@ -378,10 +432,12 @@ module ceu_lsu_axi (
       .rst_n    (rst_n_reg),
       .push     (rd_issue),
       .push_id  (rd_id),
-      .push_data({rd_front_ctx, rd_front_tag}),
+      .push_data(rd_cs_issue ? {SRC_CS, cs_rd_front_ctx, cs_rd_front_tag} :
+                 {SRC_L1, rd_front_ctx, rd_front_tag}),
       .pop      (r_fire && m_axi_mem_rlast && r_known),
       .pop_id   (m_axi_mem_rid),
       .head_data(rd_head),
+      .head_flag(rd_head_cs),
       .full     (rd_full),
       .empty    (rd_empty)
   );
@@ -391,6 +447,36 @@ module ceu_lsu_axi (
   assign rd_rsp_half  = rsp_half_reg;
   assign rd_rsp_data  = rsp_data_reg;
   assign rd_rsp_resp  = rsp_resp_reg;
+
+  // Pass engine lines on in the cycle after their last beat
+  reg cs_rsp_valid_reg;
+  reg [TAG_W-1:0] cs_rsp_tag_reg;
+  reg cs_rsp_half_reg;
+  reg [1:0] cs_rsp_resp_reg;
+  reg [LINE_W-1:0] cs_rsp_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      cs_rsp_valid_reg <= 1'b0;
+    end else begin
+      cs_rsp_valid_reg <= cs_line_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cs_line_done) begin
+      cs_rsp_tag_reg  <= line_tag;
+      cs_rsp_half_reg <= line_half;
+      cs_rsp_resp_reg <= line_resp;
+      cs_rsp_data_reg <= line_data;
+    end
+  end
+
+  assign cs_rd_rsp_valid = cs_rsp_valid_reg;
+  assign cs_rd_rsp_tag   = cs_rsp_tag_reg;
+  assign cs_rd_rsp_half  = cs_rsp_half_reg;
+  assign cs_rd_rsp_data  = cs_rsp_data_reg;
+  assign cs_rd_rsp_resp  = cs_rsp_resp_reg;
 
   // ---------------------------------------------------------------------
   // Write address and data
@@ -402,7 +488,7 @@ module ceu_lsu_axi (
 
   reg aw_valid_reg;
   reg [ID_W-1:0] aw_id_reg;
-  reg [`CEU_AXI_ADDR_W-1:0] aw_addr_reg;
+  reg [ADDR_W-1:0] aw_addr_reg;
   reg aw_single_reg;
   reg aw_lock_reg;
   reg [CTX_W-1:0] aw_ctx_reg;
@@ -410,63 +496,71 @@ module ceu_lsu_axi (
   reg w_valid_reg;
   reg w_beat_reg;
   reg w_single_reg;
-  reg [`CEU_LINE_W-1:0] w_data_reg;
-  reg [`CEU_LINE_BYTES-1:0] w_strb_reg;
+  reg [LINE_W-1:0] w_data_reg;
+  reg [LINE_BYTES-1:0] w_strb_reg;
 
-  // Hold a command that cannot go on at once, as for reads
-  reg wr_skid_valid_reg;
-  reg [TAG_W-1:0] wr_skid_tag_reg;
-  reg [`CEU_AXI_ADDR_W-1:0] wr_skid_addr_reg;
-  reg [`CEU_LINE_W-1:0] wr_skid_data_reg;
-  reg [`CEU_LINE_BYTES-1:0] wr_skid_strb_reg;
-  reg wr_skid_excl_reg;
-  reg [CTX_W-1:0] wr_skid_ctx_reg;
+  localparam WR_L1_W = TAG_W + ADDR_W + LINE_W + LINE_BYTES + 1 + CTX_W;
+  localparam WR_CS_W = TAG_W + ADDR_W + LINE_W + CTX_W;
 
-  wire wr_front_valid = wr_skid_valid_reg || wr_cmd_valid;
-  wire [TAG_W-1:0] wr_front_tag = wr_skid_valid_reg ? wr_skid_tag_reg : wr_cmd_tag;
-  wire [`CEU_AXI_ADDR_W-1:0] wr_front_addr = wr_skid_valid_reg ? wr_skid_addr_reg : wr_cmd_addr;
-  wire [`CEU_LINE_W-1:0] wr_front_data = wr_skid_valid_reg ? wr_skid_data_reg : wr_cmd_data;
-  wire [`CEU_LINE_BYTES-1:0] wr_front_strb = wr_skid_valid_reg ? wr_skid_strb_reg : wr_cmd_strb;
-  wire wr_front_excl = wr_skid_valid_reg ? wr_skid_excl_reg : wr_cmd_excl;
-  wire [CTX_W-1:0] wr_front_ctx = wr_skid_valid_reg ? wr_skid_ctx_reg : wr_cmd_ctx;
+  wire [WR_L1_W-1:0] wr_front;
+  wire [WR_CS_W-1:0] cs_wr_front;
+  wire wr_l1_issue;
+  wire wr_cs_issue;
+
+  wire [TAG_W-1:0] wr_front_tag;
+  wire [ADDR_W-1:0] wr_front_addr;
+  wire [LINE_W-1:0] wr_front_data;
+  wire [LINE_BYTES-1:0] wr_front_strb;
+  wire wr_front_excl;
+  wire [CTX_W-1:0] wr_front_ctx;
+  wire [TAG_W-1:0] cs_wr_front_tag;
+  wire [ADDR_W-1:0] cs_wr_front_addr;
+  wire [LINE_W-1:0] cs_wr_front_data;
+  wire [CTX_W-1:0] cs_wr_front_ctx;
+
+  assign {wr_front_tag, wr_front_addr, wr_front_data, wr_front_strb, wr_front_excl, wr_front_ctx} =
+      wr_front;
+  assign {cs_wr_front_tag, cs_wr_front_addr, cs_wr_front_data, cs_wr_front_ctx} = cs_wr_front;
 
   wire [ID_W:0] wr_plain = pick_plain(~wr_full[PLAIN_IDS-1:0], wr_rr_reg);
   wire [ID_W-1:0] wr_excl_id = {2'b11, wr_front_tag[1:0]};
-  wire [ID_W-1:0] wr_id = wr_front_excl ? wr_excl_id : wr_plain[ID_W-1:0];
-  wire wr_id_open = wr_front_excl ? !wr_full[wr_excl_id] : !wr_plain[ID_W];
+  wire wr_l1_open = wr_front_excl ? !wr_full[wr_excl_id] : !wr_plain[ID_W];
+  wire wr_cs_open = !wr_plain[ID_W];
   wire w_fire = m_axi_mem_wvalid && m_axi_mem_wready;
   wire aw_free = !aw_valid_reg || m_axi_mem_awready;
   wire w_free = !w_valid_reg || (w_fire && m_axi_mem_wlast);
   wire wr_accept = wr_cmd_valid && wr_cmd_ready;
-  wire wr_issue = wr_front_valid && aw_free && w_free && wr_id_open;
+  wire wr_issue = wr_l1_issue || wr_cs_issue;
+  wire wr_issue_excl = wr_l1_issue && wr_front_excl;
+  wire [ID_W-1:0] wr_id = wr_issue_excl ? wr_excl_id : wr_plain[ID_W-1:0];
 
-  // Send one beat when the strobes touch one half only
-  wire lower_only = ~|wr_front_strb[`CEU_LINE_BYTES-1:STRB_W];
+  // Send one beat when the strobes of an L1 write touch one half only. The
+  // engine writes whole lines.
+  wire lower_only = ~|wr_front_strb[LINE_BYTES-1:STRB_W];
   wire upper_only = ~|wr_front_strb[STRB_W-1:0] && !lower_only;
+  wire issue_lower = wr_l1_issue && lower_only;
+  wire issue_upper = wr_l1_issue && upper_only;
 
-  assign wr_cmd_ready = !wr_skid_valid_reg;
-
-  // Fill the command buffer when the front cannot issue
-  always @(posedge clk) begin
-    if (!rst_n_reg) begin
-      wr_skid_valid_reg <= 1'b0;
-    end else if (wr_skid_valid_reg) begin
-      wr_skid_valid_reg <= !wr_issue;
-    end else begin
-      wr_skid_valid_reg <= wr_accept && !wr_issue;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!wr_skid_valid_reg) begin
-      wr_skid_tag_reg  <= wr_cmd_tag;
-      wr_skid_addr_reg <= wr_cmd_addr;
-      wr_skid_data_reg <= wr_cmd_data;
-      wr_skid_strb_reg <= wr_cmd_strb;
-      wr_skid_excl_reg <= wr_cmd_excl;
-      wr_skid_ctx_reg  <= wr_cmd_ctx;
-    end
-  end
+  ceu_lsu_axi_front #(
+      .L1_W(WR_L1_W),
+      .CS_W(WR_CS_W)
+  ) u_wr_front (
+      .clk           (clk),
+      .rst_n         (rst_n_reg),
+      .l1_valid      (wr_cmd_valid),
+      .l1_ready      (wr_cmd_ready),
+      .l1_data       ({wr_cmd_tag, wr_cmd_addr, wr_cmd_data, wr_cmd_strb, wr_cmd_excl, wr_cmd_ctx}),
+      .cs_valid      (cs_wr_cmd_valid),
+      .cs_ready      (cs_wr_cmd_ready),
+      .cs_data       ({cs_wr_cmd_tag, cs_wr_cmd_addr, cs_wr_cmd_data, cs_wr_cmd_ctx}),
+      .l1_front      (wr_front),
+      .cs_front      (cs_wr_front),
+      .l1_open       (wr_l1_open),
+      .cs_open       (wr_cs_open),
+      .free          (aw_free && w_free),
+      .l1_go         (wr_l1_issue),
+      .cs_go         (wr_cs_issue)
+  );
 
   // Load the address and data registers
   always @(posedge clk) begin
@@ -485,7 +579,7 @@ module ceu_lsu_axi (
       end else if (w_fire && m_axi_mem_wlast) begin
         w_valid_reg <= 1'b0;
       end
-      if (wr_issue && !wr_front_excl) begin
+      if (wr_issue && !wr_issue_excl) begin
         wr_rr_reg <= (wr_id == LAST_PLAIN) ? {ID_W{1'b0}} : wr_id + 1'b1;
       end
     end
@@ -494,22 +588,27 @@ module ceu_lsu_axi (
   always @(posedge clk) begin
     if (wr_issue) begin
       aw_id_reg <= wr_id;
-      aw_addr_reg <= {
-        wr_front_addr[`CEU_AXI_ADDR_W-1:6], wr_front_addr[5] | upper_only, wr_front_addr[4:0]
-      };
-      aw_single_reg <= lower_only || upper_only;
-      aw_lock_reg <= wr_front_excl;
-      aw_ctx_reg <= wr_front_ctx;
-      w_single_reg <= lower_only || upper_only;
-      w_data_reg <= wr_front_data;
-      w_strb_reg <= wr_front_strb;
+      if (wr_cs_issue) begin
+        aw_addr_reg <= cs_wr_front_addr;
+        aw_ctx_reg  <= cs_wr_front_ctx;
+        w_data_reg  <= cs_wr_front_data;
+        w_strb_reg  <= {LINE_BYTES{1'b1}};
+      end else begin
+        aw_addr_reg <= {wr_front_addr[ADDR_W-1:6], wr_front_addr[5] | upper_only, wr_front_addr[4:0]};
+        aw_ctx_reg <= wr_front_ctx;
+        w_data_reg <= wr_front_data;
+        w_strb_reg <= wr_front_strb;
+      end
+      aw_single_reg <= issue_lower || issue_upper;
+      aw_lock_reg   <= wr_issue_excl;
+      w_single_reg  <= issue_lower || issue_upper;
     end
   end
 
   // Step through the beats
   always @(posedge clk) begin
     if (wr_issue) begin
-      w_beat_reg <= upper_only;
+      w_beat_reg <= issue_upper;
     end else if (w_fire) begin
       w_beat_reg <= 1'b1;
     end
@@ -528,8 +627,8 @@ module ceu_lsu_axi (
   assign m_axi_mem_awuser = aw_ctx_reg;
 
   assign m_axi_mem_wvalid = w_valid_reg && rst_n_reg;
-  assign m_axi_mem_wdata = w_beat_reg ? w_data_reg[`CEU_LINE_W-1:BEAT_W] : w_data_reg[BEAT_W-1:0];
-  assign m_axi_mem_wstrb = w_beat_reg ? w_strb_reg[`CEU_LINE_BYTES-1:STRB_W] : w_strb_reg[STRB_W-1:0];
+  assign m_axi_mem_wdata = w_beat_reg ? w_data_reg[LINE_W-1:BEAT_W] : w_data_reg[BEAT_W-1:0];
+  assign m_axi_mem_wstrb = w_beat_reg ? w_strb_reg[LINE_BYTES-1:STRB_W] : w_strb_reg[STRB_W-1:0];
   assign m_axi_mem_wlast = w_single_reg || w_beat_reg;
 
   // ---------------------------------------------------------------------
@@ -537,6 +636,7 @@ module ceu_lsu_axi (
   // ---------------------------------------------------------------------
 
   reg wr_rsp_valid_reg;
+  reg cs_wr_rsp_valid_reg;
   reg [TAG_W-1:0] wr_rsp_tag_reg;
   reg [CTX_W-1:0] wr_rsp_ctx_reg;
   reg [1:0] wr_rsp_resp_reg;
@@ -569,19 +669,24 @@ module ceu_lsu_axi (
     end
   end
 
-  // Look up the tag of the response
+  // Look up the tag of the response and send it to its source. Both
+  // sources share the tag and response registers.
+  wire b_cs = wr_head[QUEUE_W-1];
+
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       wr_rsp_valid_reg <= 1'b0;
+      cs_wr_rsp_valid_reg <= 1'b0;
     end else begin
-      wr_rsp_valid_reg <= b_take;
+      wr_rsp_valid_reg <= b_take && !b_cs;
+      cs_wr_rsp_valid_reg <= b_take && b_cs;
     end
   end
 
   always @(posedge clk) begin
     if (b_valid_reg) begin
       wr_rsp_tag_reg  <= wr_head[TAG_W-1:0];
-      wr_rsp_ctx_reg  <= wr_head[QUEUE_W-1:TAG_W];
+      wr_rsp_ctx_reg  <= wr_head[TAG_W+CTX_W-1:TAG_W];
       wr_rsp_resp_reg <= b_resp_reg;
     end
   end
@@ -597,10 +702,15 @@ module ceu_lsu_axi (
       .rst_n    (rst_n_reg),
       .push     (wr_issue),
       .push_id  (wr_id),
-      .push_data({wr_front_ctx, wr_front_tag}),
+      .push_data(wr_cs_issue ? {SRC_CS, cs_wr_front_ctx, cs_wr_front_tag} :
+                 {SRC_L1, wr_front_ctx, wr_front_tag}),
       .pop      (b_take),
       .pop_id   (b_id_reg),
       .head_data(wr_head),
+      // The write side reads the source from the head it pops
+      /* verilator lint_off PINCONNECTEMPTY */
+      .head_flag(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .full     (wr_full),
       .empty    (wr_empty)
   );
@@ -609,8 +719,12 @@ module ceu_lsu_axi (
   assign wr_rsp_tag   = wr_rsp_tag_reg;
   assign wr_rsp_resp  = wr_rsp_resp_reg;
 
+  assign cs_wr_rsp_valid = cs_wr_rsp_valid_reg;
+  assign cs_wr_rsp_tag   = wr_rsp_tag_reg;
+  assign cs_wr_rsp_resp  = wr_rsp_resp_reg;
+
   // ---------------------------------------------------------------------
-  // Commands outstanding per context
+  // Commands of the L1 outstanding per context
   // ---------------------------------------------------------------------
 
   reg [RD_COUNT_W-1:0] rd_count_reg[0:CTXS-1];

@@ -15,6 +15,7 @@ module ceu_lsu_axi_idq #(
     input  wire             pop,
     input  wire [ ID_W-1:0] pop_id,
     output wire [WIDTH-1:0] head_data,
+    output wire [  IDS-1:0] head_flag,
     output wire [  IDS-1:0] full,
     output wire [  IDS-1:0] empty
 );
@@ -72,6 +73,7 @@ module ceu_lsu_axi_idq #(
   generate
     for (g = 0; g < IDS; g = g + 1) begin : g_head
       assign id_head[g] = entry_reg[g*DEPTH+head_reg[g]];
+      assign head_flag[g] = id_head[g][WIDTH-1];
     end
   endgenerate
 

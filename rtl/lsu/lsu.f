@@ -13,6 +13,7 @@ rtl/lsu/ceu_lsu_l1_piece.v
 rtl/lsu/ceu_lsu_l1.v
 rtl/lsu/ceu_lsu_atom_alu.v
 rtl/lsu/ceu_lsu_axi_idq.v
+rtl/lsu/ceu_lsu_axi_front.v
 rtl/lsu/ceu_lsu_axi.v
 rtl/lsu/ceu_lsu_slm_atom.v
 rtl/lsu/ceu_lsu_slm.v

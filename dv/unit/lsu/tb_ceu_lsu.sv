@@ -110,6 +110,18 @@ module tb #(
   logic [1:0] m_axi_mem_rresp;
   logic m_axi_mem_rlast;
 
+  // Save engine port of the data master, idle in these tests
+  logic cs_rd_cmd_ready;
+  logic cs_rd_rsp_valid;
+  logic [`CEU_AXI_TAG_W-1:0] cs_rd_rsp_tag;
+  logic cs_rd_rsp_half;
+  logic [`CEU_LINE_W-1:0] cs_rd_rsp_data;
+  logic [1:0] cs_rd_rsp_resp;
+  logic cs_wr_cmd_ready;
+  logic cs_wr_rsp_valid;
+  logic [`CEU_AXI_TAG_W-1:0] cs_wr_rsp_tag;
+  logic [1:0] cs_wr_rsp_resp;
+
   ceu_lsu #(
       .L1_SETS         (L1Sets),
       .L1_MISS_ENTRIES (L1MissEntries),
@@ -156,6 +168,26 @@ module tb #(
       .agu_ret_bus      (agu_ret_bus),
       .wb_ret_valid     (wb_ret_valid),
       .wb_ret_bus       (wb_ret_bus),
+      .cs_rd_cmd_ready  (cs_rd_cmd_ready),
+      .cs_rd_cmd_valid  (1'b0),
+      .cs_rd_cmd_tag    ('0),
+      .cs_rd_cmd_addr   ('0),
+      .cs_rd_cmd_pair   (1'b0),
+      .cs_rd_cmd_ctx    ('0),
+      .cs_rd_rsp_valid  (cs_rd_rsp_valid),
+      .cs_rd_rsp_tag    (cs_rd_rsp_tag),
+      .cs_rd_rsp_half   (cs_rd_rsp_half),
+      .cs_rd_rsp_data   (cs_rd_rsp_data),
+      .cs_rd_rsp_resp   (cs_rd_rsp_resp),
+      .cs_wr_cmd_valid  (1'b0),
+      .cs_wr_cmd_ready  (cs_wr_cmd_ready),
+      .cs_wr_cmd_tag    ('0),
+      .cs_wr_cmd_addr   ('0),
+      .cs_wr_cmd_data   ('0),
+      .cs_wr_cmd_ctx    ('0),
+      .cs_wr_rsp_valid  (cs_wr_rsp_valid),
+      .cs_wr_rsp_tag    (cs_wr_rsp_tag),
+      .cs_wr_rsp_resp   (cs_wr_rsp_resp),
       .m_axi_mem_awvalid(m_axi_mem_awvalid),
       .m_axi_mem_awready(m_axi_mem_awready),
       .m_axi_mem_awid   (m_axi_mem_awid),

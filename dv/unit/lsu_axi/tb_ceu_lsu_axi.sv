@@ -8,6 +8,8 @@ module tb_ceu_lsu_axi;
   localparam int Ctxs = `CEU_CONTEXTS;
   localparam logic [31:0] ReadBase = 32'h1000_0000;
   localparam logic [31:0] WriteBase = 32'h2000_0000;
+  localparam logic [31:0] EngineReadBase = 32'h4000_0000;
+  localparam logic [31:0] EngineWriteBase = 32'h6000_0000;
 
   typedef struct {
     logic [7:0]  tag;
@@ -33,6 +35,7 @@ module tb_ceu_lsu_axi;
     int          sent;
     bit          lock;
     logic [1:0]  resp[4];
+    longint      due;
   } burst_t;
 
   typedef struct {
@@ -40,6 +43,7 @@ module tb_ceu_lsu_axi;
     logic [31:0] addr;
     int          beats;
     bit          lock;
+    longint      due;
   } aw_t;
 
   logic clk = 1'b0;
@@ -70,6 +74,28 @@ module tb_ceu_lsu_axi;
   logic [7:0] wr_rsp_tag;
   logic [1:0] wr_rsp_resp;
   logic [Ctxs-1:0] ctx_busy;
+
+  // Save engine port
+  logic cs_rd_cmd_valid;
+  logic cs_rd_cmd_ready;
+  logic [7:0] cs_rd_cmd_tag;
+  logic [31:0] cs_rd_cmd_addr;
+  logic cs_rd_cmd_pair;
+  logic [1:0] cs_rd_cmd_ctx;
+  logic cs_rd_rsp_valid;
+  logic [7:0] cs_rd_rsp_tag;
+  logic cs_rd_rsp_half;
+  logic [511:0] cs_rd_rsp_data;
+  logic [1:0] cs_rd_rsp_resp;
+  logic cs_wr_cmd_valid;
+  logic cs_wr_cmd_ready;
+  logic [7:0] cs_wr_cmd_tag;
+  logic [31:0] cs_wr_cmd_addr;
+  logic [511:0] cs_wr_cmd_data;
+  logic [1:0] cs_wr_cmd_ctx;
+  logic cs_wr_rsp_valid;
+  logic [7:0] cs_wr_rsp_tag;
+  logic [1:0] cs_wr_rsp_resp;
 
   logic awvalid;
   logic awready;
@@ -121,10 +147,25 @@ module tb_ceu_lsu_axi;
   bit w_last_queue[$];
   logic [7:0] b_queue_resp[Ids][$];
   bit b_queue_lock[Ids][$];
+  longint b_queue_due[Ids][$];
   logic [7:0] memory[logic [31:0]];
   logic [7:0] expect_memory[logic [31:0]];
   logic [1:0] line_resp[int];
   logic [1:0] resp_expected[$];
+  logic [1:0] cs_resp_expected[$];
+  rd_cmd_t cs_rd_open[int];
+  wr_cmd_t cs_wr_open[int];
+  int cs_reads_done = 0;
+  int cs_writes_done = 0;
+  int cs_lines_read = 0;
+  int cs_rd_tag_next = 0;
+  int cs_wr_tag_next = 0;
+  int latency = 0;
+  longint cycle = 0;
+  int cs_rd_limit = 256;
+  int cs_wr_limit = 256;
+  // Engine reads: 0 lines only, 1 lines and pairs at random, 2 pairs only
+  int cs_pair_mode = 1;
   bit excl_rd_busy[4];
   bit excl_wr_busy[4];
   int busy_count[Ctxs];
@@ -168,6 +209,26 @@ module tb_ceu_lsu_axi;
       .wr_rsp_tag       (wr_rsp_tag),
       .wr_rsp_resp      (wr_rsp_resp),
       .ctx_busy         (ctx_busy),
+      .cs_rd_cmd_valid  (cs_rd_cmd_valid),
+      .cs_rd_cmd_ready  (cs_rd_cmd_ready),
+      .cs_rd_cmd_tag    (cs_rd_cmd_tag),
+      .cs_rd_cmd_addr   (cs_rd_cmd_addr),
+      .cs_rd_cmd_pair   (cs_rd_cmd_pair),
+      .cs_rd_cmd_ctx    (cs_rd_cmd_ctx),
+      .cs_rd_rsp_valid  (cs_rd_rsp_valid),
+      .cs_rd_rsp_tag    (cs_rd_rsp_tag),
+      .cs_rd_rsp_half   (cs_rd_rsp_half),
+      .cs_rd_rsp_data   (cs_rd_rsp_data),
+      .cs_rd_rsp_resp   (cs_rd_rsp_resp),
+      .cs_wr_cmd_valid  (cs_wr_cmd_valid),
+      .cs_wr_cmd_ready  (cs_wr_cmd_ready),
+      .cs_wr_cmd_tag    (cs_wr_cmd_tag),
+      .cs_wr_cmd_addr   (cs_wr_cmd_addr),
+      .cs_wr_cmd_data   (cs_wr_cmd_data),
+      .cs_wr_cmd_ctx    (cs_wr_cmd_ctx),
+      .cs_wr_rsp_valid  (cs_wr_rsp_valid),
+      .cs_wr_rsp_tag    (cs_wr_rsp_tag),
+      .cs_wr_rsp_resp   (cs_wr_rsp_resp),
       .m_axi_mem_awvalid(awvalid),
       .m_axi_mem_awready(awready),
       .m_axi_mem_awid   (awid),
@@ -250,6 +311,8 @@ module tb_ceu_lsu_axi;
   // Slave: address channels
   // ---------------------------------------------------------------------
 
+  always @(posedge clk) cycle <= cycle + 1;
+
   always @(posedge clk) begin
     arready <= ($urandom_range(0, 99) < ready_percent);
     awready <= ($urandom_range(0, 99) < ready_percent);
@@ -263,7 +326,8 @@ module tb_ceu_lsu_axi;
       burst.beats = int'(arlen) + 1;
       burst.sent  = 0;
       burst.lock  = arlock;
-      for (int k = 0; k < 4; k++) burst.resp[k] = random_resp(arlock);
+      burst.due   = cycle + latency;
+      for (int k = 0; k < 4; k++) burst.resp[k] = (latency != 0) ? `CEU_RESP_OKAY : random_resp(arlock);
       r_queue[arid].push_back(burst);
       check(arsize == 3'd5 && arburst == 2'b01 && (arlen == 8'd1 || arlen == 8'd3), $sformatf(
             "read burst shape len %0d size %0d burst %0d", arlen, arsize, arburst));
@@ -275,6 +339,7 @@ module tb_ceu_lsu_axi;
       aw.addr = awaddr;
       aw.beats = int'(awlen) + 1;
       aw.lock = awlock;
+      aw.due = cycle + latency;
       aw_queue.push_back(aw);
       check(awsize == 3'd5 && awburst == 2'b01 && (awlen <= 8'd1), $sformatf(
             "write burst shape len %0d size %0d burst %0d", awlen, awsize, awburst));
@@ -300,8 +365,9 @@ module tb_ceu_lsu_axi;
           if (strb[k]) memory[aw.addr+32*n+k] = data[8*k+:8];
         end
       end
-      b_queue_resp[aw.id].push_back(random_resp(aw.lock));
+      b_queue_resp[aw.id].push_back((latency != 0) ? `CEU_RESP_OKAY : random_resp(aw.lock));
       b_queue_lock[aw.id].push_back(aw.lock);
+      b_queue_due[aw.id].push_back(aw.due);
     end
   end
 
@@ -317,15 +383,20 @@ module tb_ceu_lsu_axi;
       if (rvalid && rready) begin
         // Expect the worst response of the line's two beats
         automatic int key = {rid, 4'(r_queue[rid][0].sent / 2)};
+        automatic bit engine = (r_queue[rid][0].addr >= EngineReadBase);
         if (r_queue[rid][0].sent % 2 == 0) begin
           line_resp[key] = rresp;
+        end else if (engine) begin
+          cs_resp_expected.push_back((rank(rresp) > rank(line_resp[key])) ? rresp : line_resp[key]);
         end else begin
           resp_expected.push_back((rank(rresp) > rank(line_resp[key])) ? rresp : line_resp[key]);
         end
         r_queue[rid][0].sent++;
         if (r_queue[rid][0].sent == r_queue[rid][0].beats) void'(r_queue[rid].pop_front());
       end
-      for (int id = 0; id < Ids; id++) if (r_queue[id].size() != 0) candidates.push_back(id);
+      for (int id = 0; id < Ids; id++) begin
+        if (r_queue[id].size() != 0 && r_queue[id][0].due <= cycle) candidates.push_back(id);
+      end
       if (candidates.size() != 0 && $urandom_range(0, 99) < ready_percent) begin
         automatic int id = candidates[$urandom_range(0, candidates.size()-1)];
         automatic burst_t burst = r_queue[id][0];
@@ -345,13 +416,16 @@ module tb_ceu_lsu_axi;
       bvalid <= 1'b0;
     end else if (!bvalid || bready) begin
       automatic int candidates[$];
-      for (int id = 0; id < Ids; id++) if (b_queue_resp[id].size() != 0) candidates.push_back(id);
+      for (int id = 0; id < Ids; id++) begin
+        if (b_queue_resp[id].size() != 0 && b_queue_due[id][0] <= cycle) candidates.push_back(id);
+      end
       if (candidates.size() != 0 && $urandom_range(0, 99) < ready_percent) begin
         automatic int id = candidates[$urandom_range(0, candidates.size()-1)];
         bvalid <= 1'b1;
         bid <= 4'(id);
         bresp <= b_queue_resp[id].pop_front();
         void'(b_queue_lock[id].pop_front());
+        void'(b_queue_due[id].pop_front());
       end else begin
         bvalid <= 1'b0;
       end
@@ -362,8 +436,12 @@ module tb_ceu_lsu_axi;
   // Command side checks
   // ---------------------------------------------------------------------
 
+  // The L1 takes lines as often as the slave is ready, or at its own rate
+  int l1_take_percent = -1;
+
   always @(posedge clk) begin
-    rd_rsp_ready <= rst_n && ($urandom_range(0, 99) < ready_percent);
+    rd_rsp_ready <= rst_n && ($urandom_range(0, 99) <
+                              ((l1_take_percent < 0) ? ready_percent : l1_take_percent));
   end
 
   // Busy count per context, moved on the same edges as the unit's and
@@ -409,9 +487,57 @@ module tb_ceu_lsu_axi;
     end
   end
 
+  // Engine lines that arrive while the L1 leaves a line waiting
+  int cs_past_l1 = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cs_rd_rsp_valid && rd_rsp_valid && !rd_rsp_ready) cs_past_l1++;
+  end
+
+  // Engine read lines, taken in the cycle they are offered
+  always @(posedge clk) begin
+    if (rst_n && cs_rd_rsp_valid) begin
+      automatic int tag = cs_rd_rsp_tag;
+      if (!cs_rd_open.exists(tag)) begin
+        check(0, $sformatf("engine read line for tag %0d with no engine read outstanding", tag));
+      end else begin
+        automatic rd_cmd_t cmd = cs_rd_open[tag];
+        automatic logic [31:0] line_addr = cmd.addr + 64 * cs_rd_rsp_half;
+        automatic logic [511:0] want = {beat_at(line_addr + 32), beat_at(line_addr)};
+        check(cs_rd_rsp_data === want, $sformatf("engine read tag %0d half %0d data", tag,
+                                                 cs_rd_rsp_half));
+        check(cmd.pair || !cs_rd_rsp_half, $sformatf("engine read tag %0d half 1 of a line", tag));
+        check(cs_rd_rsp_half == ((cmd.pair ? 2 : 1) - cmd.lines_left), $sformatf(
+              "engine read tag %0d lines out of order", tag));
+        if (cs_resp_expected.size() == 0) check(0, "engine read line with no line assembled");
+        else check(cs_rd_rsp_resp == cs_resp_expected.pop_front(), "engine line response");
+        cs_lines_read++;
+        cmd.lines_left--;
+        cs_rd_open[tag] = cmd;
+        if (cmd.lines_left == 0) begin
+          cs_rd_open.delete(tag);
+          cs_reads_done++;
+        end
+      end
+    end
+  end
+
   logic [1:0] b_expected[$];
   always @(posedge clk) begin
     if (rst_n && bvalid && bready) b_expected.push_back(bresp);
+    if (rst_n && cs_wr_rsp_valid) begin
+      automatic int tag = cs_wr_rsp_tag;
+      check(!wr_rsp_valid, "write responses on both ports in one cycle");
+      if (!cs_wr_open.exists(tag)) begin
+        check(0, $sformatf("engine write response for tag %0d with no engine write outstanding",
+                           tag));
+      end else begin
+        if (b_expected.size() == 0) check(0, "engine write response with no B taken");
+        else check(cs_wr_rsp_resp == b_expected.pop_front(), "engine write response code");
+        cs_wr_open.delete(tag);
+        cs_writes_done++;
+      end
+    end
     if (rst_n && wr_rsp_valid) begin
       automatic int tag = wr_rsp_tag;
       if (!wr_open.exists(tag)) begin
@@ -526,9 +652,77 @@ module tb_ceu_lsu_axi;
     end
   endtask
 
+  // Model save engine: reads of the image region and whole-line writes,
+  // each command offered until taken, with its tag free again once answered
+  task automatic engine_reads(input int count, input int gap_percent);
+    for (int n = 0; n < count && !stop_traffic; n++) begin
+      rd_cmd_t cmd;
+      int tag;
+      while (cs_rd_open.size() >= cs_rd_limit) @(posedge clk);
+      if (stop_traffic) break;
+      do begin
+        tag = cs_rd_tag_next;
+        cs_rd_tag_next = (cs_rd_tag_next + 1) % 256;
+      end while (cs_rd_open.exists(tag));
+      cmd.tag = 8'(tag);
+      cmd.pair = (cs_pair_mode == 2) || (cs_pair_mode == 1 && $urandom_range(0, 1) == 1);
+      cmd.addr = EngineReadBase +
+          (cmd.pair ? 128 * $urandom_range(0, 4095) : 64 * $urandom_range(0, 8191));
+      cmd.excl = 0;
+      cmd.ctx = $urandom_range(0, Ctxs - 1);
+      cmd.lines_left = cmd.pair ? 2 : 1;
+      cs_rd_cmd_valid <= 1'b1;
+      cs_rd_cmd_tag   <= cmd.tag;
+      cs_rd_cmd_addr  <= cmd.addr;
+      cs_rd_cmd_pair  <= cmd.pair;
+      cs_rd_cmd_ctx   <= 2'(cmd.ctx);
+      do @(posedge clk); while (!(cs_rd_cmd_ready && rst_n) && rst_n);
+      cs_rd_cmd_valid <= 1'b0;
+      if (cs_rd_cmd_ready && rst_n) cs_rd_open[tag] = cmd;
+      if ($urandom_range(0, 99) < gap_percent) repeat ($urandom_range(1, 4)) @(posedge clk);
+    end
+  endtask
+
+  task automatic engine_writes(input int count, input int gap_percent);
+    for (int n = 0; n < count && !stop_traffic; n++) begin
+      wr_cmd_t cmd;
+      int tag;
+      bit clash;
+      while (cs_wr_open.size() >= cs_wr_limit) @(posedge clk);
+      if (stop_traffic) break;
+      do begin
+        tag = cs_wr_tag_next;
+        cs_wr_tag_next = (cs_wr_tag_next + 1) % 256;
+      end while (cs_wr_open.exists(tag));
+      do begin
+        cmd.addr = EngineWriteBase + 64 * $urandom_range(0, 1023);
+        clash = 0;
+        foreach (cs_wr_open[t]) if (cs_wr_open[t].addr == cmd.addr) clash = 1;
+      end while (clash);
+      cmd.tag = 8'(tag);
+      for (int k = 0; k < 16; k++) cmd.data[32*k+:32] = $urandom();
+      cmd.strb = '1;
+      cmd.excl = 0;
+      cmd.ctx  = $urandom_range(0, Ctxs - 1);
+      cs_wr_cmd_valid <= 1'b1;
+      cs_wr_cmd_tag   <= cmd.tag;
+      cs_wr_cmd_addr  <= cmd.addr;
+      cs_wr_cmd_data  <= cmd.data;
+      cs_wr_cmd_ctx   <= 2'(cmd.ctx);
+      do @(posedge clk); while (!(cs_wr_cmd_ready && rst_n) && rst_n);
+      cs_wr_cmd_valid <= 1'b0;
+      if (cs_wr_cmd_ready && rst_n) begin
+        cs_wr_open[tag] = cmd;
+        for (int k = 0; k < 64; k++) expect_memory[cmd.addr+k] = cmd.data[8*k+:8];
+      end
+      if ($urandom_range(0, 99) < gap_percent) repeat ($urandom_range(1, 4)) @(posedge clk);
+    end
+  endtask
+
   task automatic wait_idle();
     int n = 0;
-    while ((rd_open.size() != 0 || wr_open.size() != 0) && n < 50000) begin
+    while ((rd_open.size() != 0 || wr_open.size() != 0 || cs_rd_open.size() != 0 ||
+            cs_wr_open.size() != 0) && n < 50000) begin
       @(posedge clk);
       n++;
     end
@@ -556,6 +750,7 @@ module tb_ceu_lsu_axi;
       r_queue[id].delete();
       b_queue_resp[id].delete();
       b_queue_lock[id].delete();
+      b_queue_due[id].delete();
     end
     aw_queue.delete();
     w_data_queue.delete();
@@ -563,7 +758,10 @@ module tb_ceu_lsu_axi;
     w_last_queue.delete();
     rd_open.delete();
     wr_open.delete();
+    cs_rd_open.delete();
+    cs_wr_open.delete();
     resp_expected.delete();
+    cs_resp_expected.delete();
     b_expected.delete();
     line_resp.delete();
     memory.delete();
@@ -579,15 +777,46 @@ module tb_ceu_lsu_axi;
     @(posedge clk);
   endtask
 
-  initial begin
-    if (!$value$plusargs("SEED=%d", seed)) $fatal(1, "tb_ceu_lsu_axi: +SEED missing");
-    void'($urandom(seed));
-    rd_cmd_valid = 1'b0;
-    wr_cmd_valid = 1'b0;
-    rvalid = 1'b0;
-    bvalid = 1'b0;
-    do_reset();
+  // Engine rates against a 170-cycle memory, with the master otherwise idle:
+  // bytes moved over the cycles from the first command to the last response
+  localparam int MemoryLatency = 170;
+  localparam int RateLines = 2000;
+  localparam real RateTarget = 24.0;
 
+  task automatic measure(input string what, input bit reads, input bit writes, input bit pairs);
+    longint start;
+    longint stop;
+    real rate_rd;
+    real rate_wr;
+    int lines_before = cs_lines_read;
+    int writes_before = cs_writes_done;
+    cs_pair_mode = pairs ? 2 : 0;
+    start = cycle;
+    fork
+      if (reads) engine_reads(pairs ? RateLines / 2 : RateLines, 0);
+      if (writes) engine_writes(RateLines, 0);
+    join
+    wait_idle();
+    stop = cycle - 2;
+    rate_rd = 64.0 * (cs_lines_read - lines_before) / real'(stop - start);
+    rate_wr = 64.0 * (cs_writes_done - writes_before) / real'(stop - start);
+    if (reads) begin
+      $display("tb_ceu_lsu_axi: %s: %0d lines read in %0d cycles, %.1f bytes per cycle", what,
+               cs_lines_read - lines_before, stop - start, rate_rd);
+      check(cs_lines_read - lines_before == RateLines, $sformatf("%s: lines read", what));
+      check(rate_rd >= RateTarget, $sformatf("%s: read rate %.1f below %.1f bytes per cycle", what,
+                                             rate_rd, RateTarget));
+    end
+    if (writes) begin
+      $display("tb_ceu_lsu_axi: %s: %0d lines written in %0d cycles, %.1f bytes per cycle", what,
+               cs_writes_done - writes_before, stop - start, rate_wr);
+      check(cs_writes_done - writes_before == RateLines, $sformatf("%s: lines written", what));
+      check(rate_wr >= RateTarget, $sformatf("%s: write rate %.1f below %.1f bytes per cycle",
+                                             what, rate_wr, RateTarget));
+    end
+  endtask
+
+  task automatic run_random();
     $display("tb_ceu_lsu_axi: reads and writes, ready 70%% of cycles");
     fork
       read_traffic(3000);
@@ -648,6 +877,128 @@ module tb_ceu_lsu_axi;
 
     $display("tb_ceu_lsu_axi: %0d reads and %0d writes completed", reads_done, writes_done);
     check(reads_done > 6000 && writes_done > 3000, "too few commands completed");
+    check(cs_reads_done == 0 && cs_writes_done == 0, "engine responses with the engine idle");
+  endtask
+
+  // The engine beside the L1 under random backpressure, then a reset
+  task automatic run_engine_mix();
+    $display("tb_ceu_lsu_axi: engine and L1 traffic, ready 70%% of cycles");
+    fork
+      read_traffic(2000);
+      write_traffic(1000);
+      engine_reads(1500, 30);
+      engine_writes(1500, 30);
+    join
+    wait_idle();
+    check_memory();
+
+    $display("tb_ceu_lsu_axi: engine and L1 traffic, L1 taking 10%% of read lines");
+    ready_percent = 90;
+    fork
+      begin
+        l1_take_percent = 10;
+        read_traffic(600);
+      end
+      engine_reads(2000, 0);
+      engine_writes(1000, 10);
+    join
+    l1_take_percent = -1;
+    wait_idle();
+    check_memory();
+    $display("tb_ceu_lsu_axi: %0d engine lines passed an L1 line that was not taken",
+             cs_past_l1);
+    check(cs_past_l1 > 100, "engine lines held behind L1 lines");
+
+    $display("tb_ceu_lsu_axi: engine alone, ready 25%% of cycles");
+    ready_percent = 25;
+    fork
+      engine_reads(500, 20);
+      engine_writes(500, 20);
+    join
+    wait_idle();
+    check_memory();
+
+    $display("tb_ceu_lsu_axi: reset in mid traffic");
+    ready_percent = 60;
+    fork
+      read_traffic(1000);
+      write_traffic(1000);
+      engine_reads(1000, 20);
+      engine_writes(1000, 20);
+      begin
+        repeat (900) @(posedge clk);
+        stop_traffic = 1;
+        do_reset();
+      end
+    join
+    stop_traffic = 0;
+
+    // An engine command in the first cycle after reset is taken
+    cs_rd_cmd_valid <= 1'b1;
+    cs_rd_cmd_tag   <= 8'd9;
+    cs_rd_cmd_addr  <= EngineReadBase;
+    cs_rd_cmd_pair  <= 1'b0;
+    cs_rd_cmd_ctx   <= 2'd1;
+    cs_wr_cmd_valid <= 1'b1;
+    cs_wr_cmd_tag   <= 8'd9;
+    cs_wr_cmd_addr  <= EngineWriteBase;
+    cs_wr_cmd_data  <= {16{32'hC0DE_0009}};
+    cs_wr_cmd_ctx   <= 2'd1;
+    @(posedge clk);
+    check(cs_rd_cmd_ready, "engine read not taken in the first cycle after reset");
+    check(cs_wr_cmd_ready, "engine write not taken in the first cycle after reset");
+    cs_rd_open[9] = '{tag: 8'd9, addr: EngineReadBase, pair: 0, excl: 0, ctx: 1, lines_left: 1};
+    cs_wr_open[9] = '{tag: 8'd9, addr: EngineWriteBase, data: {16{32'hC0DE_0009}}, strb: '1,
+                      excl: 0, ctx: 1};
+    for (int k = 0; k < 64; k++) expect_memory[EngineWriteBase+k] = 8'(32'hC0DE_0009 >> (8 * (k % 4)));
+    cs_rd_cmd_valid <= 1'b0;
+    cs_wr_cmd_valid <= 1'b0;
+    fork
+      read_traffic(500);
+      write_traffic(300);
+      engine_reads(500, 20);
+      engine_writes(300, 20);
+    join
+    wait_idle();
+    check_memory();
+
+    $display("tb_ceu_lsu_axi: L1 %0d reads and %0d writes, engine %0d reads and %0d writes",
+             reads_done, writes_done, cs_reads_done, cs_writes_done);
+    check(reads_done > 3000 && writes_done > 1300, "too few L1 commands completed");
+    check(cs_reads_done > 4000 && cs_writes_done > 3000, "too few engine commands completed");
+  endtask
+
+  task automatic run_engine_rate();
+    latency = MemoryLatency;
+    ready_percent = 100;
+    $display("tb_ceu_lsu_axi: engine alone, %0d-cycle memory", MemoryLatency);
+    measure("line writes", 0, 1, 0);
+    measure("line reads", 1, 0, 0);
+    measure("pair reads", 1, 0, 1);
+    measure("line reads and writes together", 1, 1, 0);
+    check_memory();
+  endtask
+
+  initial begin
+    string mode;
+    if (!$value$plusargs("SEED=%d", seed)) $fatal(1, "tb_ceu_lsu_axi: +SEED missing");
+    if (!$value$plusargs("MODE=%s", mode)) mode = "random";
+    void'($urandom(seed));
+    rd_cmd_valid = 1'b0;
+    wr_cmd_valid = 1'b0;
+    cs_rd_cmd_valid = 1'b0;
+    cs_wr_cmd_valid = 1'b0;
+    rvalid = 1'b0;
+    bvalid = 1'b0;
+    do_reset();
+
+    case (mode)
+      "random": run_random();
+      "engine-mix": run_engine_mix();
+      "engine-rate": run_engine_rate();
+      default: $fatal(1, "tb_ceu_lsu_axi: unknown +MODE=%s", mode);
+    endcase
+
     $display("tb_ceu_lsu_axi: %0d passed, %0d failed", passed, failed);
     $finish;
   end
