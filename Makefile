@@ -33,8 +33,8 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
   unit-lsu-axi-engine-mix unit-lsu-axi-engine-rate \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
-  unit-lsu-front unit-opcoll-lsu unit-issue-lsu \
-  unit-ram unit-ram-macros unit-regfile $(LSU_UNIT_TESTS)
+  unit-lsu-front unit-opcoll-lsu unit-opcoll-lsu-save unit-issue-lsu \
+  unit-ram unit-ram-macros unit-regfile unit-regfile-save $(LSU_UNIT_TESTS)
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -195,6 +195,11 @@ test-unit-regfile:
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_regfile.f --top tb_ceu_regfile \
 	  --seed $(call seed,regfile-mixed) +seed=regfile_mixed
 
+test-unit-regfile-save:
+	@$(RUN) unit-regfile-save $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_regfile.f --top tb_ceu_regfile \
+	  --seed $(call seed,regfile-save) +seed=regfile_save +save
+
 test-unit-simt-%:
 	@$(RUN) unit-simt-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_simt) \
@@ -224,6 +229,11 @@ test-unit-opcoll-lsu:
 	@$(RUN) unit-opcoll-lsu $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_front/tb_opcoll.f --top tb_ceu_opcoll_lsu \
 	  --seed $(call seed,opcoll-lsu-mixed) +seed=opcoll_lsu_mixed
+
+test-unit-opcoll-lsu-save:
+	@$(RUN) unit-opcoll-lsu-save $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_front/tb_opcoll.f --top tb_ceu_opcoll_lsu \
+	  --seed $(call seed,opcoll-lsu-save) +seed=opcoll_lsu_save +save
 
 test-unit-issue-lsu:
 	@$(RUN) unit-issue-lsu $(LOGS) \

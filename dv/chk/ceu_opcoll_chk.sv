@@ -22,6 +22,7 @@ module ceu_opcoll_chk #(
     input logic [`CEU_BANKS*(PORTS*PORT_UNITS+LSU_UNITS)-1:0] land_unit,
     input logic [                             `CEU_BANKS-1:0] rd_req,
     input logic [                             `CEU_BANKS-1:0] rd_gnt,
+    input logic [                             `CEU_BANKS-1:0] save_bank,
     input logic [                                  PORTS-1:0] feed_valid,
     input logic [                                  PORTS-1:0] feed_ready,
     input logic [                       PORTS*`CEU_POP_W-1:0] feed_op,
@@ -170,8 +171,15 @@ module ceu_opcoll_chk #(
       a_grant_oldest :
       assert property (@(posedge clk) disable iff (in_reset) older_wants == '0);
 
+      // The save read takes its bank ahead of every unit, so no unit is
+      // granted it and none latches its data
       a_grant_with_file :
-      assert property (@(posedge clk) disable iff (in_reset) (|gets) == (rd_gnt[g_bank] && rd_req[g_bank]));
+      assert property (@(posedge clk) disable iff (in_reset)
+          (|gets) == (rd_gnt[g_bank] && rd_req[g_bank] && !save_bank[g_bank]));
+
+      c_save_over_unit :
+      cover property (@(posedge clk) disable iff (in_reset)
+          save_bank[g_bank] && rd_gnt[g_bank] && rd_req[g_bank]);
 
       a_req_matches :
       assert property (@(posedge clk) disable iff (in_reset) (|wants) == rd_req[g_bank]);
@@ -364,6 +372,7 @@ bind ceu_opcoll ceu_opcoll_chk u_opcoll_chk (
     .land_unit     (land_unit),
     .rd_req        (rd_req),
     .rd_gnt        (rd_gnt),
+    .save_bank     (save_bank),
     .feed_valid    ({int_feed_valid, fpu_feed_valid}),
     .feed_ready    ({int_feed_ready, fpu_feed_ready}),
     .feed_op       ({int_feed_op, fpu_feed_op}),

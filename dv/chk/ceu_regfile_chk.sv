@@ -15,6 +15,9 @@ module ceu_regfile_chk (
     input logic [        `CEU_BANKS*`CEU_ROW_W-1:0] rd_row,
     input logic [                   `CEU_BANKS-1:0] rd_gnt,
     input logic [        `CEU_BANKS*`CEU_VEC_W-1:0] rd_data,
+    input logic                                     sv_rd_req,
+    input logic [                              1:0] sv_rd_bank,
+    input logic [                   `CEU_ROW_W-1:0] sv_rd_row,
     // Bank accesses of the cycle, bank 0 in the low bits. A write enables the
   // arrays of its channels and a read every array.
     input logic [                   `CEU_BANKS-1:0] bank_write,
@@ -41,6 +44,9 @@ module ceu_regfile_chk (
   localparam int GROUPS = 4;
   localparam int GROUP_CHANNELS = CHANNELS / GROUPS;
 
+  // A save read is promised within this many cycles of waiting
+  localparam int SAVE_BOUND = 16;
+
   typedef struct {
     logic [ROW_W-1:0]    row;
     logic [VEC_W-1:0]    data;
@@ -65,6 +71,22 @@ module ceu_regfile_chk (
   logic [BANKS-1:0] landing;
   logic [VEC_W-1:0] landing_data[BANKS];
   logic [CHANNELS-1:0] landing_known[BANKS];
+
+  // Bank of the save read, and the cycles it has waited
+  logic [BANKS-1:0] save_on;
+  int save_waited;
+
+  assign save_on = sv_rd_req ? (BANKS'(1) << sv_rd_bank) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      save_waited <= 0;
+    end else if (sv_rd_req && !rd_gnt[sv_rd_bank]) begin
+      save_waited <= save_waited + 1;
+    end else begin
+      save_waited <= 0;
+    end
+  end
 
   // Count the writes that wait for their bank, apart from the one made now
   always_comb begin
@@ -178,8 +200,9 @@ module ceu_regfile_chk (
                    cycle - pending[bank][entry].accepted);
           end
         end
-        promised[bank] <= rd_req[bank] && rd_gnt[bank];
-        promised_row[bank] <= rd_row[ROW_W*bank+:ROW_W];
+        // The save read takes its bank ahead of the collectors' read
+        promised[bank] <= (rd_req[bank] || save_on[bank]) && rd_gnt[bank];
+        promised_row[bank] <= save_on[bank] ? sv_rd_row : rd_row[ROW_W*bank+:ROW_W];
       end
       for (int writer = 0; writer < WRITERS; writer++) begin
         if (wr_valid[writer] && wr_ready[writer]) begin
@@ -218,6 +241,23 @@ module ceu_regfile_chk (
     end
   endgenerate
 
+  // Save read port: the request holds until promised, and is promised
+  // within the bound whatever the collectors and writers do
+  a_save_hold :
+  assert property (@(posedge clk) disable iff (in_reset)
+      sv_rd_req && !rd_gnt[sv_rd_bank] |=> sv_rd_req && $stable(
+      sv_rd_bank
+  ) && $stable(
+      sv_rd_row
+  ));
+  a_save_bound :
+  assert property (@(posedge clk) disable iff (in_reset) save_waited <= SAVE_BOUND);
+  c_save_waits :
+  cover property (@(posedge clk) disable iff (in_reset) save_waited > 8);
+  c_save_over_collector :
+  cover property (@(posedge clk) disable iff (in_reset)
+      sv_rd_req && rd_gnt[sv_rd_bank] && rd_req[sv_rd_bank]);
+
   // Every offered write has some channel enabled
   genvar g_writer;
   generate
@@ -246,6 +286,9 @@ bind ceu_regfile ceu_regfile_chk u_regfile_chk (
     .rd_row(rd_row),
     .rd_gnt(rd_gnt),
     .rd_data(rd_data),
+    .sv_rd_req(sv_rd_req),
+    .sv_rd_bank(sv_rd_bank),
+    .sv_rd_row(sv_rd_row),
     .bank_write({
       |write_mask_reg[3], |write_mask_reg[2], |write_mask_reg[1], |write_mask_reg[0]
     }),

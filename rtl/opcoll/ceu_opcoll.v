@@ -15,6 +15,8 @@ module ceu_opcoll (
     output wire [ `CEU_BANKS*`CEU_ROW_W-1:0] rd_row,
     input  wire [            `CEU_BANKS-1:0] rd_gnt,
     input  wire [ `CEU_BANKS*`CEU_VEC_W-1:0] rd_data,
+    input  wire                              sv_rd_req,
+    input  wire [                       1:0] sv_rd_bank,
     output wire                              fpu_feed_valid,
     input  wire                              fpu_feed_ready,
     output wire [            `CEU_POP_W-1:0] fpu_feed_op,
@@ -226,8 +228,10 @@ module ceu_opcoll (
 
   assign unit_older = older_reg;
 
-  // Bank scheduler
+  // Bank scheduler. A save read has its own path to the register file,
+  // which serves it first, so only its bank is needed here.
   wire [BANKS*UNITS-1:0] land_unit;
+  wire [      BANKS-1:0] save_bank = {{(BANKS - 1) {1'b0}}, sv_rd_req} << sv_rd_bank;
 
   ceu_opcoll_bank_sched #(
       .UNITS(UNITS)
@@ -241,6 +245,7 @@ module ceu_opcoll (
       .rd_req    (rd_req),
       .rd_row    (rd_row),
       .rd_gnt    (rd_gnt),
+      .save_bank (save_bank),
       .land_unit (land_unit)
   );
 

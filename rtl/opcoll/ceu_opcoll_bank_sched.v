@@ -14,6 +14,7 @@ module ceu_opcoll_bank_sched #(
     output reg  [                 `CEU_BANKS-1:0] rd_req,
     output reg  [      `CEU_BANKS*`CEU_ROW_W-1:0] rd_row,
     input  wire [                 `CEU_BANKS-1:0] rd_gnt,
+    input  wire [                 `CEU_BANKS-1:0] save_bank,
     output wire [           `CEU_BANKS*UNITS-1:0] land_unit
 );
 
@@ -43,14 +44,17 @@ module ceu_opcoll_bank_sched #(
     end
   end
 
-  // Pass on the banks that the register file granted
+  // Pass on the banks that the register file granted, less the bank that
+  // the save read takes in this cycle
+  wire [BANKS-1:0] bank_free = rd_gnt & ~save_bank;
+
   integer grant_bank;
   integer grant_unit;
   always @* begin
     for (grant_bank = 0; grant_bank < BANKS; grant_bank = grant_bank + 1) begin
       for (grant_unit = 0; grant_unit < UNITS; grant_unit = grant_unit + 1) begin
         unit_grant[BANKS*grant_unit+grant_bank] =
-            bank_win[grant_bank][grant_unit] & rd_gnt[grant_bank];
+            bank_win[grant_bank][grant_unit] & bank_free[grant_bank];
       end
     end
   end
@@ -65,7 +69,8 @@ module ceu_opcoll_bank_sched #(
       land_unit_reg   <= {(BANKS * UNITS) {1'b0}};
     end else begin
       for (land_bank = 0; land_bank < BANKS; land_bank = land_bank + 1) begin
-        access_unit_reg[UNITS*land_bank+:UNITS] <= bank_win[land_bank] & {UNITS{rd_gnt[land_bank]}};
+        access_unit_reg[UNITS*land_bank+:UNITS] <=
+            bank_win[land_bank] & {UNITS{bank_free[land_bank]}};
       end
       land_unit_reg <= access_unit_reg;
     end

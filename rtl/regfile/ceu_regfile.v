@@ -14,7 +14,10 @@ module ceu_regfile (
     input  wire [                   `CEU_BANKS-1:0] rd_req,
     input  wire [        `CEU_BANKS*`CEU_ROW_W-1:0] rd_row,
     output wire [                   `CEU_BANKS-1:0] rd_gnt,
-    output wire [        `CEU_BANKS*`CEU_VEC_W-1:0] rd_data
+    output wire [        `CEU_BANKS*`CEU_VEC_W-1:0] rd_data,
+    input  wire                                     sv_rd_req,
+    input  wire [                              1:0] sv_rd_bank,
+    input  wire [                   `CEU_ROW_W-1:0] sv_rd_row
 );
 
   // Register the block's reset for this unit
@@ -30,6 +33,10 @@ module ceu_regfile (
   localparam VEC_W = `CEU_VEC_W;
   localparam CHANNELS = `CEU_CHANNELS;
   localparam WORD = `CEU_DATA_W;
+
+  // Cycles a save read waits before new writes are held off
+  localparam SAVE_WAIT = 8;
+  localparam SAVE_WAIT_W = 4;
 
   // Each bank is built as four arrays of four channels, and each array has
   // its own enable and row register, so that no address net carries the load
@@ -62,11 +69,15 @@ module ceu_regfile (
   reg     [        WRITERS-1:0] win_reg;
   reg     [          BANKS-1:0] claim_reg;
 
+  // Writes are held off while a save read has waited too long
+  reg                           save_hold_reg;
+  reg     [    SAVE_WAIT_W-1:0] save_wait_reg;
+
   // A writer is ready while its stage is empty or leaves this cycle
   wire    [        WRITERS-1:0] remain = stage_valid_reg & ~win_reg;
   wire    [        WRITERS-1:0] accept = wr_valid & wr_ready;
 
-  assign wr_ready = ~remain;
+  assign wr_ready = ~remain & {WRITERS{!save_hold_reg}};
 
   // Stage contents and age order of the next cycle. A new write is younger
   // than those that stay and older than those staged later, and ties go by
@@ -148,7 +159,30 @@ module ceu_regfile (
   // registers and the write that follows it still goes first.
   assign rd_gnt = {BANKS{rst_n_reg}} & ~claim_reg;
 
-  wire [BANKS-1:0] read_next = rd_req & rd_gnt;
+  // The save read takes its bank ahead of the collectors' read, which the
+  // collector holds off in the same cycle
+  wire [BANKS-1:0] save_bank = {{(BANKS - 1) {1'b0}}, sv_rd_req} << sv_rd_bank;
+  wire [BANKS-1:0] save_next = save_bank & rd_gnt;
+  wire [BANKS-1:0] read_next = (rd_req | save_bank) & rd_gnt;
+  wire save_waiting = sv_rd_req && ~|save_next;
+
+  // Count the cycles a save read waits, and once it has waited SAVE_WAIT
+  // cycles take no new write until it is promised. Its bank then drains its
+  // staged writes, one a cycle, so the read waits at most SAVE_WAIT +
+  // WRITERS cycles.
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      save_wait_reg <= {SAVE_WAIT_W{1'b0}};
+      save_hold_reg <= 1'b0;
+    end else begin
+      if (!save_waiting) begin
+        save_wait_reg <= {SAVE_WAIT_W{1'b0}};
+      end else if (save_wait_reg != SAVE_WAIT[SAVE_WAIT_W-1:0]) begin
+        save_wait_reg <= save_wait_reg + 1'b1;
+      end
+      save_hold_reg <= save_waiting && (save_wait_reg >= SAVE_WAIT[SAVE_WAIT_W-1:0] - 1'b1);
+    end
+  end
 
   // Stage the accepted writes
   always @(posedge clk) begin
@@ -208,6 +242,8 @@ module ceu_regfile (
       for (group = 0; group < GROUPS; group = group + 1) begin
         if (write_next[bank]) begin
           access_row_reg[GROUPS*bank+group] <= write_row_next[bank];
+        end else if (save_next[bank]) begin
+          access_row_reg[GROUPS*bank+group] <= sv_rd_row;
         end else if (read_next[bank]) begin
           access_row_reg[GROUPS*bank+group] <= rd_row[ROW_W*bank+:ROW_W];
         end

@@ -17,6 +17,9 @@ module tb_ceu_opcoll_lsu;
   logic [Banks-1:0] rd_req;
   logic [Banks*`CEU_ROW_W-1:0] rd_row;
   logic [Banks-1:0] rd_gnt;
+  logic sv_rd_req = 1'b0;
+  logic [1:0] sv_rd_bank = '0;
+  logic [`CEU_ROW_W-1:0] sv_rd_row = '0;
   logic [Banks*VecW-1:0] rd_data;
   logic lsu_iss_valid;
   logic lsu_iss_ready;
@@ -68,6 +71,8 @@ module tb_ceu_opcoll_lsu;
       .rd_row            (rd_row),
       .rd_gnt            (rd_gnt),
       .rd_data           (rd_data),
+      .sv_rd_req         (sv_rd_req),
+      .sv_rd_bank        (sv_rd_bank),
       .fpu_feed_valid    (fpu_feed_valid),
       .fpu_feed_ready    (1'b1),
       .fpu_feed_op       (fpu_feed_op),
@@ -116,26 +121,47 @@ module tb_ceu_opcoll_lsu;
   endfunction
 
   logic [Banks-1:0] access_reg;
+  logic [Banks-1:0] access_save_reg;
   logic [Banks*`CEU_ROW_W-1:0] access_row_reg;
   logic [Banks-1:0] grant_reg;
+  logic [Banks-1:0] grant_save_reg;
   logic [Banks*`CEU_ROW_W-1:0] row_reg;
   int reads;
+  int save_reads;
+
+  // A save read takes its bank ahead of the collectors, and its data are the
+  // inverse of the row pattern, so that a collector that latched them would
+  // hold the wrong row
+  wire [Banks-1:0] save_on = sv_rd_req ? (Banks'(1) << sv_rd_bank) : '0;
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      rd_data[VecW*b+:VecW] = grant_reg[b] ? row_data(b, row_reg[`CEU_ROW_W*b+:`CEU_ROW_W]) : 'x;
+      rd_data[VecW*b+:VecW] = !grant_reg[b] ? 'x :
+          grant_save_reg[b] ? ~row_data(b, row_reg[`CEU_ROW_W*b+:`CEU_ROW_W]) :
+          row_data(b, row_reg[`CEU_ROW_W*b+:`CEU_ROW_W]);
     end
   end
 
   always @(posedge clk) begin
     // The register file makes a promised read in the next cycle, and its
     // data return in the cycle after that
-    access_reg     <= rd_gnt & rd_req;
-    access_row_reg <= rd_row;
+    access_reg      <= rd_gnt & (rd_req | save_on);
+    access_save_reg <= rd_gnt & save_on;
+    for (int b = 0; b < Banks; b++) begin
+      access_row_reg[`CEU_ROW_W*b+:`CEU_ROW_W] <= save_on[b] ? sv_rd_row :
+          rd_row[`CEU_ROW_W*b+:`CEU_ROW_W];
+    end
     grant_reg      <= access_reg;
+    grant_save_reg <= access_save_reg;
     row_reg        <= access_row_reg;
-    if (rst_n) reads += $countones(rd_gnt);
+    if (rst_n) reads += $countones(rd_gnt & rd_req & ~save_on);
+    if (rst_n) save_reads += $countones(rd_gnt & save_on);
   end
+
+  // Model save engine, one read held until promised
+  bit save_run;
+  bit save_taken;
+  always @(posedge clk) save_taken = sv_rd_req && rd_gnt[sv_rd_bank];
 
   // Instructions with the latches each needs, in CEU_LSRC order
   typedef struct {
@@ -286,6 +312,7 @@ module tb_ceu_opcoll_lsu;
     $display("tb_ceu_opcoll_lsu: seed %s (%0d), %0d instructions", seed_name, seed_value, Count);
     for (int i = 0; i < Count; i++) waiting.push_back(make(i));
     foreach (waiting[i]) expected_reads += $countones(waiting[i].need);
+    save_run = $test$plusargs("save");
     lsu_iss_valid = 1'b0;
     lsu_iss_bus = '0;
     lsu_coll_ready = 1'b0;
@@ -305,7 +332,15 @@ module tb_ceu_opcoll_lsu;
       lsu_iss_bus    = current.iss;
       lsu_coll_ready = ($urandom_range(0, 2) != 0);
       msg_coll_ready = ($urandom_range(0, 2) != 0);
-      for (int b = 0; b < Banks; b++) rd_gnt[b] = rd_req[b] && ($urandom_range(0, 4) != 0);
+      if (save_taken) sv_rd_req = 1'b0;
+      if (save_run && !sv_rd_req && $urandom_range(0, 1) == 0) begin
+        sv_rd_req  = 1'b1;
+        sv_rd_bank = 2'($urandom_range(0, Banks - 1));
+        sv_rd_row  = `CEU_ROW_W'($urandom());
+      end
+      for (int b = 0; b < Banks; b++) begin
+        rd_gnt[b] = (rd_req[b] || (sv_rd_req && sv_rd_bank == b)) && ($urandom_range(0, 4) != 0);
+      end
       if (t % 10000 == 0) $display("tb_ceu_opcoll_lsu: cycle %0d, %0d taken", t, taken);
     end
     @(negedge clk);
@@ -317,7 +352,12 @@ module tb_ceu_opcoll_lsu;
       errors++;
       $display("tb_ceu_opcoll_lsu: ERROR: %0d bank reads, %0d needed", reads, expected_reads);
     end
-    $display("tb_ceu_opcoll_lsu: %0d instructions, %0d reads", taken, reads);
+    if (save_run && save_reads < Count / 2) begin
+      errors++;
+      $display("tb_ceu_opcoll_lsu: ERROR: only %0d save reads", save_reads);
+    end
+    $display("tb_ceu_opcoll_lsu: %0d instructions, %0d reads, %0d save reads", taken, reads,
+             save_reads);
     $display("tb_ceu_opcoll_lsu: %0d passed, %0d failed", taken, errors);
     if (errors == 0) $display("tb_ceu_opcoll_lsu: PASS");
     else $fatal(1, "load-store collector testbench failed with %0d errors", errors);

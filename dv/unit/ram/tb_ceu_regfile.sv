@@ -26,6 +26,9 @@ module tb_ceu_regfile;
   logic [Banks*RowW-1:0] rd_row;
   logic [Banks-1:0] rd_gnt;
   logic [Banks*VecW-1:0] rd_data;
+  logic sv_rd_req;
+  logic [1:0] sv_rd_bank;
+  logic [RowW-1:0] sv_rd_row;
 
   int passed = 0;
   int failed = 0;
@@ -44,8 +47,11 @@ module tb_ceu_regfile;
       .wr_mask (wr_mask),
       .rd_req  (rd_req),
       .rd_row  (rd_row),
-      .rd_gnt  (rd_gnt),
-      .rd_data (rd_data)
+      .rd_gnt    (rd_gnt),
+      .rd_data   (rd_data),
+      .sv_rd_req (sv_rd_req),
+      .sv_rd_bank(sv_rd_bank),
+      .sv_rd_row (sv_rd_row)
   );
 
   // Reference contents: a read promised in cycle c returns every write
@@ -68,6 +74,16 @@ module tb_ceu_regfile;
   int promised_count;
   int read_checks;
 
+  // Save reads: promised as a collector's read is, ahead of the collectors
+  // on the bank, within SaveBound cycles of waiting
+  localparam int SaveBound = 16;
+  int save_promised;
+  int save_waited;
+  int save_wait_max;
+  longint save_wait_sum;
+  int save_reads;
+  bit save_taken;
+
   task automatic check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -84,6 +100,8 @@ module tb_ceu_regfile;
     if (!u_dut.rst_n_reg) begin
       // Reset drops the writes still staged, so forget every row
       outstanding.delete();
+      save_waited = 0;
+      save_taken  = 1'b0;
       foreach (known[bank, row]) known[bank][row] = '0;
     end else begin
       while (outstanding.size() > 0 && outstanding[0].due == cycle) begin
@@ -99,8 +117,27 @@ module tb_ceu_regfile;
         check(ok, $sformatf("bank %0d row %0d reads %h, expected %h", read.bank, read.row, data,
                             read.data));
       end
+      save_taken = 1'b0;
+      if (sv_rd_req && rd_gnt[sv_rd_bank]) begin
+        automatic read_t read;
+        read.bank  = sv_rd_bank;
+        read.row   = sv_rd_row;
+        read.data  = model[read.bank][read.row];
+        read.known = known[read.bank][read.row];
+        read.due   = cycle + 2;
+        outstanding.push_back(read);
+        save_promised++;
+        save_wait_sum += save_waited;
+        if (save_waited > save_wait_max) save_wait_max = save_waited;
+        save_waited = 0;
+        save_taken  = 1'b1;
+      end else if (sv_rd_req) begin
+        save_waited++;
+        check(save_waited <= SaveBound, $sformatf("save read of bank %0d waits %0d cycles",
+                                                  sv_rd_bank, save_waited));
+      end
       for (int bank = 0; bank < Banks; bank++) begin
-        if (rd_req[bank] && rd_gnt[bank]) begin
+        if (rd_req[bank] && rd_gnt[bank] && !(sv_rd_req && sv_rd_bank == bank)) begin
           automatic read_t read;
           read.bank  = bank;
           read.row   = rd_row[RowW*bank+:RowW];
@@ -145,9 +182,25 @@ module tb_ceu_regfile;
   endfunction
 
   task automatic idle();
-    wr_valid = '0;
-    rd_req   = '0;
+    wr_valid  = '0;
+    rd_req    = '0;
+    sv_rd_req = 1'b0;
   endtask
+
+  // Model save engine: one read at a time, held until promised, a new one
+  // offered in the cycle after a promise with the given percentage
+  bit save_run = 1'b0;
+  int save_percent = 50;
+  int save_bank_only = -1;
+
+  always @(negedge clk) begin
+    if (save_taken || !u_dut.rst_n_reg) sv_rd_req = 1'b0;
+    if (save_run && !sv_rd_req && $urandom_range(0, 99) < save_percent) begin
+      sv_rd_req  = 1'b1;
+      sv_rd_bank = 2'((save_bank_only < 0) ? $urandom_range(0, Banks - 1) : save_bank_only);
+      sv_rd_row  = RowW'($urandom_range(0, 15));
+    end
+  end
 
   // Offer one write; the holding block above drops it once taken
   task automatic offer(int writer, int bank, int row, logic [VecW-1:0] data,
@@ -301,6 +354,124 @@ module tb_ceu_regfile;
     drain(4);
   endtask
 
+  task automatic save_report(string what, int promised_before, longint cycles);
+    $display("tb_ceu_regfile: %s: %0d save reads in %0d cycles (%.2f a cycle), wait max %0d", what,
+             save_promised - promised_before, cycles,
+             real'(save_promised - promised_before) / real'(cycles), save_wait_max);
+  endtask
+
+  // Save reads among random writes and collector reads on every bank. Each
+  // writer offers a write in one cycle of write_every, and the engine asks
+  // with save_percent. A save at 24 bytes a cycle needs 0.375 reads a cycle.
+  task automatic save_random_case(string what, int write_every, int percent, real min_rate);
+    int promised_start = save_promised;
+    longint start = cycle;
+    real rate;
+    $display("tb_ceu_regfile: save reads under %0d cycles of %s", RandomCycles, what);
+    save_wait_max = 0;
+    save_percent = percent;
+    save_run = 1'b1;
+    for (int i = 0; i < RandomCycles; i++) begin
+      @(negedge clk);
+      for (int writer = 0; writer < Writers; writer++) begin
+        if (!wr_valid[writer] && $urandom_range(0, write_every - 1) == 0) begin
+          offer(writer, $urandom_range(0, Banks - 1), $urandom_range(0, 15), pattern($urandom()),
+                16'($urandom_range(1, 16'hFFFF)));
+        end
+      end
+      for (int bank = 0; bank < Banks; bank++) begin
+        rd_req[bank] = ($urandom_range(0, 2) != 0);
+        rd_row[RowW*bank+:RowW] = RowW'($urandom_range(0, 15));
+      end
+      if (i % 5000 == 0) $display("tb_ceu_regfile: cycle %0d, %0d save reads", i, save_promised);
+    end
+    save_run = 1'b0;
+    rate = real'(save_promised - promised_start) / real'(cycle - start);
+    @(negedge clk);
+    rd_req = '0;
+    while (wr_valid != '0 || sv_rd_req) @(negedge clk);
+    drain(4);
+    save_report(what, promised_start, cycle - start);
+    check(rate >= min_rate, $sformatf("%s: %.3f save reads a cycle, below %.3f", what, rate,
+                                      min_rate));
+    save_percent = 50;
+  endtask
+
+  // Every writer streams to the save read's bank in every cycle and the
+  // collectors ask for it too: the reads wait for the hold, and the writes
+  // still flow between them
+  task automatic save_flood_case();
+    int promised_start = save_promised;
+    int writes_before = 0;
+    int writes_after = 0;
+    longint start = cycle;
+    $display("tb_ceu_regfile: save reads against every writer on their bank");
+    fill_rows(3);
+    for (int writer = 0; writer < Writers; writer++) writes_before += accepted_count[writer];
+    save_wait_max = 0;
+    save_bank_only = 2;
+    save_percent = 100;
+    save_run = 1'b1;
+    for (int i = 0; i < 4000; i++) begin
+      @(negedge clk);
+      for (int writer = 0; writer < Writers; writer++) begin
+        if (!wr_valid[writer]) offer(writer, 2, $urandom_range(0, 15), pattern($urandom()), '1);
+      end
+      rd_req[2] = 1'b1;
+      rd_row[RowW*2+:RowW] = RowW'($urandom_range(0, 15));
+    end
+    save_run = 1'b0;
+    @(negedge clk);
+    rd_req = '0;
+    while (wr_valid != '0 || sv_rd_req) @(negedge clk);
+    drain(4);
+    for (int writer = 0; writer < Writers; writer++) writes_after += accepted_count[writer];
+    save_report("writes flooding the bank", promised_start, cycle - start);
+    $display("tb_ceu_regfile: %0d writes taken beside them", writes_after - writes_before);
+    check(save_wait_max > 8, $sformatf("longest save wait %0d never reached the hold",
+                                       save_wait_max));
+    check(save_promised - promised_start > 150, "too few save reads against the flood");
+    check(writes_after - writes_before > 2000, "writes starved by the save reads");
+    save_bank_only = -1;
+    save_percent = 50;
+  endtask
+
+  // Reset while a save read waits and after one is promised
+  task automatic save_reset_case();
+    $display("tb_ceu_regfile: reset during save reads");
+    save_run = 1'b1;
+    for (int i = 0; i < 200; i++) begin
+      @(negedge clk);
+      for (int writer = 0; writer < Writers; writer++) begin
+        if (!wr_valid[writer] && $urandom_range(0, 1) == 0) begin
+          offer(writer, $urandom_range(0, Banks - 1), $urandom_range(0, 15), pattern($urandom()),
+                '1);
+        end
+      end
+    end
+    rst_n = 1'b0;
+    save_run = 1'b0;
+    @(negedge clk);
+    wr_valid = '0;
+    rd_req = '0;
+    rst_n = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    // A write and a save read in the first cycles after reset
+    offer(1, 0, 5, pattern(6000), '1);
+    @(negedge clk);
+    @(negedge clk);
+    save_run = 1'b1;
+    save_percent = 100;
+    save_bank_only = 0;
+    repeat (20) @(negedge clk);
+    save_run = 1'b0;
+    while (sv_rd_req) @(negedge clk);
+    save_percent = 50;
+    save_bank_only = -1;
+    drain(4);
+  endtask
+
   initial begin
     automatic string seed_name;
     automatic int seed_value = 0;
@@ -318,11 +489,23 @@ module tb_ceu_regfile;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
-    collision_case();
-    rate_case();
-    one_bank_case();
-    reset_case();
-    random_case();
+    sv_rd_bank = '0;
+    sv_rd_row = '0;
+    if ($test$plusargs("save")) begin
+      save_random_case("a writer in six cycles, engine saturating", 6, 100, 0.375);
+      save_random_case("a writer in three cycles, engine at half rate", 3, 50, 0.0);
+      save_flood_case();
+      save_reset_case();
+      check(save_promised > RandomCycles / 2, $sformatf("only %0d save reads", save_promised));
+      $display("tb_ceu_regfile: mean save wait %.2f cycles", real'(save_wait_sum) /
+               real'(save_promised));
+    end else begin
+      collision_case();
+      rate_case();
+      one_bank_case();
+      reset_case();
+      random_case();
+    end
     check(read_checks > RandomCycles, $sformatf("only %0d reads checked", read_checks));
     $display("tb_ceu_regfile: %0d passed, %0d failed, %0d reads checked", passed, failed,
              read_checks);
