@@ -827,6 +827,8 @@ module ceu_core #(
       .rd_row           (rf_rd_row),
       .rd_gnt           (rf_rd_gnt),
       .rd_data          (rf_rd_data),
+      .sv_rd_req        (1'b0),
+      .sv_rd_bank       (2'd0),
       .fpu_feed_valid   (fpu_feed_valid),
       .fpu_feed_ready   (fpu_feed_ready),
       .fpu_feed_op      (fpu_feed_op),
@@ -872,7 +874,10 @@ module ceu_core #(
       .rd_req      (rf_rd_req),
       .rd_row      (rf_rd_row),
       .rd_gnt      (rf_rd_gnt),
-      .rd_data     (rf_rd_data)
+      .rd_data     (rf_rd_data),
+      .sv_rd_req   (1'b0),
+      .sv_rd_bank  (2'd0),
+      .sv_rd_row   ({`CEU_ROW_W{1'b0}})
   );
 
   // FPU pipe
@@ -1025,6 +1030,28 @@ module ceu_core #(
       .agu_ret_bus       (ret_bus[`CEU_RET_LSU_AGU*`CEU_RET_W+:`CEU_RET_W]),
       .wb_ret_valid      (ret_valid[`CEU_RET_LSU_WB]),
       .wb_ret_bus        (ret_bus[`CEU_RET_LSU_WB*`CEU_RET_W+:`CEU_RET_W]),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cs_rd_cmd_valid   (1'b0),
+      .cs_rd_cmd_ready   (),
+      .cs_rd_cmd_tag     ({`CEU_AXI_TAG_W{1'b0}}),
+      .cs_rd_cmd_addr    ({`CEU_AXI_ADDR_W{1'b0}}),
+      .cs_rd_cmd_pair    (1'b0),
+      .cs_rd_cmd_ctx     ({`CEU_CTX_W{1'b0}}),
+      .cs_rd_rsp_valid   (),
+      .cs_rd_rsp_tag     (),
+      .cs_rd_rsp_half    (),
+      .cs_rd_rsp_data    (),
+      .cs_rd_rsp_resp    (),
+      .cs_wr_cmd_valid   (1'b0),
+      .cs_wr_cmd_ready   (),
+      .cs_wr_cmd_tag     ({`CEU_AXI_TAG_W{1'b0}}),
+      .cs_wr_cmd_addr    ({`CEU_AXI_ADDR_W{1'b0}}),
+      .cs_wr_cmd_data    ({`CEU_LINE_W{1'b0}}),
+      .cs_wr_cmd_ctx     ({`CEU_CTX_W{1'b0}}),
+      .cs_wr_rsp_valid   (),
+      .cs_wr_rsp_tag     (),
+      .cs_wr_rsp_resp    (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .m_axi_mem_awvalid (m_axi_mem_awvalid),
       .m_axi_mem_awready (m_axi_mem_awready),
       .m_axi_mem_awid    (m_axi_mem_awid),
