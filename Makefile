@@ -42,10 +42,16 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-scoreboard-random-a unit-scoreboard-random-b \
   unit-msg-random-a unit-msg-random-b \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
+  unit-lsu-axi-engine-mix unit-lsu-axi-engine-rate \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
+<<<<<<< HEAD
   unit-lsu-front unit-opcoll-lsu unit-issue-lsu \
   unit-ram unit-ram-macros unit-regfile $(LSU_UNIT_TESTS) $(CTXSAVE_UNIT_TESTS) \
   $(CTXSAVE_ENGINE_TESTS) $(CTXSAVE_RESTORE_TESTS)
+=======
+  unit-lsu-front unit-opcoll-lsu unit-opcoll-lsu-save unit-issue-lsu \
+  unit-ram unit-ram-macros unit-regfile unit-regfile-save $(LSU_UNIT_TESTS)
+>>>>>>> memside
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -179,10 +185,12 @@ test-unit-lsu-alu: $(BUILD)/vec/.done
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_alu/tb_ceu_lsu_atom_alu.f --top tb_ceu_lsu_atom_alu \
 	  --seed $(call seed,lsu-alu-mix) +SEED=$(call seed,lsu-alu-mix) +VEC_DIR=$(BUILD)/vec
 
+# The engine tests name their mode, the random ones run with the engine idle
 test-unit-lsu-axi-%:
 	@$(RUN) unit-lsu-axi-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_lsu-axi) \
-	  --seed $(call seed,lsu_axi_$(subst -,_,$*)) +SEED=$(call seed,lsu_axi_$(subst -,_,$*))
+	  --seed $(call seed,lsu_axi_$(subst -,_,$*)) +SEED=$(call seed,lsu_axi_$(subst -,_,$*)) \
+	  $(if $(filter engine-%,$*),+MODE=$*)
 
 test-unit-lsu-slm-%:
 	@$(RUN) unit-lsu-slm-$* $(LOGS) \
@@ -203,6 +211,11 @@ test-unit-regfile:
 	@$(RUN) unit-regfile $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_regfile.f --top tb_ceu_regfile \
 	  --seed $(call seed,regfile-mixed) +seed=regfile_mixed
+
+test-unit-regfile-save:
+	@$(RUN) unit-regfile-save $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_regfile.f --top tb_ceu_regfile \
+	  --seed $(call seed,regfile-save) +seed=regfile_save +save
 
 test-unit-simt-%:
 	@$(RUN) unit-simt-$* $(LOGS) \
@@ -257,6 +270,11 @@ test-unit-opcoll-lsu:
 	@$(RUN) unit-opcoll-lsu $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_front/tb_opcoll.f --top tb_ceu_opcoll_lsu \
 	  --seed $(call seed,opcoll-lsu-mixed) +seed=opcoll_lsu_mixed
+
+test-unit-opcoll-lsu-save:
+	@$(RUN) unit-opcoll-lsu-save $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_front/tb_opcoll.f --top tb_ceu_opcoll_lsu \
+	  --seed $(call seed,opcoll-lsu-save) +seed=opcoll_lsu_save +save
 
 test-unit-issue-lsu:
 	@$(RUN) unit-issue-lsu $(LOGS) \
