@@ -44,14 +44,9 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
   unit-lsu-axi-engine-mix unit-lsu-axi-engine-rate \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
-<<<<<<< HEAD
-  unit-lsu-front unit-opcoll-lsu unit-issue-lsu \
-  unit-ram unit-ram-macros unit-regfile $(LSU_UNIT_TESTS) $(CTXSAVE_UNIT_TESTS) \
-  $(CTXSAVE_ENGINE_TESTS) $(CTXSAVE_RESTORE_TESTS)
-=======
   unit-lsu-front unit-opcoll-lsu unit-opcoll-lsu-save unit-issue-lsu \
-  unit-ram unit-ram-macros unit-regfile unit-regfile-save $(LSU_UNIT_TESTS)
->>>>>>> memside
+  unit-ram unit-ram-macros unit-regfile unit-regfile-save $(LSU_UNIT_TESTS) \
+  $(CTXSAVE_UNIT_TESTS) $(CTXSAVE_ENGINE_TESTS) $(CTXSAVE_RESTORE_TESTS)
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
