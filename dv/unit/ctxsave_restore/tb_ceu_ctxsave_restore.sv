@@ -595,8 +595,11 @@ module tb_ceu_ctxsave_restore #(
   // Jobs, as the engine's queue starts them
   // -------------------------------------------------------------------------
 
+  // Change one context's state and let a cycle pass, so that two changes
+  // never fall in one cycle
   task automatic set_state(input int ctx, input logic [2:0] state);
     ctx_pstate[3*ctx+:3] <= state;
+    @(posedge clk);
   endtask
 
   task automatic clear_counts();
@@ -625,7 +628,7 @@ module tb_ceu_ctxsave_restore #(
   endtask
 
   task automatic header_phase(input int quota_warps, input int quota_blocks, output bit seen);
-    set_state(img.ctx, `CEU_PST_RESUMING);
+    if (ctx_pstate[3*img.ctx+:3] != `CEU_PST_RESUMING) set_state(img.ctx, `CEU_PST_RESUMING);
     hdr_start <= 1'b1;
     hdr_ctx <= 2'(img.ctx);
     hdr_base <= img.base;
@@ -967,8 +970,12 @@ module tb_ceu_ctxsave_restore #(
           rec_ctx <= 2'(img.ctx);
           @(posedge clk);
           rec_start <= 1'b0;
-          // The first abort comes while the landing buffer still has room
-          repeat ((n == 0) ? $urandom_range(20, 60) : $urandom_range(20, 1500)) @(posedge clk);
+          // Abort before the last line can have landed, which takes two cycles
+          // a line after the first read's latency. The first abort comes while
+          // the landing buffer still has room.
+          repeat ((n == 0) ? $urandom_range(20, 60) :
+              $urandom_range(20, 150 + 2 * img.warps + 8 * img.blocks)) @(posedge clk);
+          check(!rec_done && launches < img.warps, "records phase ended before the abort");
           set_state(img.ctx, `CEU_PST_DRAINING);
           stop_after = cycle + 4;
           $display("tb_ceu_ctxsave_restore: abort %0d after %0d launches, %0d lines in flight", n,
@@ -1003,7 +1010,10 @@ module tb_ceu_ctxsave_restore #(
           hdr_quota_blocks <= 9'd256;
           @(posedge clk);
           hdr_start <= 1'b0;
-          repeat (MemLatency + 40) @(posedge clk);
+          for (int wait_cycles = 0; wait_cycles < 2000 && !rs_resv_valid; wait_cycles++) begin
+            @(posedge clk);
+          end
+          repeat ($urandom_range(1, 20)) @(posedge clk);
           check(rs_resv_valid, "reservation requested");
           set_state(img.ctx, `CEU_PST_DRAINING);
           wait_for(1'b0, 100, "header phase aborted at the reservation", seen);
@@ -1035,11 +1045,11 @@ module tb_ceu_ctxsave_restore #(
       rec_start <= 1'b0;
       repeat ($urandom_range(10, 1200)) @(posedge clk);
       $display("tb_ceu_ctxsave_restore: reset %0d with %0d lines in flight", n, reads_in_flight());
-      rst_n <= 1'b0;
-      @(posedge clk);
-      for (int c = 0; c < Ctxs; c++) set_state(c, `CEU_PST_DISABLED);
 
-      // A job in the first cycle after reset
+      // A job in the first cycle after reset, its context already resuming
+      rst_n <= 1'b0;
+      ctx_pstate <= 12'(`CEU_PST_RESUMING) << (3 * ((n + 1) % Ctxs));
+      @(posedge clk);
       make_image((n + 1) % Ctxs, 16, 256, -1);
       clear_counts();
       rst_n <= 1'b1;
