@@ -1125,7 +1125,9 @@ stored in order.
 
 The records follow each other from the line after the header, so the read
 of record line ``n`` goes to ``base + 64 + 64 * n`` and the issue needs no
-record state. One command is sent per cycle. A line on a 128-byte boundary
+record state. The walker puts one command per cycle into a queue of two,
+which offers them on ``cs_rd_cmd``, so its decisions do not wait for
+``cs_rd_cmd_ready``. A line on a 128-byte boundary
 with another line after it is read as a pair (``cs_rd_cmd_pair``), and any
 other line alone. The tag is the landing entry of the first line, ``n`` mod
 128, and the second line of a pair lands in the next entry. A command is
@@ -1170,8 +1172,8 @@ launched, ``resume_done`` and ``rec_done`` pulse.
 Faults and abort
 ^^^^^^^^^^^^^^^^
 
-An error response stops new reads in the cycle after it lands and marks its
-entry. The fault is reported when the drain reaches the first marked line,
+An error response stops the walker in the cycle after it lands and marks
+its entry. The commands already queued are still sent. The fault is reported when the drain reaches the first marked line,
 or a first state line that fails its check, with the address of that line.
 Because reads and the drain both follow image order, the reported line is
 the lowest failing line of the image. After the fault the job stops. It
@@ -1212,6 +1214,9 @@ the bus brings.
    * - Storage
      - Size
      - Kind
+   * - Command queue
+     - 2 x 35 bits
+     - Flops
    * - Landing buffer
      - 128 x 512 bits
      - ``ceu_ram_1r1w``
@@ -1244,7 +1249,7 @@ with ``rs_reg_ready`` low three cycles in every sixteen.
      - Result
      - Target
    * - Bytes per cycle from ``rec_start`` to ``rec_done``
-     - 29.3
+     - 28.7
      - At least 24
 
 Load-store path

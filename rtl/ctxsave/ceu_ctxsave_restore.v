@@ -202,44 +202,55 @@ module ceu_ctxsave_restore #(
   // Read issue
   // -----------------------------------------------------------------------
 
-  reg cmd_valid_reg;
-  reg [TAG_W-1:0] cmd_tag_reg;
-  reg [LINE_ADDR_W-1:0] cmd_line_reg;
-  reg cmd_pair_reg;
+  reg [1:0] cmd_count_reg;
+  reg [TAG_W-1:0] cmd_tag_reg[0:1];
+  reg [LINE_ADDR_W-1:0] cmd_line_reg[0:1];
+  reg [1:0] cmd_pair_reg;
   reg [LINES_W-1:0] issue_count_reg;
   reg [LINE_ADDR_W-1:0] issue_line_reg;
   reg [OUT_W-1:0] outstanding_reg;
 
+  // Queue two commands, so that the walker decides from registers and not
+  // from cs_rd_cmd_ready
   wire [LINES_W-1:0] lines_left = job_lines_reg - issue_count_reg;
   wire [LINES_W-1:0] ring_used = issue_count_reg - ring_pop_count;
   wire issue_pair = !issue_line_reg[0] && (lines_left > 1);
   wire issue_room = issue_pair ? (ring_used <= RING_TWO_FREE) : (ring_used <= RING_ONE_FREE);
   wire issue_go = running && !stop_reg && !halt_reg && (lines_left != 0) && issue_room;
-  wire cmd_free = !cmd_valid_reg || cs_rd_cmd_ready;
+  wire cmd_free = (cmd_count_reg != 2'd2);
   wire load_header = hdr_issue_reg && cmd_free;
   wire load_record = issue_go && cmd_free && !hdr_issue_reg;
+  wire cmd_push = load_header || load_record;
+  wire cmd_take = cs_rd_cmd_valid && cs_rd_cmd_ready;
+  wire [1:0] cmd_left = cmd_count_reg - {1'b0, cmd_take};
   wire [RING_W-1:0] issue_entry = issue_count_reg[RING_W-1:0];
   wire [LINES_W-1:0] issue_step = issue_pair ? TWO_LINES : ONE_LINE;
+  wire [TAG_W-1:0] push_tag = load_header ? HEADER_TAG : {{(TAG_W - RING_W) {1'b0}}, issue_entry};
+  wire [LINE_ADDR_W-1:0] push_line = load_header ? job_header_reg : issue_line_reg;
+  wire push_pair = !load_header && issue_pair;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cmd_valid_reg <= 1'b0;
-    end else if (load_header || load_record) begin
-      cmd_valid_reg <= 1'b1;
-    end else if (cs_rd_cmd_ready) begin
-      cmd_valid_reg <= 1'b0;
+      cmd_count_reg <= 2'd0;
+    end else begin
+      cmd_count_reg <= cmd_left + {1'b0, cmd_push};
     end
   end
 
   always @(posedge clk) begin
-    if (load_header) begin
-      cmd_tag_reg  <= HEADER_TAG;
-      cmd_line_reg <= job_header_reg;
-      cmd_pair_reg <= 1'b0;
-    end else if (load_record) begin
-      cmd_tag_reg  <= {{(TAG_W - RING_W) {1'b0}}, issue_entry};
-      cmd_line_reg <= issue_line_reg;
-      cmd_pair_reg <= issue_pair;
+    if (cmd_push && (cmd_left == 2'd0)) begin
+      cmd_tag_reg[0]  <= push_tag;
+      cmd_line_reg[0] <= push_line;
+      cmd_pair_reg[0] <= push_pair;
+    end else if (cmd_take) begin
+      cmd_tag_reg[0]  <= cmd_tag_reg[1];
+      cmd_line_reg[0] <= cmd_line_reg[1];
+      cmd_pair_reg[0] <= cmd_pair_reg[1];
+    end
+    if (cmd_push && (cmd_left == 2'd1)) begin
+      cmd_tag_reg[1]  <= push_tag;
+      cmd_line_reg[1] <= push_line;
+      cmd_pair_reg[1] <= push_pair;
     end
   end
 
@@ -274,10 +285,10 @@ module ceu_ctxsave_restore #(
     end
   end
 
-  assign cs_rd_cmd_valid = cmd_valid_reg;
-  assign cs_rd_cmd_tag   = cmd_tag_reg;
-  assign cs_rd_cmd_addr  = {cmd_line_reg, 6'd0};
-  assign cs_rd_cmd_pair  = cmd_pair_reg;
+  assign cs_rd_cmd_valid = (cmd_count_reg != 2'd0);
+  assign cs_rd_cmd_tag   = cmd_tag_reg[0];
+  assign cs_rd_cmd_addr  = {cmd_line_reg[0], 6'd0};
+  assign cs_rd_cmd_pair  = cmd_pair_reg[0];
   assign cs_rd_cmd_ctx   = job_ctx_reg;
 
   // -----------------------------------------------------------------------

@@ -325,8 +325,8 @@ module tb_ceu_ctxsave_restore #(
   longint first_record_cmd = -1;
   longint last_record_line = -1;
 
-  // Reads must stop soon after an error response or an abort: the command
-  // register can still hold one
+  // Reads must stop soon after an error response or an abort. The command
+  // queue can still hold two.
   longint stop_after = -1;
   int reads_after_stop = 0;
 
@@ -350,7 +350,7 @@ module tb_ceu_ctxsave_restore #(
         check(cs_rd_cmd_addr[5:0] == 6'd0, "read command not line aligned");
         if (stop_after >= 0 && cycle > stop_after) begin
           reads_after_stop++;
-          check(reads_after_stop <= 1, "reads issued after an error response or an abort");
+          check(reads_after_stop <= 2, "reads issued after an error response or an abort");
         end
         if (cs_rd_cmd_tag[7]) begin
           header_reads++;
