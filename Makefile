@@ -26,7 +26,7 @@ LSU_UNIT_TESTS := $(addprefix unit-lsu-,$(LSU_CASES)) unit-lsu-random-a unit-lsu
 
 # Restore stream of the context save engine: one run per test name
 CTXSAVE_RESTORE_TESTS := $(addprefix unit-ctxsave-restore-,random rate checks errors abort reset) \
-  unit-ctxsave-restore-small-ring
+  unit-ctxsave-restore-small-ring unit-ctxsave-restore-randinit
 
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
@@ -222,6 +222,13 @@ test-unit-ctxsave-restore-small-ring:
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/ctxsave_restore/tb_ceu_ctxsave_restore.f \
 	  --top tb_ceu_ctxsave_restore -G RingLines=16 --seed $(call seed,ctxsave-restore-small-ring) \
 	  +SEED=$(call seed,ctxsave-restore-small-ring) +TEST=random
+
+# The random runs from a random start state of the stream
+test-unit-ctxsave-restore-randinit:
+	@$(RUN) unit-ctxsave-restore-randinit $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(call SIM_RANDINIT,$(call seed,ctxsave-restore-randinit),ceu_ctxsave_restore) \
+	  -f dv/unit/ctxsave_restore/tb_ceu_ctxsave_restore.f --top tb_ceu_ctxsave_restore \
+	  --seed $(call seed,ctxsave-restore-randinit) +SEED=$(call seed,ctxsave-restore-randinit) +TEST=random
 
 test-unit-ctxsave-restore-%:
 	@$(RUN) unit-ctxsave-restore-$* $(LOGS) \
