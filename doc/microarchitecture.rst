@@ -1173,10 +1173,11 @@ Faults and abort
 ^^^^^^^^^^^^^^^^
 
 An error response stops the walker in the cycle after it lands and marks
-its entry. The commands already queued are still sent. The fault is reported when the drain reaches the first marked line,
-or a first state line that fails its check, with the address of that line.
-Because reads and the drain both follow image order, the reported line is
-the lowest failing line of the image. After the fault the job stops. It
+its entry, and the commands already queued are still sent. The fault is
+reported when the drain reaches the first marked line, or a first state
+line that fails its check, with the address of that line. Because reads and
+the drain both follow image order, the reported line is the lowest failing
+line of the image. After the fault the job stops. It
 withdraws its requests to dispatch and SIMT control in the next cycle,
 takes no more lines out of the buffer, discards every line that lands, and
 pulses ``rec_done`` once every read has landed and every placement that
@@ -1185,10 +1186,12 @@ drain.
 
 The job's context state is compared with RESUMING in a register. Once the
 state has left RESUMING, a records phase stops in the same way two cycles
-later, with no fault report and no ``resume_done``, and a request offered
-in those two cycles can still be taken. An aborted header phase waits for
-its header read to land and ends with no reservation. A reservation request
-still waiting is withdrawn.
+later, with no fault report and no ``resume_done``. An aborted header phase
+waits for its header read to land and ends with no reservation, and a
+reservation request still waiting is withdrawn one cycle after the state
+change. A request that is offered before the stop, a reservation included,
+can still be taken after the state has left RESUMING, so dispatch must
+ignore it for a context that is no longer RESUMING.
 
 Note that ``rs_place``, ``rs_reg``, ``st_ld`` and ``rs_launch`` can be
 withdrawn without being taken when a job stops. Dispatch and SIMT control
