@@ -455,7 +455,7 @@ coverage-run:
 	  --plan doc/test_plan.rst
 
 # Formal proofs, and the planted faults that each proof must catch
-FORMAL_PROOFS := arbiter share lsu-miss lsu-ret lsu-wtab
+FORMAL_PROOFS := arbiter share lsu-miss lsu-ret lsu-wtab ctxsave
 
 formal: results-clear formal-run formal-mutants
 	@dv/bin/summary.sh $(RESULTS)
