@@ -156,35 +156,33 @@ module ceu_ctxsave_save_formal #(
   end
 
   logic [Warps-1:0] job_live;
+  logic [Warps*NblkW-1:0] job_blocks;
+  logic [Warps*4-1:0] job_wg;
   logic [LineW-1:0] job_lines;
   logic [AddrW-1:0] job_base;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_live  <= '0;
+      job_blocks <= '0;
+      job_wg <= '0;
       job_lines <= '0;
       job_base  <= '0;
     end else if (start) begin
       job_live  <= start_live;
+      job_blocks <= warp_blocks;
+      job_wg <= warp_wg;
       job_lines <= LineW'(1) + LineW'(2 * start_count) + LineW'(8 * start_blocks);
       job_base  <= start_base;
     end
   end
 
   // The context's warps keep their table entries while the job runs
-  logic [Warps*NblkW-1:0] blocks_prev;
-  logic [    Warps*4-1:0] wg_prev;
-
-  always_ff @(posedge clk) begin
-    blocks_prev <= warp_blocks;
-    wg_prev     <= warp_wg;
-  end
-
   always_comb begin
     for (int w = 0; w < Warps; w++) begin
-      if (dut.active_reg && !start && job_live[w]) begin
-        assume (warp_blocks[NblkW*w+:NblkW] == blocks_prev[NblkW*w+:NblkW]);
-        assume (warp_wg[4*w+:4] == wg_prev[4*w+:4]);
+      if (dut.active_reg && job_live[w]) begin
+        assume (warp_blocks[NblkW*w+:NblkW] == job_blocks[NblkW*w+:NblkW]);
+        assume (warp_wg[4*w+:4] == job_wg[4*w+:4]);
       end
     end
   end
@@ -281,10 +279,14 @@ module ceu_ctxsave_save_formal #(
   // Lines written
   // ---------------------------------------------------------------------
 
-  logic [MaxLines-1:0] written;
+  // One line of the image, chosen freely and then fixed, is followed
+  logic [LineW-1:0] track;
+  logic track_written;
   logic stopped;
   logic [7:0] job_wait;
   logic [7:0] stop_wait;
+
+  always_ff @(posedge clk) track <= track;
 
   wire [AddrW-1:0] wr_offset = cs_wr_cmd_addr - job_base;
   wire [LineW-1:0] wr_line = wr_offset[LineW+5:6];
@@ -292,19 +294,17 @@ module ceu_ctxsave_save_formal #(
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      written   <= '0;
-      stopped   <= 1'b0;
-      job_wait  <= '0;
-      stop_wait <= '0;
+      track_written <= 1'b0;
+      stopped       <= 1'b0;
+      job_wait      <= '0;
+      stop_wait     <= '0;
     end else if (dut.active_reg && !job_end) begin
-      if (cmd_take && wr_line < LineW'(MaxLines)) written[wr_line] <= 1'b1;
+      if (cmd_take && wr_offset == {track, 6'd0}) track_written <= 1'b1;
       if (halting) stopped <= 1'b1;
       if (job_wait != 8'hff) job_wait <= job_wait + 1'b1;
       if ((stopped || halting) && stop_wait != 8'hff) stop_wait <= stop_wait + 1'b1;
     end
   end
-
-  wire [MaxLines-1:0] image_mask = ~({MaxLines{1'b1}} << job_lines);
 
   // ---------------------------------------------------------------------
   // Properties
@@ -312,11 +312,19 @@ module ceu_ctxsave_save_formal #(
 
   always_comb begin
     if (started) begin
-      // Each write has a tag with no response outstanding
+      // Each write hits a line of the image that was not written before,
+      // with a tag that has no response outstanding
       if (cmd_take) begin
-        assert (dut.active_reg);
+        assert (dut.active_reg && wr_offset[5:0] == 6'd0);
         assert ((cs_wr_cmd_tag >> TagIndexW) == '0 && !outstanding[cmd_index]);
       end
+      if (cmd_take) assert (wr_offset >> (LineW + 6) == '0);
+      if (cmd_take && wr_line == track) assert (track < job_lines && !track_written);
+
+      // A save that was neither stopped nor given a write error ends with
+      // every line of the image written
+      if (job_end && !stopped && !halting) assert (job_ok);
+      if (job_ok) assert (track_written == (track < job_lines) && job_bytes == 18'(64 * job_lines));
 
       // A job ends with every write answered, and a halted one as soon as
       // it is
@@ -364,6 +372,18 @@ module ceu_ctxsave_save_formal #(
       // An idle stream has nothing in flight
       if (!dut.active_reg) begin
         assert (!dut.halt_reg && !cs_wr_cmd_valid && dut.tag_busy_reg == '0);
+        assert (dut.walk_state_reg == 2'd3 && dut.remaining_reg == '0);
+        assert (dut.record_line_reg == LineW'(1) && !dut.header_sent_reg);
+        assert (dut.record_count_reg == '0 && dut.block_total_reg == '0);
+        assert (dut.reg_index_reg == '0 && dut.reserved_reg == '0);
+        assert (!dut.line_a_pending_reg && !dut.line_b_pending_reg);
+        assert (dut.u_state_rec.count_reg == '0 && dut.u_state_rec.head_reg == '0 &&
+                dut.u_state_rec.tail_reg == '0);
+        assert (dut.u_reg_rec.count_reg == '0 && dut.u_reg_rec.head_reg == '0 &&
+                dut.u_reg_rec.tail_reg == '0);
+        assert (dut.u_data.count_reg == '0 && dut.u_data.head_reg == '0 && dut.u_data.tail_reg == '0);
+        assert (dut.u_data_line.count_reg == '0 && dut.u_data_line.head_reg == '0 &&
+                dut.u_data_line.tail_reg == '0);
         assert (!st_rd_valid && !dut.st_wait_reg && !sv_rd_req);
         assert (!dut.land_early_valid_reg && !dut.land_valid_reg);
         assert (!dut.error_read_reg && !dut.fault_valid_reg);
@@ -385,6 +405,226 @@ module ceu_ctxsave_save_formal #(
           if (outstanding[t]) assert (stop_wait + rsp_left[t] < 8'(StopBound));
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Line invariants
+  // ---------------------------------------------------------------------
+
+  localparam int RecW = LineW + `CEU_SLOT_W + NblkW + 1 + 5;
+
+  // Image layout. Two warps are always walked in slot order, whatever
+  // their workgroups.
+  logic [LineW-1:0] rec_line[Warps];
+  logic [LineW-1:0] rec_size[Warps];
+  logic [LineW-1:0] left_lines;
+
+  always_comb begin
+    left_lines = dut.record_line_reg;
+    for (int w = 0; w < Warps; w++) begin
+      rec_size[w] = LineW'(2) + LineW'(8 * job_blocks[NblkW*w+:NblkW]);
+      rec_line[w] = (w == 0) ? LineW'(1) : rec_line[w-1] + (job_live[w-1] ? rec_size[w-1] : '0);
+      if (dut.remaining_reg[w]) left_lines = left_lines + rec_size[w];
+    end
+  end
+
+  logic [8:0] job_blocks_sum;
+  logic [LineW-1:0] job_lines_sum;
+  logic [4:0] emitted_count;
+  logic [8:0] emitted_blocks;
+
+  always_comb begin
+    job_blocks_sum = '0;
+    job_lines_sum  = LineW'(1);
+    emitted_count  = '0;
+    emitted_blocks = '0;
+    for (int w = 0; w < Warps; w++) begin
+      if (job_live[w] && !dut.remaining_reg[w]) begin
+        emitted_count  = emitted_count + 1'b1;
+        emitted_blocks = emitted_blocks + 9'(job_blocks[NblkW*w+:NblkW]);
+      end
+      if (job_live[w]) begin
+        job_blocks_sum = job_blocks_sum + 9'(job_blocks[NblkW*w+:NblkW]);
+        job_lines_sum  = job_lines_sum + rec_size[w];
+      end
+    end
+  end
+
+  // A queued record belongs to a live slot and has its place and size
+  function automatic logic rec_ok(input logic [RecW-1:0] rec);
+    logic [LineW-1:0] line;
+    logic [`CEU_SLOT_W-1:0] slot;
+    logic [NblkW-1:0] blocks;
+    {line, slot, blocks} = rec[RecW-1:6];
+    rec_ok = int'(slot) < Warps && job_live[slot] && line == rec_line[slot] &&
+        blocks == job_blocks[NblkW*slot+:NblkW];
+  endfunction
+
+  function automatic logic [`CEU_SLOT_W-1:0] rec_slot(input logic [RecW-1:0] rec);
+    rec_slot = rec[RecW-LineW-1-:`CEU_SLOT_W];
+  endfunction
+
+  function automatic logic [LineW-1:0] rec_first(input logic [RecW-1:0] rec);
+    rec_first = rec[RecW-1-:LineW];
+  endfunction
+
+  function automatic logic [LineW-1:0] rec_end(input logic [RecW-1:0] rec);
+    rec_end = rec[RecW-1-:LineW] + LineW'(2) + LineW'(8 * rec[6+:NblkW]);
+  endfunction
+
+  // Queue entries in order
+  wire [RecW-1:0] state_q0 = dut.u_state_rec.entry_reg[dut.u_state_rec.head_reg];
+  wire [RecW-1:0] state_q1 = dut.u_state_rec.entry_reg[~dut.u_state_rec.head_reg];
+  wire [1:0] state_qn = dut.u_state_rec.count_reg;
+  wire [RecW-1:0] reg_q0 = dut.u_reg_rec.entry_reg[dut.u_reg_rec.head_reg];
+  wire [RecW-1:0] reg_q1 = dut.u_reg_rec.entry_reg[~dut.u_reg_rec.head_reg];
+  wire [1:0] reg_qn = dut.u_reg_rec.count_reg;
+  wire [3:0] data_qn = dut.u_data_line.count_reg;
+  logic [LineW-1:0] data_q[8];
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) data_q[k] = dut.u_data_line.entry_reg[3'(dut.u_data_line.head_reg + 3'(k))];
+  end
+
+  // Places where the followed line can be
+  wire state_busy = st_rd_valid || dut.st_wait_reg;
+  wire [LineW-1:0] state_line = dut.state_line_reg;
+  wire [LineW-1:0] head_next = rec_first(reg_q0) + LineW'(2) + LineW'(dut.reg_index_reg);
+  wire [AddrW-1:0] out_offset = dut.out_addr_reg - job_base;
+  logic [7:0] places;
+
+  // A register line of a live record
+  function automatic logic is_reg(input logic [LineW-1:0] line);
+    is_reg = 1'b0;
+    for (int w = 0; w < Warps; w++) begin
+      if (job_live[w] && line >= rec_line[w] + LineW'(2) && line < rec_line[w] + rec_size[w])
+        is_reg = 1'b1;
+    end
+  endfunction
+
+  // Register reads in flight, oldest first, are register lines in rising
+  // order below the next line of the head record
+  logic reads_ordered;
+  logic [LineW-1:0] read_last;
+  logic read_any;
+
+  always_comb begin
+    reads_ordered = 1'b1;
+    read_any = 1'b0;
+    read_last = '0;
+    for (int k = 0; k < 8; k++) begin
+      if (4'(k) < data_qn) begin
+        if (!is_reg(data_q[k]) || (read_any && data_q[k] <= read_last)) reads_ordered = 1'b0;
+        read_any = 1'b1;
+        read_last = data_q[k];
+      end
+    end
+    if (dut.land_valid_reg) begin
+      if (!is_reg(dut.land_line_reg) || (read_any && dut.land_line_reg <= read_last))
+        reads_ordered = 1'b0;
+      read_any = 1'b1;
+      read_last = dut.land_line_reg;
+    end
+    if (dut.land_early_valid_reg) begin
+      if (!is_reg(dut.land_early_line_reg) || (read_any && dut.land_early_line_reg <= read_last))
+        reads_ordered = 1'b0;
+      read_any = 1'b1;
+      read_last = dut.land_early_line_reg;
+    end
+    if (sv_rd_req) begin
+      if (!is_reg(dut.req_line_reg) || (read_any && dut.req_line_reg <= read_last))
+        reads_ordered = 1'b0;
+      read_any = 1'b1;
+      read_last = dut.req_line_reg;
+    end
+    if (read_any && reg_qn != 2'd0 && read_last >= head_next) reads_ordered = 1'b0;
+    if (read_any && read_last >= dut.record_line_reg) reads_ordered = 1'b0;
+  end
+
+  always_comb begin
+    places = '0;
+    if (track >= dut.record_line_reg && track < job_lines) places = places + 1'b1;
+    if (track == '0 && !dut.header_sent_reg) places = places + 1'b1;
+    if (state_qn >= 2'd1 && (track == rec_first(state_q0) || track == rec_first(state_q0) + 1'b1))
+      places = places + 1'b1;
+    if (state_qn == 2'd2 && (track == rec_first(state_q1) || track == rec_first(state_q1) + 1'b1))
+      places = places + 1'b1;
+    if ((state_busy || dut.line_a_pending_reg) && track == state_line) places = places + 1'b1;
+    if ((state_busy || dut.line_b_pending_reg) && track == state_line + 1'b1) places = places + 1'b1;
+    if (reg_qn >= 2'd1 && track >= head_next && track < rec_end(reg_q0)) places = places + 1'b1;
+    if (reg_qn == 2'd2 && track >= rec_first(reg_q1) + LineW'(2) && track < rec_end(reg_q1))
+      places = places + 1'b1;
+    if (sv_rd_req && dut.req_line_reg == track) places = places + 1'b1;
+    if (dut.land_early_valid_reg && dut.land_early_line_reg == track) places = places + 1'b1;
+    if (dut.land_valid_reg && dut.land_line_reg == track) places = places + 1'b1;
+    for (int k = 0; k < 8; k++) begin
+      if (4'(k) < data_qn && data_q[k] == track) places = places + 1'b1;
+    end
+    if (cs_wr_cmd_valid && out_offset == {track, 6'd0}) places = places + 1'b1;
+    if (track_written) places = places + 1'b1;
+  end
+
+  always_comb begin
+    if (started && dut.active_reg) begin
+      // Every line of the image is in exactly one place, and no other line
+      // is anywhere
+      assert (places == ((track < job_lines) ? 8'd1 : 8'd0));
+
+      // The job
+      assert (job_blocks_sum <= 9'(Blocks) && job_lines == job_lines_sum);
+
+      // The walk
+      assert (dut.base_reg == job_base && job_base[5:0] == 6'd0);
+      assert ((dut.remaining_reg & ~job_live) == '0);
+      assert (!dut.remaining_reg[0] || dut.remaining_reg[1] == job_live[1]);
+      assert (left_lines == job_lines);
+      assert (dut.record_count_reg == emitted_count && dut.block_total_reg == emitted_blocks);
+      assert (dut.record_line_reg >= LineW'(1));
+      for (int w = 0; w < Warps; w++) begin
+        if (job_live[w] && !dut.remaining_reg[w]) assert (rec_line[w] < dut.record_line_reg);
+        if (dut.remaining_reg[w]) assert (rec_line[w] >= dut.record_line_reg);
+      end
+      if (dut.walk_state_reg == 2'd3) assert (dut.remaining_reg == '0);
+      if (dut.walk_state_reg == 2'd2) begin
+        assert (dut.group_left_reg != '0 && (dut.group_left_reg & ~dut.remaining_reg) == '0);
+        assert (!dut.group_left_reg[1] || dut.group_left_reg[0] == dut.remaining_reg[0]);
+      end
+      if (dut.header_sent_reg) assert (dut.walk_state_reg == 2'd3);
+
+      // Queued records
+      assert (state_qn <= 2'd2 && reg_qn <= 2'd2 && data_qn <= 4'd8);
+      if (state_qn >= 2'd1) assert (rec_ok(state_q0) && rec_end(state_q0) <= dut.record_line_reg);
+      if (state_qn == 2'd2) assert (rec_ok(state_q1) && rec_end(state_q1) <= dut.record_line_reg &&
+                                    rec_slot(state_q0) < rec_slot(state_q1));
+      if (reg_qn >= 2'd1) assert (rec_ok(reg_q0) && rec_end(reg_q0) <= dut.record_line_reg);
+      if (reg_qn == 2'd2) assert (rec_ok(reg_q1) && rec_end(reg_q1) <= dut.record_line_reg &&
+                                  rec_slot(reg_q0) < rec_slot(reg_q1));
+
+      // The state reader's record precedes the queued ones
+      if (state_busy || dut.line_a_pending_reg || dut.line_b_pending_reg) begin
+        assert (int'(st_rd_slot) < Warps && job_live[st_rd_slot]);
+        assert (state_line == rec_line[st_rd_slot] && state_line + LineW'(2) <= dut.record_line_reg);
+        if (state_qn >= 2'd1) assert (st_rd_slot < rec_slot(state_q0));
+      end
+      assert (!(state_busy && (dut.line_a_pending_reg || dut.line_b_pending_reg)));
+
+      assert (reads_ordered);
+      assert (dut.reserved_reg <= 4'd8);
+      assert (dut.reserved_reg == data_qn + 4'(dut.land_valid_reg) + 4'(dut.land_early_valid_reg) +
+              4'(sv_rd_req));
+      assert (dut.u_data.count_reg == data_qn && dut.u_data.head_reg == dut.u_data_line.head_reg);
+      assert (dut.u_data.tail_reg == dut.u_data_line.tail_reg);
+      assert (dut.u_state_rec.tail_reg == dut.u_state_rec.head_reg + state_qn[0]);
+      assert (dut.u_reg_rec.tail_reg == dut.u_reg_rec.head_reg + reg_qn[0]);
+      assert (dut.u_data_line.tail_reg == 3'(dut.u_data_line.head_reg + data_qn));
+      if (cs_wr_cmd_valid) assert (out_offset[5:0] == 6'd0 && out_offset < AddrW'(64 * job_lines));
+
+      // The register reader walks the head record, and the reads in flight
+      // are older lines of the same or earlier records
+      if (reg_qn == 2'd0 || reg_q0[6+:NblkW] == '0) assert (dut.reg_index_reg == '0);
+      if (reg_qn >= 2'd1 && reg_q0[6+:NblkW] != '0)
+        assert (head_next < rec_end(reg_q0));
     end
   end
 
