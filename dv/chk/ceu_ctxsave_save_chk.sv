@@ -13,7 +13,11 @@ module ceu_ctxsave_save_chk #(
     parameter int SvWaitBound = 32,
     // Cycles from a halt to the job's end, with every write answered within
     // the memory model's latency and the master taking one line in two cycles
-    parameter int HaltBound = 1024
+    parameter int HaltBound = 1024,
+    // Cycles from a start to the job's end. The image and the memory
+    // latency set the real figure, so this catches only a job that hangs.
+    parameter int JobBound = 1048576,
+    parameter int Warps = `CEU_WARPS
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -26,6 +30,11 @@ module ceu_ctxsave_save_chk #(
     input logic                         halt,
     input logic [  `CEU_AXI_ADDR_W-1:0] base,
     input logic                         fault_valid,
+    input logic                         rsp_error,
+
+    input logic [            Warps-1:0] start_live,
+    input logic [Warps*`CEU_NBLK_W-1:0] warp_blocks,
+    input logic [          Warps*4-1:0] warp_wg,
 
     input logic                   st_rd_valid,
     input logic                   st_rd_ready,
@@ -272,6 +281,54 @@ module ceu_ctxsave_save_chk #(
   end
 
   // ---------------------------------------------------------------------
+  // Job
+  // ---------------------------------------------------------------------
+
+  // The engine starts one job at a time, on a line-aligned base
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (in_reset) start |-> !active);
+
+  a_base_aligned :
+  assert property (@(posedge clk) disable iff (in_reset) active |-> base[5:0] == 6'd0);
+
+  // The job's warps keep their blocks and workgroups while it runs
+  logic [Warps-1:0] job_live;
+
+  always @(posedge clk) if (start) job_live <= start_live;
+
+  for (genvar w = 0; w < Warps; w++) begin : g_table
+    a_table_stable :
+    assert property (@(posedge clk) disable iff (in_reset)
+        active && !start && job_live[w] |-> $stable(
+        warp_blocks[`CEU_NBLK_W*w+:`CEU_NBLK_W]
+    ) && $stable(
+        warp_wg[4*w+:4]
+    ));
+  end
+
+  // A job that was never told to stop and saw no write error ends well,
+  // and every job ends within the bound
+  logic halted_seen;
+  int job_wait;
+
+  always @(posedge clk) begin
+    if (in_reset || start) begin
+      halted_seen <= 1'b0;
+      job_wait <= 0;
+    end else if (active) begin
+      if (stop || rsp_error) halted_seen <= 1'b1;
+      job_wait <= job_wait + 1;
+    end
+  end
+
+  a_end_ok :
+  assert property (@(posedge clk) disable iff (in_reset)
+      job_end && !halted_seen && !stop && !rsp_error |-> job_ok);
+
+  a_job_bound :
+  assert property (@(posedge clk) disable iff (in_reset) job_wait < JobBound);
+
+  // ---------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------
 
@@ -292,7 +349,8 @@ bind ceu_ctxsave_save ceu_ctxsave_save_chk #(
     .TagIndexW(TAG_INDEX_W),
     .DataDepth(DATA_DEPTH),
     .LineW    (LINE_W),
-    .InflightW(INFLIGHT_W)
+    .InflightW(INFLIGHT_W),
+    .Warps    (WARPS)
 ) u_ctxsave_save_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -305,6 +363,10 @@ bind ceu_ctxsave_save ceu_ctxsave_save_chk #(
     .halt           (halt_reg),
     .base           (base_reg),
     .fault_valid    (fault_valid),
+    .rsp_error      (rsp_error),
+    .start_live     (start_live),
+    .warp_blocks    (warp_blocks),
+    .warp_wg        (warp_wg),
     .st_rd_valid    (st_rd_valid),
     .st_rd_ready    (st_rd_ready),
     .st_rd_slot     (st_rd_slot),

@@ -15,7 +15,7 @@ module ceu_ctxsave_save_formal #(
     parameter int CmdReadyBound = 2,
     parameter int RspBound = 4,
     // Proved bounds in cycles
-    parameter int JobBound = 160,
+    parameter int GapBound = 14,
     parameter int StopBound = 11
 ) (
     input logic                                          clk,
@@ -283,7 +283,7 @@ module ceu_ctxsave_save_formal #(
   logic [LineW-1:0] track;
   logic track_written;
   logic stopped;
-  logic [7:0] job_wait;
+  logic [7:0] gap_wait;
   logic [7:0] stop_wait;
 
   always_ff @(posedge clk) track <= track;
@@ -296,12 +296,13 @@ module ceu_ctxsave_save_formal #(
     if (!rst_n || start) begin
       track_written <= 1'b0;
       stopped       <= 1'b0;
-      job_wait      <= '0;
+      gap_wait      <= '0;
       stop_wait     <= '0;
     end else if (dut.active_reg && !job_end) begin
       if (cmd_take && wr_offset == {track, 6'd0}) track_written <= 1'b1;
       if (halting) stopped <= 1'b1;
-      if (job_wait != 8'hff) job_wait <= job_wait + 1'b1;
+      if (cmd_take) gap_wait <= '0;
+      else if (!stopped && !halting && gap_wait != 8'hff) gap_wait <= gap_wait + 1'b1;
       if ((stopped || halting) && stop_wait != 8'hff) stop_wait <= stop_wait + 1'b1;
     end
   end
@@ -334,6 +335,10 @@ module ceu_ctxsave_save_formal #(
       // The job ends within the stop bound once told to stop or given a
       // write error
       assert (stop_wait < 8'(StopBound));
+
+      // A running job has a line taken, or ends, within the gap bound of
+      // its start or of its last line taken
+      assert (gap_wait < 8'(GapBound));
     end
   end
 
@@ -625,6 +630,74 @@ module ceu_ctxsave_save_formal #(
       if (reg_qn == 2'd0 || reg_q0[6+:NblkW] == '0) assert (dut.reg_index_reg == '0);
       if (reg_qn >= 2'd1 && reg_q0[6+:NblkW] != '0)
         assert (head_next < rec_end(reg_q0));
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Progress invariants
+  // ---------------------------------------------------------------------
+
+  // Cycles until the next line could be issued from each place, at the
+  // latest, or 255 where the place holds no line
+  localparam logic [7:0] None = 8'hff;
+  localparam int StateRead = StReadyBound + StDoneBound + 2;
+  localparam int QueueRead = 1 + StateRead;
+
+  logic [7:0] line_left;
+  logic [7:0] tag_left;
+  logic [7:0] end_left;
+  logic [7:0] take_left;
+  logic any_line;
+
+  function automatic logic [7:0] min8(input logic [7:0] a, input logic [7:0] b);
+    min8 = (a < b) ? a : b;
+  endfunction
+
+  function automatic logic [7:0] max8(input logic [7:0] a, input logic [7:0] b);
+    max8 = (a > b) ? a : b;
+  endfunction
+
+  always_comb begin
+    line_left = None;
+    if (dut.line_a_pending_reg || dut.line_b_pending_reg || data_qn != '0) line_left = 8'd0;
+    if (dut.walk_state_reg == 2'd3 && !dut.header_sent_reg) line_left = 8'd0;
+    if (dut.land_valid_reg) line_left = min8(line_left, 8'd1);
+    if (dut.land_early_valid_reg) line_left = min8(line_left, 8'd2);
+    if (sv_rd_req) line_left = min8(line_left, 8'(GrantBound) - 8'(grant_wait) + 8'd3);
+    if (st_rd_valid) line_left = min8(line_left, 8'(StReadyBound) - 8'(st_ready_wait) +
+                                     8'(StDoneBound) + 8'd2);
+    if (dut.st_wait_reg) line_left = min8(line_left, 8'(StDoneBound) - 8'(st_done_wait) + 8'd1);
+    if (state_qn != '0) line_left = min8(line_left, 8'(QueueRead));
+    if (reg_qn != '0 && reg_q0[6+:NblkW] != '0 && dut.reserved_reg != 4'd8)
+      line_left = min8(line_left, 8'(GrantBound) + 8'd4);
+    if (reg_qn == 2'd2 && reg_q0[6+:NblkW] == '0 && reg_q1[6+:NblkW] != '0)
+      line_left = min8(line_left, 8'(GrantBound) + 8'd5);
+    if (dut.walk_state_reg == 2'd0 && dut.remaining_reg == '0) line_left = min8(line_left, 8'd1);
+    if (dut.walk_state_reg == 2'd0 && dut.remaining_reg != '0)
+      line_left = min8(line_left, 8'(3 + QueueRead));
+    if (dut.walk_state_reg == 2'd1) line_left = min8(line_left, 8'(2 + QueueRead));
+    if (dut.walk_state_reg == 2'd2) line_left = min8(line_left, 8'(1 + QueueRead));
+    any_line = line_left != None;
+
+    // The tag to be used next, and the last response for the job's end
+    tag_left = 8'd0;
+    end_left = 8'd0;
+    for (int t = 0; t < Tags; t++) begin
+      if (outstanding[t]) begin
+        if (TagIndexW'(t) == dut.next_tag_reg) tag_left = rsp_left[t] - 8'd2;
+        end_left = max8(end_left, rsp_left[t] - 8'd2);
+      end
+    end
+
+    if (cs_wr_cmd_valid) take_left = 8'(CmdReadyBound) - 8'(cmd_wait);
+    else if (any_line) take_left = max8(line_left, tag_left) + 8'd1 + 8'(CmdReadyBound);
+    else take_left = end_left;
+  end
+
+  always_comb begin
+    if (started && dut.active_reg && !dut.halt_reg) begin
+      assert (gap_wait + take_left < 8'(GapBound));
+      if (!cs_wr_cmd_valid && !any_line) assert (dut.written);
     end
   end
 
