@@ -143,6 +143,20 @@ module ceu_ctxsave_chk #(
   a_abort_bound :
   assert property (@(posedge clk) disable iff (in_reset) abort_wait < AbortBound);
 
+  // A context outside PREEMPTING and RESUMING leaves the engine within the
+  // same bound
+  int idle_wait[Ctxs];
+
+  for (genvar c = 0; c < Ctxs; c++) begin : g_idle
+    always @(posedge clk) begin
+      if (in_reset || !cs_ctx_busy[c] || preempting[c] || resuming[c]) idle_wait[c] <= 0;
+      else idle_wait[c] <= idle_wait[c] + 1;
+    end
+
+    a_abort_idle :
+    assert property (@(posedge clk) disable iff (in_reset) idle_wait[c] < AbortBound);
+  end
+
   // ---------------------------------------------------------------------
   // Restore handshakes held stable
   // ---------------------------------------------------------------------

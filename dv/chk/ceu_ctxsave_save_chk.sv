@@ -17,6 +17,8 @@ module ceu_ctxsave_save_chk #(
     // Cycles from a start to the job's end. The image and the memory
     // latency set the real figure, so this catches only a job that hangs.
     parameter int JobBound = 1048576,
+    // Cycles a running job may go without a write taken, or its end
+    parameter int GapBound = 65536,
     parameter int Warps = `CEU_WARPS
 ) (
     input logic                         clk,
@@ -327,6 +329,16 @@ module ceu_ctxsave_save_chk #(
 
   a_job_bound :
   assert property (@(posedge clk) disable iff (in_reset) job_wait < JobBound);
+
+  int gap_wait;
+
+  always @(posedge clk) begin
+    if (in_reset || start || wr_take) gap_wait <= 0;
+    else if (active && !job_end && !halted_seen && !stop && !rsp_error) gap_wait <= gap_wait + 1;
+  end
+
+  a_line_gap :
+  assert property (@(posedge clk) disable iff (in_reset) gap_wait < GapBound);
 
   // ---------------------------------------------------------------------
   // Cover points
