@@ -124,14 +124,6 @@ module ceu_core #(
   wire [CTXS*17-1:0]                  cfg_slm_base;
   wire [CTXS*17-1:0]                  cfg_slm_limit;
   wire [CTXS*2-1:0]                   ctx_state;
-  // Preemption outputs, unused until the save engine is wired
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CTXS*`CEU_PST_W-1:0]          ctx_pstate;
-  wire [CTXS-1:0]                     ctx_stop;
-  wire [CTXS*32-1:0]                  cfg_save_base;
-  wire [CTXS-1:0]                     cs_preempt_req;
-  wire [CTXS-1:0]                     cs_resume_req;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [CTXS-1:0]                     ctx_drain_kill;
   wire [CTXS-1:0]                     ctx_live;
   wire [CTXS-1:0]                     ctx_header;
@@ -156,6 +148,7 @@ module ceu_core #(
   // Quiescence and barrier withdrawal
   wire [WARPS-1:0]                    sb_quiet;
   wire [WARPS-1:0]                    bar_wait;
+  wire [WARPS-1:0]                    ctrl_hold;
   wire [CTXS-1:0]                     fetch_busy;
   wire [CTXS-1:0]                     disp_quiet;
   wire [CTXS-1:0]                     bar_withdraw;
@@ -440,18 +433,9 @@ module ceu_core #(
       .cfg_quota_blocks   (cfg_quota_blocks),
       .cfg_slm_base       (cfg_slm_base),
       .cfg_slm_limit      (cfg_slm_limit),
-      .ctx_pstate         (ctx_pstate),
       .ctx_state          (ctx_state),
-      .ctx_stop           (ctx_stop),
       .ctx_drain_kill     (ctx_drain_kill),
       .ctx_live           (ctx_live),
-      .cfg_save_base      (cfg_save_base),
-      .cs_preempt_req     (cs_preempt_req),
-      .cs_resume_req      (cs_resume_req),
-      .cs_save_done       ({CTXS{1'b0}}),
-      .cs_save_bytes      ({`CEU_SAVE_BYTES_W{1'b0}}),
-      .cs_resume_done     ({CTXS{1'b0}}),
-      .cs_ctx_busy        ({CTXS{1'b0}}),
       .fault_valid        (fault_valid),
       .fault_report       (fault_report),
       .inval_req          (inval_req),
@@ -486,32 +470,6 @@ module ceu_core #(
       .cs_ctx_busy        (cs_ctx_busy)
   );
 
-  // Dispatch preemption ports, until the control block and the save engine
-  // are joined. The state software reads equals the run state without
-  // preemption.
-  wire [`CEU_CONTEXTS*`CEU_PST_W-1:0] disp_ctx_pstate;
-  // Outputs for the save engine, unused until it is joined
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                                disp_launch_restore;
-  wire [`CEU_WARPS*16-1:0]            disp_warp_tag;
-  wire [`CEU_WARPS*`CEU_SLOT_W-1:0]   disp_warp_wg;
-  wire [`CEU_CONTEXTS-1:0]            disp_quiet;
-  wire                                disp_rs_resv_ready;
-  wire [`CEU_CONTEXTS-1:0]            disp_rs_resv_whole;
-  wire                                disp_rs_place_ready;
-  wire                                disp_rs_slot_valid;
-  wire [`CEU_SLOT_W-1:0]              disp_rs_slot;
-  wire                                disp_rs_reg_ready;
-  wire                                disp_rs_launch_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  genvar pstate_ctx;
-  generate
-    for (pstate_ctx = 0; pstate_ctx < `CEU_CONTEXTS; pstate_ctx = pstate_ctx + 1) begin : g_disp_pstate
-      assign disp_ctx_pstate[pstate_ctx*`CEU_PST_W+:`CEU_PST_W] = {1'b0, ctx_state[pstate_ctx*2+:2]};
-    end
-  endgenerate
-
   // Dispatch and warp table
   ceu_dispatch u_dispatch (
       .clk                (clk),
@@ -526,7 +484,6 @@ module ceu_core #(
       .cfg_quota_warps    (cfg_quota_warps),
       .cfg_quota_blocks   (cfg_quota_blocks),
       .ctx_state          (ctx_state),
-      .ctx_pstate         (disp_ctx_pstate),
       .ctx_drain_kill     (ctx_drain_kill),
       .rf_wr_valid        (rf_wr_valid[`CEU_RFW_DISPATCH+:`CEU_RFW_DISP_PORTS]),
       .rf_wr_ready        (rf_wr_ready[`CEU_RFW_DISPATCH+:`CEU_RFW_DISP_PORTS]),
@@ -538,17 +495,13 @@ module ceu_core #(
       .launch_slot        (launch_slot),
       .launch_pc          (launch_pc),
       .launch_mask        (launch_mask),
-      .launch_restore     (disp_launch_restore),
       .warp_valid         (warp_valid),
       .warp_ctx           (warp_ctx),
       .warp_blocks        (warp_blocks),
       .warp_map           (warp_map),
-      .warp_tag           (disp_warp_tag),
-      .warp_wg            (disp_warp_wg),
       .bar_arrive_valid   (bar_arrive_valid),
       .bar_arrive_slot    (bar_arrive_slot),
       .bar_release        (bar_release),
-      .bar_withdraw       ({`CEU_CONTEXTS{1'b0}}),
       .exit_valid         (exit_valid),
       .exit_slot          (exit_slot),
       .sb_idle            (sb_idle),
@@ -560,33 +513,6 @@ module ceu_core #(
       .ctx_headroom_blocks(ctx_headroom_blocks),
       .drop_pulse         (drop_pulse),
       .retire_pulse       (retire_pulse),
-      .disp_quiet         (disp_quiet),
-      .cs_save_done       ({`CEU_CONTEXTS{1'b0}}),
-      .rs_resv_valid      (1'b0),
-      .rs_resv_ready      (disp_rs_resv_ready),
-      .rs_resv_ctx        ({`CEU_CTX_W{1'b0}}),
-      .rs_resv_warps      (5'd0),
-      .rs_resv_blocks     (9'd0),
-      .rs_resv_whole      (disp_rs_resv_whole),
-      .rs_place_valid     (1'b0),
-      .rs_place_ready     (disp_rs_place_ready),
-      .rs_place_ctx       ({`CEU_CTX_W{1'b0}}),
-      .rs_place_blocks    (6'd0),
-      .rs_place_first     (1'b0),
-      .rs_place_wg_warps  (5'd0),
-      .rs_slot_valid      (disp_rs_slot_valid),
-      .rs_slot            (disp_rs_slot),
-      .rs_reg_valid       (1'b0),
-      .rs_reg_ready       (disp_rs_reg_ready),
-      .rs_reg_slot        ({`CEU_SLOT_W{1'b0}}),
-      .rs_reg_index       (8'd0),
-      .rs_reg_data        ({`CEU_VEC_W{1'b0}}),
-      .rs_launch_valid    (1'b0),
-      .rs_launch_ready    (disp_rs_launch_ready),
-      .rs_launch_slot     ({`CEU_SLOT_W{1'b0}}),
-      .rs_launch_pc       ({`CEU_PC_W{1'b0}}),
-      .rs_launch_mask     ({`CEU_CHANNELS{1'b0}}),
-      .rs_launch_tag      (16'd0),
       .fault_valid        (fault_valid[`CEU_FSRC_DISPATCH]),
       .fault_report       (fault_report[`CEU_FSRC_DISPATCH*`CEU_FREP_W+:`CEU_FREP_W]),
       .ret_valid          (ret_valid[`CEU_RET_DISPATCH]),
@@ -733,6 +659,7 @@ module ceu_core #(
       .head_kind       (head_kind),
       .idle            (sb_idle),
       .ctx_stop        (ctx_stop),
+      .ctrl_hold       (ctrl_hold),
       .quiet           (sb_quiet)
   );
 
@@ -1028,6 +955,7 @@ module ceu_core #(
       .ret_bus          (ret_bus[`CEU_RET_CTRL*`CEU_RET_W+:`CEU_RET_W]),
       .launch_restore   (launch_restore),
       .bar_wait         (bar_wait),
+      .ctrl_hold        (ctrl_hold),
       .st_rd_valid      (st_rd_valid),
       .st_rd_ready      (st_rd_ready),
       .st_rd_slot       (st_rd_slot),
@@ -1075,8 +1003,6 @@ module ceu_core #(
       .rd_row           (rf_rd_row),
       .rd_gnt           (rf_rd_gnt),
       .rd_data          (rf_rd_data),
-      .sv_rd_req        (1'b0),
-      .sv_rd_bank       (2'd0),
       .fpu_feed_valid   (fpu_feed_valid),
       .fpu_feed_ready   (fpu_feed_ready),
       .fpu_feed_op      (fpu_feed_op),
@@ -1126,10 +1052,7 @@ module ceu_core #(
       .rd_req      (rf_rd_req),
       .rd_row      (rf_rd_row),
       .rd_gnt      (rf_rd_gnt),
-      .rd_data     (rf_rd_data),
-      .sv_rd_req   (1'b0),
-      .sv_rd_bank  (2'd0),
-      .sv_rd_row   ({`CEU_ROW_W{1'b0}})
+      .rd_data     (rf_rd_data)
   );
 
   // FPU pipe
@@ -1282,28 +1205,6 @@ module ceu_core #(
       .agu_ret_bus       (ret_bus[`CEU_RET_LSU_AGU*`CEU_RET_W+:`CEU_RET_W]),
       .wb_ret_valid      (ret_valid[`CEU_RET_LSU_WB]),
       .wb_ret_bus        (ret_bus[`CEU_RET_LSU_WB*`CEU_RET_W+:`CEU_RET_W]),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .cs_rd_cmd_valid   (1'b0),
-      .cs_rd_cmd_ready   (),
-      .cs_rd_cmd_tag     ({`CEU_AXI_TAG_W{1'b0}}),
-      .cs_rd_cmd_addr    ({`CEU_AXI_ADDR_W{1'b0}}),
-      .cs_rd_cmd_pair    (1'b0),
-      .cs_rd_cmd_ctx     ({`CEU_CTX_W{1'b0}}),
-      .cs_rd_rsp_valid   (),
-      .cs_rd_rsp_tag     (),
-      .cs_rd_rsp_half    (),
-      .cs_rd_rsp_data    (),
-      .cs_rd_rsp_resp    (),
-      .cs_wr_cmd_valid   (1'b0),
-      .cs_wr_cmd_ready   (),
-      .cs_wr_cmd_tag     ({`CEU_AXI_TAG_W{1'b0}}),
-      .cs_wr_cmd_addr    ({`CEU_AXI_ADDR_W{1'b0}}),
-      .cs_wr_cmd_data    ({`CEU_LINE_W{1'b0}}),
-      .cs_wr_cmd_ctx     ({`CEU_CTX_W{1'b0}}),
-      .cs_wr_rsp_valid   (),
-      .cs_wr_rsp_tag     (),
-      .cs_wr_rsp_resp    (),
-      /* verilator lint_on PINCONNECTEMPTY */
       .m_axi_mem_awvalid (m_axi_mem_awvalid),
       .m_axi_mem_awready (m_axi_mem_awready),
       .m_axi_mem_awid    (m_axi_mem_awid),
