@@ -187,7 +187,6 @@ module ceu_core #(
   wire                                sv_rd_req;
   wire [1:0]                          sv_rd_bank;
   wire [`CEU_ROW_W-1:0]               sv_rd_row;
-  wire                                sv_rd_gnt;
 
   // Save engine port on the data master
   wire                                cs_rd_cmd_valid;
@@ -1033,9 +1032,7 @@ module ceu_core #(
       .int_src_done_valid (src_done_valid[`CEU_SD_INT_COLL]),
       .int_src_done_slot  (src_done_slot[`CEU_SD_INT_COLL*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .sv_rd_req        (sv_rd_req),
-      .sv_rd_bank       (sv_rd_bank),
-      .sv_rd_row        (sv_rd_row),
-      .sv_rd_gnt        (sv_rd_gnt)
+      .sv_rd_bank       (sv_rd_bank)
   );
 
 
@@ -1052,7 +1049,10 @@ module ceu_core #(
       .rd_req      (rf_rd_req),
       .rd_row      (rf_rd_row),
       .rd_gnt      (rf_rd_gnt),
-      .rd_data     (rf_rd_data)
+      .rd_data     (rf_rd_data),
+      .sv_rd_req   (sv_rd_req),
+      .sv_rd_bank  (sv_rd_bank),
+      .sv_rd_row   (sv_rd_row)
   );
 
   // FPU pipe
@@ -1324,7 +1324,7 @@ module ceu_core #(
       .sv_rd_req         (sv_rd_req),
       .sv_rd_bank        (sv_rd_bank),
       .sv_rd_row         (sv_rd_row),
-      .sv_rd_gnt         (sv_rd_gnt),
+      .rf_rd_gnt         (rf_rd_gnt),
       .rf_rd_data        (rf_rd_data),
       .cs_rd_cmd_valid   (cs_rd_cmd_valid),
       .cs_rd_cmd_ready   (cs_rd_cmd_ready),
