@@ -24,6 +24,12 @@ module ceu_ctrl_chk (
     input logic [           `CEU_CONTEXTS-1:0] fault_new,
     input logic [           `CEU_CONTEXTS-1:0] kill_done,
     input logic [           `CEU_CONTEXTS-1:0] preempt_done,
+    input logic [           `CEU_CONTEXTS-1:0] cmd_enable,
+    input logic [           `CEU_CONTEXTS-1:0] cmd_kill,
+    input logic [               `CEU_FSRC-1:0] fault_valid,
+    input logic [   `CEU_FSRC*`CEU_FREP_W-1:0] fault_report,
+    input logic [           `CEU_CONTEXTS-1:0] fault_recorded_reg,
+    input logic [         `CEU_CONTEXTS*8-1:0] fault_code_reg,
     input logic [                         1:0] cfg_mode
 );
 
@@ -115,6 +121,46 @@ module ceu_ctrl_chk (
   )});
   a_mode_legal :
   assert property (@(posedge clk) disable iff (in_reset) cfg_mode != 2'd3);
+
+  // Fault records
+  // Pick the report of the lowest source for each context, as the record must
+  logic [  CTXS-1:0] report_seen;
+  logic [CTXS*8-1:0] report_code;
+
+  always_comb begin
+    report_seen = '0;
+    report_code = '0;
+    for (int c = 0; c < CTXS; c++) begin
+      for (int src = `CEU_FSRC - 1; src >= 0; src--) begin
+        if (fault_valid[src] && fault_report[src*`CEU_FREP_W+8+:2] == 2'(c)) begin
+          report_seen[c] = 1'b1;
+          report_code[c*8+:8] = fault_report[src*`CEU_FREP_W+:8];
+        end
+      end
+    end
+  end
+
+  genvar rec;
+  generate
+    for (rec = 0; rec < CTXS; rec++) begin : g_record
+      a_first_fault :
+      assert property (@(posedge clk) disable iff (in_reset)
+          report_seen[rec] && !fault_recorded_reg[rec] && !cmd_enable[rec] |=>
+          fault_recorded_reg[rec] && (fault_code_reg[rec*8+:8] == $past(
+          report_code[rec*8+:8]
+      )));
+      a_kill_record :
+      assert property (@(posedge clk) disable iff (in_reset)
+          cmd_kill[rec] && !report_seen[rec] && !fault_recorded_reg[rec] |=>
+          fault_recorded_reg[rec] && (fault_code_reg[rec*8+:8] == `CEU_FAULT_KILL));
+      a_record_kept :
+      assert property (@(posedge clk) disable iff (in_reset)
+          fault_recorded_reg[rec] && !cmd_enable[rec] |=> fault_recorded_reg[rec] &&
+          $stable(
+          fault_code_reg[rec*8+:8]
+      ));
+    end
+  endgenerate
 
   // Decode the access phase of a transfer set up out of reset
   logic setup_prev;
@@ -475,28 +521,34 @@ module ceu_ctrl_ctx_chk (
 endmodule
 
 bind ceu_ctrl ceu_ctrl_chk u_ctrl_chk (
-    .clk           (clk),
-    .rst_n         (rst_n_reg),
-    .s_apb_psel    (s_apb_psel),
-    .s_apb_penable (s_apb_penable),
-    .s_apb_pwrite  (s_apb_pwrite),
-    .s_apb_paddr   (s_apb_paddr),
-    .s_apb_pwdata  (s_apb_pwdata),
-    .s_apb_pstrb   (s_apb_pstrb),
-    .s_apb_prdata  (s_apb_prdata),
-    .s_apb_pready  (s_apb_pready),
-    .s_apb_pslverr (s_apb_pslverr),
-    .irq           (irq),
-    .irq_status_reg(irq_status_reg),
-    .irq_enable_reg(irq_enable_reg),
-    .msg_error     (msg_error),
-    .msg_errors_reg(msg_errors_reg),
-    .ctx_pstate    (ctx_pstate),
-    .ctx_busy      (ctx_busy),
-    .fault_new     (fault_new),
-    .kill_done     (kill_done),
-    .preempt_done  (preempt_done),
-    .cfg_mode      (cfg_mode)
+    .clk               (clk),
+    .rst_n             (rst_n_reg),
+    .s_apb_psel        (s_apb_psel),
+    .s_apb_penable     (s_apb_penable),
+    .s_apb_pwrite      (s_apb_pwrite),
+    .s_apb_paddr       (s_apb_paddr),
+    .s_apb_pwdata      (s_apb_pwdata),
+    .s_apb_pstrb       (s_apb_pstrb),
+    .s_apb_prdata      (s_apb_prdata),
+    .s_apb_pready      (s_apb_pready),
+    .s_apb_pslverr     (s_apb_pslverr),
+    .irq               (irq),
+    .irq_status_reg    (irq_status_reg),
+    .irq_enable_reg    (irq_enable_reg),
+    .msg_error         (msg_error),
+    .msg_errors_reg    (msg_errors_reg),
+    .ctx_pstate        (ctx_pstate),
+    .ctx_busy          (ctx_busy),
+    .fault_new         (fault_new),
+    .kill_done         (kill_done),
+    .preempt_done      (preempt_done),
+    .cmd_enable        (cmd_enable),
+    .cmd_kill          (cmd_kill),
+    .fault_valid       (fault_valid),
+    .fault_report      (fault_report),
+    .fault_recorded_reg(fault_recorded_reg),
+    .fault_code_reg    (fault_code_reg),
+    .cfg_mode          (cfg_mode)
 );
 
 bind ceu_ctrl_ctx ceu_ctrl_ctx_chk u_ctx_chk (
