@@ -809,12 +809,13 @@ Each fault source reports on ``fault_valid`` with a ``CEU_FREP_*`` word.
 ``ceu_ctrl`` records the first fault of each context and puts an ENABLED,
 PREEMPTING or RESUMING context into the draining state. In that state no
 warp of the context is ready, collected instructions complete, barriers are
-released, and dispatch frees each slot when it is idle. The context halts in
-the cycle after the first cycle in which it has no live warp, no fill is
-outstanding (``ifetch_ctx_busy``, ``lsu_ctx_busy`` and ``msg_ctx_busy`` are
-low) and ``cs_ctx_busy`` is low. A fault of a context in any other state is
-recorded and sets its fault bit, but does not change the state, because the
-context has no warp to drain.
+released, and dispatch frees each slot when it is idle. The context reads
+HALTED from the cycle after the first cycle in which it has no live warp, no
+fill is outstanding (``ifetch_ctx_busy``, ``lsu_ctx_busy`` and
+``msg_ctx_busy`` are low) and ``cs_ctx_busy`` is low. A fault of a context in
+any other state is recorded if it is the first and sets the fault bit, but
+leaves the state as it is. A DRAINING context is already draining, and a
+DISABLED, HALTED or PREEMPTED context has no warp to drain.
 
 After an ``inval_req`` or ``slm_zero_req`` pulse, the matching busy input must
 be high from the following cycle until the work is done, and ``ceu_ctrl``
@@ -1071,7 +1072,7 @@ state that software reads and registers the run state and ``ctx_stop`` from
 the same next-state logic, so the three outputs change at the same edge. The
 APB decode in ``ceu_ctrl`` judges every command in its setup cycle against
 the state machine's outputs and passes it on as a one-cycle command in the
-access cycle.
+access cycle, which is called cycle ``A`` below.
 
 .. list-table:: Outputs for each state
    :header-rows: 1
@@ -1080,7 +1081,7 @@ access cycle.
    * - ``ctx_pstate``
      - ``ctx_state``
      - ``ctx_stop``
-     - C_CTRL busy
+     - ``C_CTRL`` busy
    * - DISABLED, ENABLED, DRAINING, HALTED
      - the same state
      - 0
@@ -1096,12 +1097,12 @@ access cycle.
    * - RESUMING
      - ENABLED
      - 0
-     - from ``A + 1`` of the ``RESUME`` to the cycle before ``cs_resume_req``,
-       and while an INVAL is in progress
+     - from the cycle after the ``RESUME`` to the cycle before
+       ``cs_resume_req``, and while an INVAL is in progress
 
-The transitions of the preemption states are given below. Cycle ``A`` is the
-access cycle of the command. A fault report or a ``KILL`` takes precedence
-over every other transition of PREEMPTING and RESUMING.
+The transitions of the preemption states are given below. A fault report or
+a ``KILL`` takes precedence over every other transition of PREEMPTING and
+RESUMING.
 
 .. list-table:: Preemption transitions
    :header-rows: 1
@@ -1117,7 +1118,8 @@ over every other transition of PREEMPTING and RESUMING.
      - ``cs_preempt_req`` in ``A + 1``
    * - PREEMPTING
      - PREEMPTED
-     - ``cs_save_done`` came before ``T`` and ``ctx_live`` is low in ``T``
+     - ``cs_save_done`` pulsed in an earlier cycle of PREEMPTING and
+       ``ctx_live`` is low in ``T``
      - ``C_SAVE_SIZE`` and preempt-done from ``T + 1``
    * - PREEMPTING, RESUMING
      - DRAINING
