@@ -1054,6 +1054,179 @@ of it has been accepted by the register file. The launch event on
 ``CEU_RET_DISPATCH`` has ``CEU_RET_RESTORE`` set, and every launch event
 carries the warp's tag in ``CEU_RET_TAG``.
 
+Save engine
+~~~~~~~~~~~
+
+``ceu_ctxsave`` holds the job queue, the quiescence detector and the fault
+merge, and instances the save stream (``ceu_ctxsave_save``) and the restore
+stream (``ceu_ctxsave_restore``). Only one stream runs at a time, and the
+top passes each stream's ports straight through. Every output of the unit
+that another unit reads comes from a register, except ``cs_ctx_busy``, which
+is the OR of the queue's registers and the restore stream's busy level.
+
+Job queue
+^^^^^^^^^
+
+A context has at most one job queued or active, so the queue has one entry
+per context: a pending flag, the job kind (save, header or records) and one
+age bit for each other context. A command pulse enters the entry of its
+context at the end of its cycle. Entries that enter in the same cycle are
+ordered by context number, lower first. The head is the pending entry with
+no older pending entry, and it starts when the engine is idle. A records job
+enters once the header job of its context has ended and ``rs_resv_whole`` of
+the context is high. A queued job whose context has left the state it was
+queued for (PREEMPTING for a save, RESUMING for the others) is dropped from
+the queue before it starts.
+
+You can rely on the following timing. ``cs_ctx_busy`` rises in the cycle
+after ``cs_preempt_req`` or ``cs_resume_req``, which is before any ``KILL``
+can take effect, because a register write takes two APB cycles.
+
+.. list-table:: Save start after a PREEMPT that takes effect in cycle ``A``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Event
+   * - ``A + 1``
+     - ``cs_preempt_req`` pulses and the job enters the queue.
+   * - ``A + 2``, ``A + 3``
+     - The quiescence inputs of the context are sampled. Samples are taken
+       only while a save of the context waits in the queue, so no sample
+       from before the stop counts.
+   * - ``A + 4``
+     - Both samples were quiet, the save is the head and the engine is
+       idle: the job starts.
+   * - ``A + 5``
+     - ``bar_withdraw`` pulses and the save stream starts its walk.
+
+The first image write is offered about nine cycles after the stream starts
+when the master is ready and the register grants and SIMT reads are answered
+at once.
+
+Save stream
+^^^^^^^^^^^
+
+The stream is a pipeline of four stages that run at the same time and meet
+only through small queues, so the register reads of one warp overlap the
+SIMT read of the next and the writes of both.
+
+The walk takes the live warps of the context from a mask loaded at the
+start. It spends one cycle picking the workgroup of the lowest remaining
+slot, one cycle counting that workgroup's live warps, and then one cycle
+per warp in slot order. Each warp becomes a record (slot, blocks, first
+flag, workgroup size and the number of its first line), which is pushed into
+two queues of two records, one for the state reader and one for the register
+reader. The walk also builds the header fields, so the header line is
+written last, after the walk has counted every record.
+
+The state reader sends one SIMT read at a time and waits for ``st_rd_done``.
+It then forms both state lines from the read fields, the warp table and the
+record, and holds them until the write stage has taken them. Note that the
+engine takes ``st_rd_done`` only from the cycle after ``st_rd_ready``, and
+reads the fields in the cycle of the pulse.
+
+The register reader requests one register per cycle in register order.
+Before each request it reserves an entry of the data queue, so the row that
+arrives two cycles after ``sv_rd_gnt`` always has a place. A request waits
+for its grant with its bank and row held, and the reads that follow it
+wait behind it.
+
+The write stage picks, in this order, a state line, the oldest register
+line and the header, loads the command register, and gives the command the
+next of the stream's write tags. A tag whose response has not yet returned
+holds the stage until it returns, because responses of different AXI IDs
+return in any order.
+
+.. list-table:: Save stream buffers
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Buffer
+     - Size
+     - Use
+   * - Record queues
+     - 2 x 2 records of 28 bits
+     - Walk to the state and register readers.
+   * - State lines
+     - 2 lines
+     - One warp's state lines until they are written.
+   * - Data queue
+     - 8 lines of 512 bits, with their line numbers
+     - Register rows from landing to the write command. It is kept in
+       flops, because 4,096 bits do not pass the RAM wrapper's limit.
+   * - Tag table
+     - 128 line numbers of 12 bits (``ceu_ram_1r1w``)
+     - The line of each write in flight, for the fault address.
+
+A data queue entry is held only from its request to the cycle in which the
+master takes the command, about five cycles, because the command carries the
+whole line. The lines in flight to memory hold only a tag. At the data bus's
+rate of half a line per cycle and a round trip of about 175 cycles, 88 tags
+are in use, so 128 tags leave room for slower responses.
+
+.. list-table:: Save stream parameters
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``WARPS``
+     - 16
+     - Warp slots walked. The walk, table ports and records scale with it.
+   * - ``TAGS``, ``TAG_INDEX_W``
+     - 128, 7
+     - Write tags and their width.
+   * - ``DATA_DEPTH``, ``DATA_PTR_W``, ``DATA_COUNT_W``
+     - 8, 3, 4
+     - Data queue depth, pointer and count widths.
+   * - ``LINE_W``
+     - 12
+     - Width of a line number, at least 9.
+
+Rate and bounds
+^^^^^^^^^^^^^^^
+
+.. list-table:: Measured by the save stream's unit test
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Result
+   * - Largest image (16 warps, 256 blocks, 2,081 lines), master taking one
+       line every second cycle, 170-cycle write responses
+     - 133,184 bytes in 4,333 cycles from the first write to the last
+       response, 30.7 bytes per cycle
+
+The bound checker asserts that a register read waits fewer than 32 cycles
+for its grant. The bank schedule must serve the save port within that
+bound. The checker also asserts that a halted job ends within 1,024 cycles,
+which holds when every write is answered within the memory model's latency.
+
+Errors, kills and reset
+^^^^^^^^^^^^^^^^^^^^^^^
+
+On the first write response with ``SLVERR`` or ``DECERR`` the stream stops
+issuing in the cycle of the response and reads the failing line's number
+from the tag table. Three cycles after the response the unit reports
+``CEU_FAULT_SAVE`` with the address ``C_SAVE_BASE + 64 * line``. A command that is already offered is
+still sent, because a valid command is held until it is taken. The job ends
+in the cycle in which the last request is answered (every write response,
+a SIMT read that was taken and every granted register row), and no
+``cs_save_done`` is sent. A context that leaves PREEMPTING stops the stream
+in the same way one cycle later, without a fault report.
+
+``cs_save_done`` pulses in the cycle after the last acknowledgement when
+the context was still PREEMPTING in the cycle of that acknowledgement. A
+``KILL`` that takes effect in that cycle meets the pulse, so ``ceu_ctrl``
+must ignore ``cs_save_done`` for a context that is not PREEMPTING.
+
+The fault merge registers one report per cycle. A save report goes first,
+and a restore report of the same cycle follows one cycle later. Reset clears
+the queue, both streams and the tag table's flags, and a command in the
+first cycle after reset is taken.
+
 Load-store path
 ---------------
 
