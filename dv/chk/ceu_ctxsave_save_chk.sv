@@ -77,6 +77,78 @@ module ceu_ctxsave_save_chk #(
   always @(posedge clk) rst_n_prev <= rst_n;
 
   // ---------------------------------------------------------------------
+  // Tracking
+  // ---------------------------------------------------------------------
+
+  // Per line of the job, whether its data is complete and whether it was written
+  logic [Lines-1:0] landed;
+  logic [Lines-1:0] written;
+  logic [31:0] written_count;
+  logic [7:0] faults;
+  logic [31:0] halt_wait;
+  logic [31:0] sv_wait;
+
+  wire [`CEU_AXI_ADDR_W-1:0] wr_offset = cs_wr_cmd_addr - base;
+  wire [LineW-1:0] wr_line = wr_offset[LineW+5:6];
+  wire wr_take = cs_wr_cmd_valid && cs_wr_cmd_ready;
+  wire [31:0] image_lines = 32'd1 + 32'd2 * record_count + 32'd8 * block_total;
+
+  always @(posedge clk) begin
+    if (in_reset || start) begin
+      landed <= '0;
+      written <= '0;
+      written_count <= '0;
+      faults <= '0;
+    end else begin
+      if (land_valid) landed[land_line] <= 1'b1;
+      if (state_capture) begin
+        landed[state_line] <= 1'b1;
+        landed[state_line+1'b1] <= 1'b1;
+      end
+      if (wr_take) begin
+        written[wr_line] <= 1'b1;
+        written_count <= written_count + 1'b1;
+      end
+      if (fault_valid) faults <= faults + 1'b1;
+    end
+  end
+
+  // Count the cycles of a halt and of a register read's wait
+  always @(posedge clk) begin
+    if (in_reset || !active || !halt) halt_wait <= '0;
+    else halt_wait <= halt_wait + 1'b1;
+    if (in_reset || !sv_rd_req || sv_rd_gnt) sv_wait <= '0;
+    else sv_wait <= sv_wait + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------
+  // Proof form
+  // ---------------------------------------------------------------------
+
+  // The properties that the formal proofs take, as immediate assertions of
+  // one expression each; the simulator checks them too
+  always @(posedge clk) begin
+    if (!in_reset) begin
+      // Each line once, and only after its data has landed
+      if (wr_take) assert (!written[wr_line]);
+      if (issue && !pick_header) assert (landed[issue_line]);
+      if (issue && pick_header) assert (walk_done && issue_line == '0);
+      // A successful job wrote the whole image
+      if (job_ok) assert (written_count == image_lines && (written >> image_lines) == '0);
+      if (job_ok) assert (!halt && faults == '0);
+      // A halted job issues nothing and ends once answered
+      if (halt || stop) assert (!issue);
+      if (active && halt && answered && !start) assert (job_end);
+      if (job_end) assert (answered && !cs_wr_cmd_valid && inflight == '0);
+      // Queues never overflow
+      if (land_valid) assert (!data_full);
+      assert (reserved <= DataDepth);
+      if (issue) assert (!tag_busy[next_tag]);
+    end
+  end
+
+`ifndef FORMAL
+  // ---------------------------------------------------------------------
   // Handshakes held stable
   // ---------------------------------------------------------------------
 
@@ -106,7 +178,6 @@ module ceu_ctxsave_save_chk #(
       sv_rd_row
   ));
 
-  // A full line at a 64-byte aligned address, with the job's context
   a_wr_cmd_aligned :
   assert property (@(posedge clk) disable iff (in_reset)
       cs_wr_cmd_valid |-> cs_wr_cmd_addr[5:0] == 6'd0);
@@ -123,14 +194,6 @@ module ceu_ctxsave_save_chk #(
   a_wr_rsp_tag :
   assert property (@(posedge clk) disable iff (in_reset)
       cs_wr_rsp_valid |-> cs_wr_rsp_tag < Tags && tag_busy[cs_wr_rsp_tag[TagIndexW-1:0]]);
-
-  // The register read port's wait is bounded
-  int sv_wait;
-
-  always @(posedge clk) begin
-    if (in_reset || !sv_rd_req || sv_rd_gnt) sv_wait <= 0;
-    else sv_wait <= sv_wait + 1;
-  end
 
   a_sv_wait_bound :
   assert property (@(posedge clk) disable iff (in_reset) sv_wait < SvWaitBound);
@@ -160,53 +223,12 @@ module ceu_ctxsave_save_chk #(
   // Lines of the image
   // ---------------------------------------------------------------------
 
-  // Track, per line of the job, whether its data is complete and whether
-  // it was written
-  logic [Lines-1:0] landed;
-  logic [Lines-1:0] written;
-  int written_count;
-  int faults;
-  int halt_wait;
-
-  wire [`CEU_AXI_ADDR_W-1:0] wr_offset = cs_wr_cmd_addr - base;
-  wire [LineW-1:0] wr_line = wr_offset[LineW+5:6];
-  wire wr_take = cs_wr_cmd_valid && cs_wr_cmd_ready;
-  wire [31:0] image_lines = 32'd1 + 32'd2 * record_count + 32'd8 * block_total;
-
-  always @(posedge clk) begin
-    if (in_reset || start) begin
-      landed <= '0;
-      written <= '0;
-      written_count <= 0;
-      faults <= 0;
-    end else begin
-      if (land_valid) landed[land_line] <= 1'b1;
-      if (state_capture) begin
-        landed[state_line] <= 1'b1;
-        landed[state_line+1'b1] <= 1'b1;
-      end
-      if (wr_take) begin
-        written[wr_line] <= 1'b1;
-        written_count <= written_count + 1;
-      end
-      if (fault_valid) faults <= faults + 1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (in_reset || !active || !halt) halt_wait <= 0;
-    else halt_wait <= halt_wait + 1;
-  end
-
-  // Each write lies inside the image span and hits a line not yet written
   a_line_offset :
   assert property (@(posedge clk) disable iff (in_reset) wr_take |-> wr_offset < (32'd64 * Lines));
 
   a_line_once :
   assert property (@(posedge clk) disable iff (in_reset) wr_take |-> !written[wr_line]);
 
-  // A line is issued only once its data has landed, and the header only
-  // after the walk has counted every record
   a_line_complete :
   assert property (@(posedge clk) disable iff (in_reset)
       issue && !pick_header |-> landed[issue_line]);
@@ -215,7 +237,6 @@ module ceu_ctxsave_save_chk #(
   assert property (@(posedge clk) disable iff (in_reset)
       issue && pick_header |-> walk_done && issue_line == '0);
 
-  // A successful job wrote every line of the image once, and its size agrees
   a_ok_complete :
   assert property (@(posedge clk) disable iff (in_reset)
       job_ok |-> written_count == image_lines && job_bytes == 64 * image_lines && faults == 0);
@@ -223,7 +244,6 @@ module ceu_ctxsave_save_chk #(
   a_ok_all_lines :
   assert property (@(posedge clk) disable iff (in_reset) job_ok |-> (written >> image_lines) == '0);
 
-  // A job ends only with every request answered
   a_end_answered :
   assert property (@(posedge clk) disable iff (in_reset)
       job_end |-> answered && !cs_wr_cmd_valid && inflight == '0 && !sv_rd_req && !st_rd_valid);
@@ -232,7 +252,6 @@ module ceu_ctxsave_save_chk #(
   // Halt
   // ---------------------------------------------------------------------
 
-  // Nothing new is offered once the job halts or is told to stop
   a_halt_no_issue :
   assert property (@(posedge clk) disable iff (in_reset) (halt || stop) |-> !issue);
 
@@ -244,8 +263,6 @@ module ceu_ctxsave_save_chk #(
   assert property (@(posedge clk) disable iff (in_reset)
       active && halt && !sv_rd_req |=> !sv_rd_req);
 
-  // A halted job ends in the cycle its last request is answered, and
-  // within the bound
   a_halt_end :
   assert property (@(posedge clk) disable iff (in_reset)
       active && halt && answered && !start |-> job_end);
@@ -253,23 +270,11 @@ module ceu_ctxsave_save_chk #(
   a_halt_bound :
   assert property (@(posedge clk) disable iff (in_reset) halt_wait < HaltBound);
 
-  // At most one fault report per job, and none after a stop without error
   a_fault_once :
   assert property (@(posedge clk) disable iff (in_reset) fault_valid |-> faults == 0);
 
   a_ok_not_halted :
   assert property (@(posedge clk) disable iff (in_reset) job_ok |-> !halt);
-
-  // The same properties in the form that the proofs take
-  always @(posedge clk) begin
-    if (!in_reset) begin
-      if (wr_take) assert (!written[wr_line]);
-      if (issue && !pick_header) assert (landed[issue_line]);
-      if (job_ok) assert (written_count == image_lines && (written >> image_lines) == '0);
-      if (active && halt && answered && !start) assert (job_end);
-      if (halt || stop) assert (!issue);
-    end
-  end
 
   // ---------------------------------------------------------------------
   // Cover points
@@ -284,6 +289,7 @@ module ceu_ctxsave_save_chk #(
 
   c_data_full :
   cover property (@(posedge clk) disable iff (in_reset) active && reserved == DataDepth);
+`endif
 
 endmodule
 

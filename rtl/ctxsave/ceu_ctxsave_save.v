@@ -8,7 +8,8 @@ module ceu_ctxsave_save #(
     parameter TAG_INDEX_W  = 7,
     parameter DATA_DEPTH   = 8,
     parameter DATA_PTR_W   = 3,
-    parameter DATA_COUNT_W = 4
+    parameter DATA_COUNT_W = 4,
+    parameter LINE_W       = 12
 ) (
     input wire clk,
     input wire rst_n,
@@ -94,7 +95,6 @@ module ceu_ctxsave_save #(
   localparam RECORDS = 16;
   localparam COUNT_W = 5;
   localparam TOTAL_W = 9;
-  localparam LINE_W = 12;
   localparam INFLIGHT_W = TAG_INDEX_W + 1;
 
   // Record: first line, slot, blocks, first of its workgroup, live warps of the workgroup

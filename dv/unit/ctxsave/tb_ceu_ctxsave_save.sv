@@ -713,6 +713,8 @@ module tb_ceu_ctxsave_save;
     $display(
         "tb_ceu_ctxsave_save: rate: %0d bytes in %0d cycles from the first write to the end, %.2f bytes per cycle",
         64 * image_lines, end_cycle - first_take + 1, rate);
+    $display("tb_ceu_ctxsave_save: rate: first write taken %0d cycles after the start pulse",
+             first_take - job_start_cycle);
     check(image_lines == `CEU_SAVE_MAX_LINES, "rate: image is not the largest");
     check(rate >= 24.0, $sformatf("rate: %.2f bytes per cycle, below 24", rate));
   endtask
