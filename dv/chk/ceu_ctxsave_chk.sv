@@ -63,6 +63,17 @@ module ceu_ctxsave_chk #(
     assign resuming[c]   = ctx_pstate[`CEU_PST_W*c+:`CEU_PST_W] == `CEU_PST_RESUMING;
   end
 
+  // Count the cycles of a job whose context has left its state
+  logic [31:0] abort_wait;
+  wire abandoned = active && (active_kind == JobSave ? !preempting[active_ctx] :
+      !resuming[active_ctx]);
+
+  always @(posedge clk) begin
+    if (in_reset || !abandoned) abort_wait <= '0;
+    else abort_wait <= abort_wait + 1'b1;
+  end
+
+`ifndef FORMAL
   // ---------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------
@@ -131,15 +142,6 @@ module ceu_ctxsave_chk #(
   // ---------------------------------------------------------------------
 
   // A job whose context has left its state ends within the bound
-  int abort_wait;
-  wire abandoned = active && (active_kind == JobSave ? !preempting[active_ctx] :
-      !resuming[active_ctx]);
-
-  always @(posedge clk) begin
-    if (in_reset || !abandoned) abort_wait <= 0;
-    else abort_wait <= abort_wait + 1;
-  end
-
   a_abort_bound :
   assert property (@(posedge clk) disable iff (in_reset) abort_wait < AbortBound);
 
@@ -184,15 +186,6 @@ module ceu_ctxsave_chk #(
   assert property (@(posedge clk) disable iff (in_reset)
       save_fault_valid || restore_fault_valid |=> fault_valid);
 
-  // The same properties in the form that the proofs take
-  always @(posedge clk) begin
-    if (!in_reset) begin
-      assert (((cs_preempt_req | cs_resume_req) & pending) == '0);
-      assert (!active || head[active_ctx]);
-      assert (abort_wait < AbortBound);
-    end
-  end
-
   // ---------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------
@@ -210,6 +203,17 @@ module ceu_ctxsave_chk #(
 
   c_header_finish :
   cover property (@(posedge clk) disable iff (in_reset) finish && active_kind == JobHeader);
+
+`endif
+
+  // The same properties in the form that the proofs take
+  always @(posedge clk) begin
+    if (!in_reset) begin
+      assert (((cs_preempt_req | cs_resume_req) & pending) == '0);
+      assert (!active || head[active_ctx]);
+      assert (abort_wait < AbortBound);
+    end
+  end
 
 endmodule
 
