@@ -1122,7 +1122,10 @@ written last, after the walk has counted every record.
 
 The state reader sends one SIMT read at a time and waits for ``st_rd_done``.
 It then forms both state lines from the read fields, the warp table and the
-record, and holds them until the write stage has taken them. Note that the
+record, and holds them until the write stage has taken them. The next read
+is sent once both lines are taken, which is well inside the eight or more
+register reads of a warp. Only a run of warps without register blocks is
+paced by the SIMT read latency. Note that the
 engine takes ``st_rd_done`` only from the cycle after ``st_rd_ready``, and
 reads the fields in the cycle of the pulse.
 
