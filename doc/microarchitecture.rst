@@ -195,7 +195,9 @@ it holds a live warp (``warp_valid``), its context (``warp_ctx``), its
 register size in blocks (``warp_blocks``) and its block map (``warp_map``,
 entry ``e`` of slot ``s`` at bits ``8*(32*s+e)+7:8*(32*s+e)``). Register ``r``
 of slot ``s`` is at bank ``(r[1:0] + s[1:0]) % 4``, row
-``{map[s][r[7:3]], r[2]}``.
+``{map[s][r[7:3]], r[2]}``. The save engine also reads the warp's dispatch
+tag (``warp_tag``, bits ``16*s+15:16*s``) and the barrier slot of its
+workgroup (``warp_wg``, bits ``4*s+3:4*s``).
 
 A warp is launched with one ``launch_valid`` pulse carrying its slot, context,
 kernel PC and channel mask, after its payload and zero fill are written. Every
@@ -203,17 +205,54 @@ unit with per-warp state initialises it for that slot on this pulse. A warp
 leaves with one ``free_valid`` pulse, after which the slot may be launched
 again at the earliest in the following cycle.
 
+A slot is taken when a warp is placed, which for a warp from the stream is
+its header decision and for a restored warp its placement from a
+reservation. ``warp_valid`` rises only with the launch, so fetch, the
+scoreboard and the arbiters never see a warp whose registers are still being
+written. A restored warp is launched with ``launch_restore`` high, its resume
+PC on ``launch_pc`` and its saved active mask on ``launch_mask``. The stream
+and the restore never launch in the same cycle. The launch event on
+``CEU_RET_DISPATCH`` carries the warp's dispatch tag in ``CEU_RET_TAG`` for
+every launch, and ``CEU_RET_RESTORE`` for a restored one.
+
 Dispatch writes payload and zero fill through four register-file writers,
 ``CEU_RFW_DISPATCH + b`` on bank ``b``, one 512-bit row per accepted write
 with every channel enabled. They have the lowest priority of all writers.
+Restored registers use the same writers. A restored write that waits for
+its bank takes the writer ahead of the payload and zero fill of a warp from
+the stream.
 
 The row and data of a dispatch writer, the completion beat and the quota
 fault report are defined only while their valid is high. Dispatch loads
 them ahead of its late decisions, so they can change while the valid is low.
 
-Dispatch frees a warp when ``sb_idle`` is high for its slot and either the
-warp has ended (``exit_valid``) or its context is draining. It then sends the
-completion beat and frees the register blocks.
+Dispatch frees one warp at a time, the lowest slot first among those that
+are ready, and returns its blocks one per cycle before the ``free_valid``
+pulse. A warp is ready to be freed in these cases:
+
+.. list-table:: Freeing a warp
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Waits for ``sb_idle``
+     - Completion beat
+   * - The warp has ended (``exit_valid``).
+     - yes
+     - OK
+   * - Its context is draining.
+     - yes
+     - FAULTED or KILLED
+   * - Its context is PREEMPTING and ``cs_save_done`` marked it.
+     - no
+     - OK with ``CEU_DONE_PREEMPTED``
+   * - It was placed from a reservation and not launched, and its context
+       left RESUMING.
+     - no
+     - none
+
+The beat is loaded into the output register before the blocks are
+returned. ``retire_pulse`` (``C_RETIRED``) counts only the first case.
 
 Barriers
 --------
@@ -223,6 +262,20 @@ BAR, and waits. ``ceu_dispatch`` counts the arrivals of each workgroup's
 barrier, counting ended warps as arrived, and pulses ``bar_release`` with one
 bit per slot to release every waiting warp of the workgroup together. When a
 context drains, every barrier of that context is released.
+
+Each workgroup takes one of 16 barrier slots with its first warp and keeps
+it while any of its warps holds a slot or is still to be placed. A barrier
+stays closed while warps of its workgroup are still to be placed, and a
+placed warp that has not been launched counts as a member that has not
+arrived. A restored workgroup takes a barrier slot of its own with its first
+warp, with no arrival recorded.
+
+A ``bar_withdraw`` pulse for a context clears the recorded arrival of every
+warp of that context. Such a warp still waits in SIMT control, so dispatch
+marks it withdrawn. A withdrawn warp takes no part in a barrier and is
+released only by a drain of its context, with one ``bar_release`` pulse in
+the cycle after dispatch sees the drain. Its mark is cleared by that pulse
+or by its free. An arrival in the same cycle as the withdrawal is recorded.
 
 Fetch and decode
 ----------------
@@ -1053,6 +1106,124 @@ bank, and launches the warp with ``launch_restore`` high once every write
 of it has been accepted by the register file. The launch event on
 ``CEU_RET_DISPATCH`` has ``CEU_RET_RESTORE`` set, and every launch event
 carries the warp's tag in ``CEU_RET_TAG``.
+
+Dispatch
+~~~~~~~~
+
+Dispatch takes part in a preemption at four points. It completes the open
+workgroup when the context stops, withdraws barrier arrivals before the
+image is written, frees the saved warps when the save is done, and
+reserves, places, writes and launches the warps of a resume.
+
+A first header is placed only while ``ctx_pstate`` of its context reads
+ENABLED, so a header that dispatch decides on while the context is
+PREEMPTING, PREEMPTED or RESUMING is dropped by rule 1 of the workgroup
+rules. Later headers of an open workgroup follow ``ctx_state``, in which
+PREEMPTING reads ENABLED, so a workgroup whose first header was placed up to
+and including the access cycle of the ``PREEMPT`` is completed. A header
+that fits in the access cycle for a context with no live warp is placed
+only in the next cycle (see Workgroups in the interface specification), so
+it is dropped. ``disp_quiet`` of a context is low while its workgroup is
+open, while one of its warps from the stream is placed but not yet
+launched, and while one of its warps has ended and is not yet freed. It is
+formed from registers in the same cycle.
+
+On ``cs_save_done`` of a context, every warp of the context that holds a
+slot is marked saved, and the marked warps are freed as the table in Warp
+table and launch gives. A warp that waits at a barrier still has its BAR
+outstanding in the scoreboard, so its ``sb_idle`` is low, and saved warps
+are freed without it. ``ctx_live`` falls in the cycle of the
+``free_valid`` pulse of the last of them. A saved warp that is not yet freed when its context leaves
+PREEMPTING (after a ``KILL``) is freed by the drain instead, with status
+KILLED and the flag clear.
+
+Reservations
+^^^^^^^^^^^^
+
+``rs_resv_ready`` is high whenever dispatch is out of reset. A request is
+taken for a context that is RESUMING and holds no request, and any other
+request is ignored. A request for no warps and no blocks is whole at once.
+Every other request waits, and the requests wait in the order in which they
+were taken.
+
+In every cycle the oldest waiting request claims slots and blocks up to
+what it still needs, from what is free. The free counts exclude the slots
+and blocks of every placed warp, those reserved for the open workgroup of
+the stream, and every claim held. The header decision of the same cycle
+sees what is left after the claim, so a freed slot goes to the oldest
+resume and never to a new workgroup. On the headroom outputs, which show
+the previous cycle, a claim counts as used by its context and as free for
+no context. ``rs_resv_whole`` of a context rises in the
+cycle after its claim is complete, and the next request starts to claim in
+that cycle.
+
+Barrier slots are not counted. Every barrier slot in use belongs to a
+workgroup with at least one slot taken or reserved, so a claim of ``W``
+slots leaves a free barrier slot for each restored workgroup.
+
+When the context leaves RESUMING, for ENABLED at the end of the resume or
+for DRAINING after a ``KILL`` or a restore fault, dispatch clears its
+request, its claim and ``rs_resv_whole`` at the next edge. Placed warps of
+the context that are not launched are then freed with no beat, each once
+its blocks are taken from the pool and its restored writes are accepted.
+
+Placement, writes and launch
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``rs_place_ready`` is high while no restored warp is taking blocks. A
+request is placed when its context is RESUMING, its claim holds a warp and
+at least ``rs_place_blocks`` blocks, and ``rs_place_blocks`` is at most 32.
+The warp takes the highest free slot, and one block per cycle from the
+highest free block of the pool. The stream takes the lowest slot and block,
+so both can place in the same cycle. A warp with ``rs_place_first`` set, or
+one of another context than the open restored workgroup or with none open,
+opens a workgroup of ``rs_place_wg_warps`` warps on the highest free barrier
+slot. The following warps join it until that count is placed.
+``rs_slot_valid`` pulses in the cycle after each placement request is
+taken, in request order.
+
+A restored register is written when its slot holds a placed warp that is
+not launched, the context is RESUMING, and ``r[7:3]`` is below the warp's
+block count. Dispatch then takes the register once the restore register of
+its bank (``(r[1:0] + slot[1:0]) % 4``) is free and block ``r[7:3]`` of the
+warp is mapped, and writes row ``{map[r[7:3]], r[2]}`` with every channel
+enabled. ``rs_reg_ready`` therefore depends on the request. Each bank holds
+one restored write until the register file accepts it, so registers sent in
+register order are taken one per cycle while the banks accept them.
+
+``rs_launch_ready`` is high while the launch register is empty. A launch of
+a placed warp of a RESUMING context waits there until no restored write of
+the slot is held for a bank or in a writer, its blocks are mapped, and the
+stream does not launch in that cycle. ``launch_valid`` with
+``launch_restore`` then pulses in the next cycle, and the tag of the request
+is written to the warp table. A launch pulses at the earliest two cycles
+after its request is taken.
+
+Dispatch takes the requests below and ignores them, so that an engine that
+ends a job never waits on dispatch.
+
+.. list-table:: Requests that dispatch ignores
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Request
+     - Condition
+     - Result
+   * - ``rs_resv``
+     - The context is not RESUMING, or it holds a request.
+     - Nothing is reserved.
+   * - ``rs_place``
+     - The context is not RESUMING, its claim has no warp or too few
+       blocks, or ``rs_place_blocks`` is above 32.
+     - ``rs_slot`` is 0, and nothing is placed.
+   * - ``rs_reg``
+     - The slot holds no placed warp of a RESUMING context, or the register
+       is outside the warp's blocks.
+     - Nothing is written.
+   * - ``rs_launch``
+     - The slot holds no placed warp of a RESUMING context, or the context
+       leaves RESUMING while the launch waits.
+     - Nothing is launched.
 
 Load-store path
 ---------------
