@@ -3,121 +3,121 @@
 `include "ceu_defs.vh"
 
 module ceu_dispatch_chk (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  s_dispatch_tvalid,
-    input logic                                  s_dispatch_tready,
-    input logic                                  m_done_tvalid,
-    input logic                                  m_done_tready,
-    input logic [               `CEU_DONE_W-1:0] m_done_tdata,
-    input logic [                `CEU_BANKS-1:0] rf_wr_valid,
-    input logic [                `CEU_BANKS-1:0] rf_wr_ready,
-    input logic [              `CEU_BANKS*2-1:0] rf_wr_bank,
-    input logic [     `CEU_BANKS*`CEU_ROW_W-1:0] rf_wr_row,
-    input logic [     `CEU_BANKS*`CEU_VEC_W-1:0] rf_wr_data,
-    input logic [                `CEU_BANKS-1:0] wr_payload_reg,
-    input logic [                `CEU_BANKS-1:0] wr_restore_reg,
-    input logic                                  launch_valid,
-    input logic [               `CEU_SLOT_W-1:0] launch_slot,
-    input logic                                  launch_restore,
-    input logic                                  build_launch_valid,
-    input logic                                  restore_launch_valid,
-    input logic                                  free_valid,
-    input logic [               `CEU_SLOT_W-1:0] free_slot,
-    input logic [                `CEU_WARPS-1:0] warp_valid,
-    input logic [                `CEU_WARPS-1:0] slot_busy_reg,
-    input logic [     `CEU_WARPS*`CEU_CTX_W-1:0] slot_ctx_reg,
-    input logic [    `CEU_WARPS*`CEU_NBLK_W-1:0] slot_blocks_reg,
-    input logic [                `CEU_WARPS-1:0] slot_ended_reg,
-    input logic [                `CEU_WARPS-1:0] slot_stopped,
-    input logic [                `CEU_MAP_W-1:0] warp_map,
-    input logic [                           1:0] fifo_count_reg,
-    input logic                                  fifo_rd_ptr_reg,
-    input logic                                  field_ptr_reg,
-    input logic                                  header_ptr_reg,
-    input logic [                         127:0] head_data,
-    input logic [                          10:0] first_need,
-    input logic                                  pop_block,
-    input logic [              `CEU_BLOCK_W-1:0] pool_block,
-    input logic                                  pool_any,
-    input logic [                           8:0] pool_free,
-    input logic                                  restore_pool_take,
-    input logic [              `CEU_BLOCK_W-1:0] restore_pool_block,
-    input logic                                  ret_release,
-    input logic [              `CEU_BLOCK_W-1:0] ret_block,
-    input logic                                  ret_finish,
-    input logic [               `CEU_SLOT_W-1:0] ret_slot,
-    input logic                                  cur_active_reg,
-    input logic [               `CEU_NBLK_W-1:0] cur_blocks_reg,
-    input logic [               `CEU_NBLK_W-1:0] cur_popped_reg,
-    input logic                                  restore_active_reg,
-    input logic [               `CEU_NBLK_W-1:0] restore_blocks_reg,
-    input logic [               `CEU_NBLK_W-1:0] restore_popped_reg,
-    input logic                                  ret_active_reg,
-    input logic [               `CEU_NBLK_W-1:0] ret_index_reg,
-    input logic                                  hdr_place,
-    input logic [               `CEU_SLOT_W-1:0] new_slot,
-    input logic                                  wg_open_reg,
-    input logic [               `CEU_SLOT_W-1:0] new_bar,
-    input logic                                  restore_place,
-    input logic [               `CEU_SLOT_W-1:0] restore_slot,
-    input logic [                `CEU_CTX_W-1:0] restore_ctx,
-    input logic                                  restore_first,
-    input logic [               `CEU_SLOT_W-1:0] restore_bar,
-    input logic [           `CEU_CONTEXTS*5-1:0] live_warps_flat,
-    input logic [           `CEU_CONTEXTS*9-1:0] held_blocks_flat,
-    input logic [                           4:0] pend_warps,
-    input logic [                          10:0] pend_blocks,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              s_dispatch_tvalid,
+    input logic                              s_dispatch_tready,
+    input logic                              m_done_tvalid,
+    input logic                              m_done_tready,
+    input logic [           `CEU_DONE_W-1:0] m_done_tdata,
+    input logic [            `CEU_BANKS-1:0] rf_wr_valid,
+    input logic [            `CEU_BANKS-1:0] rf_wr_ready,
+    input logic [          `CEU_BANKS*2-1:0] rf_wr_bank,
+    input logic [ `CEU_BANKS*`CEU_ROW_W-1:0] rf_wr_row,
+    input logic [ `CEU_BANKS*`CEU_VEC_W-1:0] rf_wr_data,
+    input logic [            `CEU_BANKS-1:0] wr_payload_reg,
+    input logic [            `CEU_BANKS-1:0] wr_restore_reg,
+    input logic                              launch_valid,
+    input logic [           `CEU_SLOT_W-1:0] launch_slot,
+    input logic                              launch_restore,
+    input logic                              build_launch_valid,
+    input logic                              restore_launch_valid,
+    input logic                              free_valid,
+    input logic [           `CEU_SLOT_W-1:0] free_slot,
+    input logic [            `CEU_WARPS-1:0] warp_valid,
+    input logic [            `CEU_WARPS-1:0] slot_busy_reg,
+    input logic [ `CEU_WARPS*`CEU_CTX_W-1:0] slot_ctx_reg,
+    input logic [`CEU_WARPS*`CEU_NBLK_W-1:0] slot_blocks_reg,
+    input logic [            `CEU_WARPS-1:0] slot_ended_reg,
+    input logic [            `CEU_WARPS-1:0] slot_stopped,
+    input logic [            `CEU_MAP_W-1:0] warp_map,
+    input logic [                       1:0] fifo_count_reg,
+    input logic                              fifo_rd_ptr_reg,
+    input logic                              field_ptr_reg,
+    input logic                              header_ptr_reg,
+    input logic [                     127:0] head_data,
+    input logic [                      10:0] first_need,
+    input logic                              pop_block,
+    input logic [          `CEU_BLOCK_W-1:0] pool_block,
+    input logic                              pool_any,
+    input logic [                       8:0] pool_free,
+    input logic                              restore_pool_take,
+    input logic [          `CEU_BLOCK_W-1:0] restore_pool_block,
+    input logic                              ret_release,
+    input logic [          `CEU_BLOCK_W-1:0] ret_block,
+    input logic                              ret_finish,
+    input logic [           `CEU_SLOT_W-1:0] ret_slot,
+    input logic                              cur_active_reg,
+    input logic [           `CEU_NBLK_W-1:0] cur_blocks_reg,
+    input logic [           `CEU_NBLK_W-1:0] cur_popped_reg,
+    input logic                              restore_active_reg,
+    input logic [           `CEU_NBLK_W-1:0] restore_blocks_reg,
+    input logic [           `CEU_NBLK_W-1:0] restore_popped_reg,
+    input logic                              ret_active_reg,
+    input logic [           `CEU_NBLK_W-1:0] ret_index_reg,
+    input logic                              hdr_place,
+    input logic [           `CEU_SLOT_W-1:0] new_slot,
+    input logic                              wg_open_reg,
+    input logic [           `CEU_SLOT_W-1:0] new_bar,
+    input logic                              restore_place,
+    input logic [           `CEU_SLOT_W-1:0] restore_slot,
+    input logic [            `CEU_CTX_W-1:0] restore_ctx,
+    input logic                              restore_first,
+    input logic [           `CEU_SLOT_W-1:0] restore_bar,
+    input logic [       `CEU_CONTEXTS*5-1:0] live_warps_flat,
+    input logic [       `CEU_CONTEXTS*9-1:0] held_blocks_flat,
+    input logic [                       4:0] pend_warps,
+    input logic [                      10:0] pend_blocks,
 
     // Preemption
     input logic [`CEU_CONTEXTS*`CEU_PST_W-1:0] ctx_pstate,
-    input logic [             `CEU_CONTEXTS-1:0] cs_save_done,
-    input logic [             `CEU_CONTEXTS-1:0] bar_withdraw,
-    input logic                                  bar_arrive_valid,
-    input logic [               `CEU_SLOT_W-1:0] bar_arrive_slot,
-    input logic [                `CEU_WARPS-1:0] bar_release,
-    input logic [                `CEU_WARPS-1:0] bar_waiting,
-    input logic [                `CEU_WARPS-1:0] bar_withdrawn,
+    input logic [           `CEU_CONTEXTS-1:0] cs_save_done,
+    input logic [           `CEU_CONTEXTS-1:0] bar_withdraw,
+    input logic                                bar_arrive_valid,
+    input logic [             `CEU_SLOT_W-1:0] bar_arrive_slot,
+    input logic [              `CEU_WARPS-1:0] bar_release,
+    input logic [              `CEU_WARPS-1:0] bar_waiting,
+    input logic [              `CEU_WARPS-1:0] bar_withdrawn,
 
     // Reservations
-    input logic                                  rs_resv_valid,
-    input logic                                  rs_resv_ready,
-    input logic [                `CEU_CTX_W-1:0] rs_resv_ctx,
-    input logic [                           4:0] rs_resv_warps,
-    input logic [                           8:0] rs_resv_blocks,
-    input logic [             `CEU_CONTEXTS-1:0] resv_queued,
-    input logic [             `CEU_CONTEXTS-1:0] resv_whole,
-    input logic [           `CEU_CONTEXTS*5-1:0] need_warps_flat,
-    input logic [           `CEU_CONTEXTS*9-1:0] need_blocks_flat,
-    input logic [           `CEU_CONTEXTS*5-1:0] claim_warps_flat,
-    input logic [           `CEU_CONTEXTS*9-1:0] claim_blocks_flat,
-    input logic [           `CEU_CONTEXTS*5-1:0] claim_used_warps_flat,
-    input logic [           `CEU_CONTEXTS*9-1:0] claim_used_blocks_flat,
-    input logic [                           4:0] unclaimed_slots,
-    input logic [                          10:0] unclaimed_blocks,
-    input logic [                           4:0] free_slots,
-    input logic [                          10:0] free_blocks,
+    input logic                       rs_resv_valid,
+    input logic                       rs_resv_ready,
+    input logic [     `CEU_CTX_W-1:0] rs_resv_ctx,
+    input logic [                4:0] rs_resv_warps,
+    input logic [                8:0] rs_resv_blocks,
+    input logic [  `CEU_CONTEXTS-1:0] resv_queued,
+    input logic [  `CEU_CONTEXTS-1:0] resv_whole,
+    input logic [`CEU_CONTEXTS*5-1:0] need_warps_flat,
+    input logic [`CEU_CONTEXTS*9-1:0] need_blocks_flat,
+    input logic [`CEU_CONTEXTS*5-1:0] claim_warps_flat,
+    input logic [`CEU_CONTEXTS*9-1:0] claim_blocks_flat,
+    input logic [`CEU_CONTEXTS*5-1:0] claim_used_warps_flat,
+    input logic [`CEU_CONTEXTS*9-1:0] claim_used_blocks_flat,
+    input logic [                4:0] unclaimed_slots,
+    input logic [               10:0] unclaimed_blocks,
+    input logic [                4:0] free_slots,
+    input logic [               10:0] free_blocks,
 
     // Restore placement, writes and launch
-    input logic                                  rs_place_valid,
-    input logic                                  rs_place_ready,
-    input logic [                `CEU_CTX_W-1:0] rs_place_ctx,
-    input logic [                           5:0] rs_place_blocks,
-    input logic                                  rs_place_first,
-    input logic [                           4:0] rs_place_wg_warps,
-    input logic                                  rs_slot_valid,
-    input logic                                  rs_reg_valid,
-    input logic                                  rs_reg_ready,
-    input logic [               `CEU_SLOT_W-1:0] rs_reg_slot,
-    input logic [                           7:0] rs_reg_index,
-    input logic                                  reg_take,
-    input logic                                  rs_launch_valid,
-    input logic                                  rs_launch_ready,
-    input logic [               `CEU_SLOT_W-1:0] rs_launch_slot,
-    input logic [                `CEU_WARPS-1:0] restore_held,
-    input logic [                `CEU_WARPS-1:0] restore_write_pending,
-    input logic [                `CEU_BANKS-1:0] restore_pend,
-    input logic [  `CEU_BANKS*`CEU_SLOT_W-1:0] restore_pend_slot
+    input logic                              rs_place_valid,
+    input logic                              rs_place_ready,
+    input logic [            `CEU_CTX_W-1:0] rs_place_ctx,
+    input logic [                       5:0] rs_place_blocks,
+    input logic                              rs_place_first,
+    input logic [                       4:0] rs_place_wg_warps,
+    input logic                              rs_slot_valid,
+    input logic                              rs_reg_valid,
+    input logic                              rs_reg_ready,
+    input logic [           `CEU_SLOT_W-1:0] rs_reg_slot,
+    input logic [                       7:0] rs_reg_index,
+    input logic                              reg_take,
+    input logic                              rs_launch_valid,
+    input logic                              rs_launch_ready,
+    input logic [           `CEU_SLOT_W-1:0] rs_launch_slot,
+    input logic [            `CEU_WARPS-1:0] restore_held,
+    input logic [            `CEU_WARPS-1:0] restore_write_pending,
+    input logic [            `CEU_BANKS-1:0] restore_pend,
+    input logic [`CEU_BANKS*`CEU_SLOT_W-1:0] restore_pend_slot
 );
 
   // Also skip attempts that sample the cycle in which the reset register is low, because the
@@ -226,8 +226,7 @@ module ceu_dispatch_chk (
         rf_wr_data[bank*`CEU_VEC_W+:`CEU_VEC_W]
     ));
     a_rf_own_bank :
-    assert property (@(posedge clk) disable iff (in_reset)
-        rf_wr_bank[bank*2+:2] == bank);
+    assert property (@(posedge clk) disable iff (in_reset) rf_wr_bank[bank*2+:2] == bank);
   end
 
   // At most one payload register is in flight
@@ -278,8 +277,9 @@ module ceu_dispatch_chk (
   always_ff @(posedge clk) begin
     if (ret_finish) begin
       finish_live <= warp_valid[ret_slot];
-      finish_held <= restore_held[ret_slot] &&
-          pstate_of(slot_ctx_reg[ret_slot*`CEU_CTX_W+:`CEU_CTX_W]) != `CEU_PST_RESUMING;
+      finish_held <= restore_held[ret_slot] && pstate_of(
+          slot_ctx_reg[ret_slot*`CEU_CTX_W+:`CEU_CTX_W]
+      ) != `CEU_PST_RESUMING;
     end
   end
 
@@ -312,8 +312,7 @@ module ceu_dispatch_chk (
   assert property (@(posedge clk) disable iff (in_reset)
       m_done_tvalid && m_done_tdata[`CEU_DONE_PREEMPTED] |->
       save_done_seen[m_done_tdata[`CEU_DONE_CTX]])
-  else $error("PREEMPTED beat of context %0d before its save is done",
-              m_done_tdata[`CEU_DONE_CTX]);
+  else $error("PREEMPTED beat of context %0d before its save is done", m_done_tdata[`CEU_DONE_CTX]);
   a_preempted_ok :
   assert property (@(posedge clk) disable iff (in_reset)
       m_done_tvalid && m_done_tdata[`CEU_DONE_PREEMPTED] |->
@@ -324,7 +323,7 @@ module ceu_dispatch_chk (
     logic [WARPS-1:0] owned_slots;
     always_comb begin
       for (int s = 0; s < WARPS; s++)
-        owned_slots[s] = slot_busy_reg[s] && slot_ctx_reg[s*`CEU_CTX_W+:`CEU_CTX_W] == c;
+      owned_slots[s] = slot_busy_reg[s] && slot_ctx_reg[s*`CEU_CTX_W+:`CEU_CTX_W] == c;
     end
 
     a_save_done_launched :
@@ -334,7 +333,9 @@ module ceu_dispatch_chk (
     // Withdrawal clears every recorded arrival of the context
     a_withdraw_clears :
     assert property (@(posedge clk) disable iff (in_reset)
-        bar_withdraw[c] && !bar_arrive_valid |=> !(|(bar_waiting & $past(owned_slots))));
+        bar_withdraw[c] && !bar_arrive_valid |=> !(|(bar_waiting & $past(
+        owned_slots
+    ))));
   end
 
   // A withdrawn warp is released by a drain of its context
@@ -352,14 +353,14 @@ module ceu_dispatch_chk (
   // ---------------------------------------------------------------------------
   // The checker keeps its own record of each request: what was asked, what
   // has been placed since, and the order of arrival
-  int unsigned requested_warps [CTXS];
-  int unsigned requested_blocks[CTXS];
-  int unsigned placed_warps    [CTXS];
-  int unsigned placed_blocks   [CTXS];
-  int unsigned arrival         [CTXS];
-  int unsigned arrivals;
-  logic [CTXS-1:0] waiting;
-  logic [CTXS-1:0] holding;
+  int unsigned            requested_warps [CTXS];
+  int unsigned            requested_blocks[CTXS];
+  int unsigned            placed_warps    [CTXS];
+  int unsigned            placed_blocks   [CTXS];
+  int unsigned            arrival         [CTXS];
+  int unsigned            arrivals;
+  logic        [CTXS-1:0] waiting;
+  logic        [CTXS-1:0] holding;
 
   function automatic int unsigned field5(logic [CTXS*5-1:0] flat, int c);
     return flat[c*5+:5];
@@ -389,7 +390,7 @@ module ceu_dispatch_chk (
           holding[c] <= 1'b1;
         end else begin
           if (restore_place && restore_ctx == c) begin
-            placed_warps[c] <= placed_warps[c] + 1;
+            placed_warps[c]  <= placed_warps[c] + 1;
             placed_blocks[c] <= placed_blocks[c] + rs_place_blocks;
           end
           if (resv_whole[c]) waiting[c] <= 1'b0;
@@ -400,45 +401,71 @@ module ceu_dispatch_chk (
   end
 
   for (genvar c = 0; c < CTXS; c++) begin : g_resv_ctx
-    wire claiming = (field5(claim_used_warps_flat, c) != field5(claim_warps_flat, c)) ||
-        (field9(claim_used_blocks_flat, c) != field9(claim_blocks_flat, c));
+    wire claiming = (field5(
+        claim_used_warps_flat, c
+    ) != field5(
+        claim_warps_flat, c
+    )) || (field9(
+        claim_used_blocks_flat, c
+    ) != field9(
+        claim_blocks_flat, c
+    ));
     logic older_waiting;
     logic oldest;
 
     always_comb begin
       older_waiting = 1'b0;
       for (int j = 0; j < CTXS; j++)
-        if (j != c && waiting[j] && !resv_whole[j] && arrival[j] < arrival[c])
-          older_waiting = 1'b1;
+      if (j != c && waiting[j] && !resv_whole[j] && arrival[j] < arrival[c]) older_waiting = 1'b1;
       oldest = waiting[c] && !resv_whole[c] && !older_waiting;
     end
 
     // Claims never exceed the request
     a_claim_within_request :
-    assert property (@(posedge clk) disable iff (in_reset)
-        holding[c] |-> field5(need_warps_flat, c) + field5(claim_warps_flat, c) +
-        placed_warps[c] == requested_warps[c] && field9(need_blocks_flat, c) +
-        field9(claim_blocks_flat, c) + placed_blocks[c] == requested_blocks[c])
-    else $error("context %0d: need %0d, claim %0d and placed %0d warps against a request of %0d",
-                c, field5(need_warps_flat, c), field5(claim_warps_flat, c), placed_warps[c],
-                requested_warps[c]);
+    assert property (@(posedge clk) disable iff (in_reset) holding[c] |-> field5(
+        need_warps_flat, c
+    ) + field5(
+        claim_warps_flat, c
+    ) + placed_warps[c] == requested_warps[c] && field9(
+        need_blocks_flat, c
+    ) + field9(
+        claim_blocks_flat, c
+    ) + placed_blocks[c] == requested_blocks[c])
+    else
+      $error(
+          "context %0d: need %0d, claim %0d and placed %0d warps against a request of %0d",
+          c,
+          field5(
+              need_warps_flat, c
+          ),
+          field5(
+              claim_warps_flat, c
+          ),
+          placed_warps[c],
+          requested_warps[c]
+      );
     a_claim_none_without_request :
-    assert property (@(posedge clk) disable iff (in_reset)
-        !holding[c] |-> field5(claim_warps_flat, c) == 0 && field9(claim_blocks_flat, c) == 0);
+    assert property (@(posedge clk) disable iff (in_reset) !holding[c] |-> field5(
+        claim_warps_flat, c
+    ) == 0 && field9(
+        claim_blocks_flat, c
+    ) == 0);
 
     // Only the oldest waiting resume claims, and it takes whatever is free
     a_claim_oldest :
     assert property (@(posedge clk) disable iff (in_reset) claiming |-> oldest)
     else $error("context %0d claims while an older resume waits", c);
     a_claim_progress :
-    assert property (@(posedge clk) disable iff (in_reset)
-        oldest && ((field5(need_warps_flat, c) != 0 && unclaimed_slots != 0) ||
-        (field9(need_blocks_flat, c) != 0 && unclaimed_blocks != 0)) |-> claiming)
+    assert property (@(posedge clk) disable iff (in_reset) oldest && ((field5(
+        need_warps_flat, c
+    ) != 0 && unclaimed_slots != 0) || (field9(
+        need_blocks_flat, c
+    ) != 0 && unclaimed_blocks != 0)) |-> claiming)
     else $error("oldest resume of context %0d does not claim free room", c);
     a_whole_order :
-    assert property (@(posedge clk) disable iff (in_reset)
-        $rose(resv_whole[c]) && (requested_warps[c] + requested_blocks[c] != 0) |->
-        !older_waiting);
+    assert property (@(posedge clk) disable iff (in_reset) $rose(
+        resv_whole[c]
+    ) && (requested_warps[c] + requested_blocks[c] != 0) |-> !older_waiting);
   end
 
   // Claims never exceed the free resources
@@ -473,20 +500,26 @@ module ceu_dispatch_chk (
   assert property (@(posedge clk) disable iff (in_reset)
       rs_place_valid && rs_place_ready |=> rs_slot_valid);
   a_slot_asked :
-  assert property (@(posedge clk) disable iff (in_reset)
-      rs_slot_valid |-> $past(rs_place_valid && rs_place_ready));
+  assert property (@(posedge clk) disable iff (in_reset) rs_slot_valid |-> $past(
+      rs_place_valid && rs_place_ready
+  ));
 
   // The engine holds each request until it is taken
   a_place_held :
   assert property (@(posedge clk) disable iff (in_reset)
       rs_place_valid && !rs_place_ready |=> rs_place_valid && $stable(
-      {rs_place_ctx, rs_place_blocks, rs_place_first, rs_place_wg_warps}));
+      {rs_place_ctx, rs_place_blocks, rs_place_first, rs_place_wg_warps}
+  ));
   a_reg_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_reg_valid && !rs_reg_ready |=> rs_reg_valid && $stable({rs_reg_slot, rs_reg_index}));
+      rs_reg_valid && !rs_reg_ready |=> rs_reg_valid && $stable(
+      {rs_reg_slot, rs_reg_index}
+  ));
   a_launch_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_launch_valid && !rs_launch_ready |=> rs_launch_valid && $stable(rs_launch_slot));
+      rs_launch_valid && !rs_launch_ready |=> rs_launch_valid && $stable(
+      rs_launch_slot
+  ));
 
   // A placed warp is not seen as live before its launch
   a_held_not_live :
@@ -501,10 +534,10 @@ module ceu_dispatch_chk (
     always_comb begin
       in_map = 1'b0;
       for (int e = 0; e < `CEU_MAP_ENTRIES; e++)
-        if (e < slot_blocks_reg[owner*`CEU_NBLK_W+:`CEU_NBLK_W] &&
+      if (e < slot_blocks_reg[owner*`CEU_NBLK_W+:`CEU_NBLK_W] &&
             warp_map[(owner*`CEU_MAP_ENTRIES+e)*`CEU_BLOCK_W+:`CEU_BLOCK_W] == row[8:1] &&
             owned[row[8:1]])
-          in_map = 1'b1;
+        in_map = 1'b1;
     end
 
     a_restore_pending :
@@ -526,9 +559,9 @@ module ceu_dispatch_chk (
         automatic int delta = 0;
         if (reg_take && rs_reg_slot == s) delta++;
         for (int b = 0; b < BANKS; b++)
-          if (rf_wr_valid[b] && wr_restore_reg[b] && rf_wr_ready[b] &&
+        if (rf_wr_valid[b] && wr_restore_reg[b] && rf_wr_ready[b] &&
               restore_pend_slot[b*`CEU_SLOT_W+:`CEU_SLOT_W] == s)
-            delta--;
+          delta--;
         outstanding[s] <= outstanding[s] + delta;
       end
     end
@@ -538,8 +571,12 @@ module ceu_dispatch_chk (
   assert property (@(posedge clk) disable iff (in_reset)
       restore_launch_valid |-> outstanding[launch_slot] == 0 &&
       !restore_write_pending[launch_slot])
-  else $error("slot %0d launched with %0d restored writes outstanding", launch_slot,
-              outstanding[launch_slot]);
+  else
+    $error(
+        "slot %0d launched with %0d restored writes outstanding",
+        launch_slot,
+        outstanding[launch_slot]
+    );
   a_restore_launch_flag :
   assert property (@(posedge clk) disable iff (in_reset)
       launch_valid |-> launch_restore == restore_launch_valid);

@@ -18,11 +18,11 @@ module ceu_dispatch (
     output wire [`CEU_DONE_W-1:0] m_done_tdata,
 
     // Quotas and context state
-    input wire [          `CEU_CONTEXTS*5-1:0] cfg_quota_warps,
-    input wire [          `CEU_CONTEXTS*9-1:0] cfg_quota_blocks,
-    input wire [          `CEU_CONTEXTS*2-1:0] ctx_state,
+    input wire [         `CEU_CONTEXTS*5-1:0] cfg_quota_warps,
+    input wire [         `CEU_CONTEXTS*9-1:0] cfg_quota_blocks,
+    input wire [         `CEU_CONTEXTS*2-1:0] ctx_state,
     input wire [`CEU_CONTEXTS*`CEU_PST_W-1:0] ctx_pstate,
-    input wire [            `CEU_CONTEXTS-1:0] ctx_drain_kill,
+    input wire [           `CEU_CONTEXTS-1:0] ctx_drain_kill,
 
     // Register file write ports, writer b on bank b
     output wire [              `CEU_BANKS-1:0] rf_wr_valid,
@@ -40,11 +40,11 @@ module ceu_dispatch (
     output wire                     launch_restore,
 
     // Warp table
-    output wire [             `CEU_WARPS-1:0] warp_valid,
-    output wire [  `CEU_WARPS*`CEU_CTX_W-1:0] warp_ctx,
-    output wire [ `CEU_WARPS*`CEU_NBLK_W-1:0] warp_blocks,
-    output wire [             `CEU_MAP_W-1:0] warp_map,
-    output wire [          `CEU_WARPS*16-1:0] warp_tag,
+    output wire [            `CEU_WARPS-1:0] warp_valid,
+    output wire [ `CEU_WARPS*`CEU_CTX_W-1:0] warp_ctx,
+    output wire [`CEU_WARPS*`CEU_NBLK_W-1:0] warp_blocks,
+    output wire [            `CEU_MAP_W-1:0] warp_map,
+    output wire [         `CEU_WARPS*16-1:0] warp_tag,
     output wire [`CEU_WARPS*`CEU_SLOT_W-1:0] warp_wg,
 
     // Barriers, exit and free
@@ -155,13 +155,13 @@ module ceu_dispatch (
   endfunction
 
   // Input buffer
-  reg  [   BEAT_DATA_W:0] fifo_data_reg       [     0:1];
+  reg  [   BEAT_DATA_W:0] fifo_data_reg    [     0:1];
   reg                     fifo_wr_ptr_reg;
   reg                     fifo_rd_ptr_reg;
   reg  [             1:0] fifo_count_reg;
   reg                     field_ptr_reg;
   reg                     header_ptr_reg;
-  reg  [      NEED_W-1:0] fifo_need_reg       [     0:1];
+  reg  [      NEED_W-1:0] fifo_need_reg    [     0:1];
   wire                    fifo_push;
   wire                    fifo_pop;
   wire                    head_valid;
@@ -188,8 +188,8 @@ module ceu_dispatch (
   reg  [    WARPS*16-1:0] slot_tag_reg;
 
   // Per-context usage
-  reg  [     QWARP_W-1:0] live_warps_reg      [0:CTXS-1];
-  reg  [      QBLK_W-1:0] held_blocks_reg     [0:CTXS-1];
+  reg  [     QWARP_W-1:0] live_warps_reg   [0:CTXS-1];
+  reg  [      QBLK_W-1:0] held_blocks_reg  [0:CTXS-1];
 
   // Quota fault
   reg                     fault_valid_reg;
@@ -363,72 +363,72 @@ module ceu_dispatch (
       (first_need <= free_blocks);
 
   // Build state and block pool
-  wire                  build_in_packet;
-  wire                  build_active;
-  wire                  build_launch_soon;
-  wire                  build_launch_valid;
-  wire [    SLOT_W-1:0] build_launch_slot;
-  wire [     CTX_W-1:0] build_launch_ctx;
-  wire [ `CEU_PC_W-1:0] build_launch_pc;
-  wire [`CEU_CHANNELS-1:0] build_launch_mask;
-  wire                  body_take;
-  wire                  pop_block;
-  wire [   BLOCK_W-1:0] pool_block;
+  wire                             build_in_packet;
+  wire                             build_active;
+  wire                             build_launch_soon;
+  wire                             build_launch_valid;
+  wire [               SLOT_W-1:0] build_launch_slot;
+  wire [                CTX_W-1:0] build_launch_ctx;
+  wire [            `CEU_PC_W-1:0] build_launch_pc;
+  wire [        `CEU_CHANNELS-1:0] build_launch_mask;
+  wire                             body_take;
+  wire                             pop_block;
+  wire [              BLOCK_W-1:0] pool_block;
   // Pool status is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                  pool_any;
-  wire [           8:0] pool_free;
+  wire                             pool_any;
+  wire [                      8:0] pool_free;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`CEU_MAP_W-1:0] warp_map_flat;
+  wire [           `CEU_MAP_W-1:0] warp_map_flat;
 
   // Restore placement, writes and launch
-  wire                     restore_place;
-  wire [       SLOT_W-1:0] restore_slot;
-  wire [        CTX_W-1:0] restore_ctx;
-  wire [       NBLK_W-1:0] restore_blocks;
-  wire [       SLOT_W-1:0] restore_bar;
-  wire                     restore_wg_pend;
-  wire [       SLOT_W-1:0] restore_wg_bar;
-  wire                     restore_pool_take;
-  wire [      BLOCK_W-1:0] restore_pool_block;
-  wire                     restore_map_valid;
-  wire [       SLOT_W-1:0] restore_map_slot;
-  wire [       NBLK_W-1:0] restore_map_index;
-  wire [      BLOCK_W-1:0] restore_map_block;
-  wire [   `CEU_BANKS-1:0] restore_wait;
+  wire                             restore_place;
+  wire [               SLOT_W-1:0] restore_slot;
+  wire [                CTX_W-1:0] restore_ctx;
+  wire [               NBLK_W-1:0] restore_blocks;
+  wire [               SLOT_W-1:0] restore_bar;
+  wire                             restore_wg_pend;
+  wire [               SLOT_W-1:0] restore_wg_bar;
+  wire                             restore_pool_take;
+  wire [              BLOCK_W-1:0] restore_pool_block;
+  wire                             restore_map_valid;
+  wire [               SLOT_W-1:0] restore_map_slot;
+  wire [               NBLK_W-1:0] restore_map_index;
+  wire [              BLOCK_W-1:0] restore_map_block;
+  wire [           `CEU_BANKS-1:0] restore_wait;
   wire [`CEU_BANKS*`CEU_ROW_W-1:0] restore_row;
   wire [`CEU_BANKS*`CEU_VEC_W-1:0] restore_data;
-  wire [   `CEU_BANKS-1:0] restore_issue;
-  wire [   `CEU_BANKS-1:0] restore_accept;
-  wire                     restore_launch_valid;
-  wire [       SLOT_W-1:0] restore_launch_slot;
-  wire [    `CEU_PC_W-1:0] restore_launch_pc;
-  wire [`CEU_CHANNELS-1:0] restore_launch_mask;
-  wire [             15:0] restore_launch_tag;
-  wire [        WARPS-1:0] restore_discard;
-  wire [ CTXS*QWARP_W-1:0] claim_warps;
-  wire [  CTXS*QBLK_W-1:0] claim_blocks;
-  wire [ CTXS*QWARP_W-1:0] claim_used_warps;
-  wire [  CTXS*QBLK_W-1:0] claim_used_blocks;
+  wire [           `CEU_BANKS-1:0] restore_issue;
+  wire [           `CEU_BANKS-1:0] restore_accept;
+  wire                             restore_launch_valid;
+  wire [               SLOT_W-1:0] restore_launch_slot;
+  wire [            `CEU_PC_W-1:0] restore_launch_pc;
+  wire [        `CEU_CHANNELS-1:0] restore_launch_mask;
+  wire [                     15:0] restore_launch_tag;
+  wire [                WARPS-1:0] restore_discard;
+  wire [         CTXS*QWARP_W-1:0] claim_warps;
+  wire [          CTXS*QBLK_W-1:0] claim_blocks;
+  wire [         CTXS*QWARP_W-1:0] claim_used_warps;
+  wire [          CTXS*QBLK_W-1:0] claim_used_blocks;
 
   // Decide on the header: drop, place or hold
-  wire                  header_phase;
-  wire                  header_here;
-  wire                  done_free;
-  wire                  retire_load;
-  wire                  drop_ok;
-  wire                  later_drop;
-  wire                  first_drop;
-  wire                  first_place;
-  wire                  hdr_drop;
-  wire                  hdr_fit;
-  wire                  hdr_place;
-  wire                  hdr_take;
-  wire                  hdr_fault;
-  wire [    SLOT_W-1:0] new_slot;
-  wire [     WARPS-1:0] bar_in_use;
-  wire [    SLOT_W-1:0] new_bar;
-  wire [     CTXS-1:0] ctx_running;
+  wire                             header_phase;
+  wire                             header_here;
+  wire                             done_free;
+  wire                             retire_load;
+  wire                             drop_ok;
+  wire                             later_drop;
+  wire                             first_drop;
+  wire                             first_place;
+  wire                             hdr_drop;
+  wire                             hdr_fit;
+  wire                             hdr_place;
+  wire                             hdr_take;
+  wire                             hdr_fault;
+  wire [               SLOT_W-1:0] new_slot;
+  wire [                WARPS-1:0] bar_in_use;
+  wire [               SLOT_W-1:0] new_bar;
+  wire [                 CTXS-1:0] ctx_running;
 
   assign header_phase = !build_in_packet && !build_active;
   assign header_here  = head_valid && header_phase;
@@ -492,16 +492,16 @@ module ceu_dispatch (
 
   // Retirement of idle warps that ended or whose context stopped, of saved
   // warps, and of placed warps whose resume ended
-  wire [ WARPS-1:0] slot_stopped;
-  wire [ WARPS-1:0] slot_free_saved;
-  wire [ WARPS-1:0] slot_withdraw;
-  wire [ CTXS-1:0] ctx_preempting;
-  wire              ret_release;
-  wire              ret_finish;
+  wire [  WARPS-1:0] slot_stopped;
+  wire [  WARPS-1:0] slot_free_saved;
+  wire [  WARPS-1:0] slot_withdraw;
+  wire [   CTXS-1:0] ctx_preempting;
+  wire               ret_release;
+  wire               ret_finish;
   wire [BLOCK_W-1:0] ret_block;
-  wire [SLOT_W-1:0] ret_slot;
-  wire [ CTX_W-1:0] ret_ctx;
-  wire [NBLK_W-1:0] ret_blocks;
+  wire [ SLOT_W-1:0] ret_slot;
+  wire [  CTX_W-1:0] ret_ctx;
+  wire [ NBLK_W-1:0] ret_blocks;
 
   genvar ctx;
   generate
@@ -793,7 +793,7 @@ module ceu_dispatch (
   genvar count_ctx;
   generate
     for (count_ctx = 0; count_ctx < CTXS; count_ctx = count_ctx + 1) begin : g_count
-      wire [NBLK_W-1:0] add_blocks = ctx_restore[count_ctx] ? restore_blocks : hdr_blocks;
+      wire [ NBLK_W-1:0] add_blocks = ctx_restore[count_ctx] ? restore_blocks : hdr_blocks;
       wire [QWARP_W-1:0] warps_up = live_warps_reg[count_ctx] + 1'b1;
       wire [QWARP_W-1:0] warps_down = live_warps_reg[count_ctx] - 1'b1;
       wire [ QBLK_W-1:0] blocks_up;
@@ -879,24 +879,26 @@ module ceu_dispatch (
 
   // Live warps and headroom per context
   ceu_dispatch_usage u_usage (
-      .clk                (clk),
-      .rst_n              (rst_n_reg),
-      .cfg_quota_warps    (cfg_quota_warps),
-      .cfg_quota_blocks   (cfg_quota_blocks),
-      .live_warps         ({live_warps_reg[3], live_warps_reg[2], live_warps_reg[1], live_warps_reg[0]}),
-      .held_blocks        ({held_blocks_reg[3], held_blocks_reg[2], held_blocks_reg[1], held_blocks_reg[0]}),
-      .ctx_fit            (ctx_fit),
-      .ctx_restore        (ctx_restore),
-      .ctx_finish         (ctx_sub),
-      .pend_ctx           (wg_ctx_reg),
-      .pend_warps         (pend_warps),
-      .pend_blocks        (pend_blocks),
-      .claim_warps        (claim_used_warps),
-      .claim_blocks       (claim_used_blocks),
-      .free_slots         (free_slots),
-      .free_blocks        (free_blocks),
-      .ctx_live           (ctx_live),
-      .ctx_headroom_warps (ctx_headroom_warps),
+      .clk(clk),
+      .rst_n(rst_n_reg),
+      .cfg_quota_warps(cfg_quota_warps),
+      .cfg_quota_blocks(cfg_quota_blocks),
+      .live_warps({live_warps_reg[3], live_warps_reg[2], live_warps_reg[1], live_warps_reg[0]}),
+      .held_blocks({
+        held_blocks_reg[3], held_blocks_reg[2], held_blocks_reg[1], held_blocks_reg[0]
+      }),
+      .ctx_fit(ctx_fit),
+      .ctx_restore(ctx_restore),
+      .ctx_finish(ctx_sub),
+      .pend_ctx(wg_ctx_reg),
+      .pend_warps(pend_warps),
+      .pend_blocks(pend_blocks),
+      .claim_warps(claim_used_warps),
+      .claim_blocks(claim_used_blocks),
+      .free_slots(free_slots),
+      .free_blocks(free_blocks),
+      .ctx_live(ctx_live),
+      .ctx_headroom_warps(ctx_headroom_warps),
       .ctx_headroom_blocks(ctx_headroom_blocks)
   );
 

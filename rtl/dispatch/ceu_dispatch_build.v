@@ -29,15 +29,15 @@ module ceu_dispatch_build (
     input  wire [`CEU_BLOCK_W-1:0] pool_block,
 
     // Restore writes and map entries
-    input  wire [              `CEU_BANKS-1:0] rs_wait,
-    input  wire [   `CEU_BANKS*`CEU_ROW_W-1:0] rs_row,
-    input  wire [   `CEU_BANKS*`CEU_VEC_W-1:0] rs_data,
-    output wire [              `CEU_BANKS-1:0] rs_issue,
-    output wire [              `CEU_BANKS-1:0] rs_accept,
-    input  wire                                map_valid,
-    input  wire [             `CEU_SLOT_W-1:0] map_slot,
-    input  wire [      `CEU_NBLK_W-1:0]        map_index,
-    input  wire [            `CEU_BLOCK_W-1:0] map_block,
+    input  wire [           `CEU_BANKS-1:0] rs_wait,
+    input  wire [`CEU_BANKS*`CEU_ROW_W-1:0] rs_row,
+    input  wire [`CEU_BANKS*`CEU_VEC_W-1:0] rs_data,
+    output wire [           `CEU_BANKS-1:0] rs_issue,
+    output wire [           `CEU_BANKS-1:0] rs_accept,
+    input  wire                             map_valid,
+    input  wire [          `CEU_SLOT_W-1:0] map_slot,
+    input  wire [          `CEU_NBLK_W-1:0] map_index,
+    input  wire [         `CEU_BLOCK_W-1:0] map_block,
 
     // Register file write ports, writer b on bank b
     output wire [              `CEU_BANKS-1:0] rf_wr_valid,

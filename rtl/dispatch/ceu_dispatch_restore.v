@@ -8,8 +8,8 @@ module ceu_dispatch_restore (
 
     // Context state and reservations
     input wire [`CEU_CONTEXTS*`CEU_PST_W-1:0] ctx_pstate,
-    input wire [            `CEU_CONTEXTS*5-1:0] claim_warps,
-    input wire [            `CEU_CONTEXTS*9-1:0] claim_blocks,
+    input wire [         `CEU_CONTEXTS*5-1:0] claim_warps,
+    input wire [         `CEU_CONTEXTS*9-1:0] claim_blocks,
 
     // Warp table
     input wire [            `CEU_WARPS-1:0] slot_busy,
@@ -19,23 +19,23 @@ module ceu_dispatch_restore (
     input wire [            `CEU_WARPS-1:0] bar_in_use,
 
     // Placement requests and answers
-    input  wire                     rs_place_valid,
-    output wire                     rs_place_ready,
-    input  wire [   `CEU_CTX_W-1:0] rs_place_ctx,
-    input  wire [              5:0] rs_place_blocks,
-    input  wire                     rs_place_first,
-    input  wire [              4:0] rs_place_wg_warps,
-    output wire                     rs_slot_valid,
-    output wire [  `CEU_SLOT_W-1:0] rs_slot,
+    input  wire                   rs_place_valid,
+    output wire                   rs_place_ready,
+    input  wire [ `CEU_CTX_W-1:0] rs_place_ctx,
+    input  wire [            5:0] rs_place_blocks,
+    input  wire                   rs_place_first,
+    input  wire [            4:0] rs_place_wg_warps,
+    output wire                   rs_slot_valid,
+    output wire [`CEU_SLOT_W-1:0] rs_slot,
 
     // Placement into the warp table
-    output wire                     place_valid,
-    output wire [  `CEU_SLOT_W-1:0] place_slot,
-    output wire [   `CEU_CTX_W-1:0] place_ctx,
-    output wire [  `CEU_NBLK_W-1:0] place_blocks,
-    output wire [  `CEU_SLOT_W-1:0] place_bar,
-    output wire                     wg_pend_valid,
-    output wire [  `CEU_SLOT_W-1:0] wg_pend_bar,
+    output wire                   place_valid,
+    output wire [`CEU_SLOT_W-1:0] place_slot,
+    output wire [ `CEU_CTX_W-1:0] place_ctx,
+    output wire [`CEU_NBLK_W-1:0] place_blocks,
+    output wire [`CEU_SLOT_W-1:0] place_bar,
+    output wire                   wg_pend_valid,
+    output wire [`CEU_SLOT_W-1:0] wg_pend_bar,
 
     // Block pool and map
     output wire                    pool_take,
@@ -46,10 +46,10 @@ module ceu_dispatch_restore (
     output wire [`CEU_BLOCK_W-1:0] map_block,
 
     // Restored registers
-    input  wire                  rs_reg_valid,
-    output wire                  rs_reg_ready,
+    input  wire                   rs_reg_valid,
+    output wire                   rs_reg_ready,
     input  wire [`CEU_SLOT_W-1:0] rs_reg_slot,
-    input  wire [           7:0] rs_reg_index,
+    input  wire [            7:0] rs_reg_index,
     input  wire [ `CEU_VEC_W-1:0] rs_reg_data,
 
     // Register file writers
@@ -118,31 +118,31 @@ module ceu_dispatch_restore (
   endgenerate
 
   // Warp being placed
-  reg                    active_reg;
-  reg  [     SLOT_W-1:0] active_slot_reg;
-  reg  [     NBLK_W-1:0] active_blocks_reg;
-  reg  [     NBLK_W-1:0] active_popped_reg;
-  reg                    slot_valid_reg;
-  reg  [     SLOT_W-1:0] slot_reg;
+  reg               active_reg;
+  reg  [SLOT_W-1:0] active_slot_reg;
+  reg  [NBLK_W-1:0] active_blocks_reg;
+  reg  [NBLK_W-1:0] active_popped_reg;
+  reg               slot_valid_reg;
+  reg  [SLOT_W-1:0] slot_reg;
 
   // Workgroup with warps still to be placed
-  reg  [            4:0] wg_left_reg;
-  reg  [     SLOT_W-1:0] wg_bar_reg;
-  reg  [      CTX_W-1:0] wg_ctx_reg;
+  reg  [       4:0] wg_left_reg;
+  reg  [SLOT_W-1:0] wg_bar_reg;
+  reg  [ CTX_W-1:0] wg_ctx_reg;
 
   // Placed warps not yet launched
-  reg  [      WARPS-1:0] held_reg;
+  reg  [ WARPS-1:0] held_reg;
 
   // Decide on the placement request
-  wire [            4:0] request_claim_warps;
-  wire [            8:0] request_claim_blocks;
-  wire                   request_fits;
-  wire                   place_take;
-  wire                   place_first;
-  wire [     SLOT_W-1:0] free_slot;
-  wire [     SLOT_W-1:0] free_bar;
+  wire [       4:0] request_claim_warps;
+  wire [       8:0] request_claim_blocks;
+  wire              request_fits;
+  wire              place_take;
+  wire              place_first;
+  wire [SLOT_W-1:0] free_slot;
+  wire [SLOT_W-1:0] free_bar;
 
-  assign request_claim_warps  = claim_warps[rs_place_ctx*5+:5];
+  assign request_claim_warps = claim_warps[rs_place_ctx*5+:5];
   assign request_claim_blocks = claim_blocks[rs_place_ctx*9+:9];
   assign request_fits = resuming[rs_place_ctx] && (request_claim_warps != 5'd0) &&
       ({3'b000, rs_place_blocks} <= request_claim_blocks) && (rs_place_blocks <= MAX_BLOCKS);
@@ -213,18 +213,18 @@ module ceu_dispatch_restore (
   assign rs_slot = slot_reg;
 
   // Restored registers, one waiting write per bank
-  reg  [      BANKS-1:0] pend_reg;
-  reg  [      BANKS-1:0] wait_reg;
-  reg  [     SLOT_W-1:0] pend_slot_reg   [0:BANKS-1];
-  reg  [      ROW_W-1:0] row_reg         [0:BANKS-1];
-  reg  [      VEC_W-1:0] data_reg        [0:BANKS-1];
-  wire [            1:0] reg_bank;
-  wire [      CTX_W-1:0] reg_ctx;
-  wire [     NBLK_W-1:0] reg_slot_blocks;
-  wire                   reg_target;
-  wire                   reg_unmapped;
-  wire                   reg_take;
-  wire [    BLOCK_W-1:0] reg_block;
+  reg  [  BANKS-1:0] pend_reg;
+  reg  [  BANKS-1:0] wait_reg;
+  reg  [ SLOT_W-1:0] pend_slot_reg   [0:BANKS-1];
+  reg  [  ROW_W-1:0] row_reg         [0:BANKS-1];
+  reg  [  VEC_W-1:0] data_reg        [0:BANKS-1];
+  wire [        1:0] reg_bank;
+  wire [  CTX_W-1:0] reg_ctx;
+  wire [ NBLK_W-1:0] reg_slot_blocks;
+  wire               reg_target;
+  wire               reg_unmapped;
+  wire               reg_take;
+  wire [BLOCK_W-1:0] reg_block;
 
   assign reg_bank = rs_reg_index[1:0] + rs_reg_slot[1:0];
   assign reg_ctx = slot_ctx[rs_reg_slot*CTX_W+:CTX_W];
@@ -310,8 +310,7 @@ module ceu_dispatch_restore (
   assign launch_take = rs_launch_valid && rs_launch_ready;
   assign launch_target = held_reg[rs_launch_slot] &&
       resuming[slot_ctx[rs_launch_slot*CTX_W+:CTX_W]];
-  assign hold_alive = held_reg[hold_slot_reg] &&
-      resuming[slot_ctx[hold_slot_reg*CTX_W+:CTX_W]];
+  assign hold_alive = held_reg[hold_slot_reg] && resuming[slot_ctx[hold_slot_reg*CTX_W+:CTX_W]];
 
   // Launch once every write is accepted and the blocks are mapped, in a
   // cycle in which the build does not launch

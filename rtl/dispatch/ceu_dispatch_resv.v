@@ -9,11 +9,11 @@ module ceu_dispatch_resv (
     input wire [`CEU_CONTEXTS*`CEU_PST_W-1:0] ctx_pstate,
 
     // Reservation requests
-    input  wire                  rs_resv_valid,
-    output wire                  rs_resv_ready,
-    input  wire [`CEU_CTX_W-1:0] rs_resv_ctx,
-    input  wire [           4:0] rs_resv_warps,
-    input  wire [           8:0] rs_resv_blocks,
+    input  wire                     rs_resv_valid,
+    output wire                     rs_resv_ready,
+    input  wire [   `CEU_CTX_W-1:0] rs_resv_ctx,
+    input  wire [              4:0] rs_resv_warps,
+    input  wire [              8:0] rs_resv_blocks,
     output wire [`CEU_CONTEXTS-1:0] rs_resv_whole,
 
     // Free resources before the claims of this cycle
@@ -42,10 +42,10 @@ module ceu_dispatch_resv (
   reg  [     CTXS-1:0] queued_reg;
   reg  [     CTXS-1:0] whole_reg;
   reg  [CTXS*CTXS-1:0] older_reg;
-  reg  [          4:0] need_warps_reg   [0:CTXS-1];
-  reg  [          8:0] need_blocks_reg  [0:CTXS-1];
-  reg  [          4:0] claim_warps_reg  [0:CTXS-1];
-  reg  [          8:0] claim_blocks_reg [0:CTXS-1];
+  reg  [          4:0] need_warps_reg  [0:CTXS-1];
+  reg  [          8:0] need_blocks_reg [0:CTXS-1];
+  reg  [          4:0] claim_warps_reg [0:CTXS-1];
+  reg  [          8:0] claim_blocks_reg[0:CTXS-1];
 
   wire [     CTXS-1:0] resuming;
   wire [     CTXS-1:0] holding;
@@ -79,14 +79,14 @@ module ceu_dispatch_resv (
   endgenerate
 
   // Claim for the oldest request up to what it still needs
-  reg  [4:0] head_need_warps;
-  reg  [8:0] head_need_blocks;
-  wire [4:0] take_warps;
-  wire [8:0] take_blocks;
-  wire       warps_short;
-  wire       blocks_short;
+  reg     [4:0] head_need_warps;
+  reg     [8:0] head_need_blocks;
+  wire    [4:0] take_warps;
+  wire    [8:0] take_blocks;
+  wire          warps_short;
+  wire          blocks_short;
 
-  integer index;
+  integer       index;
   always @(*) begin
     head_need_warps  = 5'd0;
     head_need_blocks = 9'd0;

@@ -14,7 +14,7 @@ module ceu_dispatch_retire (
     input wire [            `CEU_WARPS-1:0] slot_discard,
     input wire [ `CEU_WARPS*`CEU_CTX_W-1:0] slot_ctx,
     input wire [`CEU_WARPS*`CEU_NBLK_W-1:0] slot_blocks,
-    input wire [           `CEU_WARPS*16-1:0] slot_tag,
+    input wire [         `CEU_WARPS*16-1:0] slot_tag,
     input wire [            `CEU_MAP_W-1:0] warp_map,
     input wire [            `CEU_WARPS-1:0] sb_idle,
     input wire [         `CEU_CONTEXTS-1:0] ctx_drain_kill,
@@ -69,26 +69,26 @@ module ceu_dispatch_retire (
     end
   endfunction
 
-  reg                   ret_active_reg;
-  reg  [    SLOT_W-1:0] ret_slot_reg;
-  reg  [    NBLK_W-1:0] ret_index_reg;
-  reg                   free_valid_reg;
-  reg  [    SLOT_W-1:0] free_slot_reg;
-  reg                   done_valid_reg;
+  reg                    ret_active_reg;
+  reg  [     SLOT_W-1:0] ret_slot_reg;
+  reg  [     NBLK_W-1:0] ret_index_reg;
+  reg                    free_valid_reg;
+  reg  [     SLOT_W-1:0] free_slot_reg;
+  reg                    done_valid_reg;
   reg  [`CEU_DONE_W-1:0] done_data_reg;
-  reg  [      CTXS-1:0] drop_pulse_reg;
-  reg  [      CTXS-1:0] retire_pulse_reg;
+  reg  [       CTXS-1:0] drop_pulse_reg;
+  reg  [       CTXS-1:0] retire_pulse_reg;
 
   // Pick an idle warp that ended or whose context stopped, a saved warp, or
   // a placed warp whose resume ended
   // Saved warps may still wait at a barrier with their BAR outstanding in the
   // scoreboard, so they are freed without sb_idle.
-  wire [ WARPS-1:0] retire_eligible;
-  wire [SLOT_W-1:0] retire_slot;
-  wire [ CTX_W-1:0] retire_ctx;
-  wire              retire_saved;
-  wire              retire_beat;
-  wire [       1:0] retire_status;
+  wire [      WARPS-1:0] retire_eligible;
+  wire [     SLOT_W-1:0] retire_slot;
+  wire [      CTX_W-1:0] retire_ctx;
+  wire                   retire_saved;
+  wire                   retire_beat;
+  wire [            1:0] retire_status;
 
   assign retire_eligible = (slot_live & sb_idle & (slot_ended | slot_stopped)) |
       (slot_live & slot_saved) | slot_discard;
@@ -153,12 +153,7 @@ module ceu_dispatch_retire (
     if (done_free) begin
       if (retire_load) begin
         done_data_reg <= {
-          7'd0,
-          retire_saved,
-          retire_slot,
-          retire_status,
-          retire_ctx,
-          slot_tag[retire_slot*16+:16]
+          7'd0, retire_saved, retire_slot, retire_status, retire_ctx, slot_tag[retire_slot*16+:16]
         };
       end else begin
         done_data_reg <= {8'd0, {SLOT_W{1'b0}}, `CEU_DONE_DROPPED, drop_ctx, drop_tag};

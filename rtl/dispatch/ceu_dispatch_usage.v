@@ -18,13 +18,13 @@ module ceu_dispatch_usage (
     input wire [  `CEU_CONTEXTS-1:0] ctx_finish,
 
     // Reservations of the open workgroup and of resumes
-    input wire [`CEU_CTX_W-1:0] pend_ctx,
-    input wire [           4:0] pend_warps,
-    input wire [          10:0] pend_blocks,
+    input wire [     `CEU_CTX_W-1:0] pend_ctx,
+    input wire [                4:0] pend_warps,
+    input wire [               10:0] pend_blocks,
     input wire [`CEU_CONTEXTS*5-1:0] claim_warps,
     input wire [`CEU_CONTEXTS*9-1:0] claim_blocks,
-    input wire [           4:0] free_slots,
-    input wire [          10:0] free_blocks,
+    input wire [                4:0] free_slots,
+    input wire [               10:0] free_blocks,
 
     output wire [  `CEU_CONTEXTS-1:0] ctx_live,
     output wire [`CEU_CONTEXTS*5-1:0] ctx_headroom_warps,
@@ -139,7 +139,7 @@ module ceu_dispatch_usage (
 
   assign ctx_live = ctx_live_reg;
 
-  assign ctx_headroom_warps  = headroom_warps_reg & {CTXS * QWARP_W{rst_n}};
+  assign ctx_headroom_warps = headroom_warps_reg & {CTXS * QWARP_W{rst_n}};
   assign ctx_headroom_blocks = headroom_blocks_reg & {CTXS * QBLK_W{rst_n}};
 
 endmodule

@@ -240,10 +240,11 @@ module tb;
         beats.push_back(beat);
       end
       if (launch_valid) begin
-        check(ret_valid && ret_bus[`CEU_RET_SLOT] == launch_slot &&
+        check(
+            ret_valid && ret_bus[`CEU_RET_SLOT] == launch_slot &&
               ret_bus[`CEU_RET_OP] == `CEU_RET_OP_LAUNCH &&
               ret_bus[`CEU_RET_RESTORE] == launch_restore,
-              "launch event does not match the launch");
+            "launch event does not match the launch");
         live_model[launch_slot] = 1;
         launched_tag[launch_slot] = ret_bus[`CEU_RET_TAG];
         launched_restore[launch_slot] = launch_restore;
@@ -285,8 +286,8 @@ module tb;
             block = warp_map[8*(32*s+(r>>3))+:8];
             restore_writes++;
             check(2'(r + s) == 2'(b), $sformatf("restored r%0d of slot %0d on bank %0d", r, s, b));
-            check(rf_wr_row[b*9+:9] == {block, 1'(r >> 2)},
-                  $sformatf("restored r%0d of slot %0d to row %0d", r, s, rf_wr_row[b*9+:9]));
+            check(rf_wr_row[b*9+:9] == {block, 1'(r >> 2)}, $sformatf(
+                  "restored r%0d of slot %0d to row %0d", r, s, rf_wr_row[b*9+:9]));
             check(!warp_valid[s], $sformatf("restored write to slot %0d after its launch", s));
           end
         end
@@ -377,7 +378,7 @@ module tb;
 
   task automatic end_warp(int s);
     exit_valid = 1'b1;
-    exit_slot = 4'(s);
+    exit_slot  = 4'(s);
     step();
     exit_valid = 1'b0;
   endtask
@@ -454,14 +455,14 @@ module tb;
   function automatic int count_beats(int c, logic [1:0] status, bit preempted);
     int n = 0;
     foreach (beats[i])
-      if (beats[i].ctx == 2'(c) && beats[i].status == status && beats[i].preempted == preempted) n++;
+    if (beats[i].ctx == 2'(c) && beats[i].status == status && beats[i].preempted == preempted) n++;
     return n;
   endfunction
 
   function automatic bit has_beat(logic [15:0] tag, logic [1:0] status, bit preempted);
     foreach (beats[i])
-      if (beats[i].tag == tag && beats[i].status == status && beats[i].preempted == preempted)
-        return 1;
+    if (beats[i].tag == tag && beats[i].status == status && beats[i].preempted == preempted)
+      return 1;
     return 0;
   endfunction
 
@@ -495,7 +496,7 @@ module tb;
     send_header(0, 0, 0, 0, 16'h0A01);
     send_header(0, 0, 0, 0, 16'h0A02);
     wait_launches(base + 3);
-    for (int t = 0; t < 3; t++) slot_of_tag[16'h0A00 + t] = find_slot(16'h0A00 + 16'(t));
+    for (int t = 0; t < 3; t++) slot_of_tag[16'h0A00+t] = find_slot(16'h0A00 + 16'(t));
     arrive(slot_of_tag[16'h0A00]);
     arrive(slot_of_tag[16'h0A01]);
     step(10);
@@ -646,12 +647,13 @@ module tb;
       check(!warp_valid[placed[k]], "placed warp valid before its launch");
       for (int j = 0; j < k; j++) check(placed[j] != placed[k], "two warps placed in one slot");
     end
-    check(warp_wg[placed[0]*4+:4] == warp_wg[placed[1]*4+:4] &&
+    check(
+        warp_wg[placed[0]*4+:4] == warp_wg[placed[1]*4+:4] &&
           warp_wg[placed[0]*4+:4] == warp_wg[placed[2]*4+:4] &&
           warp_wg[placed[3]*4+:4] == warp_wg[placed[4]*4+:4] &&
           warp_wg[placed[0]*4+:4] != warp_wg[placed[3]*4+:4] &&
-          warp_wg[placed[0]*4+:4] != warp_wg[find_slot(16'h2100)*4+:4],
-          "restored workgroups do not have barriers of their own");
+          warp_wg[placed[0]*4+:4] != warp_wg[find_slot(
+        16'h2100)*4+:4], "restored workgroups do not have barriers of their own");
     base = launches;
     for (int k = 0; k < 5; k++) begin
       restore_registers(placed[k], blocks_of[k]);
@@ -659,9 +661,11 @@ module tb;
     end
     wait_launches(base + 5);
     for (int k = 0; k < 5; k++) begin
-      check(launched_restore[placed[k]] && launched_tag[placed[k]] == 16'h0E00 + 16'(k) &&
+      check(
+          launched_restore[placed[k]] && launched_tag[placed[k]] == 16'h0E00 + 16'(k) &&
             launched_pc[placed[k]] == 32'h8000 + 32'(k) * 16 &&
-            launched_mask[placed[k]] == 16'h00FF, $sformatf("restored launch %0d wrong", k));
+            launched_mask[placed[k]] == 16'h00FF,
+          $sformatf("restored launch %0d wrong", k));
       check(warp_tag[placed[k]*16+:16] == 16'h0E00 + 16'(k), "warp table tag not from the image");
     end
     check(restore_writes == 8 * 8, $sformatf("%0d restored writes, 64 expected", restore_writes));
@@ -721,7 +725,7 @@ module tb;
   // Two resumes wait: the older claims everything before the younger
   task automatic scenario_two_resumes();
     int base;
-    int fill[$];
+    int fill [$];
     $display("tb_ceu_dispatch: two resumes in arrival order");
     set_state(2, `CEU_PST_ENABLED);
     step();
@@ -767,10 +771,10 @@ module tb;
     $display("tb_ceu_dispatch: seed %s (%0d)", seed_name, seed_value);
 
     s_dispatch_tvalid = 0;
-    s_dispatch_tdata = '0;
-    s_dispatch_tlast = 0;
+    s_dispatch_tdata  = '0;
+    s_dispatch_tlast  = 0;
     for (int c = 0; c < Ctxs; c++) begin
-      cfg_quota_warps[c*5+:5] = 5'd16;
+      cfg_quota_warps[c*5+:5]  = 5'd16;
       cfg_quota_blocks[c*9+:9] = 9'd256;
       set_state(c, `CEU_PST_DISABLED);
     end
