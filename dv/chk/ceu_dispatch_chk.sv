@@ -58,10 +58,12 @@ module ceu_dispatch_chk (
     input logic                              hdr_place,
     input logic [           `CEU_SLOT_W-1:0] new_slot,
     input logic                              wg_open_reg,
+    input logic                              wg_cancel_reg,
     input logic [           `CEU_SLOT_W-1:0] new_bar,
     input logic                              restore_place,
     input logic [           `CEU_SLOT_W-1:0] restore_slot,
     input logic [            `CEU_CTX_W-1:0] restore_ctx,
+    input logic [           `CEU_NBLK_W-1:0] restore_blocks,
     input logic                              restore_first,
     input logic [           `CEU_SLOT_W-1:0] restore_bar,
     input logic [       `CEU_CONTEXTS*5-1:0] live_warps_flat,
@@ -110,7 +112,9 @@ module ceu_dispatch_chk (
     input logic                              rs_reg_ready,
     input logic [           `CEU_SLOT_W-1:0] rs_reg_slot,
     input logic [                       7:0] rs_reg_index,
-    input logic                              reg_take,
+    input logic                              head_pop,
+    input logic                              head_target,
+    input logic [           `CEU_SLOT_W-1:0] head_slot,
     input logic                              rs_launch_valid,
     input logic                              rs_launch_ready,
     input logic [           `CEU_SLOT_W-1:0] rs_launch_slot,
@@ -228,6 +232,11 @@ module ceu_dispatch_chk (
     a_rf_own_bank :
     assert property (@(posedge clk) disable iff (in_reset) rf_wr_bank[bank*2+:2] == bank);
   end
+
+  // No blocks are reserved without an open workgroup that holds them
+  a_pend_idle_zero :
+  assert property (@(posedge clk) disable iff (in_reset)
+      !(wg_open_reg && !wg_cancel_reg) |-> pend_blocks == 11'd0);
 
   // At most one payload register is in flight
   a_one_payload :
@@ -391,7 +400,7 @@ module ceu_dispatch_chk (
         end else begin
           if (restore_place && restore_ctx == c) begin
             placed_warps[c]  <= placed_warps[c] + 1;
-            placed_blocks[c] <= placed_blocks[c] + rs_place_blocks;
+            placed_blocks[c] <= placed_blocks[c] + restore_blocks;
           end
           if (resv_whole[c]) waiting[c] <= 1'b0;
         end
@@ -495,13 +504,13 @@ module ceu_dispatch_chk (
   // ---------------------------------------------------------------------------
   // Restore
   // ---------------------------------------------------------------------------
-  // Each placement is answered in the next cycle
+  // Each placement is answered two cycles after it is taken
   a_slot_answer :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_place_valid && rs_place_ready |=> rs_slot_valid);
+      rs_place_valid && rs_place_ready |=> ##1 rs_slot_valid);
   a_slot_asked :
   assert property (@(posedge clk) disable iff (in_reset) rs_slot_valid |-> $past(
-      rs_place_valid && rs_place_ready
+      rs_place_valid && rs_place_ready, 2
   ));
 
   // The engine holds each request until it is taken
@@ -557,7 +566,8 @@ module ceu_dispatch_chk (
     end else begin
       for (int s = 0; s < WARPS; s++) begin
         automatic int delta = 0;
-        if (reg_take && rs_reg_slot == s) delta++;
+        if (rs_reg_valid && rs_reg_ready && rs_reg_slot == s) delta++;
+        if (head_pop && !head_target && head_slot == s) delta--;
         for (int b = 0; b < BANKS; b++)
         if (rf_wr_valid[b] && wr_restore_reg[b] && rf_wr_ready[b] &&
               restore_pend_slot[b*`CEU_SLOT_W+:`CEU_SLOT_W] == s)
@@ -639,10 +649,12 @@ bind ceu_dispatch ceu_dispatch_chk u_dispatch_chk (
     .hdr_place(hdr_place),
     .new_slot(new_slot),
     .wg_open_reg(wg_open_reg),
+    .wg_cancel_reg(wg_cancel_reg),
     .new_bar(new_bar),
     .restore_place(restore_place),
     .restore_slot(restore_slot),
     .restore_ctx(restore_ctx),
+    .restore_blocks(restore_blocks),
     .restore_first(u_restore.place_first),
     .restore_bar(restore_bar),
     .live_warps_flat({live_warps_reg[3], live_warps_reg[2], live_warps_reg[1], live_warps_reg[0]}),
@@ -697,7 +709,9 @@ bind ceu_dispatch ceu_dispatch_chk u_dispatch_chk (
     .rs_reg_ready(rs_reg_ready),
     .rs_reg_slot(rs_reg_slot),
     .rs_reg_index(rs_reg_index),
-    .reg_take(u_restore.reg_take),
+    .head_pop(u_restore.in_pop),
+    .head_target(u_restore.head_target),
+    .head_slot(u_restore.head_slot),
     .rs_launch_valid(rs_launch_valid),
     .rs_launch_ready(rs_launch_ready),
     .rs_launch_slot(rs_launch_slot),

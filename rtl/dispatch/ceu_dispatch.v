@@ -261,7 +261,9 @@ module ceu_dispatch (
   wire [ NEED_W-1:0] free_blocks;
 
   assign pend_warps = (wg_open_reg && !wg_cancel_reg) ? wg_left_reg : {QWARP_W{1'b0}};
-  assign pend_blocks = (wg_open_reg && !wg_cancel_reg) ? pend_blocks_reg : {NEED_W{1'b0}};
+  // The blocks still reserved are zero while no workgroup holds a reservation,
+  // so they need no select by the open state
+  assign pend_blocks = pend_blocks_reg;
   assign total_live = live_warps_reg[0] + live_warps_reg[1] + live_warps_reg[2] + live_warps_reg[3];
   assign total_held  = held_blocks_reg[0] + held_blocks_reg[1] + held_blocks_reg[2] +
       held_blocks_reg[3];
@@ -273,6 +275,9 @@ module ceu_dispatch (
   // A first header needs the context ENABLED as software sees it, so a
   // preempted or resuming context drops it. A workgroup already open follows
   // the run state, in which PREEMPTING reads ENABLED, so it is completed.
+  // A run state of ENABLED means ENABLED, PREEMPTING or RESUMING, and only
+  // ENABLED has the top bit of the state clear, so the late state costs one
+  // gate more than before.
   wire [  CTX_W-1:0] field_ctx;
   wire [ NBLK_W-1:0] field_blocks;
   wire [QWARP_W-1:0] field_warps;
@@ -294,7 +299,8 @@ module ceu_dispatch (
   assign hdr_ctx = wg_open_reg ? wg_ctx_reg : field_ctx;
   assign hdr_blocks = wg_open_reg ? wg_blocks_reg : field_blocks;
   assign hdr_running = ctx_state[wg_ctx_reg*2+:2] == `CEU_CTX_ENABLED;
-  assign first_enabled = ctx_pstate[field_ctx*PST_W+:PST_W] == `CEU_PST_ENABLED;
+  assign first_enabled = (ctx_state[field_ctx*2+:2] == `CEU_CTX_ENABLED) &&
+      !ctx_pstate[field_ctx*PST_W+PST_W-1];
   assign hdr_enabled = wg_open_reg ? hdr_running : first_enabled;
 
   // Compare the first header with every context's quota
@@ -363,72 +369,75 @@ module ceu_dispatch (
       (first_need <= free_blocks);
 
   // Build state and block pool
-  wire                             build_in_packet;
-  wire                             build_active;
-  wire                             build_launch_soon;
-  wire                             build_launch_valid;
-  wire [               SLOT_W-1:0] build_launch_slot;
-  wire [                CTX_W-1:0] build_launch_ctx;
-  wire [            `CEU_PC_W-1:0] build_launch_pc;
-  wire [        `CEU_CHANNELS-1:0] build_launch_mask;
-  wire                             body_take;
-  wire                             pop_block;
-  wire [              BLOCK_W-1:0] pool_block;
+  wire                     build_in_packet;
+  wire                     build_active;
+  wire                     build_launch_soon;
+  wire                     build_launch_valid;
+  wire [       SLOT_W-1:0] build_launch_slot;
+  wire [        CTX_W-1:0] build_launch_ctx;
+  wire [    `CEU_PC_W-1:0] build_launch_pc;
+  wire [`CEU_CHANNELS-1:0] build_launch_mask;
+  wire                     body_take;
+  wire                     pop_block;
+  wire [      BLOCK_W-1:0] pool_block;
   // Pool status is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                             pool_any;
-  wire [                      8:0] pool_free;
+  wire                     pool_any;
+  wire [              8:0] pool_free;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [           `CEU_MAP_W-1:0] warp_map_flat;
+  wire [   `CEU_MAP_W-1:0] warp_map_flat;
 
   // Restore placement, writes and launch
-  wire                             restore_place;
-  wire [               SLOT_W-1:0] restore_slot;
-  wire [                CTX_W-1:0] restore_ctx;
-  wire [               NBLK_W-1:0] restore_blocks;
-  wire [               SLOT_W-1:0] restore_bar;
-  wire                             restore_wg_pend;
-  wire [               SLOT_W-1:0] restore_wg_bar;
-  wire                             restore_pool_take;
-  wire [              BLOCK_W-1:0] restore_pool_block;
-  wire                             restore_map_valid;
-  wire [               SLOT_W-1:0] restore_map_slot;
-  wire [               NBLK_W-1:0] restore_map_index;
-  wire [              BLOCK_W-1:0] restore_map_block;
-  wire [           `CEU_BANKS-1:0] restore_wait;
-  wire [`CEU_BANKS*`CEU_ROW_W-1:0] restore_row;
-  wire [`CEU_BANKS*`CEU_VEC_W-1:0] restore_data;
-  wire [           `CEU_BANKS-1:0] restore_issue;
-  wire [           `CEU_BANKS-1:0] restore_accept;
-  wire                             restore_launch_valid;
-  wire [               SLOT_W-1:0] restore_launch_slot;
-  wire [            `CEU_PC_W-1:0] restore_launch_pc;
-  wire [        `CEU_CHANNELS-1:0] restore_launch_mask;
-  wire [                     15:0] restore_launch_tag;
-  wire [                WARPS-1:0] restore_discard;
-  wire [         CTXS*QWARP_W-1:0] claim_warps;
-  wire [          CTXS*QBLK_W-1:0] claim_blocks;
-  wire [         CTXS*QWARP_W-1:0] claim_used_warps;
-  wire [          CTXS*QBLK_W-1:0] claim_used_blocks;
+  wire                     restore_place;
+  wire [       SLOT_W-1:0] restore_slot;
+  wire [        CTX_W-1:0] restore_ctx;
+  wire [       NBLK_W-1:0] restore_blocks;
+  wire [       SLOT_W-1:0] restore_bar;
+  wire                     restore_wg_pend;
+  wire [       SLOT_W-1:0] restore_wg_bar;
+  wire                     restore_pool_take;
+  wire [      BLOCK_W-1:0] restore_pool_block;
+  wire                     restore_map_valid;
+  wire [       SLOT_W-1:0] restore_map_slot;
+  wire [       NBLK_W-1:0] restore_map_index;
+  wire [      BLOCK_W-1:0] restore_map_block;
+  wire [   `CEU_BANKS-1:0] restore_wait;
+  wire [   `CEU_ROW_W-1:0] restore_row;
+  wire [   `CEU_VEC_W-1:0] restore_data;
+  wire [   `CEU_BANKS-1:0] restore_issue;
+  wire [   `CEU_BANKS-1:0] restore_accept;
+  wire                     restore_launch_valid;
+  wire [       SLOT_W-1:0] restore_launch_slot;
+  wire [    `CEU_PC_W-1:0] restore_launch_pc;
+  wire [`CEU_CHANNELS-1:0] restore_launch_mask;
+  wire [             15:0] restore_launch_tag;
+  wire [        WARPS-1:0] restore_discard;
+  wire [ CTXS*QWARP_W-1:0] claim_warps;
+  wire [  CTXS*QBLK_W-1:0] claim_blocks;
+  // Claims with those of this cycle are read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ CTXS*QWARP_W-1:0] claim_used_warps;
+  wire [  CTXS*QBLK_W-1:0] claim_used_blocks;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Decide on the header: drop, place or hold
-  wire                             header_phase;
-  wire                             header_here;
-  wire                             done_free;
-  wire                             retire_load;
-  wire                             drop_ok;
-  wire                             later_drop;
-  wire                             first_drop;
-  wire                             first_place;
-  wire                             hdr_drop;
-  wire                             hdr_fit;
-  wire                             hdr_place;
-  wire                             hdr_take;
-  wire                             hdr_fault;
-  wire [               SLOT_W-1:0] new_slot;
-  wire [                WARPS-1:0] bar_in_use;
-  wire [               SLOT_W-1:0] new_bar;
-  wire [                 CTXS-1:0] ctx_running;
+  wire                     header_phase;
+  wire                     header_here;
+  wire                     done_free;
+  wire                     retire_load;
+  wire                     drop_ok;
+  wire                     later_drop;
+  wire                     first_drop;
+  wire                     first_place;
+  wire                     hdr_drop;
+  wire                     hdr_fit;
+  wire                     hdr_place;
+  wire                     hdr_take;
+  wire                     hdr_fault;
+  wire [       SLOT_W-1:0] new_slot;
+  wire [        WARPS-1:0] bar_in_use;
+  wire [       SLOT_W-1:0] new_bar;
+  wire [         CTXS-1:0] ctx_running;
 
   assign header_phase = !build_in_packet && !build_active;
   assign header_here  = head_valid && header_phase;
@@ -495,7 +504,9 @@ module ceu_dispatch (
   wire [  WARPS-1:0] slot_stopped;
   wire [  WARPS-1:0] slot_free_saved;
   wire [  WARPS-1:0] slot_withdraw;
-  wire [   CTXS-1:0] ctx_preempting;
+  reg  [   CTXS-1:0] ctx_preempting_reg;
+  reg  [   CTXS-1:0] ctx_stopped_reg;
+  wire [  WARPS-1:0] slot_retire_stop;
   wire               ret_release;
   wire               ret_finish;
   wire [BLOCK_W-1:0] ret_block;
@@ -507,9 +518,25 @@ module ceu_dispatch (
   generate
     for (ctx = 0; ctx < CTXS; ctx = ctx + 1) begin : g_ctx_state
       assign ctx_running[ctx] = ctx_state[ctx*2+:2] == `CEU_CTX_ENABLED;
-      assign ctx_preempting[ctx] = ctx_pstate[ctx*PST_W+:PST_W] == `CEU_PST_PREEMPTING;
     end
   endgenerate
+
+  // Register the context states that the retirement reads
+  // The states arrive late, and the retirement picks a slot and forms its
+  // beat behind them, so it sees a drain or a preemption one cycle later.
+  // The barriers still see a drain in its own cycle.
+  integer state_ctx;
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      ctx_preempting_reg <= {CTXS{1'b0}};
+      ctx_stopped_reg    <= {CTXS{1'b0}};
+    end else begin
+      for (state_ctx = 0; state_ctx < CTXS; state_ctx = state_ctx + 1) begin
+        ctx_preempting_reg[state_ctx] <= ctx_pstate[state_ctx*PST_W+:PST_W] == `CEU_PST_PREEMPTING;
+      end
+      ctx_stopped_reg <= ~ctx_running;
+    end
+  end
 
   genvar slot;
   generate
@@ -517,7 +544,9 @@ module ceu_dispatch (
       wire [CTX_W-1:0] owner = slot_ctx_reg[slot*CTX_W+:CTX_W];
 
       assign slot_stopped[slot] = !ctx_running[owner];
-      assign slot_free_saved[slot] = slot_saved_reg[slot] && ctx_preempting[owner];
+      assign slot_retire_stop[slot] = ctx_stopped_reg[owner];
+      assign slot_free_saved[slot] = slot_saved_reg[slot] && ctx_preempting_reg[owner] &&
+          !ctx_stopped_reg[owner];
       assign slot_withdraw[slot] = slot_busy_reg[slot] && bar_withdraw[owner];
     end
   endgenerate
@@ -527,7 +556,7 @@ module ceu_dispatch (
       .rst_n         (rst_n_reg),
       .slot_live     (slot_live_reg),
       .slot_ended    (slot_ended_reg),
-      .slot_stopped  (slot_stopped),
+      .slot_stopped  (slot_retire_stop),
       .slot_saved    (slot_free_saved),
       .slot_discard  (restore_discard),
       .slot_ctx      (slot_ctx_reg),
@@ -893,10 +922,10 @@ module ceu_dispatch (
       .pend_ctx(wg_ctx_reg),
       .pend_warps(pend_warps),
       .pend_blocks(pend_blocks),
-      .claim_warps(claim_used_warps),
-      .claim_blocks(claim_used_blocks),
-      .free_slots(free_slots),
-      .free_blocks(free_blocks),
+      .claim_warps(claim_warps),
+      .claim_blocks(claim_blocks),
+      .free_slots(unclaimed_slots),
+      .free_blocks(unclaimed_blocks),
       .ctx_live(ctx_live),
       .ctx_headroom_warps(ctx_headroom_warps),
       .ctx_headroom_blocks(ctx_headroom_blocks)

@@ -29,15 +29,15 @@ module ceu_dispatch_build (
     input  wire [`CEU_BLOCK_W-1:0] pool_block,
 
     // Restore writes and map entries
-    input  wire [           `CEU_BANKS-1:0] rs_wait,
-    input  wire [`CEU_BANKS*`CEU_ROW_W-1:0] rs_row,
-    input  wire [`CEU_BANKS*`CEU_VEC_W-1:0] rs_data,
-    output wire [           `CEU_BANKS-1:0] rs_issue,
-    output wire [           `CEU_BANKS-1:0] rs_accept,
-    input  wire                             map_valid,
-    input  wire [          `CEU_SLOT_W-1:0] map_slot,
-    input  wire [          `CEU_NBLK_W-1:0] map_index,
-    input  wire [         `CEU_BLOCK_W-1:0] map_block,
+    input  wire [  `CEU_BANKS-1:0] rs_wait,
+    input  wire [  `CEU_ROW_W-1:0] rs_row,
+    input  wire [  `CEU_VEC_W-1:0] rs_data,
+    output wire [  `CEU_BANKS-1:0] rs_issue,
+    output wire [  `CEU_BANKS-1:0] rs_accept,
+    input  wire                    map_valid,
+    input  wire [ `CEU_SLOT_W-1:0] map_slot,
+    input  wire [ `CEU_NBLK_W-1:0] map_index,
+    input  wire [`CEU_BLOCK_W-1:0] map_block,
 
     // Register file write ports, writer b on bank b
     output wire [              `CEU_BANKS-1:0] rf_wr_valid,
@@ -94,7 +94,7 @@ module ceu_dispatch_build (
   reg  [   `CEU_BANKS-1:0] wr_payload_reg;
   reg  [   `CEU_BANKS-1:0] wr_restore_reg;
   reg  [   `CEU_ROW_W-1:0] wr_row_reg       [ 0:`CEU_BANKS-1];
-  reg  [   `CEU_VEC_W-1:0] payload_data_reg;
+  reg  [   `CEU_VEC_W-1:0] wr_data_reg      [ 0:`CEU_BANKS-1];
 
   // Launch
   reg                      launch_valid_reg;
@@ -328,18 +328,15 @@ module ceu_dispatch_build (
 
   integer data_bank;
   always @(posedge clk) begin
-    // Load the payload while no payload write is pending, even if the
-    // commit then stalls. Its data is read only behind a later valid.
-    if (payload_load) begin
-      payload_data_reg <= body_merged;
-    end
-
-    // Load a free bank's row every cycle. It is read only behind valid.
+    // Load a free bank's row and data every cycle, even if the payload
+    // commit then stalls. They are read only behind valid.
     for (data_bank = 0; data_bank < `CEU_BANKS; data_bank = data_bank + 1) begin
       if (writer_free[data_bank]) begin
-        wr_row_reg[data_bank] <= rs_wait[data_bank] ? rs_row[data_bank*`CEU_ROW_W+:`CEU_ROW_W] :
+        wr_row_reg[data_bank] <= rs_wait[data_bank] ? rs_row :
             payload_ready[data_bank] ? {body_block, body_index[2]} :
             zero_row[data_bank*`CEU_ROW_W+:`CEU_ROW_W];
+        wr_data_reg[data_bank] <= rs_wait[data_bank] ? rs_data :
+            payload_ready[data_bank] ? body_merged : {`CEU_VEC_W{1'b0}};
       end
     end
   end
@@ -350,9 +347,7 @@ module ceu_dispatch_build (
       assign rf_wr_valid[out_bank] = wr_valid_reg[out_bank];
       assign rf_wr_bank[out_bank*2+:2] = out_bank[1:0];
       assign rf_wr_row[out_bank*`CEU_ROW_W+:`CEU_ROW_W] = wr_row_reg[out_bank];
-      assign rf_wr_data[out_bank*`CEU_VEC_W+:`CEU_VEC_W] =
-          wr_restore_reg[out_bank] ? rs_data[out_bank*`CEU_VEC_W+:`CEU_VEC_W] :
-          wr_payload_reg[out_bank] ? payload_data_reg : {`CEU_VEC_W{1'b0}};
+      assign rf_wr_data[out_bank*`CEU_VEC_W+:`CEU_VEC_W] = wr_data_reg[out_bank];
       assign rf_wr_mask[out_bank*`CEU_CHANNELS+:`CEU_CHANNELS] = {`CEU_CHANNELS{1'b1}};
     end
   endgenerate

@@ -53,11 +53,11 @@ module ceu_dispatch_restore (
     input  wire [ `CEU_VEC_W-1:0] rs_reg_data,
 
     // Register file writers
-    output wire [           `CEU_BANKS-1:0] rs_wait,
-    output wire [`CEU_BANKS*`CEU_ROW_W-1:0] rs_row,
-    output wire [`CEU_BANKS*`CEU_VEC_W-1:0] rs_data,
-    input  wire [           `CEU_BANKS-1:0] rs_issue,
-    input  wire [           `CEU_BANKS-1:0] rs_accept,
+    output wire [`CEU_BANKS-1:0] rs_wait,
+    output wire [`CEU_ROW_W-1:0] rs_row,
+    output wire [`CEU_VEC_W-1:0] rs_data,
+    input  wire [`CEU_BANKS-1:0] rs_issue,
+    input  wire [`CEU_BANKS-1:0] rs_accept,
 
     // Launch requests
     input  wire                     rs_launch_valid,
@@ -87,7 +87,6 @@ module ceu_dispatch_restore (
   localparam CTX_W = `CEU_CTX_W;
   localparam NBLK_W = `CEU_NBLK_W;
   localparam BLOCK_W = `CEU_BLOCK_W;
-  localparam ROW_W = `CEU_ROW_W;
   localparam VEC_W = `CEU_VEC_W;
   localparam PST_W = `CEU_PST_W;
   localparam MAP_ENTRIES = `CEU_MAP_ENTRIES;
@@ -108,7 +107,10 @@ module ceu_dispatch_restore (
   endfunction
 
   // Contexts that are resuming
+  // The requests are judged against a registered copy, because the state
+  // arrives late. A launch also needs the state of its own cycle.
   wire [CTXS-1:0] resuming;
+  reg  [CTXS-1:0] resuming_reg;
 
   genvar ctx;
   generate
@@ -117,15 +119,26 @@ module ceu_dispatch_restore (
     end
   endgenerate
 
-  // Warp being placed
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resuming_reg <= {CTXS{1'b0}};
+    end else begin
+      resuming_reg <= resuming;
+    end
+  end
+
+  // Placement request, warp being placed and open workgroup
+  reg               request_valid_reg;
+  reg  [ CTX_W-1:0] request_ctx_reg;
+  reg  [NBLK_W-1:0] request_blocks_reg;
+  reg               request_first_reg;
+  reg  [       4:0] request_wg_warps_reg;
   reg               active_reg;
   reg  [SLOT_W-1:0] active_slot_reg;
   reg  [NBLK_W-1:0] active_blocks_reg;
   reg  [NBLK_W-1:0] active_popped_reg;
   reg               slot_valid_reg;
   reg  [SLOT_W-1:0] slot_reg;
-
-  // Workgroup with warps still to be placed
   reg  [       4:0] wg_left_reg;
   reg  [SLOT_W-1:0] wg_bar_reg;
   reg  [ CTX_W-1:0] wg_ctx_reg;
@@ -133,33 +146,32 @@ module ceu_dispatch_restore (
   // Placed warps not yet launched
   reg  [ WARPS-1:0] held_reg;
 
-  // Decide on the placement request
+  // Take a placement request into a register and decide on it there
   wire [       4:0] request_claim_warps;
   wire [       8:0] request_claim_blocks;
   wire              request_fits;
-  wire              place_take;
   wire              place_first;
   wire [SLOT_W-1:0] free_slot;
   wire [SLOT_W-1:0] free_bar;
 
-  assign request_claim_warps = claim_warps[rs_place_ctx*5+:5];
-  assign request_claim_blocks = claim_blocks[rs_place_ctx*9+:9];
-  assign request_fits = resuming[rs_place_ctx] && (request_claim_warps != 5'd0) &&
-      ({3'b000, rs_place_blocks} <= request_claim_blocks) && (rs_place_blocks <= MAX_BLOCKS);
-  assign rs_place_ready = rst_n && !active_reg;
-  assign place_take = rs_place_valid && rs_place_ready;
-  assign place_valid = place_take && request_fits;
-  assign place_first = rs_place_first || (wg_left_reg == 5'd0) || (wg_ctx_reg != rs_place_ctx);
+  assign rs_place_ready = rst_n && !request_valid_reg && !active_reg;
+  assign request_claim_warps = claim_warps[request_ctx_reg*5+:5];
+  assign request_claim_blocks = claim_blocks[request_ctx_reg*9+:9];
+  assign request_fits = resuming_reg[request_ctx_reg] && (request_claim_warps != 5'd0) &&
+      ({3'b000, request_blocks_reg} <= request_claim_blocks) && (request_blocks_reg <= MAX_BLOCKS);
+  assign place_valid = request_valid_reg && request_fits;
+  assign place_first = request_first_reg || (wg_left_reg == 5'd0) ||
+      (wg_ctx_reg != request_ctx_reg);
 
   // Take the highest free slot and barrier, because the stream takes the lowest
   assign free_slot = highest_set(~slot_busy);
   assign free_bar = highest_set(~bar_in_use);
 
   assign place_slot = free_slot;
-  assign place_ctx = rs_place_ctx;
-  assign place_blocks = rs_place_blocks;
+  assign place_ctx = request_ctx_reg;
+  assign place_blocks = request_blocks_reg;
   assign place_bar = place_first ? free_bar : wg_bar_reg;
-  assign wg_pend_valid = (wg_left_reg != 5'd0) && resuming[wg_ctx_reg];
+  assign wg_pend_valid = (wg_left_reg != 5'd0) && resuming_reg[wg_ctx_reg];
   assign wg_pend_bar = wg_bar_reg;
 
   // Take the warp's blocks one a cycle
@@ -171,6 +183,7 @@ module ceu_dispatch_restore (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      request_valid_reg <= 1'b0;
       active_reg        <= 1'b0;
       active_slot_reg   <= {SLOT_W{1'b0}};
       active_blocks_reg <= {NBLK_W{1'b0}};
@@ -181,15 +194,18 @@ module ceu_dispatch_restore (
       wg_bar_reg        <= {SLOT_W{1'b0}};
       wg_ctx_reg        <= {CTX_W{1'b0}};
     end else begin
-      slot_valid_reg <= place_take;
-      if (place_take) begin
+      request_valid_reg <= rs_place_valid && rs_place_ready;
+
+      // Answer every request, with slot 0 for one that is not placed
+      slot_valid_reg <= request_valid_reg;
+      if (request_valid_reg) begin
         slot_reg <= place_valid ? free_slot : {SLOT_W{1'b0}};
       end
 
       if (place_valid) begin
-        active_reg        <= rs_place_blocks != {NBLK_W{1'b0}};
+        active_reg        <= request_blocks_reg != {NBLK_W{1'b0}};
         active_slot_reg   <= free_slot;
-        active_blocks_reg <= rs_place_blocks;
+        active_blocks_reg <= request_blocks_reg;
         active_popped_reg <= {NBLK_W{1'b0}};
       end else if (pool_take) begin
         active_popped_reg <= active_popped_reg + 1'b1;
@@ -198,95 +214,145 @@ module ceu_dispatch_restore (
 
       // Open a workgroup with its first warp, or count the warp into it
       if (place_valid && place_first) begin
-        wg_left_reg <= (rs_place_wg_warps == 5'd0) ? 5'd0 : rs_place_wg_warps - 5'd1;
+        wg_left_reg <= (request_wg_warps_reg == 5'd0) ? 5'd0 : request_wg_warps_reg - 5'd1;
         wg_bar_reg  <= free_bar;
-        wg_ctx_reg  <= rs_place_ctx;
+        wg_ctx_reg  <= request_ctx_reg;
       end else if (place_valid) begin
         wg_left_reg <= wg_left_reg - 5'd1;
-      end else if (!resuming[wg_ctx_reg]) begin
+      end else if (!resuming_reg[wg_ctx_reg]) begin
         wg_left_reg <= 5'd0;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rs_place_ready) begin
+      request_ctx_reg      <= rs_place_ctx;
+      request_blocks_reg   <= rs_place_blocks;
+      request_first_reg    <= rs_place_first;
+      request_wg_warps_reg <= rs_place_wg_warps;
     end
   end
 
   assign rs_slot_valid = slot_valid_reg;
   assign rs_slot = slot_reg;
 
-  // Restored registers, one waiting write per bank
-  reg  [  BANKS-1:0] pend_reg;
-  reg  [  BANKS-1:0] wait_reg;
-  reg  [ SLOT_W-1:0] pend_slot_reg   [0:BANKS-1];
-  reg  [  ROW_W-1:0] row_reg         [0:BANKS-1];
-  reg  [  VEC_W-1:0] data_reg        [0:BANKS-1];
-  wire [        1:0] reg_bank;
-  wire [  CTX_W-1:0] reg_ctx;
-  wire [ NBLK_W-1:0] reg_slot_blocks;
-  wire               reg_target;
-  wire               reg_unmapped;
-  wire               reg_take;
-  wire [BLOCK_W-1:0] reg_block;
+  // Restored registers wait in a two-entry buffer, so that the ready
+  // output comes from a register and a register can be taken every cycle
+  reg  [ VEC_W-1:0] in_data_reg   [0:1];
+  reg  [SLOT_W-1:0] in_slot_reg   [0:1];
+  reg  [       7:0] in_index_reg  [0:1];
+  reg               in_wr_ptr_reg;
+  reg               in_rd_ptr_reg;
+  reg  [       1:0] in_count_reg;
+  wire              in_push;
+  wire              in_pop;
+  wire              head_valid;
+  wire [SLOT_W-1:0] head_slot;
+  wire [       7:0] head_index;
 
-  assign reg_bank = rs_reg_index[1:0] + rs_reg_slot[1:0];
-  assign reg_ctx = slot_ctx[rs_reg_slot*CTX_W+:CTX_W];
-  assign reg_slot_blocks = slot_blocks[rs_reg_slot*NBLK_W+:NBLK_W];
+  assign rs_reg_ready = rst_n && (in_count_reg != 2'd2);
+  assign in_push = rs_reg_valid && rs_reg_ready;
+  assign head_valid = in_count_reg != 2'd0;
+  assign head_slot = in_slot_reg[in_rd_ptr_reg];
+  assign head_index = in_index_reg[in_rd_ptr_reg];
+
+  always @(posedge clk) begin
+    if (in_push) begin
+      in_data_reg[in_wr_ptr_reg]  <= rs_reg_data;
+      in_slot_reg[in_wr_ptr_reg]  <= rs_reg_slot;
+      in_index_reg[in_wr_ptr_reg] <= rs_reg_index;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_wr_ptr_reg <= 1'b0;
+      in_rd_ptr_reg <= 1'b0;
+      in_count_reg  <= 2'd0;
+    end else begin
+      if (in_push) begin
+        in_wr_ptr_reg <= ~in_wr_ptr_reg;
+      end
+      if (in_pop) begin
+        in_rd_ptr_reg <= ~in_rd_ptr_reg;
+      end
+      in_count_reg <= in_count_reg + {1'b0, in_push} - {1'b0, in_pop};
+    end
+  end
+
+  // Offer the head to the writer of its bank, which takes it ahead of the
+  // build of a warp from the stream
+  reg  [  BANKS-1:0] pend_reg;
+  reg  [ SLOT_W-1:0] pend_slot_reg    [0:BANKS-1];
+  wire [        1:0] head_bank;
+  wire [  CTX_W-1:0] head_ctx;
+  wire [ NBLK_W-1:0] head_slot_blocks;
+  wire               head_target;
+  wire               head_unmapped;
+  wire               head_issue;
+  wire [BLOCK_W-1:0] head_block;
+
+  assign head_bank = head_index[1:0] + head_slot[1:0];
+  assign head_ctx = slot_ctx[head_slot*CTX_W+:CTX_W];
+  assign head_slot_blocks = slot_blocks[head_slot*NBLK_W+:NBLK_W];
 
   // Write only inside the allocation of a held warp of a resuming context
-  assign reg_target = held_reg[rs_reg_slot] && resuming[reg_ctx] &&
-      ({1'b0, rs_reg_index[7:3]} < reg_slot_blocks);
-  assign reg_unmapped = active_reg && (rs_reg_slot == active_slot_reg) &&
-      ({1'b0, rs_reg_index[7:3]} >= active_popped_reg);
-  assign rs_reg_ready = rst_n && (!reg_target || (!pend_reg[reg_bank] && !reg_unmapped));
-  assign reg_take = rs_reg_valid && rs_reg_ready && reg_target;
-  assign reg_block = warp_map[(rs_reg_slot*MAP_ENTRIES+rs_reg_index[7:3])*BLOCK_W+:BLOCK_W];
+  assign head_target = held_reg[head_slot] && resuming_reg[head_ctx] &&
+      ({1'b0, head_index[7:3]} < head_slot_blocks);
+  assign head_unmapped = active_reg && (head_slot == active_slot_reg) &&
+      ({1'b0, head_index[7:3]} >= active_popped_reg);
+  assign head_block = warp_map[(head_slot*MAP_ENTRIES+head_index[7:3])*BLOCK_W+:BLOCK_W];
 
+  genvar out_bank;
+  generate
+    for (out_bank = 0; out_bank < BANKS; out_bank = out_bank + 1) begin : g_wait
+      assign rs_wait[out_bank] = head_valid && head_target && !head_unmapped &&
+          (head_bank == out_bank);
+    end
+  endgenerate
+
+  assign rs_row = {head_block, head_index[2]};
+  assign rs_data = in_data_reg[in_rd_ptr_reg];
+  assign head_issue = |rs_issue;
+  assign in_pop = head_valid && (!head_target || head_issue);
+
+  // Track each writer's restored write until the register file accepts it
   integer bank;
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_reg <= {BANKS{1'b0}};
-      wait_reg <= {BANKS{1'b0}};
     end else begin
-      pend_reg <= pend_reg & ~rs_accept;
-      wait_reg <= wait_reg & ~rs_issue;
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        if (reg_take && (reg_bank == bank[1:0])) begin
-          pend_reg[bank] <= 1'b1;
-          wait_reg[bank] <= 1'b1;
-        end
-      end
+      pend_reg <= (pend_reg & ~rs_accept) | rs_issue;
     end
   end
 
   always @(posedge clk) begin
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (reg_take && (reg_bank == bank[1:0])) begin
-        pend_slot_reg[bank] <= rs_reg_slot;
-        row_reg[bank]       <= {reg_block, rs_reg_index[2]};
-        data_reg[bank]      <= rs_reg_data;
+      if (rs_issue[bank]) begin
+        pend_slot_reg[bank] <= head_slot;
       end
     end
   end
 
-  genvar out_bank;
-  generate
-    for (out_bank = 0; out_bank < BANKS; out_bank = out_bank + 1) begin : g_bank_out
-      assign rs_row[out_bank*ROW_W+:ROW_W]  = row_reg[out_bank];
-      assign rs_data[out_bank*VEC_W+:VEC_W] = data_reg[out_bank];
-    end
-  endgenerate
-
-  assign rs_wait = wait_reg;
-
-  // Slots with a restored write not yet accepted
+  // Slots with a restored write in the buffer or not yet accepted
   wire [WARPS-1:0] write_pending;
+  wire [      1:0] in_full;
+
+  assign in_full[0] = (in_count_reg == 2'd2) || ((in_count_reg == 2'd1) && !in_rd_ptr_reg);
+  assign in_full[1] = (in_count_reg == 2'd2) || ((in_count_reg == 2'd1) && in_rd_ptr_reg);
 
   genvar slot;
   generate
     for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_pending
       wire [BANKS-1:0] hits;
+      wire [      1:0] in_hits;
       for (out_bank = 0; out_bank < BANKS; out_bank = out_bank + 1) begin : g_hit
         assign hits[out_bank] = pend_reg[out_bank] && (pend_slot_reg[out_bank] == slot);
       end
-      assign write_pending[slot] = |hits;
+      assign in_hits[0] = in_full[0] && (in_slot_reg[0] == slot);
+      assign in_hits[1] = in_full[1] && (in_slot_reg[1] == slot);
+      assign write_pending[slot] = (|hits) || (|in_hits);
     end
   endgenerate
 
@@ -303,19 +369,22 @@ module ceu_dispatch_restore (
   reg  [             15:0] launch_tag_reg;
   wire                     launch_take;
   wire                     launch_target;
+  wire [        CTX_W-1:0] hold_ctx;
   wire                     hold_alive;
   wire                     hold_fire;
 
   assign rs_launch_ready = rst_n && !hold_valid_reg;
   assign launch_take = rs_launch_valid && rs_launch_ready;
   assign launch_target = held_reg[rs_launch_slot] &&
-      resuming[slot_ctx[rs_launch_slot*CTX_W+:CTX_W]];
-  assign hold_alive = held_reg[hold_slot_reg] && resuming[slot_ctx[hold_slot_reg*CTX_W+:CTX_W]];
+      resuming_reg[slot_ctx[rs_launch_slot*CTX_W+:CTX_W]];
+  assign hold_ctx = slot_ctx[hold_slot_reg*CTX_W+:CTX_W];
+  assign hold_alive = held_reg[hold_slot_reg] && resuming_reg[hold_ctx];
 
   // Launch once every write is accepted and the blocks are mapped, in a
-  // cycle in which the build does not launch
-  assign hold_fire = hold_valid_reg && hold_alive && !write_pending[hold_slot_reg] &&
-      !(active_reg && (active_slot_reg == hold_slot_reg)) && !build_launch_soon;
+  // cycle in which the context still resumes and the build does not launch
+  assign hold_fire = hold_valid_reg && hold_alive && resuming[hold_ctx] &&
+      !write_pending[hold_slot_reg] && !(active_reg && (active_slot_reg == hold_slot_reg)) &&
+      !build_launch_soon;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -373,7 +442,7 @@ module ceu_dispatch_restore (
   // lands in a block that has been returned to the pool.
   generate
     for (slot = 0; slot < WARPS; slot = slot + 1) begin : g_discard
-      assign discard[slot] = held_reg[slot] && !resuming[slot_ctx[slot*CTX_W+:CTX_W]] &&
+      assign discard[slot] = held_reg[slot] && !resuming_reg[slot_ctx[slot*CTX_W+:CTX_W]] &&
           !write_pending[slot] && !(active_reg && (active_slot_reg == slot));
     end
   endgenerate

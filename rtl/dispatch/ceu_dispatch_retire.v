@@ -96,8 +96,7 @@ module ceu_dispatch_retire (
   assign done_free = !done_valid_reg || m_done_tready;
   assign retire_load = !ret_active_reg && (retire_eligible != {WARPS{1'b0}}) && done_free;
   assign retire_ctx = slot_ctx[retire_slot*CTX_W+:CTX_W];
-  assign retire_saved = slot_saved[retire_slot] && !slot_ended[retire_slot] &&
-      !slot_stopped[retire_slot];
+  assign retire_saved = slot_saved[retire_slot] && !slot_ended[retire_slot];
   assign retire_beat = slot_live[retire_slot];
   assign retire_status = (slot_ended[retire_slot] || retire_saved) ? `CEU_DONE_OK :
       (ctx_drain_kill[retire_ctx] ? `CEU_DONE_KILLED : `CEU_DONE_FAULTED);
