@@ -253,6 +253,9 @@ pulse. A warp is ready to be freed in these cases:
 
 The beat is loaded into the output register before the blocks are
 returned. ``retire_pulse`` (``C_RETIRED``) counts only the first case.
+The free reads registered copies of the context states, so it acts on a
+drain or a preemption one cycle after ``ctx_state`` or ``ctx_pstate`` shows
+it. The barriers see a drain in its own cycle.
 
 Barriers
 --------
@@ -1170,30 +1173,34 @@ its blocks are taken from the pool and its restored writes are accepted.
 Placement, writes and launch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``rs_place_ready`` is high while no restored warp is taking blocks. A
-request is placed when its context is RESUMING, its claim holds a warp and
-at least ``rs_place_blocks`` blocks, and ``rs_place_blocks`` is at most 32.
-The warp takes the highest free slot, and one block per cycle from the
-highest free block of the pool. The stream takes the lowest slot and block,
-so both can place in the same cycle. A warp with ``rs_place_first`` set, or
-one of another context than the open restored workgroup or with none open,
-opens a workgroup of ``rs_place_wg_warps`` warps on the highest free barrier
-slot. The following warps join it until that count is placed.
-``rs_slot_valid`` pulses in the cycle after each placement request is
-taken, in request order.
+Every ready output of these interfaces comes from a register, so it never
+depends on the request.
 
-A restored register is written when its slot holds a placed warp that is
-not launched, the context is RESUMING, and ``r[7:3]`` is below the warp's
-block count. Dispatch then takes the register once the restore register of
-its bank (``(r[1:0] + slot[1:0]) % 4``) is free and block ``r[7:3]`` of the
-warp is mapped, and writes row ``{map[r[7:3]], r[2]}`` with every channel
-enabled. ``rs_reg_ready`` therefore depends on the request. Each bank holds
-one restored write until the register file accepts it, so registers sent in
-register order are taken one per cycle while the banks accept them.
+``rs_place_ready`` is high while no placement request is waiting and no
+restored warp is taking blocks. A request is taken into a register and
+decided on in the next cycle. It is placed when its context is RESUMING,
+its claim holds a warp and at least ``rs_place_blocks`` blocks, and
+``rs_place_blocks`` is at most 32. The warp takes the highest free slot,
+and one block per cycle from the highest free block of the pool. The stream
+takes the lowest slot and block, so both can place in the same cycle. A
+warp with ``rs_place_first`` set, or one of another context than the open
+restored workgroup or with none open, opens a workgroup of
+``rs_place_wg_warps`` warps on the highest free barrier slot. The following
+warps join it until that count is placed. ``rs_slot_valid`` pulses two
+cycles after each placement request is taken, in request order.
+
+``rs_reg_ready`` is high while a buffer of two restored registers has room.
+The register at the head of the buffer is written when its slot holds a
+placed warp that is not launched, the context is RESUMING, and ``r[7:3]``
+is below the warp's block count. It waits until block ``r[7:3]`` of the
+warp is mapped and the writer of its bank (``(r[1:0] + slot[1:0]) % 4``) is
+free, and is then moved into that writer, with row ``{map[r[7:3]], r[2]}``
+and every channel enabled. Registers sent in register order use the banks
+in turn, so one is taken per cycle while the register file accepts them.
 
 ``rs_launch_ready`` is high while the launch register is empty. A launch of
 a placed warp of a RESUMING context waits there until no restored write of
-the slot is held for a bank or in a writer, its blocks are mapped, and the
+the slot is in the buffer or in a writer, its blocks are mapped, and the
 stream does not launch in that cycle. ``launch_valid`` with
 ``launch_restore`` then pulses in the next cycle, and the tag of the request
 is written to the warp table. A launch pulses at the earliest two cycles
