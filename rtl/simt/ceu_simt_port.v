@@ -88,10 +88,14 @@ module ceu_simt_port (
   reg     [FRAMES*CH-1:0] ld_other_reg;
   reg     [       CH-1:0] ld_last_other_reg;
   reg     [   WAIT_W-1:0] ld_wait_reg;
+  wire                    ld_writing;
 
   // Handshakes
   wire                    read_take = st_rd_valid & st_rd_ready;
-  assign st_rd_ready = rst_n & ~rd_busy_reg;
+
+  // A read waits for a load still writing frames, which may be of its slot
+  // when a restored context is stopped again at once.
+  assign st_rd_ready = rst_n & ~rd_busy_reg & ~ld_writing;
   assign load_take   = st_ld_valid & st_ld_ready;
   assign st_ld_ready = rst_n & ~ld_busy_reg;
 
@@ -195,7 +199,8 @@ module ceu_simt_port (
   end
 
   // Write frames bottom up in cycles without a control instruction executing
-  wire ld_write = ld_busy_reg & (ld_level_reg != ld_depth_reg) & ~ex_valid;
+  assign ld_writing = ld_busy_reg & (ld_level_reg != ld_depth_reg);
+  wire ld_write = ld_writing & ~ex_valid;
   wire [LEVEL_W-1:0] ld_level = ld_level_reg[LEVEL_W-1:0];
   wire ld_frame_loop = ld_loop_reg[ld_level];
   wire [CH-1:0] ld_frame_other = ld_other_reg[ld_level*CH+:CH];
@@ -252,14 +257,15 @@ module ceu_simt_port (
   // gets the RAM within a bound. The slot being loaded is held until its
   // frames are written, because a restore may launch it before then.
   wire starved = (rd_busy_reg && rd_wait_reg == WAIT) || (ld_busy_reg && ld_wait_reg == WAIT);
-  wire load_open = load_take || (ld_busy_reg && ld_level_reg != ld_depth_reg);
+  wire load_open = load_take || ld_writing;
   wire [SLOT_W-1:0] load_slot = load_take ? st_ld_slot : ld_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_hold <= {WARPS{1'b0}};
     end else begin
-      ctrl_hold <= {WARPS{starved}} | ({{(WARPS - 1) {1'b0}}, load_open} << load_slot);
+      ctrl_hold <= {WARPS{starved}} |
+          (load_open ? ({{(WARPS - 1) {1'b0}}, 1'b1} << load_slot) : {WARPS{1'b0}});
     end
   end
 
