@@ -7,50 +7,62 @@ module ceu_ifetch_chk #(
     parameter int TAG_W = 20,
     parameter int CTX_W = `CEU_CTX_W
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       m_axi_ifetch_arvalid,
-    input logic                       m_axi_ifetch_arready,
-    input logic [   `CEU_IF_ID_W-1:0] m_axi_ifetch_arid,
-    input logic [`CEU_AXI_ADDR_W-1:0] m_axi_ifetch_araddr,
-    input logic [                7:0] m_axi_ifetch_arlen,
-    input logic [                2:0] m_axi_ifetch_arsize,
-    input logic [                1:0] m_axi_ifetch_arburst,
-    input logic [                3:0] m_axi_ifetch_arcache,
-    input logic [                2:0] m_axi_ifetch_arprot,
-    input logic [`CEU_AXI_USER_W-1:0] m_axi_ifetch_aruser,
-    input logic                       m_axi_ifetch_rvalid,
-    input logic                       m_axi_ifetch_rready,
-    input logic [   `CEU_IF_ID_W-1:0] m_axi_ifetch_rid,
-    input logic                       m_axi_ifetch_rlast,
-    input logic                       launch_valid,
-    input logic [    `CEU_SLOT_W-1:0] launch_slot,
-    input logic                       redirect_valid,
-    input logic [    `CEU_SLOT_W-1:0] redirect_slot,
-    input logic                       free_valid,
-    input logic [    `CEU_SLOT_W-1:0] free_slot,
-    input logic [     `CEU_WARPS-1:0] warp_valid,
-    input logic [   `CEU_WARPS*2-1:0] ibuf_count,
-    input logic                       fetch_valid,
-    input logic [    `CEU_SLOT_W-1:0] fetch_slot,
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            m_axi_ifetch_arvalid,
+    input logic                            m_axi_ifetch_arready,
+    input logic [        `CEU_IF_ID_W-1:0] m_axi_ifetch_arid,
+    input logic [     `CEU_AXI_ADDR_W-1:0] m_axi_ifetch_araddr,
+    input logic [                     7:0] m_axi_ifetch_arlen,
+    input logic [                     2:0] m_axi_ifetch_arsize,
+    input logic [                     1:0] m_axi_ifetch_arburst,
+    input logic [                     3:0] m_axi_ifetch_arcache,
+    input logic [                     2:0] m_axi_ifetch_arprot,
+    input logic [     `CEU_AXI_USER_W-1:0] m_axi_ifetch_aruser,
+    input logic                            m_axi_ifetch_rvalid,
+    input logic                            m_axi_ifetch_rready,
+    input logic [        `CEU_IF_ID_W-1:0] m_axi_ifetch_rid,
+    input logic                            m_axi_ifetch_rlast,
+    input logic                            launch_valid,
+    input logic [         `CEU_SLOT_W-1:0] launch_slot,
+    input logic                            redirect_valid,
+    input logic [         `CEU_SLOT_W-1:0] redirect_slot,
+    input logic                            free_valid,
+    input logic [         `CEU_SLOT_W-1:0] free_slot,
+    input logic [          `CEU_WARPS-1:0] warp_valid,
+    input logic [        `CEU_WARPS*2-1:0] ibuf_count,
+    input logic                            fetch_valid,
+    input logic [         `CEU_SLOT_W-1:0] fetch_slot,
     // Only the alignment bits and the opcode classes are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [      `CEU_PC_W-1:0] fetch_pc,
-    input logic [ 2*`CEU_INSTR_W-1:0] fetch_instr,
+    input logic [           `CEU_PC_W-1:0] fetch_pc,
+    input logic [      2*`CEU_INSTR_W-1:0] fetch_instr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       fetch_second,
-    input logic                       fetch_error,
-    input logic [  `CEU_CONTEXTS-1:0] inval_req,
-    input logic [  `CEU_CONTEXTS-1:0] inval_busy,
-    input logic [  `CEU_CONTEXTS-1:0] ctx_busy,
+    input logic                            fetch_second,
+    input logic                            fetch_error,
+    input logic [       `CEU_CONTEXTS-1:0] inval_req,
+    input logic [       `CEU_CONTEXTS-1:0] inval_busy,
+    input logic [       `CEU_CONTEXTS-1:0] ctx_busy,
     // Lookup copies of the ways, beside the arrays at the lookup's set
-    input logic                       s1_valid,
-    input logic [           WAYS-1:0] s1_way_valid,
-    input logic [     WAYS*CTX_W-1:0] s1_way_ctx,
-    input logic [     WAYS*TAG_W-1:0] s1_tags,
-    input logic [           WAYS-1:0] set_valid,
-    input logic [     WAYS*CTX_W-1:0] set_ctx,
-    input logic [     WAYS*TAG_W-1:0] set_tags
+    input logic                            s1_valid,
+    input logic [                WAYS-1:0] s1_way_valid,
+    input logic [          WAYS*CTX_W-1:0] s1_way_ctx,
+    input logic [          WAYS*TAG_W-1:0] s1_tags,
+    input logic [                WAYS-1:0] set_valid,
+    input logic [          WAYS*CTX_W-1:0] set_ctx,
+    input logic [          WAYS*TAG_W-1:0] set_tags,
+    // Preemption
+    input logic [    `CEU_WARPS*CTX_W-1:0] warp_ctx,
+    input logic [       `CEU_CONTEXTS-1:0] ctx_stop,
+    input logic [       `CEU_CONTEXTS-1:0] fetch_busy,
+    input logic [`CEU_WARPS*`CEU_PC_W-1:0] warp_pc,
+    input logic [           `CEU_PC_W-1:0] redirect_pc,
+    input logic [           `CEU_PC_W-1:0] launch_pc,
+    input logic                            pick_fire,
+    input logic [         `CEU_SLOT_W-1:0] pick_slot,
+    input logic                            s0_valid,
+    input logic [         `CEU_SLOT_W-1:0] s0_slot,
+    input logic [         `CEU_SLOT_W-1:0] s1_slot
 );
 
   // Also skip attempts that sample the cycle in which the reset register is low, because the
@@ -213,6 +225,72 @@ module ceu_ifetch_chk #(
     end
   endgenerate
 
+  // Context stop and fetch busy
+  // A pick reads the stop of the cycle before, so a stopped context's warp
+  // is never picked from the second cycle of the stop on.
+  function automatic logic [CTX_W-1:0] ctx_of(input logic [`CEU_SLOT_W-1:0] slot);
+    return warp_ctx[CTX_W*slot+:CTX_W];
+  endfunction
+
+  logic [CTXS-1:0] stop_prev;
+
+  always_ff @(posedge clk) stop_prev <= ctx_stop;
+
+  a_no_pick_stopped :
+  assert property (@(posedge clk) disable iff (in_reset) pick_fire |-> !stop_prev[ctx_of(
+      pick_slot
+  )]);
+
+  // Every stage of a fetch, up to the write into the buffer, shows as busy
+  a_busy_pick :
+  assert property (@(posedge clk) disable iff (in_reset) pick_fire |-> fetch_busy[ctx_of(
+      pick_slot
+  )]);
+
+  a_busy_access :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s0_valid && warp_valid[s0_slot] |-> fetch_busy[ctx_of(
+      s0_slot
+  )]);
+
+  a_busy_lookup :
+  assert property (@(posedge clk) disable iff (in_reset)
+      s1_valid && warp_valid[s1_slot] |-> fetch_busy[ctx_of(
+      s1_slot
+  )]);
+
+  a_busy_return :
+  assert property (@(posedge clk) disable iff (in_reset)
+      fetch_valid && warp_valid[fetch_slot] |-> fetch_busy[ctx_of(
+      fetch_slot
+  )]);
+
+  // The next fetch address follows the pair that reaches the buffer
+  a_pc_after_pair :
+  assert property (@(posedge clk) disable iff (in_reset)
+      fetch_valid && !warp_touch[fetch_slot] |->
+      warp_pc[`CEU_PC_W*fetch_slot+:`CEU_PC_W] ==
+      fetch_pc + (fetch_error ? 32'd0 : (fetch_second ? 32'd32 : 32'd16)));
+
+  a_pc_redirect :
+  assert property (@(posedge clk) disable iff (in_reset)
+      redirect_valid && !(launch_valid && launch_slot == redirect_slot) |=>
+      warp_pc[`CEU_PC_W*$past(
+      redirect_slot
+  )+:`CEU_PC_W] == {$past(
+      redirect_pc[`CEU_PC_W-1:4]
+  ), 4'd0});
+
+  a_pc_launch :
+  assert property (@(posedge clk) disable iff (in_reset) launch_valid |=> warp_pc[`CEU_PC_W*$past(
+      launch_slot
+  )+:`CEU_PC_W] == {$past(
+      launch_pc[`CEU_PC_W-1:4]
+  ), 4'd0});
+
+  c_stop_in_flight :
+  cover property (@(posedge clk) disable iff (in_reset) |(ctx_stop & fetch_busy));
+
   // Lookup copies of the ways
   // The lookup compares registered copies of the ways read a cycle earlier,
   // which must match the arrays at its own set in the lookup cycle
@@ -295,5 +373,16 @@ bind ceu_ifetch ceu_ifetch_chk #(
       g_tag[2].tag_reg[s1_set],
       g_tag[1].tag_reg[s1_set],
       g_tag[0].tag_reg[s1_set]
-    })
+    }),
+    .warp_ctx(warp_ctx),
+    .ctx_stop(ctx_stop),
+    .fetch_busy(fetch_busy),
+    .warp_pc(warp_pc),
+    .redirect_pc(redirect_pc),
+    .launch_pc(launch_pc),
+    .pick_fire(pick_fire),
+    .pick_slot(pick_slot),
+    .s0_valid(s0_valid_reg),
+    .s0_slot(s0_slot_reg),
+    .s1_slot(s1_slot_reg)
 );

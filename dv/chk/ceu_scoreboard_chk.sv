@@ -23,7 +23,12 @@ module ceu_scoreboard_chk (
     input logic                              quad_dst,
     input logic [   `CEU_SB_ENTRIES*2-1:0] span_reg,
     input logic                              live,
-    input logic                              ready
+    input logic                              ready,
+    input logic                              stop,
+    input logic                              ctrl_hold,
+    input logic                              on_ctrl,
+    input logic                              idle,
+    input logic                              quiet
 );
 
   // Also skip attempts that sample the cycle in which the reset register is low, because the
@@ -71,6 +76,29 @@ module ceu_scoreboard_chk (
   // A warp whose context is off or reports a fault is not requested next
   a_ready_live :
   assert property (@(posedge clk) disable iff (in_reset) !live |=> !ready);
+
+  // A stopped context is requested in the first cycle of the stop at most,
+  // so its last grant comes in the second cycle
+  a_ready_stop :
+  assert property (@(posedge clk) disable iff (in_reset) stop |=> !ready);
+
+  a_grant_stop :
+  assert property (@(posedge clk) disable iff (in_reset)
+      granted_issue || granted_ctrl |-> !$past(stop, 2));
+
+  a_ready_hold :
+  assert property (@(posedge clk) disable iff (in_reset) ctrl_hold && on_ctrl |=> !ready);
+
+  // Quiet leaves out only the control instruction
+  a_quiet_drained :
+  assert property (@(posedge clk) disable iff (in_reset)
+      quiet |-> !(|valid_reg) && !collecting_reg && mem_count_reg == 8'd0 && !ready);
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (in_reset) idle |-> quiet);
+
+  c_quiet_in_control :
+  cover property (@(posedge clk) disable iff (in_reset) quiet && ctrl_wait_reg);
 
   a_one_port :
   assert property (@(posedge clk) disable iff (in_reset) !(granted_issue && granted_ctrl));
@@ -122,5 +150,10 @@ bind ceu_scoreboard_warp ceu_scoreboard_chk u_scoreboard_chk (
     .quad_dst      (quad_dst),
     .span_reg      (span_reg),
     .live          (live),
-    .ready         (ready)
+    .ready         (ready),
+    .stop          (stop),
+    .ctrl_hold     (ctrl_hold),
+    .on_ctrl       (on_ctrl),
+    .idle          (idle),
+    .quiet         (quiet)
 );

@@ -3,7 +3,9 @@
 `include "ceu_defs.vh"
 
 module ceu_simt_chk #(
-    parameter int DoneBound = 20
+    parameter int DoneBound = 20,
+    parameter int AccessBound = 32,
+    parameter int StateW = 16 + 64 + 5 + 16 + 16 + 256 + 256 + 1 + 32
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -31,7 +33,25 @@ module ceu_simt_chk #(
     input logic [`CEU_WARPS*5-1:0] loops_reg,
     input logic                    ex_valid_reg,
     input logic [ `CEU_SLOT_W-1:0] ex_slot_reg,
-    input logic [  `CEU_WARPS-1:0] ex_done_reg
+    input logic [  `CEU_WARPS-1:0] ex_done_reg,
+    input logic                    launch_restore,
+    input logic [  `CEU_WARPS-1:0] bar_wait,
+    input logic [  `CEU_WARPS-1:0] bar_release,
+    input logic                    st_rd_valid,
+    input logic                    st_rd_ready,
+    input logic [ `CEU_SLOT_W-1:0] st_rd_slot,
+    input logic                    st_rd_done,
+    input logic [      StateW-1:0] st_fields,
+    input logic                    st_ld_valid,
+    input logic                    st_ld_ready,
+    input logic [ `CEU_SLOT_W-1:0] st_ld_slot,
+    input logic                    rd_busy,
+    input logic                    ld_busy,
+    input logic [ `CEU_SLOT_W-1:0] ld_slot,
+    input logic                    ld_writing,
+    input logic                    port_rd_en,
+    input logic                    port_wr_en,
+    input logic [             7:0] port_wr_addr
 );
 
   // Also skip attempts that sample the cycle in which the reset register is low, because the
@@ -56,7 +76,11 @@ module ceu_simt_chk #(
       for (int w = 0; w < Warps; w++) age[w] <= 0;
     end else begin
       for (int w = 0; w < Warps; w++) begin
-        if (ret_valid && int'(ret_slot) == w) begin
+        if (launch_valid && int'(launch_slot) == w) begin
+          // A slot freed at a barrier after a save is launched again
+          outstanding[w] <= 1'b0;
+          age[w] <= 0;
+        end else if (ret_valid && int'(ret_slot) == w) begin
           outstanding[w] <= 1'b0;
           age[w] <= 0;
         end else if (grant_valid && int'(grant_slot) == w) begin
@@ -99,7 +123,8 @@ module ceu_simt_chk #(
       bar_arrive_valid |-> outstanding[bar_arrive_slot]);
 
   a_launch_quiet :
-  assert property (@(posedge clk) disable iff (in_reset) launch_valid |-> !outstanding[launch_slot]);
+  assert property (@(posedge clk) disable iff (in_reset)
+      launch_valid |-> !outstanding[launch_slot] || bar_wait_reg[launch_slot]);
 
   // The completion mark names the executing warp
   a_done_mark :
@@ -110,6 +135,80 @@ module ceu_simt_chk #(
   a_hold_free :
   assert property (@(posedge clk) disable iff (in_reset) ex_valid_reg |-> !pending_reg[ex_slot_reg]);
 
+  // State read and load ports
+  logic read_take;
+  logic load_take;
+  logic fields_held;
+  int unsigned read_age;
+  int unsigned load_age;
+  logic [StateW-1:0] fields_prev;
+
+  assign read_take = st_rd_valid && st_rd_ready;
+  assign load_take = st_ld_valid && st_ld_ready;
+
+  always_ff @(posedge clk) begin
+    fields_prev <= st_fields;
+    if (!rst_n) begin
+      fields_held <= 1'b0;
+      read_age <= 0;
+      load_age <= 0;
+    end else begin
+      if (read_take) fields_held <= 1'b0;
+      else if (st_rd_done) fields_held <= 1'b1;
+      read_age <= read_take ? 0 : (rd_busy ? read_age + 1 : 0);
+      load_age <= load_take ? 0 : (ld_busy ? load_age + 1 : 0);
+    end
+  end
+
+  // Read fields stay as they were at the done pulse until the next read is taken
+  a_read_stable :
+  assert property (@(posedge clk) disable iff (in_reset) fields_held && !$past(
+      read_take
+  ) |-> st_fields == fields_prev);
+
+  a_read_done_once :
+  assert property (@(posedge clk) disable iff (in_reset) st_rd_done |=> !st_rd_done);
+
+  a_done_after_read :
+  assert property (@(posedge clk) disable iff (in_reset) st_rd_done |-> !rd_busy);
+
+  // Both accesses end within the bound that the control hold gives them
+  a_read_bound :
+  assert property (@(posedge clk) disable iff (in_reset) read_age <= AccessBound);
+
+  a_load_bound :
+  assert property (@(posedge clk) disable iff (in_reset) load_age <= AccessBound);
+
+  // Grants keep the RAM, and the load port writes only its own slot
+  a_read_after_grant :
+  assert property (@(posedge clk) disable iff (in_reset) port_rd_en |-> !grant_valid);
+
+  a_load_own_slot :
+  assert property (@(posedge clk) disable iff (in_reset)
+      port_wr_en |-> !ex_valid_reg && ld_busy && port_wr_addr[7:4] == ld_slot);
+
+  // A loaded slot is not live: nothing of it is in flight but a withdrawn BAR
+  a_load_not_live :
+  assert property (@(posedge clk) disable iff (in_reset)
+      load_take |-> (!outstanding[st_ld_slot] || bar_wait_reg[st_ld_slot]) &&
+      !pending_reg[st_ld_slot] && !(ex_valid_reg && ex_slot_reg == st_ld_slot) &&
+      !(launch_valid && launch_slot == st_ld_slot));
+
+  // No control instruction of a slot is granted while its frames are written
+  a_no_grant_while_loading :
+  assert property (@(posedge clk) disable iff (in_reset)
+      grant_valid && ld_writing |-> grant_slot != ld_slot);
+
+  a_read_not_loaded :
+  assert property (@(posedge clk) disable iff (in_reset)
+      read_take && ld_writing |-> st_rd_slot != ld_slot);
+
+  c_restore_launch :
+  cover property (@(posedge clk) disable iff (in_reset) launch_valid && launch_restore);
+
+  c_read_at_barrier :
+  cover property (@(posedge clk) disable iff (in_reset) read_take && bar_wait_reg[st_rd_slot]);
+
   // Completion within the round-robin drain of all warps, except at a barrier
   generate
     for (genvar w = 0; w < Warps; w++) begin : g_warp
@@ -118,6 +217,12 @@ module ceu_simt_chk #(
 
       a_pending_outstanding :
       assert property (@(posedge clk) disable iff (in_reset) pending_reg[w] |-> outstanding[w]);
+
+      a_bar_wait_outstanding :
+      assert property (@(posedge clk) disable iff (in_reset) bar_wait[w] |-> outstanding[w]);
+
+      a_bar_wait_release :
+      assert property (@(posedge clk) disable iff (in_reset) bar_release[w] |-> !bar_wait[w]);
 
       a_depth_limit :
       assert property (@(posedge clk) disable iff (in_reset)
@@ -128,28 +233,48 @@ module ceu_simt_chk #(
 endmodule
 
 bind ceu_simt ceu_simt_chk u_simt_chk (
-    .clk             (clk),
-    .rst_n           (rst_n_reg),
-    .launch_valid    (launch_valid),
-    .launch_slot     (launch_slot),
-    .grant_valid     (grant_valid),
-    .grant_slot      (grant_slot),
-    .redirect_valid  (redirect_valid),
-    .redirect_slot   (redirect_slot),
-    .ctrl_done_valid (ctrl_done_valid),
-    .ctrl_done_slot  (ctrl_done_slot),
+    .clk(clk),
+    .rst_n(rst_n_reg),
+    .launch_valid(launch_valid),
+    .launch_slot(launch_slot),
+    .grant_valid(grant_valid),
+    .grant_slot(grant_slot),
+    .redirect_valid(redirect_valid),
+    .redirect_slot(redirect_slot),
+    .ctrl_done_valid(ctrl_done_valid),
+    .ctrl_done_slot(ctrl_done_slot),
     .bar_arrive_valid(bar_arrive_valid),
-    .bar_arrive_slot (bar_arrive_slot),
-    .exit_valid      (exit_valid),
-    .exit_slot       (exit_slot),
-    .fault_valid     (fault_valid),
-    .ret_valid       (ret_valid),
-    .ret_bus         (ret_bus),
-    .bar_wait_reg    (bar_wait_reg),
-    .pending_reg     (pending_reg),
-    .depth_reg       (depth_reg),
-    .loops_reg       (loops_reg),
-    .ex_valid_reg    (ex_valid_reg),
-    .ex_slot_reg     (ex_slot_reg),
-    .ex_done_reg     (ex_done_reg)
+    .bar_arrive_slot(bar_arrive_slot),
+    .exit_valid(exit_valid),
+    .exit_slot(exit_slot),
+    .fault_valid(fault_valid),
+    .ret_valid(ret_valid),
+    .ret_bus(ret_bus),
+    .bar_wait_reg(bar_wait_reg),
+    .pending_reg(pending_reg),
+    .depth_reg(depth_reg),
+    .loops_reg(loops_reg),
+    .ex_valid_reg(ex_valid_reg),
+    .ex_slot_reg(ex_slot_reg),
+    .ex_done_reg(ex_done_reg),
+    .launch_restore(launch_restore),
+    .bar_wait(bar_wait),
+    .bar_release(bar_release),
+    .st_rd_valid(st_rd_valid),
+    .st_rd_ready(st_rd_ready),
+    .st_rd_slot(st_rd_slot),
+    .st_rd_done(st_rd_done),
+    .st_fields({
+      st_active, st_preds, st_depth, st_loop, st_else, st_entry, st_other, st_bar, st_bar_pc
+    }),
+    .st_ld_valid(st_ld_valid),
+    .st_ld_ready(st_ld_ready),
+    .st_ld_slot(st_ld_slot),
+    .rd_busy(u_port.rd_busy_reg),
+    .ld_busy(u_port.ld_busy_reg),
+    .ld_slot(u_port.ld_slot_reg),
+    .ld_writing(u_port.ld_writing),
+    .port_rd_en(port_rd_en),
+    .port_wr_en(port_wr_en),
+    .port_wr_addr(port_wr_addr)
 );
