@@ -26,9 +26,10 @@ LSU_UNIT_TESTS := $(addprefix unit-lsu-,$(LSU_CASES)) unit-lsu-random-a unit-lsu
 
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
-  unit-simt-random-a unit-simt-random-b unit-simt-nested-c \
+  unit-simt-random-a unit-simt-random-b unit-simt-nested-c unit-simt-save-restore \
   unit-arbiter-weights-a unit-arbiter-weights-b \
-  unit-scoreboard-random-a unit-scoreboard-random-b \
+  unit-scoreboard-random-a unit-scoreboard-random-b unit-scoreboard-preempt \
+  unit-ifetch-stop-a unit-ifetch-stop-b \
   unit-msg-random-a unit-msg-random-b \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
@@ -192,6 +193,17 @@ test-unit-regfile:
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_regfile.f --top tb_ceu_regfile \
 	  --seed $(call seed,regfile-mixed) +seed=regfile_mixed
 
+# The preemption runs drive the state ports and the context stop
+test-unit-simt-save-restore:
+	@$(RUN) unit-simt-save-restore $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_simt) \
+	  --seed $(call seed,simt_save_restore) +seed=simt_save_restore +save_restore
+
+test-unit-scoreboard-preempt:
+	@$(RUN) unit-scoreboard-preempt $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_scoreboard) \
+	  --seed $(call seed,sb_preempt) +seed=sb_preempt +preempt
+
 test-unit-simt-%:
 	@$(RUN) unit-simt-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_simt) \
@@ -201,6 +213,11 @@ test-unit-arbiter-%:
 	@$(RUN) unit-arbiter-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_arbiter) \
 	  --seed $(call seed,arb_$(subst -,_,$*)) +seed=arb_$(subst -,_,$*)
+
+test-unit-ifetch-%:
+	@$(RUN) unit-ifetch-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_ifetch) \
+	  --seed $(call seed,ifetch_$(subst -,_,$*)) +seed=ifetch_$(subst -,_,$*)
 
 test-unit-scoreboard-%:
 	@$(RUN) unit-scoreboard-$* $(LOGS) \
@@ -307,6 +324,7 @@ SIM_ARGS_directed-g = -f $(BUILD)/dv2/g/files.f --top tb
 SIM_ARGS_simt := -f dv/unit/simt/tb_ceu_simt.f --top tb
 SIM_ARGS_arbiter := -f dv/unit/arbiter/tb_ceu_arbiter.f --top tb
 SIM_ARGS_scoreboard := -f dv/unit/scoreboard/tb_ceu_scoreboard.f --top tb
+SIM_ARGS_ifetch := -f dv/unit/ifetch/tb_ceu_ifetch.f --top tb
 SIM_ARGS_msg := -f dv/unit/msg/tb_ceu_msg.f --top tb
 SIM_ARGS_lsu-axi := -f dv/unit/lsu_axi/tb_ceu_lsu_axi.f --top tb_ceu_lsu_axi
 SIM_ARGS_lsu-slm := -f dv/unit/lsu_slm/tb_ceu_lsu_slm.f --top tb_ceu_lsu_slm

@@ -460,6 +460,49 @@ module tb;
   bit w_directed[Warps];
   bit allow_relaunch;
 
+  // Save and restore traffic on the state ports
+  typedef enum int {
+    SR_IDLE,
+    SR_READ,
+    SR_WAIT,
+    SR_SETTLE,
+    SR_LOAD,
+    SR_LAUNCH
+  } srstate_t;
+
+  localparam int AccessBound = 32;
+  localparam int LaunchToGrant = 2;
+
+  bit save_restore;
+  bit w_frozen[Warps];
+  bit w_reserved[Warps];
+  logic [Warps-1:0] hold_now;
+  logic [Warps-1:0] hold_last;
+  logic [Warps-1:0] hold_old;
+  srstate_t sr_state;
+  int sr_from;
+  int sr_to;
+  int sr_spare;
+  int sr_age;
+  int sr_delay;
+  bit sr_at_bar;
+  logic [Ch-1:0] sr_active;
+  logic [Ch-1:0] sr_exited;
+  logic [Ch-1:0] sr_pred[`CEU_PREDS];
+  frame_t sr_stack[Frames];
+  int sr_depth;
+  logic [`CEU_PC_W-1:0] sr_pc;
+  logic [`CEU_SEQ_W-1:0] sr_seq;
+  int sr_steps;
+  bit sr_draining;
+  logic [Frames*Ch+Frames*Ch+2*Frames+5+`CEU_PREDS*Ch+Ch+1+`CEU_PC_W-1:0] sr_fields;
+  int sr_reads;
+  int sr_bar_reads;
+  int sr_deep_reads;
+  int sr_restores;
+  int sr_quick_launches;
+  int sr_max_latency;
+
   int errors;
   int retired;
   int faults_seen;
@@ -592,6 +635,18 @@ module tb;
     end
     if (fault_valid && !ret_valid) fail("fault without retire");
 
+    // Keep the control holds of the last three cycles
+    hold_old  = hold_last;
+    hold_last = hold_now;
+    hold_now  = ctrl_hold;
+
+    // A warp waits at its barrier until the release is taken
+    for (int w = 0; w < Warps; w++) begin
+      if (ws[w] == W_BAR && !w_arrived[w]) continue;
+      if (ws[w] != W_IDLE && bar_wait[w] !== (ws[w] == W_BAR))
+        fail($sformatf("warp %0d bar_wait %b in state %s", w, bar_wait[w], ws[w].name()));
+    end
+
     // Compare the published state of every warp
     for (int w = 0; w < Warps; w++) begin
       if (ws[w] == W_IDLE) continue;
@@ -614,13 +669,14 @@ module tb;
   task automatic drive_inputs();
     int candidates[$];
     launch_valid = 0;
+    launch_restore = 0;
     grant_valid = 0;
     pw_valid = '0;
     bar_release = '0;
 
     // Launch one idle warp
     for (int w = 0; w < Warps; w++) begin
-      if (ws[w] == W_IDLE && !w_directed[w] && allow_relaunch) begin
+      if (ws[w] == W_IDLE && !w_directed[w] && !w_reserved[w] && allow_relaunch) begin
         logic [Ch-1:0] mask;
         mask = 16'($urandom);
         if ($urandom_range(0, 3) == 0) mask = '1;
@@ -642,7 +698,8 @@ module tb;
         logic [1:0] reg_index = 2'($urandom);
         logic [Ch-1:0] mask = 16'($urandom);
         logic [Ch-1:0] value = 16'($urandom);
-        if (ws[w] == W_IDLE || w_directed[w] || (launch_valid && launch_slot == w)) continue;
+        if (ws[w] == W_IDLE || w_directed[w] || w_frozen[w] || (launch_valid && launch_slot == w))
+          continue;
         if (w_draining[w]) begin
           mask  = '1;
           value = '1;
@@ -658,7 +715,7 @@ module tb;
 
     // Release waiting warps in groups
     for (int w = 0; w < Warps; w++) begin
-      if (ws[w] == W_BAR) begin
+      if (ws[w] == W_BAR && !w_frozen[w]) begin
         w_wait[w]++;
         if ($urandom_range(0, 5) == 0) begin
           bar_release[w] = 1;
@@ -668,8 +725,10 @@ module tb;
     end
 
     // Grant one warp, no earlier than the scoreboard would after ctrl_done
+    // or after a control hold, which it sees two cycles before the grant
     for (int w = 0; w < Warps; w++)
-      if (ws[w] == W_RUN && w_hold[w] == 0 && !(launch_valid && launch_slot == w) && (!w_directed[w] || !pw_valid))
+      if (ws[w] == W_RUN && w_hold[w] == 0 && !(launch_valid && launch_slot == w) &&
+          (!w_directed[w] || !pw_valid) && !w_frozen[w] && !hold_old[w])
         candidates.push_back(w);
     if (candidates.size() > 0 && $urandom_range(0, 99) < grant_rate) begin
       int w = candidates[$urandom_range(0, candidates.size()-1)];
@@ -704,6 +763,216 @@ module tb;
       if (ws[w] == W_DONE && !w_directed[w] && $urandom_range(0, 3) == 0) ws[w] = W_IDLE;
     end
     refresh_heads();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Save and restore through the state ports
+  // ---------------------------------------------------------------------------
+  function automatic logic [`CEU_PC_W-1:0] rebase(logic [`CEU_PC_W-1:0] pc, int from, int to);
+    return pc - base_pc(from) + base_pc(to);
+  endfunction
+
+  // Copy a program to another slot, with its jump targets moved along
+  function automatic void move_program(int from, int to);
+    prog_len[to] = prog_len[from];
+    for (int i = 0; i < ProgMax; i++) begin
+      prog_instr[to][i] = prog_instr[from][i];
+      prog_info[to][i] = prog_info[from][i];
+      prog_instr[to][i][`CEU_I_TARGET] = rebase(prog_instr[from][i][`CEU_I_TARGET], from, to);
+    end
+  endfunction
+
+  // Compare the read fields with the saved model state
+  function automatic void check_read(int w);
+    logic [Ch-1:0] want_entry;
+    logic [Ch-1:0] want_other;
+    bit want_loop;
+    bit want_else;
+    if (st_active !== sr_active || st_depth !== 5'(sr_depth) || st_bar !== sr_at_bar)
+      fail($sformatf(
+           "read of warp %0d: active %h depth %0d bar %b, model %h %0d %b",
+           w,
+           st_active,
+           st_depth,
+           st_bar,
+           sr_active,
+           sr_depth,
+           sr_at_bar
+           ));
+    if (sr_at_bar && st_bar_pc !== sr_pc)
+      fail($sformatf("read of warp %0d: barrier pc %h, model %h", w, st_bar_pc, sr_pc));
+    for (int p = 0; p < `CEU_PREDS; p++)
+    if (st_preds[p*Ch+:Ch] !== sr_pred[p])
+      fail($sformatf("read of warp %0d: p%0d %h, model %h", w, p, st_preds[p*Ch+:Ch], sr_pred[p]));
+    for (int f = 0; f < Frames; f++) begin
+      want_entry = f < sr_depth ? sr_stack[f].first : '0;
+      want_other = f < sr_depth ? sr_stack[f].second : '0;
+      want_loop  = f < sr_depth ? sr_stack[f].is_loop : 1'b0;
+      want_else  = f < sr_depth ? sr_stack[f].in_else : 1'b0;
+      if (st_entry[f*Ch+:Ch] !== want_entry || st_other[f*Ch+:Ch] !== want_other ||
+          st_loop[f] !== want_loop || st_else[f] !== want_else)
+        fail($sformatf(
+             "read of warp %0d frame %0d: loop %b else %b entry %h other %h, model %b %b %h %h",
+             w,
+             f,
+             st_loop[f],
+             st_else[f],
+             st_entry[f*Ch+:Ch],
+             st_other[f*Ch+:Ch],
+             want_loop,
+             want_else,
+             want_entry,
+             want_other
+             ));
+    end
+  endfunction
+
+  // Drive the state ports for one cycle, after the other stimulus
+  task automatic drive_state_ports();
+    st_rd_valid = 0;
+    st_ld_valid = 0;
+    case (sr_state)
+      SR_IDLE: begin
+        int from_list[$];
+        int bar_list [$];
+        if (!save_restore || !allow_relaunch || $urandom_range(0, 9) != 0) return;
+        for (int w = 0; w < Warps; w++) begin
+          bit written = 0;
+          for (int p = 0; p < `CEU_PW_PORTS; p++)
+          if (pw_valid[p] && pw_slot[p*4+:4] == w) written = 1;
+          if (w_directed[w] || w_reserved[w] || written || (launch_valid && launch_slot == w))
+            continue;
+          if (ws[w] == W_RUN) from_list.push_back(w);
+          if (ws[w] == W_BAR && w_arrived[w]) bar_list.push_back(w);
+        end
+
+        // Take a warp waiting at a barrier whenever there is one, because waits are short
+        if (bar_list.size() > 0) from_list = bar_list;
+        if (from_list.size() == 0) return;
+
+        // Restore into the spare slot, and keep the saved slot as the next spare
+        sr_from = from_list[$urandom_range(0, from_list.size()-1)];
+        sr_to = sr_spare;
+        w_frozen[sr_from] = 1;
+        sr_at_bar = ws[sr_from] == W_BAR;
+        sr_active = m_active[sr_from];
+        sr_exited = m_exited[sr_from];
+        for (int p = 0; p < `CEU_PREDS; p++) sr_pred[p] = m_pred[sr_from][p];
+        for (int f = 0; f < Frames; f++) sr_stack[f] = m_stack[sr_from][f];
+        sr_depth = m_depth[sr_from];
+        sr_pc = w_pc[sr_from];
+        sr_seq = w_seq[sr_from];
+        sr_steps = w_steps[sr_from];
+        sr_draining = w_draining[sr_from];
+        move_program(sr_from, sr_to);
+        sr_state = SR_READ;
+        sr_age = 0;
+        st_rd_valid = 1;
+        st_rd_slot = 4'(sr_from);
+        if (st_rd_ready) sr_state = SR_WAIT;
+      end
+      SR_READ: begin
+        st_rd_valid = 1;
+        st_rd_slot  = 4'(sr_from);
+        if (st_rd_ready) sr_state = SR_WAIT;
+      end
+      SR_LOAD: begin
+        st_ld_valid = 1;
+        st_ld_slot  = 4'(sr_to);
+        for (int p = 0; p < `CEU_PREDS; p++) st_ld_preds[p*Ch+:Ch] = sr_pred[p];
+        st_ld_depth = 5'(sr_depth);
+        for (int f = 0; f < Frames; f++) begin
+          st_ld_loop[f] = f < sr_depth && sr_stack[f].is_loop;
+          st_ld_else[f] = f < sr_depth && sr_stack[f].in_else;
+          st_ld_entry[f*Ch+:Ch] = f < sr_depth ? sr_stack[f].first : '0;
+          st_ld_other[f*Ch+:Ch] = f < sr_depth ? sr_stack[f].second : '0;
+        end
+        if (st_ld_ready) begin
+          // The saved slot is free from here on
+          w_frozen[sr_from] = 0;
+          ws[sr_from] = W_IDLE;
+          w_reserved[sr_from] = 1;
+          sr_spare = sr_from;
+          sr_delay = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 12);
+          sr_state = SR_LAUNCH;
+        end
+      end
+      SR_LAUNCH: begin
+        if (sr_delay > 0) sr_delay--;
+        else if (!launch_valid) begin
+          int t = sr_to;
+          launch_valid = 1;
+          launch_restore = 1;
+          launch_slot = 4'(t);
+          launch_mask = sr_active;
+          m_active[t] = sr_active;
+          m_exited[t] = sr_exited;
+          for (int p = 0; p < `CEU_PREDS; p++) m_pred[t][p] = sr_pred[p];
+          for (int f = 0; f < Frames; f++) m_stack[t][f] = sr_stack[f];
+          m_depth[t] = sr_depth;
+          w_pc[t] = rebase(sr_pc, sr_from, t);
+          w_seq[t] = sr_seq;
+          w_steps[t] = sr_steps;
+          w_draining[t] = sr_draining;
+          w_hold[t] = LaunchToGrant + $urandom_range(0, 2);
+          w_last_code[t] = `CEU_FAULT_NONE;
+          warp_ctx[t*`CEU_CTX_W+:`CEU_CTX_W] = warp_ctx[sr_from*`CEU_CTX_W+:`CEU_CTX_W];
+          ws[t] = W_RUN;
+          w_reserved[t] = 0;
+          sr_restores++;
+          sr_state = SR_IDLE;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Check the read port after the edge
+  task automatic check_state_ports();
+    case (sr_state)
+      SR_WAIT: begin
+        sr_age++;
+        if (st_rd_done) begin
+          check_read(sr_from);
+          sr_reads++;
+          if (sr_at_bar) sr_bar_reads++;
+          if (sr_depth >= 4) sr_deep_reads++;
+          if (sr_age > sr_max_latency) sr_max_latency = sr_age;
+          sr_fields = {
+            st_entry, st_other, st_loop, st_else, st_depth, st_preds, st_active, st_bar, st_bar_pc
+          };
+          sr_delay = $urandom_range(0, 4);
+          sr_state = SR_SETTLE;
+        end else if (sr_age > AccessBound) begin
+          fail($sformatf("read of warp %0d not done after %0d cycles", sr_from, sr_age));
+          sr_state = SR_SETTLE;
+        end
+      end
+      SR_SETTLE: begin
+        if ({st_entry, st_other, st_loop, st_else, st_depth, st_preds, st_active, st_bar,
+             st_bar_pc} !== sr_fields)
+          fail($sformatf("read fields of warp %0d changed before the next read", sr_from));
+        if (sr_delay > 0) sr_delay--;
+        else sr_state = SR_LOAD;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic reset_state_ports();
+    sr_state = SR_IDLE;
+    st_rd_valid = 0;
+    st_ld_valid = 0;
+    launch_restore = 0;
+    hold_now = '0;
+    hold_last = '0;
+    hold_old = '0;
+    for (int w = 0; w < Warps; w++) begin
+      w_frozen[w]   = 0;
+      w_reserved[w] = 0;
+    end
+    sr_spare = Warps - 1;
+    w_reserved[sr_spare] = save_restore;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -957,7 +1226,8 @@ module tb;
   initial begin
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "simt_default";
     if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 40000;
-    seed_value = 32'h811C9DC5;
+    save_restore = $test$plusargs("save_restore");
+    seed_value   = 32'h811C9DC5;
     foreach (seed_name[i]) seed_value = (seed_value ^ seed_name[i]) * 32'h0100_0193;
     void'($urandom(seed_value));
     $display("tb_ceu_simt: seed %s (%0d), %0d random cycles", seed_name, seed_value, random_cycles);
@@ -996,6 +1266,7 @@ module tb;
         prog_info[w][i]  = '0;
       end
     end
+    reset_state_ports();
     grant_rate = 70;
     pw_rate = 30;
     step_limit = 300;
@@ -1013,8 +1284,10 @@ module tb;
     allow_relaunch = 1;
     for (int cycle = 0; cycle < random_cycles; cycle++) begin
       drive_inputs();
+      drive_state_ports();
       @(negedge clk);
       check_outputs();
+      check_state_ports();
 
       // Reset in the middle of traffic
       if (cycle == random_cycles / 2) begin
@@ -1023,6 +1296,7 @@ module tb;
         grant_valid = 0;
         pw_valid = '0;
         bar_release = '0;
+        reset_state_ports();
         repeat (3) @(negedge clk);
         rst_n = 1;
         // Wait out the unit's own reset register before offering work
@@ -1034,12 +1308,15 @@ module tb;
       end
       if (cycle % 10000 == 0)
         $display(
-            "tb_ceu_simt: cycle %0d: %0d retired, %0d exits, %0d faults, %0d barriers",
+            "tb_ceu_simt: cycle %0d: %0d retired, %0d exits, %0d faults, %0d barriers, %0d state reads, %0d restores (%s)",
             cycle,
             retired,
             exits_seen,
             faults_seen,
-            bars_seen
+            bars_seen,
+            sr_reads,
+            sr_restores,
+            sr_state.name()
         );
     end
 
@@ -1049,13 +1326,15 @@ module tb;
     pw_rate = 0;
     for (int cycle = 0; cycle < 200; cycle++) begin
       drive_inputs();
+      drive_state_ports();
       for (int w = 0; w < Warps; w++)
-      if (ws[w] == W_BAR) begin
+      if (ws[w] == W_BAR && !w_frozen[w]) begin
         bar_release[w] = 1;
         ws[w] = W_RELEASED;
       end
       @(negedge clk);
       check_outputs();
+      check_state_ports();
     end
     for (int w = 0; w < Warps; w++)
     if (ws[w] inside {W_FLIGHT, W_BAR, W_RELEASED}) fail($sformatf("warp %0d never completed", w));
@@ -1064,6 +1343,13 @@ module tb;
         "tb_ceu_simt: %0d retired, %0d exits, %0d faults, %0d barriers, %0d regions reconverged, max depth %0d",
         retired, exits_seen, faults_seen, bars_seen, reconverged, max_depth_seen);
     if (retired < 1000 || exits_seen < 50 || reconverged < 500) fail("too little traffic");
+    if (save_restore) begin
+      $display(
+          "tb_ceu_simt: %0d state reads (%0d at a barrier, %0d at depth 4 or more), %0d restores, longest read %0d cycles",
+          sr_reads, sr_bar_reads, sr_deep_reads, sr_restores, sr_max_latency);
+      if (sr_restores < 200 || sr_bar_reads < 10 || sr_deep_reads < 20)
+        fail("too little save and restore traffic");
+    end
     $display("tb_ceu_simt: %0d passed, %0d failed", retired + directed_done, errors);
     if (errors == 0) $display("tb_ceu_simt: PASS");
     else $display("tb_ceu_simt: FAIL with %0d errors", errors);
