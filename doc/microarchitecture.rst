@@ -270,6 +270,57 @@ An invalidation clears every valid line of the context in one cycle, so
 outstanding at the request are not installed, and the warps waiting on them
 fetch again.
 
+A warp of a context whose ``ctx_stop`` is high is not picked. The pick reads
+the stop through the same register as the context state, so a pick can
+still happen in the first cycle of the stop and none after it. A fetch
+already picked completes and writes its pair into the buffer.
+
+``fetch_busy`` of a context is high in the cycle of a pick of one of its
+warps, while the fetch is in the RAM access or lookup stage, while it waits
+for a fill, and from the delivery until the buffer count of the warp is
+seen non-zero or fetch stops behind a control instruction. It is formed
+from these states in the same cycle, so it is never low while a fetch of
+the context can still write a buffer.
+
+``warp_pc`` gives, for each warp, the address of its next fetch. A launch
+(with or without ``launch_restore``) sets it to ``launch_pc`` and a redirect
+to ``redirect_pc``. The lookup that delivers a pair moves it past the pair,
+one or two instructions. A fetch error leaves it at the failing address.
+
+Resume PC
+~~~~~~~~~
+
+The save engine takes the resume PC of a quiescent warp from three
+sources, in this order. Each gives the warp's next unissued instruction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Warp
+     - Resume PC
+     - Reason
+   * - Waiting at a barrier (``st_bar``)
+     - ``st_bar_pc``
+     - The BAR was issued, but its arrival is withdrawn, so it must run
+       again.
+   * - Buffer head valid
+     - ``head_pc``
+     - The head is the oldest instruction not yet granted. This covers a
+       control instruction at the head, whose fetched successor was dropped
+       and already counted in ``warp_pc``, and a fetch-error instruction,
+       whose ``head_pc`` is the failing address.
+   * - Buffer empty
+     - ``warp_pc``
+     - Every buffered instruction has issued. A control instruction that
+       was granted has completed, because its ``ctrl_done`` is part of
+       quiescence, and its redirect has set ``warp_pc``. Otherwise
+       ``warp_pc`` lies just past the last pair written, or at the address
+       of a fill that returned an error and has not been fetched again.
+
+A warp whose control instruction ends it or faults is never saved, because
+it is freed or its context drains.
+
 Scoreboard
 ----------
 
@@ -311,6 +362,14 @@ so a warp of a killed context can still be requested in the first cycle in
 which the state reads DRAINING. A head that arrives in an empty instruction
 buffer is requested from the cycle after it arrives.
 
+``ctx_stop`` of a context holds ``ready`` of its warps low as any state
+other than ENABLED does, judged in the cycle before the request. A port
+can therefore still grant one instruction of the context in the second
+cycle of the stop and none later. Nothing is discarded. ``ctrl_hold`` of a
+warp, driven by SIMT control, holds ``ready`` low from the next cycle when
+the head is for the control port, so no control instruction of the warp is
+granted from the second cycle of the hold on.
+
 The scoreboard presents ``ready`` already split by port (``req``, one
 vector of ``CEU_WARPS`` bits per port) and registers, with it, the
 destination kind of the head (``head_kind``: global, SLM, sampler or render
@@ -322,6 +381,10 @@ no outstanding control instruction and no memory operation, and with
 ``ready`` low in this cycle and in the cycle before. A grant answers the
 request of the cycle before, so it can arrive just after the warp's context
 began to drain, and the warp must not be freed under it.
+
+``quiet`` is formed as ``idle`` without the outstanding control
+instruction. A warp waiting at a barrier has its BAR outstanding, so its
+``idle`` is low while its ``quiet`` can be high.
 
 Arbiter
 -------
@@ -623,6 +686,72 @@ to its warp's holding registers. Active masks
 and predicates are read by the issue stages as flat buses (slot ``s``
 at bits ``16*s+15:16*s``, predicate ``p`` of slot ``s`` at
 ``16*(4*s+p)+15:16*(4*s+p)``).
+
+``bar_wait`` is high for a warp that executed BAR and whose release has
+not been taken. It is formed from the wait register and ``bar_release``,
+so it is low in the cycle in which the release is taken. A warp freed
+while it waits (after a save) keeps the register set until its slot is
+launched again, and dispatch sends it no release.
+
+State read and load ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The save engine reads a warp's state through the read port and writes it
+back, into another slot, through the load port. Both ports take one
+access at a time, and ready is low while one is under way or the unit is
+in reset.
+
+A read that is taken copies the warp's active mask, predicates, depth,
+barrier wait and BAR PC at once, clears the frame fields and then reads
+the frames from the stack RAM, from the top down. A control grant always
+has the RAM read port, so the frames are read in cycles without a grant.
+``st_rd_done`` pulses in the cycle after the last frame arrives, and the
+fields then hold until the next read is taken.
+
+The RAM keeps frames in execution form, and the read port converts them
+into the image form as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Frame
+     - ``st_entry``
+     - ``st_other``
+   * - IF
+     - Entry mask, less exited channels and the removed channels of the
+       innermost loop below it
+     - Else mask, cleared the same way
+   * - LOOP
+     - Entry mask, less exited channels
+     - Continue mask: the warp's own for the innermost loop, else the one
+       kept in the next LOOP frame above, less exited channels
+
+The removed channels that apply to an IF frame are the warp's own for
+frames above the innermost loop, and the ones kept in the next LOOP frame
+above for the others. ``st_else`` is set only for IF frames.
+
+A load that is taken writes the slot's predicates, depth and loop count in
+the same edge, together with the warp registers that the image leaves out:
+the removed channels are cleared, the continue mask is the ``other`` mask of
+the innermost LOOP frame, and the alive channels are the union of every
+frame's two masks. The frames are then written from the bottom up in
+cycles in which no control instruction executes, with each LOOP frame
+keeping the ``other`` mask of the LOOP frame below it. A launch with
+``launch_restore`` keeps all of this, sets the active mask to
+``launch_mask`` and adds it to the alive channels. Every other launch
+clears the slot's state.
+
+SIMT control holds the control port through ``ctrl_hold`` (see
+Scoreboard). The slot being loaded is held from the cycle after the load
+is taken until its last frame is written, so its first control
+instruction cannot read a frame before it is written, even when the
+restore launch follows the load at once. Every slot is held while an
+access has waited eight cycles without finishing, so the RAM becomes free
+two cycles later. A read is therefore done, and a load written, at most
+30 cycles after it is taken, and the checker asserts a bound of 32 cycles.
+A read is not taken while a load is still writing frames, because a
+restored context can be stopped again before its last load is written.
 
 Operand collector
 -----------------
