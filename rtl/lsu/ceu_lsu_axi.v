@@ -235,21 +235,21 @@ module ceu_lsu_axi (
       .L1_W(RD_L1_W),
       .CS_W(RD_CS_W)
   ) u_rd_front (
-      .clk           (clk),
-      .rst_n         (rst_n_reg),
-      .l1_valid      (rd_cmd_valid),
-      .l1_ready      (rd_cmd_ready),
-      .l1_data       ({rd_cmd_tag, rd_cmd_addr, rd_cmd_pair, rd_cmd_excl, rd_cmd_ctx}),
-      .cs_valid      (cs_rd_cmd_valid),
-      .cs_ready      (cs_rd_cmd_ready),
-      .cs_data       ({cs_rd_cmd_tag, cs_rd_cmd_addr, cs_rd_cmd_pair, cs_rd_cmd_ctx}),
-      .l1_front      (rd_front),
-      .cs_front      (cs_rd_front),
-      .l1_open       (rd_l1_open),
-      .cs_open       (rd_cs_open),
-      .free          (ar_free),
-      .l1_go         (rd_l1_issue),
-      .cs_go         (rd_cs_issue)
+      .clk     (clk),
+      .rst_n   (rst_n_reg),
+      .l1_valid(rd_cmd_valid),
+      .l1_ready(rd_cmd_ready),
+      .l1_data ({rd_cmd_tag, rd_cmd_addr, rd_cmd_pair, rd_cmd_excl, rd_cmd_ctx}),
+      .cs_valid(cs_rd_cmd_valid),
+      .cs_ready(cs_rd_cmd_ready),
+      .cs_data ({cs_rd_cmd_tag, cs_rd_cmd_addr, cs_rd_cmd_pair, cs_rd_cmd_ctx}),
+      .l1_front(rd_front),
+      .cs_front(cs_rd_front),
+      .l1_open (rd_l1_open),
+      .cs_open (rd_cs_open),
+      .free    (ar_free),
+      .l1_go   (rd_l1_issue),
+      .cs_go   (rd_cs_issue)
   );
 
   // Load the address register
@@ -428,18 +428,18 @@ module ceu_lsu_axi (
       .PTR_W(RD_PTR_W),
       .WIDTH(QUEUE_W)
   ) u_rd_queue (
-      .clk      (clk),
-      .rst_n    (rst_n_reg),
-      .push     (rd_issue),
-      .push_id  (rd_id),
+      .clk(clk),
+      .rst_n(rst_n_reg),
+      .push(rd_issue),
+      .push_id(rd_id),
       .push_data(rd_cs_issue ? {SRC_CS, cs_rd_front_ctx, cs_rd_front_tag} :
                  {SRC_L1, rd_front_ctx, rd_front_tag}),
-      .pop      (r_fire && m_axi_mem_rlast && r_known),
-      .pop_id   (m_axi_mem_rid),
+      .pop(r_fire && m_axi_mem_rlast && r_known),
+      .pop_id(m_axi_mem_rid),
       .head_data(rd_head),
       .head_flag(rd_head_cs),
-      .full     (rd_full),
-      .empty    (rd_empty)
+      .full(rd_full),
+      .empty(rd_empty)
   );
 
   assign rd_rsp_valid = rsp_valid_reg;
@@ -545,21 +545,21 @@ module ceu_lsu_axi (
       .L1_W(WR_L1_W),
       .CS_W(WR_CS_W)
   ) u_wr_front (
-      .clk           (clk),
-      .rst_n         (rst_n_reg),
-      .l1_valid      (wr_cmd_valid),
-      .l1_ready      (wr_cmd_ready),
-      .l1_data       ({wr_cmd_tag, wr_cmd_addr, wr_cmd_data, wr_cmd_strb, wr_cmd_excl, wr_cmd_ctx}),
-      .cs_valid      (cs_wr_cmd_valid),
-      .cs_ready      (cs_wr_cmd_ready),
-      .cs_data       ({cs_wr_cmd_tag, cs_wr_cmd_addr, cs_wr_cmd_data, cs_wr_cmd_ctx}),
-      .l1_front      (wr_front),
-      .cs_front      (cs_wr_front),
-      .l1_open       (wr_l1_open),
-      .cs_open       (wr_cs_open),
-      .free          (aw_free && w_free),
-      .l1_go         (wr_l1_issue),
-      .cs_go         (wr_cs_issue)
+      .clk     (clk),
+      .rst_n   (rst_n_reg),
+      .l1_valid(wr_cmd_valid),
+      .l1_ready(wr_cmd_ready),
+      .l1_data ({wr_cmd_tag, wr_cmd_addr, wr_cmd_data, wr_cmd_strb, wr_cmd_excl, wr_cmd_ctx}),
+      .cs_valid(cs_wr_cmd_valid),
+      .cs_ready(cs_wr_cmd_ready),
+      .cs_data ({cs_wr_cmd_tag, cs_wr_cmd_addr, cs_wr_cmd_data, cs_wr_cmd_ctx}),
+      .l1_front(wr_front),
+      .cs_front(cs_wr_front),
+      .l1_open (wr_l1_open),
+      .cs_open (wr_cs_open),
+      .free    (aw_free && w_free),
+      .l1_go   (wr_l1_issue),
+      .cs_go   (wr_cs_issue)
   );
 
   // Load the address and data registers
@@ -594,7 +594,9 @@ module ceu_lsu_axi (
         w_data_reg  <= cs_wr_front_data;
         w_strb_reg  <= {LINE_BYTES{1'b1}};
       end else begin
-        aw_addr_reg <= {wr_front_addr[ADDR_W-1:6], wr_front_addr[5] | upper_only, wr_front_addr[4:0]};
+        aw_addr_reg <= {
+          wr_front_addr[ADDR_W-1:6], wr_front_addr[5] | upper_only, wr_front_addr[4:0]
+        };
         aw_ctx_reg <= wr_front_ctx;
         w_data_reg <= wr_front_data;
         w_strb_reg <= wr_front_strb;
@@ -698,30 +700,30 @@ module ceu_lsu_axi (
       .PTR_W(WR_PTR_W),
       .WIDTH(QUEUE_W)
   ) u_wr_queue (
-      .clk      (clk),
-      .rst_n    (rst_n_reg),
-      .push     (wr_issue),
-      .push_id  (wr_id),
+      .clk(clk),
+      .rst_n(rst_n_reg),
+      .push(wr_issue),
+      .push_id(wr_id),
       .push_data(wr_cs_issue ? {SRC_CS, cs_wr_front_ctx, cs_wr_front_tag} :
                  {SRC_L1, wr_front_ctx, wr_front_tag}),
-      .pop      (b_take),
-      .pop_id   (b_id_reg),
+      .pop(b_take),
+      .pop_id(b_id_reg),
       .head_data(wr_head),
       // The write side reads the source from the head it pops
       /* verilator lint_off PINCONNECTEMPTY */
       .head_flag(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .full     (wr_full),
-      .empty    (wr_empty)
+      .full(wr_full),
+      .empty(wr_empty)
   );
 
   assign wr_rsp_valid = wr_rsp_valid_reg;
-  assign wr_rsp_tag   = wr_rsp_tag_reg;
-  assign wr_rsp_resp  = wr_rsp_resp_reg;
+  assign wr_rsp_tag = wr_rsp_tag_reg;
+  assign wr_rsp_resp = wr_rsp_resp_reg;
 
   assign cs_wr_rsp_valid = cs_wr_rsp_valid_reg;
-  assign cs_wr_rsp_tag   = wr_rsp_tag_reg;
-  assign cs_wr_rsp_resp  = wr_rsp_resp_reg;
+  assign cs_wr_rsp_tag = wr_rsp_tag_reg;
+  assign cs_wr_rsp_resp = wr_rsp_resp_reg;
 
   // ---------------------------------------------------------------------
   // Commands of the L1 outstanding per context

@@ -29,20 +29,20 @@ module ceu_lsu_axi_front #(
 
   // Hold a command that cannot go on at once, so that the ready of each
   // source comes from a register and not from the ID queues or the channel
-  reg            l1_skid_valid_reg;
-  reg [L1_W-1:0] l1_skid_reg;
-  reg            cs_skid_valid_reg;
-  reg [CS_W-1:0] cs_skid_reg;
+  reg             l1_skid_valid_reg;
+  reg  [L1_W-1:0] l1_skid_reg;
+  reg             cs_skid_valid_reg;
+  reg  [CS_W-1:0] cs_skid_reg;
 
   // Round-robin turn, high while the engine goes first
-  reg            turn_reg;
+  reg             turn_reg;
 
-  wire l1_front_valid = l1_skid_valid_reg || l1_valid;
-  wire cs_front_valid = cs_skid_valid_reg || cs_valid;
-  wire l1_accept = l1_valid && l1_ready;
-  wire cs_accept = cs_valid && cs_ready;
-  wire l1_eligible = l1_front_valid && l1_open;
-  wire cs_eligible = cs_front_valid && cs_open;
+  wire            l1_front_valid = l1_skid_valid_reg || l1_valid;
+  wire            cs_front_valid = cs_skid_valid_reg || cs_valid;
+  wire            l1_accept = l1_valid && l1_ready;
+  wire            cs_accept = cs_valid && cs_ready;
+  wire            l1_eligible = l1_front_valid && l1_open;
+  wire            cs_eligible = cs_front_valid && cs_open;
 
   assign l1_ready = !l1_skid_valid_reg;
   assign cs_ready = !cs_skid_valid_reg;

@@ -72,7 +72,7 @@ module ceu_lsu_axi_idq #(
 
   generate
     for (g = 0; g < IDS; g = g + 1) begin : g_head
-      assign id_head[g] = entry_reg[g*DEPTH+head_reg[g]];
+      assign id_head[g]   = entry_reg[g*DEPTH+head_reg[g]];
       assign head_flag[g] = id_head[g][WIDTH-1];
     end
   endgenerate
