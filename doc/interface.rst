@@ -1217,9 +1217,10 @@ and the beats of one burst must not be interleaved with those of another. A
 burst with ``SLVERR`` or ``DECERR`` on any beat makes every instruction of the
 line fault with ``CEU_FAULT_FETCH`` when it reaches the head of its warp.
 
-The data master carries the line reads and writes of the L1 data cache and
-the two phases of each global atomic. Its data bus is 256 bits wide, so a
-64-byte line takes two beats.
+The data master carries the line reads and writes of the L1 data cache, the
+two phases of each global atomic, and the reads and writes of the save image
+during a preemption or a resume. Its data bus is 256 bits wide, so a 64-byte
+line takes two beats.
 
 .. list-table:: Data master bursts
    :header-rows: 1
@@ -1240,7 +1241,8 @@ the two phases of each global atomic. Its data bus is 256 bits wide, so a
    * - Line write
      - 1
      - 64-byte aligned
-     - ``wstrb`` carries the byte enables of the store.
+     - ``wstrb`` carries the byte enables of the store. A write of the save
+       image has every strobe set.
    * - Half-line write
      - 0
      - 32-byte aligned
@@ -1271,6 +1273,13 @@ uses IDs 0 to 11. A new transfer takes the next of these IDs in round-robin
 order, skipping any ID whose tracking is full. Reads and writes are tracked
 separately, so one ID number can be in use on both at once.
 
+Save image traffic is never exclusive, so it always uses IDs 0 to 11, and
+its ``aruser`` and ``awuser`` carry the context being saved or restored. It
+shares the IDs with the L1's traffic. When both have a transfer ready, the
+master takes them in turn, separately for reads and for writes. The order
+between an image transfer and an L1 transfer is free, and transfers that
+share an ID keep the AXI order of that ID.
+
 The master relies only on the ordering that AXI4 gives. Responses of one ID
 must return in the order of their addresses. Responses of different IDs may
 return in any order, and the read data beats of different IDs may be
@@ -1294,15 +1303,19 @@ Protocol Models describes.
      - 96 on IDs 0 to 11, plus up to 8 on each exclusive ID
 
 Because a full ID is skipped, at least 128 reads and 64 writes can always be
-outstanding, whatever order the responses take. The load-store unit issues
-no more than that (64 miss entries of two lines, and 64 writes).
+outstanding, whatever order the responses take. The L1 issues no more than
+that (64 miss entries of two lines, and 64 writes). The limits are shared
+with the save image traffic, so while an image streams, either source can
+find every ID full and then waits for a response.
 
 Every channel takes backpressure in any cycle. ``awvalid`` and ``wvalid`` are
 offered independently, so the write data of a burst can come before, with
 or after its address. ``bready`` is high whenever the logic is not in
 reset.
-``rready`` is low while two lines read earlier are still waiting to be taken
-by the L1, so the fabric must be able to hold read data. A line is passed on
+``rready`` is low while two lines read for the L1 are still waiting to be
+taken by the L1 and a line read for the L1 has had its first beat and not its
+second, so the fabric must be able to hold read data. Lines of the save image
+are always taken. A line is passed on
 with the worst response of its two beats, in the order DECERR, SLVERR,
 OKAY, EXOKAY, so that it reads EXOKAY only when both beats were EXOKAY. A
 read beat with an ID that has nothing outstanding is taken and dropped. A

@@ -647,7 +647,9 @@ collector takes the free buffers from ``buf_free`` of the previous cycle,
 less the buffer it allocated in that cycle, so a buffer is allocated at the
 earliest in the second cycle in which ``buf_free`` shows it free. No output
 of the collector depends on ``buf_free``, ``feed_ready`` or ``rd_gnt`` in the
-same cycle. The unit is free when its last compressed cycle has entered the
+same cycle. In a cycle in which the save engine asks for a bank
+(``sv_rd_req`` and ``sv_rd_bank``), the scheduler grants that bank to no
+unit, because the register file serves the save read first. The unit is free when its last compressed cycle has entered the
 pipe, so the next instruction can start in the following cycle. The tag of
 each compressed cycle gives the result buffer, the feed cycle number and the
 first and last flags.
@@ -680,8 +682,9 @@ high is accepted into it, and every accepted write spends at least one cycle
 there. In each cycle every bank picks the oldest staged write for it (writes
 accepted in one cycle by writer number) and loads it into the bank's
 registers, so the write is made in the next cycle. ``wr_ready`` is high while
-the writer's stage is empty or its write is picked in that cycle, so a writer
-alone on its bank makes one write per cycle whatever the reads do. A bank
+the writer's stage is empty or its write is picked in that cycle, unless a
+save read holds writes off (below), so a writer alone on its bank makes one
+write per cycle whatever the collectors' reads do. A bank
 makes its writes in the order they were accepted, each within nine cycles of
 its acceptance.
 
@@ -693,6 +696,43 @@ write accepted before ``c`` and none accepted from ``c`` on, which is the
 collision rule of the interface document. ``wr_ready`` and ``rd_gnt`` come
 straight from registers, because the pick of the next cycle is made with the
 stage contents of the next cycle.
+
+The save engine has a read port of its own on the register file
+(``sv_rd_req``, ``sv_rd_bank``, ``sv_rd_row``), driven from the engine's
+registers. Its read is promised in a cycle in which ``rd_gnt`` of its bank
+is high, exactly as a collector's read, and it then takes the bank ahead of
+the collectors' ``rd_req``. The engine forms its grant itself from
+``rd_gnt`` of its bank and its own request. A grant formed in
+``ceu_opcoll`` or ``ceu_regfile`` would be a path from an input to an output
+of a unit, which the port budgets leave no time for. The row is on
+``rd_data`` of the bank two cycles after the promise, and no collector
+latches it. The request must hold, with its bank and row, until it is
+promised.
+
+Because writes win, a save read waits while writes are staged for its bank.
+Once a request has waited eight cycles, ``wr_ready`` of every writer is held
+low until the read is promised. No new write is then taken, and the bank
+makes the at most eight writes already staged for it, one a cycle, so a save
+read waits at most 16 cycles. A writer whose ready is held low keeps its
+write and offers it again, as it does when its bank is busy.
+
+.. list-table:: Save read port
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sv_rd_req``
+     - 1
+     - A read of one row, held until promised.
+   * - ``sv_rd_bank``, ``sv_rd_row``
+     - 2, 9
+     - The bank and row of the read.
+   * - ``rd_gnt`` of ``sv_rd_bank``
+     - 1
+     - The read is promised in a cycle in which this and ``sv_rd_req`` are
+       high. At most 16 cycles of waiting pass before it.
 
 .. list-table:: Register file timing
    :header-rows: 1
@@ -711,6 +751,12 @@ stage contents of the next cycle.
        row in cycle ``t + 2``, and only then.
    * - ``rd_req`` with ``rd_gnt`` low
      - Nothing. The request may be made again in a later cycle.
+   * - ``sv_rd_req`` with ``rd_gnt`` of its bank high
+     - As for ``rd_req``. The bank reads ``sv_rd_row`` whatever ``rd_req``
+       of the bank asks.
+   * - ``sv_rd_req`` unpromised for the eighth cycle
+     - ``wr_ready`` is low from ``t + 1`` until the cycle after the read is
+       promised.
    * - Reset
      - Staged writes and promised reads are dropped. No array is enabled
        from the second cycle of reset.
@@ -1191,7 +1237,8 @@ unused upper bits of an entry index at zero.
    * - ``rd_rsp_valid``, ``rd_rsp_ready``
      - 1
      - One 64-byte line of a response. Low ready holds ``rready`` low once
-       a second line is waiting behind it.
+       a second line is waiting behind it and the second beat of a third L1
+       line is owed.
    * - ``rd_rsp_tag``, ``rd_rsp_half``
      - 8, 1
      - The command's tag, and which line of a pair (0 for the lower).
@@ -1218,11 +1265,100 @@ unused upper bits of an entry index at zero.
        ``ceu_lsu_l1`` always takes it.
    * - ``ctx_busy``
      - 4
-     - A context has a command taken and not yet answered.
+     - A context has a command of the L1 taken and not yet answered. The
+       save engine's commands are not counted, because the engine reports
+       its own on ``cs_ctx_busy``.
 
 Exclusive commands use AXI IDs 12 to 15, one per sequence (``CEU_XSEQS``).
 Other commands use IDs 0 to 11. The AXI master keeps the tags of each ID in
 issue order, because AXI returns the responses of one ID in order.
+
+The save engine reaches the master through ``ceu_lsu``, on a port of its own
+with the fields of the L1's ports. Its reads may be lines or pairs, and its
+writes are whole lines, sent with every strobe set.
+
+.. list-table:: Save engine port of ``ceu_lsu_axi``
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cs_rd_cmd_valid``, ``cs_rd_cmd_ready``
+     - 1
+     - A read is offered, and held in the master as an L1 read is.
+   * - ``cs_rd_cmd_tag``, ``cs_rd_cmd_addr``, ``cs_rd_cmd_pair``,
+       ``cs_rd_cmd_ctx``
+     - 8, 32, 1, 2
+     - As for the L1's reads. There is no exclusive read.
+   * - ``cs_rd_rsp_valid``
+     - 1
+     - One line, in the cycle after its last beat. There is no ready.
+   * - ``cs_rd_rsp_tag``, ``cs_rd_rsp_half``, ``cs_rd_rsp_data``,
+       ``cs_rd_rsp_resp``
+     - 8, 1, 512, 2
+     - As for the L1's lines.
+   * - ``cs_wr_cmd_valid``, ``cs_wr_cmd_ready``
+     - 1
+     - A write of one whole line is offered, and held as an L1 write is.
+   * - ``cs_wr_cmd_tag``, ``cs_wr_cmd_addr``, ``cs_wr_cmd_data``,
+       ``cs_wr_cmd_ctx``
+     - 8, 32, 512, 2
+     - Tag, 64-byte aligned address, line and context.
+   * - ``cs_wr_rsp_valid``, ``cs_wr_rsp_tag``, ``cs_wr_rsp_resp``
+     - 1, 8, 2
+     - A write response, in the second cycle after its B transfer, as for
+       the L1. There is no ready.
+
+Each source has its own held command, so that each ready comes from a
+register. Where a command takes its ID and the address register, the two
+sources take turns when both can go, separately for reads and writes. The
+engine takes IDs 0 to 11 from the same round-robin pointer as the L1's plain
+commands. Every tag in the ID queues carries a source bit, and a response
+goes to the port of its source only. The L1's ports behave as before while
+the engine is idle, apart from the ``rready`` rule below.
+
+The first beat of every line waits in a holding register of its ID. A line
+of the engine is passed on at its second beat and never waits. A line of the
+L1 goes to the response register, or to a second place behind it while the
+L1 holds the first. ``rready`` comes from registers, because the port budgets
+leave no time for it to depend on ``rid``, so it must allow for whatever
+beat the fabric offers next. The only beat that can find no place is the
+second beat of an L1 line. ``rready`` is therefore low only while both L1
+places are taken and some ID has had the first beat of an L1 line and not
+its second (the ID's beat count is odd and its oldest tag is the L1's). An
+engine line thus never blocks the L1. The L1 holds up an engine line only
+when the fabric has already begun an L1 line that has no place to land, and
+then only until the L1 takes a line. This cannot be avoided without a place
+for every L1 line in flight, because AXI does not let the fabric withdraw a
+beat it has offered.
+
+The tracking needs no change for the engine. A line spends about 173 cycles
+in its ID queue against a 170-cycle memory, so the engine needs about 65
+writes and 65 reads in flight for 24 bytes a cycle. It can have 96 writes and
+192 reads in flight on IDs 0 to 11, and the 256-bit data channels limit it to
+32 bytes a cycle. ``unit-lsu-axi-engine-rate`` measures the rates below with
+a 170-cycle memory, every ready high and the L1 idle, over 2,000 lines each.
+
+.. list-table:: Save engine rates on the data master
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Traffic
+     - Bytes a cycle
+     - Target
+   * - Line writes alone
+     - 30.7
+     - 24
+   * - Line reads alone
+     - 30.7
+     - 24
+   * - Pair reads alone
+     - 30.7
+     - 24
+   * - Line reads and writes together
+     - 30.7 each
+     - 24
 
 Every completion reaches ``ceu_lsu_ret`` as a piece (``CEU_LP_*``): the
 instruction table entry, the channels completed, and either a 64-byte line
