@@ -649,8 +649,9 @@ earliest in the second cycle in which ``buf_free`` shows it free. No output
 of the collector depends on ``buf_free``, ``feed_ready`` or ``rd_gnt`` in the
 same cycle. In a cycle in which the save engine asks for a bank
 (``sv_rd_req`` and ``sv_rd_bank``), the scheduler grants that bank to no
-unit, because the register file serves the save read first. The unit is free when its last compressed cycle has entered the
-pipe, so the next instruction can start in the following cycle. The tag of
+unit, because the register file serves the save read first. The unit is
+free when its last compressed cycle has entered the pipe, so the next
+instruction can start in the following cycle. The tag of
 each compressed cycle gives the result buffer, the feed cycle number and the
 first and last flags.
 
@@ -755,8 +756,8 @@ write and offers it again, as it does when its bank is busy.
      - As for ``rd_req``. The bank reads ``sv_rd_row`` whatever ``rd_req``
        of the bank asks.
    * - ``sv_rd_req`` unpromised for the eighth cycle
-     - ``wr_ready`` is low from ``t + 1`` until the cycle after the read is
-       promised.
+     - ``wr_ready`` is low from ``t + 1`` up to and including the cycle in
+       which the read is promised.
    * - Reset
      - Staged writes and promised reads are dropped. No array is enabled
        from the second cycle of reset.
@@ -1237,8 +1238,8 @@ unused upper bits of an entry index at zero.
    * - ``rd_rsp_valid``, ``rd_rsp_ready``
      - 1
      - One 64-byte line of a response. Low ready holds ``rready`` low once
-       a second line is waiting behind it and the second beat of a third L1
-       line is owed.
+       a second line is waiting behind it and another L1 line has had its
+       first beat and not its second.
    * - ``rd_rsp_tag``, ``rd_rsp_half``
      - 8, 1
      - The command's tag, and which line of a pair (0 for the lower).
