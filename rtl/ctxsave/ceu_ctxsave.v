@@ -71,7 +71,7 @@ module ceu_ctxsave (
     output wire                             sv_rd_req,
     output wire [                      1:0] sv_rd_bank,
     output wire [           `CEU_ROW_W-1:0] sv_rd_row,
-    input  wire                             sv_rd_gnt,
+    input  wire [           `CEU_BANKS-1:0] rf_rd_gnt,
     input  wire [`CEU_BANKS*`CEU_VEC_W-1:0] rf_rd_data,
 
     // Image reads
@@ -355,6 +355,11 @@ module ceu_ctxsave (
   wire save_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Promise a save read in a cycle in which its bank takes reads. The
+  // request comes from a register and the grants from the register file's
+  // registers, so the promise is formed here rather than in a unit upstream.
+  wire save_read_promised = sv_rd_req & rf_rd_gnt[sv_rd_bank];
+
   ceu_ctxsave_save u_save (
       .clk            (clk),
       .rst_n          (rst_n_reg),
@@ -393,7 +398,7 @@ module ceu_ctxsave (
       .sv_rd_req      (sv_rd_req),
       .sv_rd_bank     (sv_rd_bank),
       .sv_rd_row      (sv_rd_row),
-      .sv_rd_gnt      (sv_rd_gnt),
+      .sv_rd_gnt      (save_read_promised),
       .rf_rd_data     (rf_rd_data),
       .cs_wr_cmd_valid(cs_wr_cmd_valid),
       .cs_wr_cmd_ready(cs_wr_cmd_ready),
