@@ -193,8 +193,8 @@ class ceu_apb_driver;
     do begin
       read(ctx_reg(ctx, `CEU_REG_C_CTRL), state);
       polls++;
-    end while (state[1:0] != `CEU_CTX_ENABLED && polls < 2000);
-    ceu_obs::check(state[1:0] == `CEU_CTX_ENABLED, $sformatf(
+    end while (state[2:0] != `CEU_PST_ENABLED && polls < 2000);
+    ceu_obs::check(state[2:0] == `CEU_PST_ENABLED, $sformatf(
                    "context %0d not ENABLED after %0d polls", ctx, polls));
   endtask
 

@@ -408,7 +408,7 @@ class ceu_test_lib;
     ceu_obs::check(value == (env.variant_c ? 32'h4345_5543 : 32'h4345_5547), $sformatf(
                    "%s: ID %h after reset", test, value));
     env.apb.read(`CEU_REG_CTX_STATE, value);
-    ceu_obs::check(value[7:0] == 0, $sformatf("%s: context states %h after reset", test, value[7:0]));
+    ceu_obs::check(value == 0, $sformatf("%s: context states %h after reset", test, value));
     env.apb.read(`CEU_REG_MODE, value);
     ceu_obs::check(value[1:0] == `CEU_MODE_SCC, $sformatf("%s: MODE %h after reset", test, value));
     env.apb.read(`CEU_REG_IRQ_ENABLE, value);

@@ -160,9 +160,9 @@ class ceu_tests_ctrl extends ceu_test_lib;
                           8));
     env.wait_done();
     env.apb.read(`CEU_REG_CTX_STATE, state);
-    ceu_obs::check(state[3:2] == `CEU_CTX_HALTED && state[1:0] == `CEU_CTX_ENABLED &&
-                   state[5:4] == `CEU_CTX_ENABLED && state[7:6] == `CEU_CTX_ENABLED,
-                   $sformatf("context states %h after the overflow", state[7:0]));
+    ceu_obs::check(state[6:4] == `CEU_CTX_HALTED && state[2:0] == `CEU_CTX_ENABLED &&
+                   state[10:8] == `CEU_CTX_ENABLED && state[14:12] == `CEU_CTX_ENABLED,
+                   $sformatf("context states %h after the overflow", state[15:0]));
     env.apb.read(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_FCAUSE), state);
     ceu_obs::check(state[31] && state[7:0] == `CEU_FAULT_STACK_OVER, $sformatf(
                    "context 1 fault cause %h", state));

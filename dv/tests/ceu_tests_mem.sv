@@ -52,15 +52,15 @@ class ceu_tests_mem extends ceu_test_lib;
     env.apb.read(ceu_apb_driver::ctx_reg(ctx, offset), value);
   endtask
 
-  static task wait_state(ceu_env env, int ctx, logic [1:0] state);
+  static task wait_state(ceu_env env, int ctx, logic [2:0] state);
     logic [31:0] value;
     int polls = 0;
     do begin
       env.apb.read(`CEU_REG_CTX_STATE, value);
       polls++;
-    end while (value[2*ctx+:2] != state && polls < 2000);
-    ceu_obs::check(value[2*ctx+:2] == state, $sformatf(
-                   "context %0d in state %0d, expected %0d", ctx, value[2*ctx+:2], state));
+    end while (value[4*ctx+:3] != state && polls < 2000);
+    ceu_obs::check(value[4*ctx+:3] == state, $sformatf(
+                   "context %0d in state %0d, expected %0d", ctx, value[4*ctx+:3], state));
   endtask
 
   // Check the fault record of a context that must have faulted with this code
@@ -813,7 +813,7 @@ class ceu_tests_mem extends ceu_test_lib;
     // The context may not halt, nor signal kill-done, while its fills are held
     repeat (300) @(posedge env.ctl_vif.clk);
     env.apb.read(`CEU_REG_CTX_STATE, value);
-    ceu_obs::check(value[1:0] == `CEU_CTX_DRAINING, $sformatf(
+    ceu_obs::check(value[2:0] == `CEU_CTX_DRAINING, $sformatf(
                    "mem-kill-slm: context 0 in state %0d with %0d reads outstanding", value[1:0],
                    env.mem.reads_outstanding(0)));
     env.apb.read(`CEU_REG_IRQ_STATUS, value);
@@ -840,7 +840,7 @@ class ceu_tests_mem extends ceu_test_lib;
     ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_KILL, $sformatf(
                    "mem-kill-slm: kill record %h", value));
     env.apb.read(`CEU_REG_CTX_STATE, value);
-    ceu_obs::check(value[3:2] == `CEU_CTX_ENABLED, "mem-kill-slm: context 1 stopped");
+    ceu_obs::check(value[6:4] == `CEU_CTX_ENABLED, "mem-kill-slm: context 1 stopped");
     slm_dump(env, 1, 128, 16);
   endtask
 
@@ -1389,7 +1389,7 @@ class ceu_tests_mem extends ceu_test_lib;
     while (ceu_obs::cycle < stop_at && !seen) begin
       env.apb.read(`CEU_REG_IRQ_STATUS, status);
       env.apb.read(`CEU_REG_CTX_STATE, state);
-      seen = status[4] || state[1:0] == `CEU_CTX_HALTED;
+      seen = status[4] || state[2:0] == `CEU_CTX_HALTED;
       if (seen)
         ceu_obs::check(env.mem.tail_last_at != 0, $sformatf(
                        "mem-kill-half: kill-done (IRQ_STATUS %h, CTX_STATE %h) with %0d of 4 beats of the region read taken",

@@ -175,15 +175,15 @@ class ceu_tests_msg extends ceu_test_lib;
     // The context must not halt while its requests await responses
     repeat (500) begin
       env.apb.read(`CEU_REG_CTX_STATE, value);
-      if (value[3:2] == `CEU_CTX_HALTED) halted_early = 1;
+      if (value[6:4] == `CEU_CTX_HALTED) halted_early = 1;
     end
     ceu_obs::check(!halted_early, "msg-kill: context 1 halted with sampler requests outstanding");
     ceu_msg_agents::sampler.hold_ctx[1] = 0;
     env.wait_done();
     env.apb.read(`CEU_REG_CTX_STATE, value);
-    ceu_obs::check(value[7:0] == {`CEU_CTX_DISABLED, `CEU_CTX_ENABLED, `CEU_CTX_HALTED,
-                                  `CEU_CTX_ENABLED}, $sformatf(
-                   "msg-kill: context states %h after the kill", value[7:0]));
+    ceu_obs::check(value[15:0] == {2'b00, `CEU_CTX_DISABLED, 2'b00, `CEU_CTX_ENABLED, 2'b00,
+                                   `CEU_CTX_HALTED, 2'b00, `CEU_CTX_ENABLED}, $sformatf(
+                   "msg-kill: context states %h after the kill", value[15:0]));
     env.apb.read(`CEU_REG_MSG_ERRORS, value);
     ceu_obs::check(value == 0, $sformatf("msg-kill: %0d message errors, expected none", value));
     $display("msg-kill: %0d message instructions dropped by the drain",

@@ -118,8 +118,8 @@ class ceu_tests_system extends ceu_test_lib;
       ceu_obs::check(value == fault_pc, $sformatf(
                      "%s: fault PC %h, expected %h", names[i], value, fault_pc));
       env.apb.read(`CEU_REG_CTX_STATE, value);
-      ceu_obs::check(value[2*ctx+:2] == `CEU_CTX_HALTED, $sformatf(
-                     "%s: context state %0d, expected HALTED", names[i], value[2*ctx+:2]));
+      ceu_obs::check(value[4*ctx+:3] == `CEU_CTX_HALTED, $sformatf(
+                     "%s: context state %0d, expected HALTED", names[i], value[4*ctx+:3]));
       env.apb.read(`CEU_REG_IRQ_STATUS, value);
       ceu_obs::check(
           value[ctx] && value[4+ctx], $sformatf(
@@ -275,8 +275,8 @@ class ceu_tests_system extends ceu_test_lib;
     ceu_obs::check(value == quota_header[31:0], $sformatf(
                    "quota fault address %h, expected header bits %h", value, quota_header[31:0]));
     env.apb.read(`CEU_REG_CTX_STATE, value);
-    ceu_obs::check(value[3:2] == `CEU_CTX_HALTED && value[1:0] == `CEU_CTX_ENABLED, $sformatf(
-                   "context states %h after the quota fault", value[7:0]));
+    ceu_obs::check(value[6:4] == `CEU_CTX_HALTED && value[2:0] == `CEU_CTX_ENABLED, $sformatf(
+                   "context states %h after the quota fault", value[15:0]));
   endtask
 
   // ------------------------------------------------------------------
@@ -299,10 +299,11 @@ class ceu_tests_system extends ceu_test_lib;
     do begin
       env.apb.read(`CEU_REG_CTX_STATE, value);
       polls++;
-    end while (value[5:4] != `CEU_CTX_HALTED && polls < 1000);
+    end while (value[10:8] != `CEU_CTX_HALTED && polls < 1000);
     ceu_obs::check(
-        value[7:0] == {`CEU_CTX_ENABLED, `CEU_CTX_HALTED, `CEU_CTX_ENABLED, `CEU_CTX_ENABLED},
-        $sformatf("context states %h after the kill", value[7:0]));
+        value[15:0] == {2'b00, `CEU_CTX_ENABLED, 2'b00, `CEU_CTX_HALTED, 2'b00, `CEU_CTX_ENABLED, 2'b00,
+                        `CEU_CTX_ENABLED},
+        $sformatf("context states %h after the kill", value[15:0]));
     env.apb.read(ceu_apb_driver::ctx_reg(2, `CEU_REG_C_FCAUSE), value);
     ceu_obs::check(value[31] && value[7:0] == `CEU_FAULT_KILL, $sformatf("kill record %h", value));
     env.apb.read(`CEU_REG_IRQ_STATUS, value);
@@ -379,7 +380,7 @@ class ceu_tests_system extends ceu_test_lib;
     env.apb.write(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_ENABLE, 1);
     env.apb.write(ceu_apb_driver::ctx_reg(1, `CEU_REG_C_CTRL), 1 << `CEU_CCTRL_DISABLE);
     env.apb.read(`CEU_REG_CTX_STATE, value);
-    ceu_obs::check(value[3:2] == `CEU_CTX_DISABLED, $sformatf("context 1 state %0d", value[3:2]));
+    ceu_obs::check(value[6:4] == `CEU_CTX_DISABLED, $sformatf("context 1 state %0d", value[6:4]));
   endtask
 
   // ------------------------------------------------------------------

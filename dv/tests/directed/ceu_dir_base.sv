@@ -238,9 +238,9 @@ class ceu_dir;
     do begin
       rd(env, `CEU_REG_CTX_STATE, value);
       count++;
-    end while (value[2*ctx+:2] != state && count < polls);
-    check(value[2*ctx+:2] == state, $sformatf(
-          "context %0d in state %0d, expected %0d", ctx, value[2*ctx+:2], state));
+    end while (value[4*ctx+:3] != state && count < polls);
+    check(value[4*ctx+:3] == state, $sformatf(
+          "context %0d in state %0d, expected %0d", ctx, value[4*ctx+:3], state));
   endtask
 
   static task idle(ceu_env env, int cycles);

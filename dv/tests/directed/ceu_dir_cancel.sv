@@ -179,7 +179,7 @@ class ceu_dir_cancel;
                      dropped_here
                      ));
       ceu_dir::expect_reg(env, ceu_dir::creg(0, `CEU_REG_C_DROPPED), 0, "C_DROPPED of context 0");
-      ceu_dir::expect_reg(env, `CEU_REG_CTX_STATE, {28'd0, `CEU_CTX_ENABLED, `CEU_CTX_ENABLED},
+      ceu_dir::expect_reg(env, `CEU_REG_CTX_STATE, {24'd0, 2'b00, `CEU_CTX_ENABLED, 2'b00, `CEU_CTX_ENABLED},
                           "context states after the repetition");
     end
 
@@ -264,7 +264,7 @@ class ceu_dir_cancel;
           env.scoreboard.draining[ctx] = 0;
           do begin
             ceu_dir::rd(env, `CEU_REG_CTX_STATE, state);
-          end while (state[2*ctx+:2] != `CEU_CTX_ENABLED && ceu_dir::now() - kill_end < 1000);
+          end while (state[4*ctx+:3] != `CEU_CTX_ENABLED && ceu_dir::now() - kill_end < 1000);
           enable_end = ceu_dir::now();
         end
         begin
@@ -278,7 +278,7 @@ class ceu_dir_cancel;
         end
       join
       ceu_dir::check(!slverr, $sformatf("ENABLE of context %0d refused %0d times", ctx, refused));
-      ceu_dir::check(state[2*ctx+:2] == `CEU_CTX_ENABLED, $sformatf(
+      ceu_dir::check(state[4*ctx+:3] == `CEU_CTX_ENABLED, $sformatf(
                      "context %0d not ENABLED after the KILL", ctx));
       ceu_dir::note($sformatf(
                     "offset %0d: KILL at %0d, ENABLED read at %0d after %0d refusals",

@@ -67,8 +67,8 @@ class ceu_dir_race;
     return 0;
   endfunction
 
-  static function logic [1:0] state_of(logic [31:0] value, int ctx);
-    return value[2*ctx+:2];
+  static function logic [2:0] state_of(logic [31:0] value, int ctx);
+    return value[4*ctx+:3];
   endfunction
 
   static function string state_name(logic [1:0] state);
