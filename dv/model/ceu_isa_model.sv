@@ -789,4 +789,48 @@ class ceu_warp_model;
     end
   endfunction
 
+  // ------------------------------------------------------------------
+  // Architectural state at an instruction boundary, as a save image holds it
+  // ------------------------------------------------------------------
+
+  // First state line: resume PC, masks, predicates, stack shape, tag and sizes
+  function logic [511:0] state_line(int unsigned wg_warps);
+    logic [511:0] line = '0;
+    line[`CEU_SS_PC] = pc;
+    line[`CEU_SS_ACTIVE] = active;
+    line[`CEU_SS_TAG] = tag;
+    for (int p = 0; p < 4; p++) line[64+16*p+:16] = preds[p];
+    line[`CEU_SS_DEPTH] = stack.size();
+    line[`CEU_SS_BLOCKS] = blocks;
+    line[`CEU_SS_WG_WARPS] = wg_warps;
+    foreach (stack[f]) begin
+      line[160+f] = stack[f].is_loop;
+      line[176+f] = !stack[f].is_loop && stack[f].in_else;
+    end
+    return line;
+  endfunction
+
+  // Second state line: entry mask, then the else or continue mask, of every frame
+  function logic [511:0] frame_line();
+    logic [511:0] line = '0;
+    foreach (stack[f]) begin
+      line[16*f+:16] = stack[f].entry;
+      line[256+16*f+:16] = stack[f].other;
+    end
+    return line;
+  endfunction
+
+  // One register, channel c in bytes 4c to 4c+3
+  function logic [511:0] register_line(int unsigned reg_index);
+    logic [511:0] line;
+    for (int c = 0; c < `CEU_CHANNELS; c++) line[32*c+:32] = regs[reg_index][c];
+    return line;
+  endfunction
+
+  // Continue in another slot after a restore; its sequence numbers start again at 0
+  function void relocate(int unsigned new_slot);
+    slot = new_slot;
+    seq  = 0;
+  endfunction
+
 endclass

@@ -63,6 +63,7 @@ class ceu_env;
     done_vif.tready <= 0;
     ifetch.reset();
     mem.reset();
+    scoreboard.stream_reset();
     repeat (cycles) @(posedge ctl_vif.clk);
     ctl_vif.rst_n <= 1;
     @(posedge ctl_vif.clk);

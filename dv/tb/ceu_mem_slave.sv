@@ -37,6 +37,8 @@ class ceu_mem_txn;
   longint unsigned perform_at;
   longint unsigned performed_at;
   longint unsigned respond_at;
+  // Cycle of the last R beat or of the B handshake
+  longint unsigned finished_at;
   bit performed;
   bit landed;
   logic [255:0] data[$];
@@ -98,6 +100,7 @@ class ceu_mem_slave;
   // Statistics
   longint unsigned r_beats;
   longint unsigned r_beat_cycles[$];
+  longint unsigned w_beat_cycles[$];
   int reads_done;
   int writes_done;
   int reordered;
@@ -419,6 +422,7 @@ class ceu_mem_slave;
       vif.wready <= !in_reset() && !ceu_rand::timing_percent(w_stall_percent);
       @(posedge vif.clk);
       if (vif.wvalid && vif.wready && !in_reset()) begin
+        w_beat_cycles.push_back(now);
         w_data.push_back(vif.wdata);
         w_strb.push_back(vif.wstrb);
         w_last.push_back(vif.wlast);
@@ -504,6 +508,7 @@ class ceu_mem_slave;
       vif.rlast  <= 0;
       if (gen != generation || in_reset()) continue;
       void'(reads[pick].pop_front());
+      t.finished_at = now;
       vif.rlast  <= 0;
       reads_done++;
       if (trace)
@@ -536,6 +541,7 @@ class ceu_mem_slave;
       vif.bvalid <= 0;
       if (gen != generation || in_reset()) continue;
       void'(writes[pick].pop_front());
+      t.finished_at = now;
       writes_done++;
       if (trace)
         $display("[%0d] %s B id %0d addr %h resp %0d", ceu_obs::cycle, name, t.id, t.addr, t.resp);
@@ -567,6 +573,23 @@ class ceu_mem_slave;
     int last = int'(to_fraction * r_beat_cycles.size()) - 1;
     if (last <= first || r_beat_cycles[last] <= r_beat_cycles[first]) return 0.0;
     return 32.0 * (last - first) / real'(r_beat_cycles[last] - r_beat_cycles[first]);
+  endfunction
+
+  // Bytes per cycle of the beats that fall in a window of cycles, between the beats at the given
+  // fractions of them
+  static function real window_rate(longint unsigned cycles[$], longint unsigned from_cycle,
+                                   longint unsigned to_cycle, real from_fraction,
+                                   real to_fraction, output int beats);
+    longint unsigned within_window[$];
+    int first;
+    int last;
+    foreach (cycles[i])
+    if (cycles[i] >= from_cycle && cycles[i] <= to_cycle) within_window.push_back(cycles[i]);
+    beats = within_window.size();
+    first = int'(from_fraction * within_window.size());
+    last  = int'(to_fraction * within_window.size()) - 1;
+    if (last <= first || within_window[last] <= within_window[first]) return 0.0;
+    return 32.0 * (last - first) / real'(within_window[last] - within_window[first]);
   endfunction
 
   // Transactions of the log that match a line, by kind

@@ -21,6 +21,9 @@ typedef struct {
   logic [7:0] code;
   int unsigned depth;
   int unsigned charge;
+  // Launch events only: placed from a save image, and the warp's dispatch tag
+  bit restore;
+  logic [15:0] tag;
   logic [31:0] data[16];
   logic [31:0] data_hi[16];
   longint unsigned cycle;
@@ -77,6 +80,8 @@ class ceu_obs;
     event_fields.code = bus[`CEU_RET_CODE];
     event_fields.depth = bus[`CEU_RET_DEPTH];
     event_fields.charge = bus[`CEU_RET_CHARGE];
+    event_fields.restore = bus[`CEU_RET_RESTORE];
+    event_fields.tag = bus[`CEU_RET_TAG];
     for (int c = 0; c < `CEU_CHANNELS; c++) begin
       event_fields.data[c] = bus[256+32*c+:32];
       event_fields.data_hi[c] = bus[768+32*c+:32];

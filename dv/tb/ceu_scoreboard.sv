@@ -11,6 +11,14 @@ class ceu_warp_record;
   int retired;
   // Latest retirement cycle of the warp's memory instructions, for FENCE
   longint last_mem_cycle;
+  // Workgroup in stream order
+  int workgroup;
+  // Saved by a preemption and not yet placed again, in which save of its context, and how often
+  bit saved;
+  int save_epoch;
+  int saves;
+  // Saved, then its context was killed, so no further beat comes
+  bit abandoned;
 endclass
 
 class ceu_scoreboard;
@@ -54,6 +62,18 @@ class ceu_scoreboard;
   int unsigned max_depth;
   ceu_retire_t history[$];
 
+  // Workgroups of the dispatch stream
+  int open_workgroup;
+  int open_remaining;
+  int next_workgroup;
+
+  // Preemption: a save in progress per context, its number, and the warps with PREEMPTED beats
+  bit stopping[4];
+  int save_epoch[4];
+  ceu_warp_record saved_now[4][$];
+  longint unsigned preempted_beats;
+  longint unsigned restores;
+
   function new(ceu_axi_slave imem, bit variant_c, ceu_mem_slave dmem = null);
     this.imem = imem;
     this.dmem = dmem;
@@ -68,15 +88,31 @@ class ceu_scoreboard;
   // Expected packets, in stream order
   function void expect_packet(ceu_warp_packet packet);
     ceu_warp_record record = new();
+    int warps = (packet.header_warps < 0) ? packet.warps : packet.header_warps;
     record.packet = packet;
+    if (open_remaining <= 0) begin
+      open_workgroup = next_workgroup++;
+      open_remaining = (warps == 0) ? 1 : warps;
+    end
+    record.workgroup = open_workgroup;
+    open_remaining--;
     pending.push_back(packet);
     by_tag[packet.tag] = record;
+  endfunction
+
+  // A reset loses any workgroup the stream had open
+  function void stream_reset();
+    open_remaining = 0;
   endfunction
 
   function void launch(ceu_retire_t ev);
     ceu_warp_record record;
     ceu_warp_packet packet;
     int index = -1;
+    if (ev.restore) begin
+      relaunch(ev);
+      return;
+    end
     foreach (pending[i])
     if (pending[i].ctx == ev.ctx) begin
       index = i;
@@ -93,6 +129,8 @@ class ceu_scoreboard;
     ceu_obs::check(
         ev.pc == packet.pc, $sformatf(
         "launch tag %h slot %0d: PC %h, expected %h", packet.tag, ev.slot, ev.pc, packet.pc));
+    ceu_obs::check(ev.tag == packet.tag, $sformatf(
+                   "launch of slot %0d: event tag %h, expected %h", ev.slot, ev.tag, packet.tag));
     if (slots[ev.slot] != null && !finished(slots[ev.slot]))
       ceu_obs::error(
           $sformatf(
@@ -116,9 +154,120 @@ class ceu_scoreboard;
     record.model.msg_built = ceu_msg_model::built;
   endfunction
 
+  // A warp placed again from a save image continues its own model in the new slot
+  function void relaunch(ceu_retire_t ev);
+    ceu_warp_record record;
+    restores++;
+    if (!by_tag.exists(ev.tag)) begin
+      ceu_obs::error($sformatf("restore launch of slot %0d with unknown tag %h", ev.slot, ev.tag));
+      return;
+    end
+    record = by_tag[ev.tag];
+    if (!record.launched || !record.saved || record.abandoned) begin
+      ceu_obs::error($sformatf("restore launch of tag %h in slot %0d, which is not saved",
+                               ev.tag, ev.slot));
+      return;
+    end
+    ceu_obs::check(ev.ctx == record.model.ctx && ev.pc == record.model.pc, $sformatf(
+                   "restore launch of tag %h in slot %0d: context %0d PC %h, expected %0d and %h",
+                   ev.tag, ev.slot, ev.ctx, ev.pc, record.model.ctx, record.model.pc));
+    if (slots[ev.slot] != null && !finished(slots[ev.slot]))
+      ceu_obs::error($sformatf("slot %0d restored while its warp (tag %h) runs", ev.slot,
+                               slots[ev.slot].packet.tag));
+    ceu_rfw_check::unclaimed(ev.slot, "slot launched again");
+    if (verbose)
+      $display("[%0d] tag %h restored from slot %0d into slot %0d at pc %h", ev.cycle, ev.tag,
+               record.slot, ev.slot, ev.pc);
+    record.saved = 0;
+    record.slot = ev.slot;
+    record.events.delete();
+    record.model.relocate(ev.slot);
+    slots[ev.slot] = record;
+  endfunction
+
   // A warp of a draining context is finished once its completion beat is in
   function bit finished(ceu_warp_record record);
     return record.model.ended || record.model.faulted || record.drained;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Preemption
+  // ------------------------------------------------------------------
+
+  // A PREEMPT was written: the context's warps may now leave with PREEMPTED beats
+  function void begin_save(int ctx);
+    stopping[ctx] = 1;
+    save_epoch[ctx]++;
+    saved_now[ctx] = {};
+  endfunction
+
+  function void end_save(int ctx);
+    stopping[ctx] = 0;
+  endfunction
+
+  // A context killed while its warps were saved sends no further beat for them
+  function void abandon_saved(int ctx);
+    foreach (by_tag[tag])
+    if (by_tag[tag].saved && by_tag[tag].model.ctx == ctx) by_tag[tag].abandoned = 1;
+  endfunction
+
+  // Warps a save of the context must hold: live ones, and those already saved by this save
+  function bit in_save(ceu_warp_record record, int ctx);
+    if (!record.launched || record.model == null || record.model.ctx != ctx) return 0;
+    if (record.abandoned || finished(record)) return 0;
+    return !record.saved || record.save_epoch == save_epoch[ctx];
+  endfunction
+
+  // Image order: workgroups by their lowest slot, and the warps of each by slot. Each warp's
+  // live workgroup size comes back beside it.
+  function void image_order(int ctx, output ceu_warp_record order[$], output int wg_warps[$]);
+    ceu_warp_record members[int][$];
+    int lowest[int];
+    int groups[$];
+    order = {};
+    wg_warps = {};
+    foreach (by_tag[tag]) begin
+      ceu_warp_record record = by_tag[tag];
+      if (!in_save(record, ctx)) continue;
+      if (!members.exists(record.workgroup)) lowest[record.workgroup] = record.slot;
+      else if (record.slot < lowest[record.workgroup]) lowest[record.workgroup] = record.slot;
+      members[record.workgroup].push_back(record);
+    end
+    foreach (lowest[wg]) groups.push_back(wg);
+    groups.sort() with (lowest[item]);
+    foreach (groups[g]) begin
+      ceu_warp_record list[$] = members[groups[g]];
+      list.sort() with (item.slot);
+      foreach (list[i]) begin
+        order.push_back(list[i]);
+        wg_warps.push_back(list.size());
+      end
+    end
+  endfunction
+
+  // A completion beat with the PREEMPTED flag: the warp was saved and freed, and is not final
+  function void preempted_beat(logic [31:0] beat, ceu_warp_record record);
+    int ctx = beat[`CEU_DONE_CTX];
+    preempted_beats++;
+    ceu_obs::check(beat[`CEU_DONE_STATUS] == `CEU_DONE_OK && beat[`CEU_DONE_RSVD] == 0 &&
+                   ctx == record.packet.ctx, $sformatf(
+                   "PREEMPTED beat %h: status, context or reserved bits", beat));
+    if (!record.launched || record.saved || finished(record)) begin
+      ceu_obs::error($sformatf("PREEMPTED beat %h for a warp that is not live", beat));
+      return;
+    end
+    ceu_obs::check(beat[`CEU_DONE_SLOT] == record.slot, $sformatf(
+                   "PREEMPTED beat %h: slot, expected %0d", beat, record.slot));
+    if (!stopping[ctx])
+      ceu_obs::error($sformatf("PREEMPTED beat %h while no save of context %0d runs", beat, ctx));
+    ceu_obs::check(record.events.size() == 0, $sformatf(
+                   "PREEMPTED beat %h with %0d retires never placed in order (next seq %0d)",
+                   beat, record.events.size(), record.model.seq));
+    record.saved = 1;
+    record.saves++;
+    record.save_epoch = save_epoch[ctx];
+    if (slots[record.slot] == record) slots[record.slot] = null;
+    saved_now[ctx].push_back(record);
   endfunction
 
   function void retire(ceu_retire_t ev);
@@ -519,7 +668,14 @@ class ceu_scoreboard;
       return;
     end
     record = by_tag[tag];
+    if (beat[`CEU_DONE_PREEMPTED]) begin
+      preempted_beat(beat, record);
+      return;
+    end
     if (record.done_seen) ceu_obs::error($sformatf("second completion beat for tag %h", tag));
+    if (record.saved)
+      ceu_obs::error($sformatf("final beat %h for a warp that is saved and not yet placed again",
+                               beat));
     record.done_seen = 1;
     ceu_obs::check(beat[`CEU_DONE_CTX] == record.packet.ctx && beat[`CEU_DONE_RSVD] == 0, $sformatf(
                    "completion %h: context or reserved bits", beat));
@@ -557,7 +713,7 @@ class ceu_scoreboard;
 
   // Everything is drained when every packet has its completion beat
   function bit all_done();
-    foreach (by_tag[tag]) if (!by_tag[tag].done_seen) return 0;
+    foreach (by_tag[tag]) if (!by_tag[tag].done_seen && !by_tag[tag].abandoned) return 0;
     return 1;
   endfunction
 
@@ -567,7 +723,13 @@ class ceu_scoreboard;
     check_users();
     ceu_rfw_check::final_check();
     foreach (by_tag[tag]) begin
-      if (!by_tag[tag].done_seen) begin
+      if (by_tag[tag].abandoned) continue;
+      if (by_tag[tag].saved) begin
+        missing++;
+        if (missing <= max_report)
+          ceu_obs::error($sformatf("tag %h: saved from slot %0d and never placed again", tag,
+                                   by_tag[tag].slot));
+      end else if (!by_tag[tag].done_seen) begin
         missing++;
         if (missing <= max_report && by_tag[tag].launched)
           ceu_obs::error($sformatf(
