@@ -50,6 +50,10 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   mem-slm-miss-full-c msg-sample-miss-full reset-pulse reset-pulse-c drr-loops-full \
   drr-latency
 
+# Preemption: random stops and resumes in four contexts, relocation, image edits and rates
+TOP_TESTS += preempt-random-a preempt-random-b preempt-random-c preempt-relocate \
+  preempt-relocate-c preempt-image-edit preempt-image-edit-c preempt-rate preempt-rate-c
+
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
   stack-limit kill-drain reset drr-alternate slm-window wg-cancel \

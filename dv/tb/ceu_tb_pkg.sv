@@ -18,6 +18,7 @@ package ceu_tb_pkg;
   `include "ceu_scoreboard.sv"
   `include "ceu_env.sv"
   `include "ceu_test_lib.sv"
+  `include "ceu_preempt.sv"
   `include "ceu_tests_alu.sv"
   `include "ceu_tests_ctrl.sv"
   `include "ceu_tests_system.sv"
@@ -26,6 +27,7 @@ package ceu_tb_pkg;
   `include "ceu_tests_reset.sv"
   `include "ceu_tests_cov.sv"
   `include "ceu_tests_fair.sv"
+  `include "ceu_tests_preempt.sv"
   `include "ceu_tests.sv"
 
 endpackage

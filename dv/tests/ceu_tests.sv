@@ -56,6 +56,11 @@ class ceu_tests;
       "cov-slm-conflict", "cov-occupancy", "cov-miss-full", "cov-kill-writes", "cov-kill-stores",
       "cov-decerr", "cov-inval-fill", "cov-kill-slm":
       ceu_tests_cov::run(env, name);
+      "preempt-random", "preempt-random-a", "preempt-random-b":
+      ceu_tests_preempt::random_test(env, name);
+      "preempt-relocate": ceu_tests_preempt::relocate(env);
+      "preempt-image-edit": ceu_tests_preempt::image_edit(env);
+      "preempt-rate": ceu_tests_preempt::rate(env);
       default: ceu_obs::error($sformatf("unknown test %s", name));
     endcase
     env.report(name);

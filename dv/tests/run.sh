@@ -5,7 +5,8 @@
 #
 # TEST is one of fp-selftest, asm-selftest, axi-selftest, mem-ref-selftest, smoke, rand-arith,
 # occupancy, benchmark, corner, rand-ctrl, drr, faults, reset, dispatch, kill, apb, the memory
-# tests mem-* (see dv/tests/ceu_tests.sv), case:FILE.s for a program in dv/tests/cases, or all.
+# tests mem-*, the preemption tests preempt-* (see dv/tests/ceu_tests.sv), case:FILE.s for a
+# program in dv/tests/cases, or all.
 # The external simulator command comes from $SIM and $SIM_FLAGS, or from tools/tools.mk.
 
 set -euo pipefail
@@ -25,7 +26,7 @@ while [ $# -gt 0 ]; do
     --seed-name) seed_name="$2"; shift 2 ;;
     +SEED_NAME=*) seed_name="${1#+SEED_NAME=}"; shift ;;
     +*) plusargs+=("$1"); shift ;;
-    -h|--help) sed -n '2,9p' "$0"; exit 0 ;;
+    -h|--help) sed -n '2,10p' "$0"; exit 0 ;;
     *) test="$1"; shift ;;
   esac
 done
@@ -71,7 +72,8 @@ if [ "$test" = "all" ]; then
     benchmark corner rand-ctrl drr faults reset dispatch kill apb mem-bandwidth mem-review-1
     mem-review-2 mem-review-4 mem-r3 mem-r4 mem-r5 mem-r10 mem-kill-slm mem-isolation
     mem-random-1 mem-random-2 mem-random-3 mem-backpressure mem-reset mem-errors drr-lsu
-    mem-share-light mem-slm-block mem-kill-half mem-kill-atomic)
+    mem-share-light mem-slm-block mem-kill-half mem-kill-atomic preempt-random-a preempt-random-b
+    preempt-relocate preempt-image-edit preempt-rate)
   for case_file in dv/tests/cases/*.s; do tests+=("case:$case_file"); done
   for name in "${tests[@]}"; do
     echo "run.sh: === $name"
