@@ -51,7 +51,7 @@ class ceu_preempt;
     bound_cycles = 100000;
     max_reports = 20;
     stop_on_timeout = 1;
-    for (int c = 0; c < 4; c++) save_base[c] = 32'h7000_0000 + 32'h0004_0000 * c;
+    for (int c = 0; c < 4; c++) save_base[c] = 32'h7000_0000 + 32'h0010_0000 * c;
   endfunction
 
   // ------------------------------------------------------------------
@@ -124,6 +124,11 @@ class ceu_preempt;
   task set_save_base(int ctx, logic [31:0] base, bit expect_error = 0);
     env.apb.write(ceu_apb_driver::ctx_reg(ctx, `CEU_REG_C_SAVE_BASE), base, expect_error);
     if (!expect_error) save_base[ctx] = base;
+  endtask
+
+  // Point every context's C_SAVE_BASE at its default area
+  task setup_bases();
+    for (int c = 0; c < 4; c++) set_save_base(c, save_base[c]);
   endtask
 
   task read_save_size(int ctx, output logic [31:0] value);

@@ -272,7 +272,7 @@ class ceu_tests_preempt extends ceu_test_lib;
         agent.save(held[i]);
         if (agent.last_save[held[i]].warps > 0) live_saves[held[i]]++;
         if (ceu_rand::percent(20)) begin
-          logic [31:0] other = agent.save_base[held[i]] ^ 32'h0002_0000;
+          logic [31:0] other = agent.save_base[held[i]] ^ 32'h0008_0000;
           agent.move_image(held[i], other);
           moves++;
         end
@@ -292,6 +292,7 @@ class ceu_tests_preempt extends ceu_test_lib;
     ceu_preempt agent = new(env);
     int rounds = 4;
     preempt_setup(env, 4);
+    agent.setup_bases();
     set_mode(env, `CEU_MODE_SCC);
     fork
       begin
@@ -327,6 +328,7 @@ class ceu_tests_preempt extends ceu_test_lib;
     ceu_prog holder;
     int saved;
     preempt_setup(env, 2);
+    agent.setup_bases();
 
     // Context 0 runs two workgroups
     random_workgroup(env, 0, 3, 10, 4, first_group);
@@ -371,6 +373,7 @@ class ceu_tests_preempt extends ceu_test_lib;
     int edits = 0;
     int pc_edits = 0;
     preempt_setup(env, 1);
+    agent.setup_bases();
     random_workgroup(env, 0, 4, 10, 6, group);
     agent.send_workgroup(group);
 
@@ -449,6 +452,7 @@ class ceu_tests_preempt extends ceu_test_lib;
     env.mem.w_stall_percent = 0;
     env.mem.b_gap_percent = 0;
     preempt_setup(env, 3);
+    agent.setup_bases();
 
     // Context 0: eight warps of 24 blocks, every register written, a long loop
     saved_prog = agent.filler_program(24, 4000);
