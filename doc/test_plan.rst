@@ -361,6 +361,68 @@ rate is at least 75% of the rate alone.
      - 64 passes of four SAMPLEs per warp, answered by the sampler after 40
        to 80 cycles.
 
+Preemption under random traffic
+-------------------------------
+
+In these tests the reference model follows each warp through its saves. When
+a context reads PREEMPTED, the testbench reads the image from the memory
+model and compares every line with the model's state of the warps that were
+live: the header, both state lines of each record and every register line,
+in image order, with unused bytes zero. It also checks that the line after
+the image still holds the pattern written there before the ``PREEMPT``, that
+``C_SAVE_SIZE`` is ``64 + 128 * W + 512 * B``, that exactly the saved warps
+sent a beat with the PREEMPTED flag, and that the preempt-done bit is set. A
+launch with ``CEU_RET_RESTORE`` is matched to its saved warp by
+``CEU_RET_TAG``, and the warp's model goes on in the new slot, so every
+instruction retired after the resume is checked as before. Each program ends
+by folding every register into its last one, so that a register restored
+wrongly shows in a checked result. Every wait has a cycle bound, and a bound
+that runs out ends the test with a failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Traffic
+     - Passes when
+   * - ``preempt-random-a``, ``preempt-random-b``, ``preempt-random-c``
+       (C build)
+     - Four contexts, each sending workgroups of one to four warps one after
+       another, on random programs with divergent loops, IF/ELSE, BREAK,
+       CONTINUE, EXIT, barriers, global and SLM loads, stores and atomics.
+       Every 100 to 2,500 cycles one context, or two, is preempted and
+       resumed 0 to 1,500 cycles later, the context with live warps and the
+       fewest saves first. One save in five moves its image through
+       ``C_SAVE_BASE`` before the resume.
+     - Every retirement, image and completion beat matches the model, every
+       context was saved at least twice with live warps, and the SLM of
+       every context reads back as the model expects at the end.
+   * - ``preempt-relocate``, ``preempt-relocate-c``
+     - Context 0 runs two workgroups and is preempted. Context 1 then takes
+       all 16 slots and 256 blocks and writes every register, and when it
+       has ended, it holds as many slots as were saved while context 0
+       resumes.
+     - As above, and at least one warp is placed in another slot and at
+       least one block of a warp moves.
+   * - ``preempt-image-edit``, ``preempt-image-edit-c``
+     - One workgroup of four warps is saved three times. Each time four
+       register channels of every saved warp are changed in the image, and
+       the resume PC of a warp that waits at an ALU instruction is moved past
+       it, or has bits 3:0 set, before the resume.
+     - As above, with the model taking the edited values.
+   * - ``preempt-rate``, ``preempt-rate-c``
+     - Memory answers every read and write 170 cycles after its address, with
+       no stall. Context 0 holds eight warps of 24 blocks, and contexts 1 and
+       2 run FFMA and IMAD loops on four warps each. Context 0 is saved and
+       later restored while the others run.
+     - The save's write data and the restore's read data each move at least
+       24 bytes per cycle, counted between 20% and 80% of their beats as
+       ``mem-bandwidth`` counts. The test also prints the rate from the first
+       image request to the last response, the cycles from ``PREEMPT`` to
+       PREEMPTED and from ``RESUME`` to ENABLED, and the FPU and INT busy
+       figures before and during the save.
+
 Cover points
 ------------
 

@@ -168,7 +168,8 @@ class ceu_scoreboard;
                                ev.tag, ev.slot));
       return;
     end
-    ceu_obs::check(ev.ctx == record.model.ctx && ev.pc == record.model.pc, $sformatf(
+    // A restore ignores bits 3:0 of the resume PC, so the event may carry them
+    ceu_obs::check(ev.ctx == record.model.ctx && ev.pc[31:4] == record.model.pc[31:4], $sformatf(
                    "restore launch of tag %h in slot %0d: context %0d PC %h, expected %0d and %h",
                    ev.tag, ev.slot, ev.ctx, ev.pc, record.model.ctx, record.model.pc));
     if (slots[ev.slot] != null && !finished(slots[ev.slot]))

@@ -242,16 +242,32 @@ class ceu_tests_preempt extends ceu_test_lib;
     end while (!all);
   endtask
 
-  // One context's rounds, one workgroup at a time, so its private areas are never shared
+  static function int fewest_live_saves();
+    int fewest = live_saves[0];
+    foreach (live_saves[c]) if (live_saves[c] < fewest) fewest = live_saves[c];
+    return fewest;
+  endfunction
+
+  // One context's rounds, one workgroup at a time, so its private areas are never shared. Past
+  // `rounds`, more come until every context has had three saves of live warps.
   static task context_rounds(ceu_env env, ceu_preempt agent, int ctx, int rounds, int items,
                              int passes);
-    for (int r = 0; r < rounds; r++) begin
+    for (int r = 0; r < 3 * rounds; r++) begin
       ceu_warp_packet packets[$];
+      if (r >= rounds && fewest_live_saves() >= 3) break;
       random_workgroup(env, ctx, ceu_rand::range(1, 4), items, passes, packets);
       agent.send_workgroup(packets);
       wait_final(env, packets);
     end
   endtask
+
+  // Whether the context now holds a warp that a save would take
+  static function bit has_live_warps(ceu_env env, int ctx);
+    ceu_warp_record order[$];
+    int sizes[$];
+    env.scoreboard.image_order(ctx, order, sizes);
+    return order.size() > 0;
+  endfunction
 
   // PREEMPT and RESUME of random contexts at random times, while traffic runs. The context
   // with the fewest saves of live warps goes next, and sometimes a second one is saved before
@@ -263,9 +279,10 @@ class ceu_tests_preempt extends ceu_test_lib;
       int held[$];
       repeat (ceu_rand::range(100, 2500)) @(posedge env.ctl_vif.clk);
       if (traffic_done) break;
+      // Contexts with live warps first, the fewest saves of them first
       for (int c = 0; c < contexts; c++) order.push_back(c);
       order.shuffle();
-      order.sort() with (live_saves[item]);
+      order.sort() with (16 * live_saves[item] + (has_live_warps(env, item) ? 0 : 1000));
       held.push_back(order[0]);
       if (ceu_rand::percent(30)) held.push_back(order[1]);
       foreach (held[i]) begin
