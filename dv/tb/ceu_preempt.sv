@@ -107,7 +107,15 @@ class ceu_preempt;
     $fatal(1, "stopped: %s", text);
   endtask
 
-  // Write one command to C_CTRL; a refusal that was not expected ends the test
+  // C_CTRL reads the same state in bits 2:0
+  task check_control_state(int ctx, logic [2:0] want);
+    logic [31:0] value;
+    env.apb.read(ceu_apb_driver::ctx_reg(ctx, `CEU_REG_C_CTRL), value);
+    ceu_obs::check(value[2:0] == want, $sformatf("context %0d: C_CTRL reads state %s, expected %s",
+                                                 ctx, state_name(value[2:0]), state_name(want)));
+  endtask
+
+  // Write one command to C_CTRL. A refusal that was not expected ends the test.
   task command(int ctx, int command_bit, bit expect_error = 0);
     logic [31:0] rdata;
     bit slverr;
@@ -237,6 +245,7 @@ class ceu_preempt;
     wait_state(ctx, `CEU_PST_PREEMPTED, max_cycles, ok, "save: ");
     if (!ok) return;
     last_save[ctx].done_cycle = ceu_obs::cycle;
+    check_control_state(ctx, `CEU_PST_PREEMPTED);
     check_save(ctx);
     wait_preempt_irq(ctx, 64, seen);
     env.scoreboard.end_save(ctx);
@@ -540,6 +549,7 @@ class ceu_preempt;
     wait_state(ctx, `CEU_PST_ENABLED, max_cycles, ok, "restore: ");
     if (!ok) return;
     last_restore[ctx].done_cycle = ceu_obs::cycle;
+    check_control_state(ctx, `CEU_PST_ENABLED);
 
     // Launch events travel a few cycles behind the state
     started = ceu_obs::cycle;
@@ -590,7 +600,8 @@ class ceu_preempt;
   // Another context takes every slot and block
   // ------------------------------------------------------------------
 
-  // A program that writes every register of its allocation, spins, and exits
+  // A program that writes every register of its allocation, spins, and exits. Its loop counts
+  // in r30, so it needs at least four blocks.
   function ceu_prog filler_program(int blocks, int spin);
     ceu_prog prog = env.new_program();
     int loop_at;

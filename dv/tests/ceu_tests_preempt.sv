@@ -363,9 +363,9 @@ class ceu_tests_preempt extends ceu_test_lib;
     wait_final(env, fillers);
 
     // Hold the slots context 0 had with long warps of context 1, then resume
-    holder = agent.filler_program(2, 400);
+    holder = agent.filler_program(4, 400);
     for (int w = 0; w < agent.last_save[0].warps; w++)
-      holders.push_back(env.packet(1, holder.base, 16'hFFFF, 2, 0, agent.last_save[0].warps,
+      holders.push_back(env.packet(1, holder.base, 16'hFFFF, 4, 0, agent.last_save[0].warps,
                                    w == 0));
     if (holders.size() > 0) agent.send_workgroup(holders);
     repeat (200) @(posedge env.ctl_vif.clk);
@@ -472,13 +472,13 @@ class ceu_tests_preempt extends ceu_test_lib;
     agent.setup_bases();
 
     // Context 0: eight warps of 24 blocks, every register written, a long loop
-    saved_prog = agent.filler_program(24, 4000);
+    saved_prog = agent.filler_program(24, 800);
     for (int w = 0; w < 8; w++)
       packets.push_back(env.packet(0, saved_prog.base, 16'hFFFF, 24, 0, 8, w == 0));
     agent.send_workgroup(packets);
 
     // Contexts 1 and 2: four warps each of independent FFMA and IMAD
-    busy = busy_program(env, 8, 600);
+    busy = busy_program(env, 8, 250);
     for (int c = 1; c < 3; c++) begin
       packets = {};
       for (int w = 0; w < 4; w++) begin
@@ -491,9 +491,9 @@ class ceu_tests_preempt extends ceu_test_lib;
     end
 
     // Busy figures before and during the save
-    repeat (3000) @(posedge env.ctl_vif.clk);
+    repeat (2500) @(posedge env.ctl_vif.clk);
     read_busy(env, cycles[0], fpu[0], int_busy[0]);
-    repeat (4000) @(posedge env.ctl_vif.clk);
+    repeat (2500) @(posedge env.ctl_vif.clk);
     read_busy(env, cycles[1], fpu[1], int_busy[1]);
     agent.preempt(0);
     read_busy(env, cycles[2], fpu[2], int_busy[2]);
