@@ -134,6 +134,27 @@ class ceu_preempt;
     if (!expect_error) save_base[ctx] = base;
   endtask
 
+  // End the test when no instruction retires, no beat completes and no dispatch beat is taken
+  // for the given number of cycles, or when the test runs past its cycle limit
+  task start_watchdog(int quiet_cycles, longint unsigned limit_cycles);
+    longint unsigned started = ceu_obs::cycle;
+    env.last_progress = ceu_obs::cycle;
+    fork
+      forever begin
+        @(posedge env.ctl_vif.clk);
+        if (ceu_obs::cycle - env.last_progress > quiet_cycles) begin
+          stop_on_timeout = 1;
+          timeout($sformatf("watchdog: no retirement, completion or dispatch beat for %0d cycles",
+                            quiet_cycles));
+        end
+        if (ceu_obs::cycle - started > limit_cycles) begin
+          stop_on_timeout = 1;
+          timeout($sformatf("watchdog: the test ran past %0d cycles", limit_cycles));
+        end
+      end
+    join_none
+  endtask
+
   // Point every context's C_SAVE_BASE at its default area
   task setup_bases();
     for (int c = 0; c < 4; c++) set_save_base(c, save_base[c]);

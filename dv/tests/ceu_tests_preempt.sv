@@ -310,6 +310,7 @@ class ceu_tests_preempt extends ceu_test_lib;
     int rounds = 4;
     preempt_setup(env, 4);
     agent.setup_bases();
+    agent.start_watchdog(50000, 3_000_000);
     set_mode(env, `CEU_MODE_SCC);
     fork
       begin
@@ -346,6 +347,7 @@ class ceu_tests_preempt extends ceu_test_lib;
     int saved;
     preempt_setup(env, 2);
     agent.setup_bases();
+    agent.start_watchdog(50000, 3_000_000);
 
     // Context 0 runs two workgroups
     random_workgroup(env, 0, 3, 10, 4, first_group);
@@ -391,6 +393,7 @@ class ceu_tests_preempt extends ceu_test_lib;
     int pc_edits = 0;
     preempt_setup(env, 1);
     agent.setup_bases();
+    agent.start_watchdog(50000, 3_000_000);
     random_workgroup(env, 0, 4, 10, 6, group);
     agent.send_workgroup(group);
 
@@ -470,6 +473,7 @@ class ceu_tests_preempt extends ceu_test_lib;
     env.mem.b_gap_percent = 0;
     preempt_setup(env, 3);
     agent.setup_bases();
+    agent.start_watchdog(50000, 3_000_000);
 
     // Context 0: eight warps of 24 blocks, every register written, a long loop
     saved_prog = agent.filler_program(24, 800);
