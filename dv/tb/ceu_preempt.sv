@@ -652,6 +652,22 @@ class ceu_preempt;
              warps * blocks);
   endtask
 
+  // C_RETIRED counts final OK beats only, never the PREEMPTED ones
+  task check_retired_counts(string test);
+    logic [31:0] value;
+    int ok[4] = '{0, 0, 0, 0};
+    foreach (env.scoreboard.by_tag[tag]) begin
+      ceu_warp_record record = env.scoreboard.by_tag[tag];
+      if (record.done_seen && record.launched && record.model.ended) ok[record.packet.ctx]++;
+    end
+    for (int c = 0; c < 4; c++) begin
+      env.apb.read(ceu_apb_driver::ctx_reg(c, `CEU_REG_C_RETIRED), value);
+      ceu_obs::check(value == ok[c], $sformatf(
+                     "%s: C_RETIRED of context %0d is %0d, expected %0d final OK beats", test, c,
+                     value, ok[c]));
+    end
+  endtask
+
   function void summary(string test);
     $display("%s: %0d saves, %0d restores, %0d images and %0d lines checked, %0d warps placed in another slot, %0d blocks moved",
              test, saves, restores, images_checked, lines_checked, relocated_warps, moved_blocks);

@@ -325,6 +325,7 @@ class ceu_tests_preempt extends ceu_test_lib;
       random_preemptions(env, agent, 4);
     join
     env.wait_done();
+    agent.check_retired_counts(name);
     for (int c = 0; c < 4; c++) begin
       ceu_obs::check(live_saves[c] >= 2, $sformatf(
                      "%s: context %0d was saved with live warps %0d times, fewer than 2", name, c,
@@ -428,6 +429,7 @@ class ceu_tests_preempt extends ceu_test_lib;
       agent.restore(0);
     end
     env.wait_done();
+    agent.check_retired_counts("preempt-image-edit");
     $display("preempt-image-edit: %0d register channels and %0d resume PCs edited", edits,
              pc_edits);
     ceu_obs::check(edits > 0 && pc_edits > 0, "preempt-image-edit: no edit was made");
