@@ -466,13 +466,15 @@ class ceu_tests_preempt extends ceu_test_lib;
     longint unsigned save_cycles;
     longint unsigned restore_cycles;
 
-    // Memory at 170 cycles with no stalls, and nothing else on the data master
+    // Memory answers reads and writes 170 cycles after their address and data, with no stalls,
+    // and nothing else uses the data master
     ceu_tests_mem::rate_timing(env);
     env.mem.write_latency_min = 170;
     env.mem.write_latency_max = 170;
     env.mem.aw_stall_percent = 0;
     env.mem.w_stall_percent = 0;
     env.mem.b_gap_percent = 0;
+    env.mem.response_delay_max = 0;
     preempt_setup(env, 3);
     agent.setup_bases();
     agent.start_watchdog(50000, 3_000_000);
