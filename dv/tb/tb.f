@@ -6,6 +6,7 @@
 dv/model/ceu_model_pkg.sv
 dv/tb/ceu_tb_if.sv
 dv/tb/ceu_tb_pkg.sv
+dv/tb/ceu_done_mon.sv
 dv/tb/ceu_ret_mon.sv
 dv/tb/ceu_arb_wait_mon.sv
 dv/tb/ceu_rfw_mon.sv

@@ -90,6 +90,7 @@ $define
 dv/model/ceu_model_pkg.sv
 dv/tb/ceu_tb_if.sv
 dv/tb/ceu_tb_pkg.sv
+dv/tb/ceu_done_mon.sv
 dv/tests/directed/ceu_directed_pkg.sv
 dv/tb/ceu_ret_mon.sv
 -f dv/chk/top_chk.f
