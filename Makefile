@@ -53,7 +53,11 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
   stack-limit kill-drain reset drr-alternate slm-window wg-cancel \
-  apb-disable-header apb-kill-fault apb-disable-fault
+  apb-disable-header apb-kill-fault apb-disable-fault \
+  preempt-refused preempt-kill-stop preempt-kill-quiesce preempt-kill-write preempt-kill-saved \
+  preempt-kill-wait preempt-kill-stream preempt-reset-save preempt-reset-restore \
+  preempt-fault-race preempt-save-error preempt-restore-error-header \
+  preempt-restore-error-record preempt-image-fields preempt-quota-lowered
 
 # Hand-written programs, each run under the reference model
 CASE_TESTS := $(addprefix case-,$(basename $(notdir $(wildcard dv/tests/cases/*.s))))

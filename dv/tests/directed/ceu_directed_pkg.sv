@@ -15,6 +15,8 @@ package ceu_directed_pkg;
   `include "ceu_dir_system.sv"
   `include "ceu_dir_cancel.sv"
   `include "ceu_dir_race.sv"
+  `include "ceu_dir_preempt.sv"
+  `include "ceu_dir_preempt_err.sv"
   `include "ceu_directed.sv"
 
 endpackage

@@ -43,6 +43,21 @@ tests=(
   "apb-disable-header:apb_disable_header_a"
   "apb-kill-fault:apb_kill_fault_a"
   "apb-disable-fault:apb_disable_fault_a"
+  "preempt-refused:preempt_refused_a"
+  "preempt-kill-stop:preempt_kill_stop_a"
+  "preempt-kill-quiesce:preempt_kill_quiesce_a"
+  "preempt-kill-write:preempt_kill_write_a"
+  "preempt-kill-saved:preempt_kill_saved_a"
+  "preempt-kill-wait:preempt_kill_wait_a"
+  "preempt-kill-stream:preempt_kill_stream_a"
+  "preempt-reset-save:preempt_reset_save_a"
+  "preempt-reset-restore:preempt_reset_restore_a"
+  "preempt-fault-race:preempt_fault_race_a"
+  "preempt-save-error:preempt_save_error_a"
+  "preempt-restore-error-header:preempt_restore_error_header_a"
+  "preempt-restore-error-record:preempt_restore_error_record_a"
+  "preempt-image-fields:preempt_image_fields_a"
+  "preempt-quota-lowered:preempt_quota_lowered_a"
 )
 if [ $# -gt 0 ]; then
   selected=()
