@@ -2,13 +2,14 @@
 
 class ceu_dir_pre;
 
-  // Tags of the warps a test sent, per context, so that saved warps can be accounted for
+  static ceu_preempt agent;
+  // Tags of the warps a test sent, per context
   static int unsigned tags_of[4][$];
   static longint unsigned preempt_at[4];
   static longint unsigned resume_at[4];
 
   static function logic [31:0] image_base(int ctx);
-    return 32'h0100_0000 + 32'h0004_0000 * ctx;
+    return agent.save_base[ctx];
   endfunction
 
   // Spare area for moved or edited images
@@ -47,11 +48,12 @@ class ceu_dir_pre;
     ceu_dir::start(env);
     ceu_dir::watchdog(env, limit);
     env.watchdog_cycles = 60000;
+    agent = new(env);
     foreach (tags_of[c]) tags_of[c] = {};
-    for (int c = 0; c < contexts; c++) begin
-      ceu_dir::enable(env, c);
-      ceu_dir::wr(env, ceu_dir::creg(c, `CEU_REG_C_SAVE_BASE), image_base(c));
-    end
+    for (int c = 0; c < contexts; c++) ceu_dir::enable(env, c);
+    ceu_dir::apb_lock.get();
+    agent.setup_bases();
+    ceu_dir::apb_lock.put();
     for (int c = 0; c < contexts; c++)
       ceu_dir::expect_reg(env, ceu_dir::creg(c, `CEU_REG_C_SAVE_BASE), image_base(c),
                           $sformatf("C_SAVE_BASE of context %0d", c));
@@ -108,43 +110,48 @@ class ceu_dir_pre;
     endcase
   endfunction
 
+  // PREEMPT through the agent, which tells the scoreboard that a save begins
   static task preempt(ceu_env env, int ctx);
-    bit slverr;
     preempt_at[ctx] = ceu_dir::now();
-    command(env, ctx, `CEU_CCTRL_PREEMPT, slverr);
-    require(env, !slverr, $sformatf("PREEMPT of context %0d was refused", ctx));
-    ceu_dir::note($sformatf("PREEMPT of context %0d accepted", ctx));
+    ceu_dir::apb_lock.get();
+    agent.preempt(ctx);
+    ceu_dir::apb_lock.put();
   endtask
 
   static task resume(ceu_env env, int ctx);
-    bit slverr;
     resume_at[ctx] = ceu_dir::now();
-    command(env, ctx, `CEU_CCTRL_RESUME, slverr);
-    require(env, !slverr, $sformatf("RESUME of context %0d was refused", ctx));
-    ceu_dir::note($sformatf("RESUME of context %0d accepted", ctx));
+    ceu_dir::apb_lock.get();
+    agent.resume(ctx);
+    ceu_dir::apb_lock.put();
   endtask
 
   static task kill(ceu_env env, int ctx);
     bit slverr;
     env.scoreboard.killed[ctx] = 1;
+    env.scoreboard.draining[ctx] = 1;
     command(env, ctx, `CEU_CCTRL_KILL, slverr);
     ceu_dir::check(!slverr, $sformatf("KILL of context %0d refused", ctx));
     ceu_dir::note($sformatf("KILL of context %0d", ctx));
   endtask
 
-  // Preempt and wait for PREEMPTED, then check preempt-done and the image size
+  // Saved warps of a killed or faulted context get no further beat
+  static function void abandon(ceu_env env, int ctx);
+    env.scoreboard.abandon_saved(ctx);
+    env.scoreboard.end_save(ctx);
+  endfunction
+
+  // Preempt and wait for PREEMPTED; the agent checks the beats, the image against the model,
+  // C_SAVE_SIZE and preempt-done, and the size is checked here once more from the counts the
+  // test dispatched
   static task save(ceu_env env, int ctx, int warps, int blocks, longint unsigned cycles = 200000);
     bit reached;
-    logic [31:0] value;
     preempt(env, ctx);
-    wait_state(env, ctx, `CEU_PST_PREEMPTED, cycles, reached);
+    ceu_dir::apb_lock.get();
+    agent.wait_preempted(ctx, reached, cycles);
+    ceu_dir::apb_lock.put();
     require(env, reached, $sformatf("context %0d never became PREEMPTED", ctx));
     ceu_dir::note($sformatf("context %0d PREEMPTED %0d cycles after the command", ctx,
                             ceu_dir::now() - preempt_at[ctx]));
-    ceu_dir::rd(env, `CEU_REG_IRQ_STATUS, value);
-    ceu_dir::check(value[`CEU_IRQ_PREEMPT_DONE+ctx], $sformatf(
-                   "IRQ_STATUS %h: no preempt-done bit for context %0d", value, ctx));
-    ceu_dir::wr(env, `CEU_REG_IRQ_STATUS, 32'd1 << (`CEU_IRQ_PREEMPT_DONE + ctx));
     expect_size(env, ctx, warps, blocks);
   endtask
 
@@ -158,7 +165,14 @@ class ceu_dir_pre;
   static task restore(ceu_env env, int ctx, longint unsigned cycles = 200000);
     bit reached;
     resume(env, ctx);
-    wait_state(env, ctx, `CEU_PST_ENABLED, cycles, reached);
+    wait_resumed(env, ctx, cycles);
+  endtask
+
+  static task wait_resumed(ceu_env env, int ctx, longint unsigned cycles = 200000);
+    bit reached;
+    ceu_dir::apb_lock.get();
+    agent.wait_resumed(ctx, reached, cycles);
+    ceu_dir::apb_lock.put();
     require(env, reached, $sformatf("context %0d never became ENABLED after RESUME", ctx));
     ceu_dir::note($sformatf("context %0d ENABLED %0d cycles after RESUME", ctx,
                             ceu_dir::now() - resume_at[ctx]));
@@ -230,21 +244,6 @@ class ceu_dir_pre;
     return count_preempted(ctx, since) + count_final(ctx, `CEU_DONE_OK, since) +
         count_final(ctx, `CEU_DONE_FAULTED, since) + count_final(ctx, `CEU_DONE_KILLED, since) +
         count_final(ctx, `CEU_DONE_DROPPED, since);
-  endfunction
-
-  // Saved warps of a killed or faulted context end with no beat: close them in the scoreboard
-  // once the completion monitor has freed their tags, so that the run can finish
-  static function int close_unlaunched(ceu_env env, int ctx);
-    int closed = 0;
-    foreach (tags_of[ctx][i]) begin
-      int unsigned tag = tags_of[ctx][i];
-      if (!env.scoreboard.by_tag.exists(tag) || env.scoreboard.by_tag[tag].done_seen) continue;
-      if (ceu_done_pkg::ceu_done_state::holds(tag)) continue;
-      env.scoreboard.by_tag[tag].done_seen = 1;
-      env.scoreboard.by_tag[tag].drained = 1;
-      closed++;
-    end
-    return closed;
   endfunction
 
   // Kill-done bit, HALTED, and the headroom back at the quota once the context holds nothing
@@ -378,6 +377,7 @@ class ceu_dir_preempt;
   // ------------------------------------------------------------------
   static task refused(ceu_env env);
     ceu_prog spin = ceu_dir_ctx::spin_program(env);
+    logic [31:0] first_base;
     logic [31:0] value;
     bit slverr;
     bit reached;
@@ -459,11 +459,12 @@ class ceu_dir_preempt;
     ceu_dir_pre::expect_state(env, 0, `CEU_PST_PREEMPTED, "after the refused RESUME");
 
     ceu_dir::note("an aligned C_SAVE_BASE write in PREEMPTED moves the image");
-    ceu_dir_pre::copy_image(env, ceu_dir_pre::image_base(0), ceu_dir_pre::scratch_base(0),
-                            ceu_dir_pre::image_bytes(2, 4));
+    first_base = ceu_dir_pre::image_base(0);
+    ceu_dir::apb_lock.get();
+    ceu_dir_pre::agent.move_image(0, ceu_dir_pre::scratch_base(0));
+    ceu_dir::apb_lock.put();
     for (int i = 0; i < ceu_dir_pre::image_bytes(2, 4); i += 4)
-      env.mem.write_word(ceu_dir_pre::image_base(0) + i, 32'hDEAD_0000 | i);
-    ceu_dir::wr(env, ceu_dir::creg(0, `CEU_REG_C_SAVE_BASE), ceu_dir_pre::scratch_base(0));
+      env.mem.write_word(first_base + i, 32'hDEAD_0000 | i);
     ceu_dir::expect_reg(env, ceu_dir::creg(0, `CEU_REG_C_SAVE_BASE), ceu_dir_pre::scratch_base(0),
                         "C_SAVE_BASE written in PREEMPTED");
 
@@ -475,16 +476,15 @@ class ceu_dir_preempt;
     ceu_dir_pre::expect_state(env, 0, `CEU_PST_RESUMING, "RESUME with no slot free");
     ceu_dir_pre::refused_in_state(env, 0, "in RESUMING");
     ceu_dir_pre::refused_command(env, 0, `CEU_CCTRL_RESUME, "in RESUMING");
-    ceu_dir_pre::refused_write(env, ceu_dir::creg(0, `CEU_REG_C_SAVE_BASE),
-                               ceu_dir_pre::image_base(0), "aligned C_SAVE_BASE in RESUMING");
+    ceu_dir_pre::refused_write(env, ceu_dir::creg(0, `CEU_REG_C_SAVE_BASE), first_base,
+                               "aligned C_SAVE_BASE in RESUMING");
     ceu_dir::check(ceu_dir_pre::image_read_seen(env, ceu_dir_pre::scratch_base(0), 0),
                    "the resume read nothing from the moved image");
-    ceu_dir::check(!ceu_dir_pre::image_read_seen(env, ceu_dir_pre::image_base(0), 0),
+    ceu_dir::check(!ceu_dir_pre::image_read_seen(env, first_base, 0),
                    "the resume read the image's old place");
 
     ceu_dir::note("context 1 ends, and the resume completes");
-    ceu_dir_pre::wait_state(env, 0, `CEU_PST_ENABLED, 200000, reached);
-    ceu_dir_pre::require(env, reached, "the waiting resume never completed");
+    ceu_dir_pre::wait_resumed(env, 0, 200000);
     ceu_dir::check(ceu_dir_pre::count_final(1, `CEU_DONE_OK) == 16, $sformatf(
                    "context 1 had %0d OK beats when context 0 became ENABLED, expected 16",
                    ceu_dir_pre::count_final(1, `CEU_DONE_OK)));
@@ -651,7 +651,7 @@ class ceu_dir_preempt;
                        ceu_dir_pre::beats_since(0, killed_at), launched));
       end
     endcase
-    void'(ceu_dir_pre::close_unlaunched(env, 0));
+    ceu_dir_pre::abandon(env, 0);
     ceu_dir_pre::expect_headroom(env, 0, 16, 256, "victim halted");
 
     ceu_dir::note("the saved tags are free again: context 0 runs new warps with them");
@@ -738,7 +738,10 @@ class ceu_dir_preempt;
 
     ceu_dir::note("after reset, a save and a restore of new warps");
     ceu_dir::enable(env, 0);
-    ceu_dir::wr(env, ceu_dir::creg(0, `CEU_REG_C_SAVE_BASE), ceu_dir_pre::image_base(0));
+    ceu_dir_pre::agent = new(env);
+    ceu_dir::apb_lock.get();
+    ceu_dir_pre::agent.setup_bases();
+    ceu_dir::apb_lock.put();
     ceu_dir_pre::spinners(env, spin, 0, 2, 1, 3000);
     ceu_dir_pre::wait_launches(env, 0, 2);
     ceu_dir_pre::save(env, 0, 2, 2);
@@ -762,7 +765,8 @@ class ceu_dir_preempt;
     ceu_dir::watchdog(env, 900_000);
     ceu_dir_race::quiet_timing(env);
     ceu_dir::enable(env, 1);
-    ceu_dir::wr(env, ceu_dir::creg(1, `CEU_REG_C_SAVE_BASE), ceu_dir_pre::image_base(1));
+    ceu_dir_pre::agent = new(env);
+    ceu_dir_pre::agent.setup_bases();
     ceu_dir::wr(env, `CEU_REG_IRQ_ENABLE, 32'h2);
 
     // Calibrate the fault's cycle after its header, with no command
@@ -805,6 +809,8 @@ class ceu_dir_preempt;
       ceu_dir::send(env, spinner);
       while (ceu_dir::launch_cycle(spinner.tag) < 0) ceu_dir::idle(env, 1);
       faults_before = env.scoreboard.faults;
+      ceu_dir_pre::agent.claim_regions(1, ceu_dir_pre::image_base(1), 4096);
+      env.scoreboard.begin_save(1);
       ceu_dir_race::race(env, p, 4, 4 + int'(delay) + j, 1, `CEU_CCTRL_PREEMPT, slverr);
       ceu_dir::idle(env, 4);
       setup_at = ceu_dir_race::write_setup(apb_mark);
@@ -826,9 +832,12 @@ class ceu_dir_preempt;
         // The faulting instruction was held by the stop: it faults after the resume
         ceu_dir_pre::wait_state(env, 1, `CEU_PST_PREEMPTED, 50000, reached);
         ceu_dir_pre::require(env, reached, "no fault and no save");
+        ceu_dir_pre::agent.check_save(1);
+        env.scoreboard.end_save(1);
         ceu_dir::wr(env, `CEU_REG_IRQ_STATUS, 32'd1 << (`CEU_IRQ_PREEMPT_DONE + 1));
-        ceu_dir_pre::resume(env, 1);
+        ceu_dir_pre::restore(env, 1);
       end
+      env.scoreboard.end_save(1);
       ceu_dir::finish_all(env);
       ceu_dir_pre::wait_state(env, 1, `CEU_PST_HALTED, 20000, reached);
       ceu_dir::rd(env, ceu_dir::creg(1, `CEU_REG_C_FCAUSE), value);

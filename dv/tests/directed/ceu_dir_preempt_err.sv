@@ -20,7 +20,7 @@ class ceu_dir_preempt_err;
                    "%s: a warp of context %0d ended OK", what, ctx));
     ceu_dir::check(ceu_dir_pre::count_final(ctx, `CEU_DONE_KILLED, since) == 0, $sformatf(
                    "%s: a warp of context %0d ended KILLED", what, ctx));
-    void'(ceu_dir_pre::close_unlaunched(env, ctx));
+    ceu_dir_pre::abandon(env, ctx);
   endtask
 
   // ------------------------------------------------------------------
