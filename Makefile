@@ -61,7 +61,13 @@ DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traff
   preempt-refused preempt-kill-stop preempt-kill-quiesce preempt-kill-write preempt-kill-saved \
   preempt-kill-wait preempt-kill-stream preempt-reset-save preempt-reset-restore \
   preempt-fault-race preempt-save-error preempt-restore-error-header \
-  preempt-restore-error-record preempt-image-fields preempt-quota-lowered
+  preempt-restore-error-record preempt-image-fields preempt-quota-lowered \
+  preempt-loads preempt-barrier preempt-ctrl-stop preempt-stack16 preempt-exited preempt-empty \
+  preempt-open-wg preempt-p2 preempt-two-resumes preempt-resume-headroom preempt-p3-stream \
+  preempt-sampler
+
+# Directed top-level tests of the C variant
+DIRECTED_C_TESTS := preempt-fp64-c
 
 # Hand-written programs, each run under the reference model
 CASE_TESTS := $(addprefix case-,$(basename $(notdir $(wildcard dv/tests/cases/*.s))))
@@ -70,6 +76,7 @@ CASE_TESTS := $(addprefix case-,$(basename $(notdir $(wildcard dv/tests/cases/*.
 RANDINIT_TESTS := rand-arith-randinit rand-ctrl-randinit reset-randinit
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_TESTS)
+TESTS += $(DIRECTED_C_TESTS)
 
 # Top-level tests rerun on the simulation models of the RAM macros, outside CI
 MACRO_TESTS := $(filter-out fp-selftest asm-selftest axi-selftest mem-ref-selftest,$(TOP_TESTS)) \
@@ -292,6 +299,10 @@ DIRECTED_PREPARED ?= 0
 $(addprefix test-,$(DIRECTED_TESTS)): test-%:
 	@$(SIM_ENV) SIMULATORS=sim BUILD=$(BUILD)/dv2 DIRECTED_PREPARED=$(DIRECTED_PREPARED) \
 	  $(RUN) $* $(LOGS) dv/tests/directed/run.sh $*
+
+$(addprefix test-,$(DIRECTED_C_TESTS)): test-%-c:
+	@$(SIM_ENV) SIMULATORS=sim VARIANT=c BUILD=$(BUILD)/dv2 \
+	  $(RUN) $*-c $(LOGS) dv/tests/directed/run.sh $*
 
 test-rand-arith-randinit test-rand-ctrl-randinit: test-%-randinit:
 	@SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS) $(call SIM_RANDINIT,$(call seed,$*-randinit),ceu_core)" \

@@ -17,6 +17,7 @@ package ceu_directed_pkg;
   `include "ceu_dir_race.sv"
   `include "ceu_dir_preempt.sv"
   `include "ceu_dir_preempt_err.sv"
+  `include "ceu_dir_preempt_flow.sv"
   `include "ceu_directed.sv"
 
 endpackage

@@ -58,6 +58,19 @@ tests=(
   "preempt-restore-error-record:preempt_restore_error_record_a"
   "preempt-image-fields:preempt_image_fields_a"
   "preempt-quota-lowered:preempt_quota_lowered_a"
+  "preempt-loads:preempt_loads_a"
+  "preempt-barrier:preempt_barrier_a"
+  "preempt-ctrl-stop:preempt_ctrl_stop_a"
+  "preempt-stack16:preempt_stack16_a"
+  "preempt-exited:preempt_exited_a"
+  "preempt-empty:preempt_empty_a"
+  "preempt-open-wg:preempt_open_wg_a"
+  "preempt-p2:preempt_p2_a"
+  "preempt-two-resumes:preempt_two_resumes_a"
+  "preempt-resume-headroom:preempt_resume_headroom_a"
+  "preempt-p3-stream:preempt_p3_stream_a"
+  "preempt-fp64:preempt_fp64_a"
+  "preempt-sampler:preempt_sampler_a"
 )
 if [ $# -gt 0 ]; then
   selected=()
