@@ -69,6 +69,9 @@ DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traff
 # Directed top-level tests of the C variant
 DIRECTED_C_TESTS := preempt-fp64-c
 
+# Self-test of the completion monitor on scripted port sequences
+MONITOR_TESTS := done-mon-selftest
+
 # Hand-written programs, each run under the reference model
 CASE_TESTS := $(addprefix case-,$(basename $(notdir $(wildcard dv/tests/cases/*.s))))
 
@@ -77,6 +80,7 @@ RANDINIT_TESTS := rand-arith-randinit rand-ctrl-randinit reset-randinit
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_TESTS)
 TESTS += $(DIRECTED_C_TESTS)
+TESTS += $(MONITOR_TESTS)
 
 # Top-level tests rerun on the simulation models of the RAM macros, outside CI
 MACRO_TESTS := $(filter-out fp-selftest asm-selftest axi-selftest mem-ref-selftest,$(TOP_TESTS)) \
@@ -299,6 +303,12 @@ DIRECTED_PREPARED ?= 0
 $(addprefix test-,$(DIRECTED_TESTS)): test-%:
 	@$(SIM_ENV) SIMULATORS=sim BUILD=$(BUILD)/dv2 DIRECTED_PREPARED=$(DIRECTED_PREPARED) \
 	  $(RUN) $* $(LOGS) dv/tests/directed/run.sh $*
+
+test-done-mon-selftest:
+	@$(RUN) done-mon-selftest $(LOGS) $(SIM) $(SIM_FLAGS) +incdir+rtl/include +incdir+dv/model \
+	  +incdir+dv/tb +incdir+dv/asm +incdir+dv/tests dv/model/ceu_model_pkg.sv dv/tb/ceu_tb_if.sv \
+	  dv/tb/ceu_tb_pkg.sv dv/tb/ceu_done_mon.sv dv/tests/directed/ceu_dir_preempt_mon_selftest.sv \
+	  --top ceu_done_mon_selftest
 
 $(addprefix test-,$(DIRECTED_C_TESTS)): test-%-c:
 	@$(SIM_ENV) SIMULATORS=sim VARIANT=c BUILD=$(BUILD)/dv2 \

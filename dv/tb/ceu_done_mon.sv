@@ -34,6 +34,8 @@ package ceu_done_pkg;
     static longint unsigned freed_by_kill[4];
     static int breaches;
     static bit verbose;
+    // Count breaches without failing the run, for the monitor's own self-test
+    static bit count_only;
 
     static function string state_name(ceu_tag_state_e state);
       case (state)
@@ -47,7 +49,8 @@ package ceu_done_pkg;
 
     static function void breach(string text);
       breaches++;
-      ceu_obs::error($sformatf("completion monitor: %s", text));
+      if (count_only) $display("completion monitor: %s", text);
+      else ceu_obs::error($sformatf("completion monitor: %s", text));
     endfunction
 
     static function void clear();
