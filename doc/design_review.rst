@@ -496,3 +496,83 @@ follow R13, after ``drr-loops`` was run with its weight-4 context alone.
        plan gives. With two, ``drr-lsu`` measured 29.46% off the weight
        share and ``mem-bandwidth`` 24.40 bytes per cycle.
      - ``mem-bandwidth``, ``drr-lsu``
+
+Preemption review
+-----------------
+
+The preemption section of the plan was reviewed by a reviewer who had the
+requirements and the amended plan, and who worked cases across the units for
+ordinary operation, limits, errors and mode changes, and the budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A workgroup of two warps. W0's BAR is granted and waits for W1, then
+       ``PREEMPT`` stops W1 before its BAR. Quiescence that waits for the
+       BAR never ends. Saving W0 as arrived with its resume PC after the BAR
+       lets it run past a barrier that W1 has not reached, and saving the
+       arrival with the BAR as resume PC counts it twice. A branch granted
+       just before the stop can be saved before SIMT control has written
+       its mask and PC.
+     - deadlock, data corruption
+     - Quiescence includes SIMT control, and a warp waiting at a barrier
+       counts as quiescent. At the save every waiting arrival is withdrawn
+       and the warp's resume PC is its BAR, so it executes the BAR again.
+       The image has no arrival field.
+     - ``preempt-barrier``, ``preempt-ctrl-stop``, ``preempt-stack16``,
+       and the image check of every preemption test
+   * - P2
+     - 16 slots taken, 12 by context B and 4 by C, and context A PREEMPTED
+       with a workgroup of 8 warps. ``RESUME`` of A holds the only save
+       engine while it waits for 8 slots, so the ``PREEMPT`` of B that
+       software writes to make room waits behind it. Without a claim, C's
+       small workgroups take every slot that frees.
+     - deadlock
+     - ``RESUME`` reads the header and reserves the whole context's slots,
+       blocks and barriers before any record is read. A waiting resume
+       claims what frees, ahead of new workgroups, only the oldest waiting
+       resume claims, claims count as used in the headroom, and waiting
+       never holds the engine.
+     - ``preempt-p2``, ``preempt-two-resumes``,
+       ``preempt-resume-headroom``, ``preempt-kill-wait``
+   * - P3
+     - A resumes two workgroups of 4 warps with 4 slots free. The second
+       workgroup's lines, already in flight, cannot be placed, fill the
+       landing buffer and hold ``rready`` low for every ID, so another
+       context's loads stop and no slot frees.
+     - deadlock
+     - By P2 the whole context is reserved before any record is read, so
+       every line read has a reserved place to land.
+     - ``preempt-p3-stream``, and the restore rate of ``preempt-rate``
+   * - P4
+     - Moving fields of the completion beat to widen its status breaks every
+       consumer, and a front end that takes a PREEMPTED beat as final reuses
+       the tag, so the resumed warp's final beat is credited to a new
+       dispatch.
+     - data corruption
+     - A PREEMPTED flag in bit 24, reserved before, with no field moved.
+       Such a beat is not final: the tag stays in use until the warp's final
+       beat after the resume, and a kill of a PREEMPTED context ends its
+       saved warps with no further beat.
+     - The completion monitor in every top-level and directed test,
+       ``done-mon-selftest``, ``preempt-kill-saved``, ``preempt-kill-wait``,
+       ``preempt-kill-stream``
+   * - P5
+     - The plan sized the image for 16 warps of 32 blocks, twice the pool
+       of 256 blocks. A save at 24 to 32 bytes per cycle takes 0.375 to 0.5
+       bank reads per cycle, which with both pipes saturated brings the
+       banks to 3.75 to 3.87 accesses per cycle of 4.
+     - target miss
+     - An image takes ``64 + 128 * W + 512 * B`` bytes, at most 133,184.
+       The budget table has the save's bank share, and the 85% target is a
+       steady state without preemption.
+     - ``C_SAVE_SIZE`` checked against the formula in every preemption
+       test, and ``preempt-rate`` for the other contexts' busy figures
+       during a save

@@ -423,6 +423,226 @@ that runs out ends the test with a failure.
        PREEMPTED and from ``RESUME`` to ENABLED, and the FPU and INT busy
        figures before and during the save.
 
+Directed preemption tests
+-------------------------
+
+The completion monitor (``dv/tb/ceu_done_mon.sv``) is bound to both tops, so
+it judges every completion beat of every top-level and directed test. It
+follows each dispatch tag from the header that carries it, with the context
+of the header's workgroup, and fails the test when:
+
+* a header carries a tag that is still in use;
+* a beat carries a tag that is not in use, a context other than the
+  workgroup's, or a reserved bit set;
+* a beat with the PREEMPTED flag has a status other than OK, comes with no
+  accepted ``PREEMPT`` of its context since the warp's residence began, or
+  is the second of one residence;
+* a saved warp gets a final beat before an accepted ``RESUME`` of its
+  context, or any beat after a ``KILL`` of its context in PREEMPTED;
+* a tag of a saved warp whose context was killed is used again before
+  kill-done has been read (the kill-done bit of ``IRQ_STATUS``, or HALTED in
+  ``CTX_STATE`` or ``C_CTRL``).
+
+A residence starts at the warp's header or at the ``RESUME`` of its
+context. Reset frees every tag. The monitor sees only the ports, so it
+cannot tell a warp that was launched from one that will be dropped, and it
+takes the ``RESUME`` itself as the start of a new residence, because a
+restore launch is not visible there. ``done-mon-selftest`` drives legal and
+breaking sequences straight into the monitor and checks that it reports
+exactly the breaches.
+
+The directed tests below run in the directed testbench. Each starts two or
+more contexts with a save area of their own, preempts and resumes through
+the preemption agent, so the reference model checks every image and every
+instruction retired after a resume, and checks ``C_SAVE_SIZE`` once more
+against ``64 + 128 * W + 512 * B`` from the warps and blocks it dispatched.
+Every wait is bounded, and a step that the rest of a test depends on ends
+the test with a failure when it does not happen. Where a test kills a
+context or makes a save or restore fail, it also checks the completion
+beats, kill-done, the headroom of the context and that the other context
+ran to its OK beats.
+
+.. list-table:: Commands, registers, kills and resets
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Traffic
+     - Passes when
+   * - ``preempt-refused``
+     - Context 0 is taken through PREEMPTING (held by a workgroup of two
+       whose second packet is held back), PREEMPTED and RESUMING (held by
+       context 1 on every slot). Each state gets ``ENABLE``, ``DISABLE``,
+       writes of ``C_SLM_BASE``, ``C_SLM_LIMIT``, an aligned
+       ``C_SAVE_BASE``, ``C_SAVE_SIZE``, a second ``PREEMPT`` and a
+       ``RESUME``. Also a ``PREEMPT`` in DISABLED, in HALTED, just after a
+       ``KILL``, in the cycle after an ``ENABLE`` of a 64 KiB window and in
+       the cycle after an ``INVAL``, a ``RESUME`` in ENABLED and in the
+       cycle after an ``INVAL`` in PREEMPTED, and unaligned save bases.
+     - Every refused write ends with ``PSLVERR`` and leaves the register and
+       ``CTX_STATE`` as they were. ``INVAL`` is accepted in PREEMPTING. The
+       workgroup is completed and saved whole, an aligned ``C_SAVE_BASE``
+       write in PREEMPTED moves the image (the restore reads only the new
+       place), the waiting resume completes when context 1 ends, and
+       ``C_RETIRED`` counts no PREEMPTED beat.
+   * - ``preempt-kill-stop``, ``-quiesce``, ``-write``, ``-saved``,
+       ``-wait``, ``-stream``
+     - Three warps of context 0 and a KILL while the context stops with a
+       workgroup held open, quiesces with loads of 4,000 cycles in flight,
+       writes an image whose write responses take 3,000 cycles, is
+       PREEMPTED, waits in RESUMING for room, or reads records at a read
+       latency of 800 cycles.
+     - No PREEMPTED beat after the ``KILL``. Stop: one KILLED beat and the
+       held packets DROPPED. Quiesce and write: three KILLED beats.
+       PREEMPTED: HALTED at the next read with kill-done and no beat.
+       Waiting: no beat. Streaming: a KILLED beat only for warps already
+       launched. Then the tags are used again, and ``C_FCAUSE`` holds the
+       kill record.
+   * - ``preempt-reset-save``, ``preempt-reset-restore``
+     - Reset while image writes are answered after 600 cycles, and while
+       records are read at a latency of 600 cycles, with the first-cycle
+       transfers of the reset tests above.
+     - The checks of the reset tests, ``C_SAVE_BASE`` and ``C_SAVE_SIZE``
+       zero, no preempt-done bit, and a save and restore of new warps after
+       the reset.
+   * - ``preempt-fault-race``
+     - The register-bounds fault of ``apb-kill-fault`` and a ``PREEMPT`` of
+       its context set up from three cycles before the fault to three after
+       it.
+     - Fault before or in the setup cycle: refused. Later: no ``PSLVERR``,
+       and the fault wins. A fault held off by the stop happens after the
+       resume. Every trial ends HALTED with the fault recorded, its PC,
+       kill-done and no preempt-done. The setup and access cycles must be
+       hit.
+
+.. list-table:: Save and restore errors
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Traffic
+     - Passes when
+   * - ``preempt-save-error``
+     - ``SLVERR`` on the write of one register line of the first record.
+     - ``CEU_FAULT_SAVE`` with that line's address, the three held warps
+       FAULTED, no PREEMPTED beat, ``C_SAVE_SIZE`` still zero.
+   * - ``preempt-restore-error-header``, ``preempt-restore-error-record``
+     - ``SLVERR`` on the read of the header line, and of the first state
+       line of the second record.
+     - ``CEU_FAULT_RESTORE`` with that line's address, HALTED with
+       kill-done, no beat after a header error, and no warp OK or KILLED.
+   * - ``preempt-image-fields``
+     - One fresh save per row, with one field set out of range in place:
+       the format word, the context (7), the warp count (17), the block
+       total (257), the total bytes, a directory entry (33), a directory
+       entry beyond the warps, a first bit at the warp count, first bit 0
+       clear, the workgroup count (17), a record's block count against its
+       directory entry, a record's workgroup warp count, and a record's
+       stack depth (17).
+     - Every row ends in ``CEU_FAULT_RESTORE`` with the address of the line
+       that holds the field, HALTED with kill-done, and no warp OK.
+   * - ``preempt-quota-lowered``
+     - An image of three warps and three blocks, resumed after the quota is
+       lowered to two warps, then to two blocks, then set to three and
+       three.
+     - The first two resumes fault with ``CEU_FAULT_RESTORE`` at the header
+       line. The third completes and its warps end OK.
+
+.. list-table:: Preemption flows
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Traffic
+     - Passes when
+   * - ``preempt-loads``
+     - Four warps of four unit-stride loads per pass at a read latency of
+       170 cycles, preempted with at least eight loads in flight.
+     - Every data read of the context accepted before the first image
+       write had its data back by then, and the image and results match
+       the model.
+   * - ``preempt-barrier``
+     - A workgroup of four warps that store to SLM, meet at a BAR and load
+       the next warp's value. Warps 0 and 1 wait at the BAR, and warps 2
+       and 3 still spin when the context is preempted. Context 1 then takes
+       the low slots, so the workgroup resumes in other slots.
+     - The resume PC of a waiting warp is its BAR (the model's image check),
+       every warp retires a BAR after the resume, every load retires after
+       every store, and each load returns the next warp's stored value. At
+       least one warp resumes in another slot.
+   * - ``preempt-ctrl-stop``
+     - Two warps in a loop of IF, ELSE, ENDIF, JMP, BREAK and ENDLOOP under
+       divergent masks, preempted 36 times. Each ``PREEMPT`` is set up 0 to
+       11 cycles after the control port retires an IF, an ELSE or an
+       ENDLOOP of one warp.
+     - Every image and result matches the model, and stops follow each of
+       the three kinds. Grants are not visible at the ports, so the test
+       steers by the retire events of the control port and sweeps the delay
+       over the loop's period.
+   * - ``preempt-stack16``
+     - One warp in 15 nested loops, six of which leave a channel behind,
+       with an IF inside, preempted in its IF part and in its ELSE part at
+       depth 16.
+     - Both images and the results match the model, with 16 frames.
+   * - ``preempt-exited``
+     - A workgroup of four, in which warp 0 exits, warps 1 and 2 exit half
+       and a quarter of their channels inside a loop, and a BAR follows the
+       loop.
+     - Three PREEMPTED beats, an image of three records whose masks lack
+       the exited channels, and four OK beats.
+   * - ``preempt-empty``
+     - A context that never had a warp, and one whose warps have all ended,
+       beside a running context.
+     - A header line alone (64 bytes), no beat, a resume that completes,
+       and the headroom of the PREEMPTED context equal to what the other
+       context leaves.
+   * - ``preempt-open-wg``
+     - A workgroup of four of which two packets are held back for 2,000
+       cycles after the ``PREEMPT``, then sent, followed by a new workgroup
+       of the same context.
+     - PREEMPTING with no image write and no PREEMPTED beat while the
+       workgroup is open, context 1 goes on, all four warps are saved, the
+       new workgroup is dropped and counted in ``C_DROPPED``.
+   * - ``preempt-p2``
+     - Context A saved with eight warps, context B on 12 slots and context C
+       on 4, with C sending small workgroups all along. ``RESUME`` of A,
+       then ``PREEMPT`` of B.
+     - A waits in RESUMING, B's save completes while A waits, A then
+       resumes, and no warp of C launches between the ``RESUME`` and B's
+       first PREEMPTED beat.
+   * - ``preempt-two-resumes``
+     - Contexts A and B saved with four warps each, context C on every slot
+       with warps that end one by one, and ``RESUME`` of A, then of B.
+     - While both wait, every context's headroom shows no free slot and 236
+       free blocks (A's four blocks claimed, B's none). A becomes ENABLED
+       before B, after at least four of C's warps ended, and B after at
+       least eight and at most ten.
+   * - ``preempt-resume-headroom``
+     - Context A saved with four warps of four blocks, context 1 on 14 slots
+       of four blocks that end one by one, a ``RESUME`` of A and a workgroup
+       of context 2 on the stream.
+     - With two slots and 16 blocks claimed, every headroom output and
+       ``C_HEADROOM`` reads no slot and 184 blocks, and 188 blocks after the
+       first end. Context 2 is placed only after the second end of
+       context 1, which makes A's reservation whole.
+   * - ``preempt-p3-stream``
+     - Memory answers every read 170 cycles after its address. Context 1
+       streams unit-stride loads, eight lines in flight per warp on two
+       warps, while context 0 is restored with four warps of eight blocks.
+     - Context 1's read rate during the restore is at least 85% of its rate
+       before, and the data master never holds offered read data for more
+       than 8 cycles in a row during the restore. The test prints both
+       rates, the restore rate and the longest hold.
+   * - ``preempt-fp64-c`` (C build)
+     - Four warps of DFMA, DMUL and DADD chains, preempted four times just
+       after a DFMA writes back.
+     - Every image and result matches the model.
+   * - ``preempt-sampler`` (G build)
+     - Three warps with two SAMPLEs each outstanding at a sampler that
+       answers after 1,500 to 1,800 cycles.
+     - No image line is written while a request waits, the save and the
+       resume complete, and every SAMPLE result matches the model.
+
 Cover points
 ------------
 
