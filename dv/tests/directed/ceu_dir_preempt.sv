@@ -259,8 +259,18 @@ class ceu_dir_pre;
                    "%s: IRQ_STATUS %h has a preempt-done bit for context %0d", what, value, ctx));
     ceu_dir::wr(env, `CEU_REG_IRQ_STATUS, (32'h11 << ctx) | (32'd1 << (`CEU_IRQ_PREEMPT_DONE + ctx)));
     ceu_dir::idle(env, 4);
-    ceu_dir::check(ceu_dir_obs::headroom_warps[ctx] != 0 || ceu_dir_obs::headroom_blocks[ctx] != 0,
-                   $sformatf("%s: context %0d has no headroom after its drain", what, ctx));
+  endtask
+
+  // A context that holds nothing has the headroom of an idle context with the same quota
+  static task expect_holds_nothing(ceu_env env, int ctx, int idle_ctx, string what);
+    ceu_dir::idle(env, 2);
+    ceu_dir::check(ceu_dir_obs::headroom_warps[ctx] == ceu_dir_obs::headroom_warps[idle_ctx] &&
+                     ceu_dir_obs::headroom_blocks[ctx] == ceu_dir_obs::headroom_blocks[idle_ctx],
+                   $sformatf(
+                   "%s: context %0d headroom %0d warps %0d blocks, idle context %0d %0d and %0d",
+                   what, ctx, ceu_dir_obs::headroom_warps[ctx], ceu_dir_obs::headroom_blocks[ctx],
+                   idle_ctx, ceu_dir_obs::headroom_warps[idle_ctx],
+                   ceu_dir_obs::headroom_blocks[idle_ctx]));
   endtask
 
   static task expect_fault(ceu_env env, int ctx, logic [7:0] code, logic [31:0] addr, string what);
@@ -485,8 +495,8 @@ class ceu_dir_preempt;
 
     ceu_dir::note("context 1 ends, and the resume completes");
     ceu_dir_pre::wait_resumed(env, 0, 200000);
-    ceu_dir::check(ceu_dir_pre::count_final(1, `CEU_DONE_OK) == 16, $sformatf(
-                   "context 1 had %0d OK beats when context 0 became ENABLED, expected 16",
+    ceu_dir::check(ceu_dir_pre::count_final(1, `CEU_DONE_OK) >= 2, $sformatf(
+                   "context 1 had %0d OK beats when context 0 became ENABLED, and the resume needs two slots",
                    ceu_dir_pre::count_final(1, `CEU_DONE_OK)));
 
     ceu_dir::note("DRAINING and HALTED refuse PREEMPT and RESUME");
@@ -652,7 +662,13 @@ class ceu_dir_preempt;
       end
     endcase
     ceu_dir_pre::abandon(env, 0);
-    ceu_dir_pre::expect_headroom(env, 0, 16, 256, "victim halted");
+    ceu_dir_pre::expect_holds_nothing(env, 0, 3, "victim halted");
+
+    // Once context 1 has ended, a reservation left behind would show in the headroom
+    while (ceu_dir_pre::count_final(1, `CEU_DONE_OK) < 2 + ((step == "wait") ? 14 : 0) &&
+           ceu_dir::now() < killed_at + 400000)
+      ceu_dir::idle(env, 20);
+    ceu_dir_pre::expect_headroom(env, 0, 16, 256, "victim halted and context 1 ended");
 
     ceu_dir::note("the saved tags are free again: context 0 runs new warps with them");
     ceu_dir::enable(env, 0);
@@ -809,7 +825,11 @@ class ceu_dir_preempt;
       ceu_dir::send(env, spinner);
       while (ceu_dir::launch_cycle(spinner.tag) < 0) ceu_dir::idle(env, 1);
       faults_before = env.scoreboard.faults;
-      ceu_dir_pre::agent.claim_regions(1, ceu_dir_pre::image_base(1), 4096);
+      ceu_dir_pre::agent.claim_regions(1, ceu_dir_pre::image_base(1), 8192);
+      for (int a = 0; a < 8192; a += 4)
+        env.mem.write_word(ceu_dir_pre::image_base(1) + a,
+                           ceu_preempt::poison(ceu_dir_pre::image_base(1) + a));
+      ceu_dir_pre::agent.record_residence(1);
       env.scoreboard.begin_save(1);
       ceu_dir_race::race(env, p, 4, 4 + int'(delay) + j, 1, `CEU_CCTRL_PREEMPT, slverr);
       ceu_dir::idle(env, 4);

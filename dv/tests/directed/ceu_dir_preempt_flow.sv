@@ -160,6 +160,19 @@ class ceu_dir_preempt_flow;
     return found;
   endfunction
 
+  // Whether a warp of context 1 holds a slot that one of the saved warps held
+  static function bit slot_taken(int tags[4]);
+    foreach (ceu_dir::events[i]) begin
+      ceu_retire_t ev = ceu_dir::events[i].ev;
+      if (ev.port != `CEU_RET_DISPATCH || ev.ctx != 1) continue;
+      foreach (tags[w])
+      if (ceu_dir_pre::agent.saved_slot.exists(tags[w]) &&
+          ceu_dir_pre::agent.saved_slot[tags[w]] == ev.slot)
+        return 1;
+    end
+    return 0;
+  endfunction
+
   static task barrier(ceu_env env);
     logic [31:0] store_pc;
     logic [31:0] bar_pc;
@@ -197,9 +210,13 @@ class ceu_dir_preempt_flow;
     ceu_dir::check(retire_at(tags[0], bar_pc) < 0, "warp 0 passed the BAR alone");
     ceu_dir_pre::save(env, 0, 4, 8);
 
-    ceu_dir::note("context 1 takes the low slots, so the workgroup resumes in other slots");
-    ceu_dir_pre::spinners(env, spin, 1, 4, 2, 3000);
-    ceu_dir_pre::wait_launches(env, 1, 4);
+    // Send context 1 warps until one holds a slot of the saved workgroup, at most twelve
+    ceu_dir::note("context 1 takes a slot of the saved workgroup, so it resumes in other slots");
+    for (int k = 0; k < 12 && !slot_taken(tags); k++) begin
+      ceu_dir_pre::spinners(env, spin, 1, 1, 2, 3000);
+      ceu_dir_pre::wait_launches(env, 1, k + 1);
+    end
+    ceu_dir::check(slot_taken(tags), "no warp of context 1 was placed in a slot of the saved workgroup");
     resumed = ceu_dir::now();
     ceu_dir_pre::restore(env, 0);
     ceu_dir_pre::finish(env);
@@ -520,28 +537,35 @@ class ceu_dir_preempt_flow;
   // ------------------------------------------------------------------
   // preempt-open-wg: the front end holds back the last packets of a workgroup
   // ------------------------------------------------------------------
+  static function int retired_by(int ctx);
+    int count = 0;
+    foreach (ceu_dir::events[i])
+    if (ceu_dir::events[i].ev.ctx == ctx && ceu_dir::events[i].ev.port != `CEU_RET_DISPATCH) count++;
+    return count;
+  endfunction
+
   static task open_workgroup(ceu_env env);
     ceu_prog spin = ceu_dir_ctx::spin_program(env);
     int ok_before;
     logic [31:0] value;
 
     ceu_dir_pre::begin_test(env, 600_000, 2);
-    ceu_dir_pre::spinners(env, spin, 1, 4, 1, 60);
+    ceu_dir_pre::spinners(env, spin, 1, 4, 1, 6000);
+    ceu_dir_pre::wait_launches(env, 1, 4);
     ceu_dir_pre::spinners(env, spin, 0, 4, 1, 8000, 2);
     ceu_dir_pre::wait_launches(env, 0, 2);
     ceu_dir_pre::preempt(env, 0);
-    ok_before = ceu_dir_pre::count_final(1, `CEU_DONE_OK);
+    ok_before = retired_by(1);
 
+    // No other packet may be sent now, because every header joins the open workgroup
     ceu_dir::note("2000 cycles with two packets of the workgroup held back");
-    for (int i = 0; i < 2; i++) begin
-      ceu_dir_pre::spinners(env, spin, 1, 1, 1, 60);
-      ceu_dir::idle(env, 1000);
-    end
+    ceu_dir::idle(env, 2000);
     ceu_dir_pre::expect_state(env, 0, `CEU_PST_PREEMPTING, "workgroup still open");
     ceu_dir::check(!ceu_dir_pre::image_write_seen(env, 0), "the image was written with the workgroup open");
     ceu_dir::check(ceu_dir_pre::count_preempted(0) == 0, "a warp was saved with its workgroup open");
-    ceu_dir::check(ceu_dir_pre::count_final(1, `CEU_DONE_OK) > ok_before,
-                   "context 1 made no progress while context 0 waited for its workgroup");
+    ceu_dir::check(retired_by(1) > ok_before + 100, $sformatf(
+                   "context 1 retired %0d instructions while context 0 waited for its workgroup",
+                   retired_by(1) - ok_before));
 
     ceu_dir::note("the last two packets, then a new workgroup of the context, which is dropped");
     ceu_dir_pre::rest_of_group(env, spin, 0, 4, 1, 8000, 2);
