@@ -76,6 +76,11 @@ add none), or because they run for minutes under coverage (``occupancy``,
 The load-store unit's own testbench is not run under coverage. The top-level
 tests reach every ordering bin below without it.
 
+The directed preemption tests ``preempt-refused``, ``preempt-kill-stop``,
+``preempt-kill-saved``, ``preempt-kill-wait``, ``preempt-save-error`` and
+``preempt-restore-error-header`` also run under coverage on G, for the
+preemption cover points.
+
 Reset checks
 ------------
 
@@ -852,3 +857,36 @@ Faults, kill, responses and reset
        render-target packet. A dispatch beat, an APB access and a sampler
        response beat presented in the first cycle with ``rst_n`` high.
      - ``reset-mid``, ``mem-reset``, ``msg-reset``, ``reset``
+
+Preemption
+~~~~~~~~~~
+
+These cover points watch the ports of the top, through the module
+``ceu_preempt_cov``. A context's state is the one its last read of
+``CTX_STATE`` or ``C_CTRL`` showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 40 28
+
+   * - Cover point
+     - Bins
+     - Hit by
+   * - ``cg_preempt_kill.state_cp``
+     - ``preempting``, ``preempted``, ``resuming``: a ``KILL`` accepted
+       for a context that last read as that state
+     - ``preempt-kill-stop``, ``preempt-kill-saved``, ``preempt-kill-wait``
+   * - ``cg_preempt_refused.kind_cp``
+     - ``preempt``, ``resume``: a refused ``PREEMPT`` or ``RESUME``.
+       ``save_base``, ``save_size``: a refused write of ``C_SAVE_BASE`` or
+       ``C_SAVE_SIZE``
+     - ``preempt-refused``
+   * - ``cg_preempt_beat.kind_cp``
+     - ``preempted``: a beat with the PREEMPTED flag.
+       ``final_after_save``: the final beat of a warp that was saved
+     - every preemption test that resumes
+   * - ``cg_preempt_fault.code_cp``
+     - ``save``, ``restore``: a ``C_FCAUSE`` read that shows a save or a
+       restore fault
+     - ``preempt-save-error``, ``preempt-restore-error-header``,
+       ``preempt-image-fields``

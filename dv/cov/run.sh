@@ -26,6 +26,10 @@ tests_g=(
   case:if_else case:loop_break case:sfu_each case:sfu_guarded case:store_data_hazard
   dir:r6-ctrl-first:r6_pairs_a dir:r3-reenable:r3_rewrite_a
   dir:stack-limit:stack_nest_a dir:reset:reset_midflight_a dir:slm-window:slm_extend_a
+  dir:preempt-refused:preempt_refused_a dir:preempt-kill-stop:preempt_kill_stop_a
+  dir:preempt-kill-saved:preempt_kill_saved_a dir:preempt-kill-wait:preempt_kill_wait_a
+  dir:preempt-save-error:preempt_save_error_a
+  dir:preempt-restore-error-header:preempt_restore_error_header_a
 )
 tests_c=(rand-arith+LENGTH=100 smoke corner faults)
 [ -n "${COV_TESTS_G+x}" ] && read -r -a tests_g <<<"$COV_TESTS_G"
