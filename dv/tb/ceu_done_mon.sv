@@ -12,7 +12,9 @@ package ceu_done_pkg;
     TAG_SAVED,
     TAG_RESUMING,
     TAG_SAVED_KILLED,
-    TAG_RESUMING_KILLED
+    TAG_RESUMING_KILLED,
+    // Drain complete: the tag is free, and a beat already queued may still come
+    TAG_GONE
   } ceu_tag_state_e;
 
   typedef struct {
@@ -43,7 +45,8 @@ package ceu_done_pkg;
         TAG_SAVED: return "saved";
         TAG_RESUMING: return "resuming";
         TAG_SAVED_KILLED: return "saved and killed";
-        default: return "resuming and killed";
+        TAG_RESUMING_KILLED: return "resuming and killed";
+        default: return "gone with its drain";
       endcase
     endfunction
 
@@ -61,7 +64,7 @@ package ceu_done_pkg;
     // Tags in use, of one context or of all
     static function int in_use(int ctx = -1);
       int count = 0;
-      foreach (tags[t]) if (ctx < 0 || tags[t].ctx == ctx) count++;
+      foreach (tags[t]) if ((ctx < 0 || tags[t].ctx == ctx) && tags[t].state != TAG_GONE) count++;
       return count;
     endfunction
 
@@ -72,7 +75,7 @@ package ceu_done_pkg;
     endfunction
 
     static function bit holds(int unsigned tag);
-      return tags.exists(tag);
+      return tags.exists(tag) && tags[tag].state != TAG_GONE;
     endfunction
 
     // Check that no tag of the context is in use, after its warps should all have ended
@@ -85,7 +88,7 @@ package ceu_done_pkg;
 
     static function void header(int unsigned tag, int ctx, longint unsigned cycle);
       ceu_tag_entry_t entry;
-      if (tags.exists(tag)) begin
+      if (tags.exists(tag) && tags[tag].state != TAG_GONE) begin
         breach($sformatf("tag %h reused by a header of context %0d while %s in context %0d", tag,
                          ctx, state_name(tags[tag].state), tags[tag].ctx));
         return;
@@ -143,12 +146,14 @@ package ceu_done_pkg;
       // Final beat: the warp must be resident, and a saved warp never ends as dropped
       final_beats[ctx]++;
       case (entry.state)
-        TAG_ISSUED, TAG_RESUMING, TAG_RESUMING_KILLED: ;
+        TAG_ISSUED, TAG_RESUMING, TAG_RESUMING_KILLED, TAG_GONE: ;
         default:
         breach($sformatf("final beat %h for a warp that is %s with no resume", data,
                          state_name(entry.state)));
       endcase
-      if (status == `CEU_DONE_DROPPED && (entry.saves > 0 || entry.state != TAG_ISSUED))
+      if (status == `CEU_DONE_DROPPED && entry.state == TAG_GONE)
+        breach($sformatf("DROPPED beat %h for a restored warp", data));
+      else if (status == `CEU_DONE_DROPPED && (entry.saves > 0 || entry.state != TAG_ISSUED))
         breach($sformatf("DROPPED beat %h for a warp that was saved %0d times", data, entry.saves));
       if (status == `CEU_DONE_DROPPED && data[`CEU_DONE_SLOT] != 0)
         breach($sformatf("DROPPED beat %h with a slot", data));
@@ -184,11 +189,21 @@ package ceu_done_pkg;
       end
     endfunction
 
-    // The context's drain is complete, so a saved warp that was not launched again is gone
+    // The context's drain is complete. A saved warp that was not launched again is gone, and a
+    // restored one may still have its final beat in the output register.
     static function void kill_done(int ctx);
       int unsigned gone[$];
-      foreach (tags[t])
-      if (tags[t].ctx == ctx && tags[t].state != TAG_ISSUED) gone.push_back(t);
+      foreach (tags[t]) begin
+        if (tags[t].ctx != ctx) continue;
+        case (tags[t].state)
+          TAG_SAVED, TAG_SAVED_KILLED: gone.push_back(t);
+          TAG_RESUMING, TAG_RESUMING_KILLED: begin
+            tags[t].state = TAG_GONE;
+            freed_by_kill[ctx]++;
+          end
+          default: ;
+        endcase
+      end
       foreach (gone[i]) tags.delete(gone[i]);
       freed_by_kill[ctx] += gone.size();
     endfunction

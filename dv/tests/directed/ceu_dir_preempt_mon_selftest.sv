@@ -163,6 +163,20 @@ module ceu_done_mon_selftest;
     beat(2, 4, `CEU_DONE_OK, 0);
     expect_breaches(mark, 0, "tag reused after the kill-done of a saved warp");
 
+    // A restored warp whose KILLED beat waits in the output register while kill-done is read
+    mark = ceu_done_state::breaches;
+    header(3, 19);
+    header(3, 20);
+    command(3, `CEU_CCTRL_PREEMPT);
+    beat(3, 19, `CEU_DONE_OK, 1);
+    beat(3, 20, `CEU_DONE_OK, 1);
+    command(3, `CEU_CCTRL_RESUME);
+    kill_done(3);
+    beat(3, 19, `CEU_DONE_KILLED, 0);
+    header(3, 20);
+    beat(3, 20, `CEU_DONE_OK, 0);
+    expect_breaches(mark, 0, "restored warp's beat after kill-done, and reuse of an unlaunched one");
+
     // Breaches, one at a time
     mark = ceu_done_state::breaches;
     header(0, 5);
