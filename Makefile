@@ -523,7 +523,7 @@ $(addprefix formal-fault-,$(FORMAL_PROOFS)): formal-fault-%:
 
 # Synthesis of every unit and of both tops
 SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter arbiter_share simt issue opcoll regfile wb ipu sfu \
-  ctrl lsu msg
+  ctrl lsu msg ctxsave
 LSU_PARTS := agu coal l1 axi slm ret
 SYNTH_UNIT_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
   ceu_fpu_g ceu_fpu_c ceu_fpu_lane ceu_fpu_dp
@@ -538,7 +538,7 @@ SYNTH_LIST_ceu_c_top := rtl/ceu_c.f
 # in one run instead (synth-flat-ceu_g_top, synth-flat-ceu_c_top).
 SYNTH_TOP_UNITS := ceu_ctrl ceu_dispatch ceu_ifetch ceu_decode ceu_scoreboard ceu_arbiter \
   ceu_arbiter_share ceu_issue ceu_simt ceu_opcoll ceu_regfile ceu_fpu ceu_ipu ceu_wb \
-  ceu_lsu_agu ceu_lsu_coal ceu_lsu_l1 ceu_lsu_axi ceu_lsu_slm ceu_lsu_ret ceu_msg
+  ceu_lsu_agu ceu_lsu_coal ceu_lsu_l1 ceu_lsu_axi ceu_lsu_slm ceu_lsu_ret ceu_msg ceu_ctxsave
 SYNTH_TOP_FLOW ?= stitched
 SYNTH_TOP_NAME = $(if $(filter flat,$(SYNTH_TOP_FLOW)),flat-$(1),$(1))
 

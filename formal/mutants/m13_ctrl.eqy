@@ -1,11 +1,11 @@
 [gold]
-read_verilog -sv -I @ROOT@/rtl/include @ROOT@/rtl/ctrl/ceu_ctrl.v
-prep -top ceu_ctrl
+read_verilog -sv -I @ROOT@/rtl/include @ROOT@/rtl/ctrl/ceu_ctrl_window.v @ROOT@/rtl/ctrl/ceu_ctrl_ctx.v @ROOT@/rtl/ctrl/ceu_ctrl.v
+prep -flatten -top ceu_ctrl
 memory_map
 
 [gate]
-read_verilog -sv -I @ROOT@/rtl/include @GATE@/rtl/ctrl/ceu_ctrl.v
-prep -top ceu_ctrl
+read_verilog -sv -I @ROOT@/rtl/include @GATE@/rtl/ctrl/ceu_ctrl_window.v @GATE@/rtl/ctrl/ceu_ctrl_ctx.v @GATE@/rtl/ctrl/ceu_ctrl.v
+prep -flatten -top ceu_ctrl
 memory_map
 
 [strategy sat]
@@ -21,3 +21,5 @@ gold-nomatch fault_hit
 gate-nomatch fault_hit
 gold-nomatch fault_new
 gate-nomatch fault_new
+gold-nomatch g_ctx*.u_ctx.fault_hit
+gate-nomatch g_ctx*.u_ctx.fault_hit
