@@ -1225,8 +1225,9 @@ the context was still PREEMPTING in the cycle of that acknowledgement. A
 ``KILL`` that takes effect in that cycle meets the pulse, so ``ceu_ctrl``
 must ignore ``cs_save_done`` for a context that is not PREEMPTING.
 
-The fault merge registers one report per cycle. A save report goes first,
-and a restore report of the same cycle follows one cycle later. Reset clears
+The fault merge registers the report of either stream, the save stream's
+first. Each stream reports only while its own job is active, so the two
+never report in the same cycle, and the checker asserts it. Reset clears
 the queue, both streams and the tag table's flags, and a command in the
 first cycle after reset is taken.
 

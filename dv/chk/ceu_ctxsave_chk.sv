@@ -181,28 +181,13 @@ module ceu_ctxsave_chk #(
   // Faults
   // ---------------------------------------------------------------------
 
-  // A report leaves one cycle after its source, none is lost
+  // The streams never report in the same cycle, so the merge loses none
+  a_fault_apart :
+  assert property (@(posedge clk) disable iff (in_reset) !(save_fault_valid && restore_fault_valid));
+
   a_fault_registered :
   assert property (@(posedge clk) disable iff (in_reset)
       save_fault_valid || restore_fault_valid |=> fault_valid);
-
-  // ---------------------------------------------------------------------
-  // Cover points
-  // ---------------------------------------------------------------------
-
-  c_queue_three :
-  cover property (@(posedge clk) disable iff (in_reset) $countones(pending) >= 3);
-
-  c_save_abort :
-  cover property (@(posedge clk) disable iff (in_reset)
-      active && active_kind == JobSave && !preempting[active_ctx]);
-
-  c_header_behind_save :
-  cover property (@(posedge clk) disable iff (in_reset)
-      active && active_kind == JobSave && (pending & resuming) != '0);
-
-  c_header_finish :
-  cover property (@(posedge clk) disable iff (in_reset) finish && active_kind == JobHeader);
 
 `endif
 

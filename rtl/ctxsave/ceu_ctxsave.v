@@ -503,34 +503,18 @@ module ceu_ctxsave (
 
   assign cs_ctx_busy = pending_reg | restore_busy;
 
-  // Register one report per cycle, the save stream's first. A restore report
-  // in the same cycle waits one cycle in a holding register.
+  // Register one report per cycle, the save stream's first. Each stream
+  // reports only while its own job is active, so the two never meet.
   reg fault_valid_reg;
   reg [FREP_W-1:0] fault_report_reg;
-  reg held_valid_reg;
-  reg [FREP_W-1:0] held_report_reg;
 
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       fault_valid_reg  <= 1'b0;
       fault_report_reg <= {FREP_W{1'b0}};
-      held_valid_reg   <= 1'b0;
-      held_report_reg  <= {FREP_W{1'b0}};
-    end else if (save_fault_valid) begin
-      fault_valid_reg  <= 1'b1;
-      fault_report_reg <= save_fault_report;
-      if (restore_fault_valid) begin
-        held_valid_reg  <= 1'b1;
-        held_report_reg <= restore_fault_report;
-      end
-    end else if (held_valid_reg) begin
-      fault_valid_reg  <= 1'b1;
-      fault_report_reg <= held_report_reg;
-      held_valid_reg   <= restore_fault_valid;
-      held_report_reg  <= restore_fault_report;
     end else begin
-      fault_valid_reg  <= restore_fault_valid;
-      fault_report_reg <= restore_fault_report;
+      fault_valid_reg  <= save_fault_valid || restore_fault_valid;
+      fault_report_reg <= save_fault_valid ? save_fault_report : restore_fault_report;
     end
   end
 
