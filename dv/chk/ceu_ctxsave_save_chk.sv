@@ -91,6 +91,10 @@ module ceu_ctxsave_save_chk #(
   wire [`CEU_AXI_ADDR_W-1:0] wr_offset = cs_wr_cmd_addr - base;
   wire [LineW-1:0] wr_line = wr_offset[LineW+5:6];
   wire wr_take = cs_wr_cmd_valid && cs_wr_cmd_ready;
+  wire [`CEU_AXI_TAG_W+`CEU_AXI_ADDR_W+`CEU_LINE_W+`CEU_CTX_W-1:0] wr_cmd_word = {
+    cs_wr_cmd_tag, cs_wr_cmd_addr, cs_wr_cmd_data, cs_wr_cmd_ctx
+  };
+  wire [`CEU_ROW_W+1:0] sv_rd_word = {sv_rd_bank, sv_rd_row};
   wire [31:0] image_lines = 32'd1 + 32'd2 * record_count + 32'd8 * block_total;
 
   always @(posedge clk) begin
@@ -155,13 +159,7 @@ module ceu_ctxsave_save_chk #(
   a_wr_cmd_hold :
   assert property (@(posedge clk) disable iff (in_reset)
       cs_wr_cmd_valid && !cs_wr_cmd_ready |=> cs_wr_cmd_valid && $stable(
-      cs_wr_cmd_tag
-  ) && $stable(
-      cs_wr_cmd_addr
-  ) && $stable(
-      cs_wr_cmd_data
-  ) && $stable(
-      cs_wr_cmd_ctx
+      wr_cmd_word
   ));
 
   a_st_rd_hold :
@@ -173,9 +171,7 @@ module ceu_ctxsave_save_chk #(
   a_sv_rd_hold :
   assert property (@(posedge clk) disable iff (in_reset)
       sv_rd_req && !sv_rd_gnt |=> sv_rd_req && $stable(
-      sv_rd_bank
-  ) && $stable(
-      sv_rd_row
+      sv_rd_word
   ));
 
   a_wr_cmd_aligned :
