@@ -1060,8 +1060,8 @@ Save engine
 ``ceu_ctxsave`` holds the job queue, the quiescence detector and the fault
 merge, and instances the save stream (``ceu_ctxsave_save``) and the restore
 stream (``ceu_ctxsave_restore``). Only one stream runs at a time, and the
-top passes each stream's ports straight through. Every output of the unit
-that another unit reads comes from a register, except ``cs_ctx_busy``, which
+top passes each stream's ports straight through. Every output of the top
+and of the save stream comes from a register, except ``cs_ctx_busy``, which
 is the OR of the queue's registers and the restore stream's busy level.
 
 Job queue
@@ -1125,9 +1125,9 @@ It then forms both state lines from the read fields, the warp table and the
 record, and holds them until the write stage has taken them. The next read
 is sent once both lines are taken, which is well inside the eight or more
 register reads of a warp. Only a run of warps without register blocks is
-paced by the SIMT read latency. Note that the
-engine takes ``st_rd_done`` only from the cycle after ``st_rd_ready``, and
-reads the fields in the cycle of the pulse.
+paced by the SIMT read latency. Note that the engine takes ``st_rd_done``
+only from the cycle after ``st_rd_ready``, and reads the fields in the cycle
+of the pulse.
 
 The register reader requests one register per cycle in register order.
 Before each request it reserves an entry of the data queue, so the row that
@@ -1139,7 +1139,8 @@ The write stage picks, in this order, a state line, the oldest register
 line and the header, loads the command register, and gives the command the
 next of the stream's write tags. A tag whose response has not yet returned
 holds the stage until it returns, because responses of different AXI IDs
-return in any order.
+return in any order. The lines of an image are therefore written in no fixed
+order, except that the header comes last.
 
 .. list-table:: Save stream buffers
    :header-rows: 1
