@@ -1118,7 +1118,7 @@ per warp in slot order. Each warp becomes a record (slot, blocks, first
 flag, workgroup size and the number of its first line), which is pushed into
 two queues of two records, one for the state reader and one for the register
 reader. The walk also builds the header fields, so the header line is
-written last, after the walk has counted every record.
+written only after the walk has counted every record.
 
 The state reader sends one SIMT read at a time and waits for ``st_rd_done``.
 It then forms both state lines from the read fields, the warp table and the
@@ -1139,8 +1139,8 @@ The write stage picks, in this order, a state line, the oldest register
 line and the header, loads the command register, and gives the command the
 next of the stream's write tags. A tag whose response has not yet returned
 holds the stage until it returns, because responses of different AXI IDs
-return in any order. The lines of an image are therefore written in no fixed
-order, except that the header comes last.
+return in any order. The lines of an image are written in no fixed order,
+and the header can leave before the last register lines.
 
 .. list-table:: Save stream buffers
    :header-rows: 1
