@@ -1595,8 +1595,8 @@ Save engine
 ``ceu_ctxsave`` holds the job queue, the quiescence detector and the fault
 merge, and instances the save stream (``ceu_ctxsave_save``) and the restore
 stream (``ceu_ctxsave_restore``). Only one stream runs at a time, and the
-top passes each stream's ports straight through. Every output of the unit
-that another unit reads comes from a register, except ``cs_ctx_busy``, which
+top passes each stream's ports straight through. Every output of the top
+and of the save stream comes from a register, except ``cs_ctx_busy``, which
 is the OR of the queue's registers and the restore stream's busy level.
 
 Job queue
@@ -1653,16 +1653,16 @@ per warp in slot order. Each warp becomes a record (slot, blocks, first
 flag, workgroup size and the number of its first line), which is pushed into
 two queues of two records, one for the state reader and one for the register
 reader. The walk also builds the header fields, so the header line is
-written last, after the walk has counted every record.
+written only after the walk has counted every record.
 
 The state reader sends one SIMT read at a time and waits for ``st_rd_done``.
 It then forms both state lines from the read fields, the warp table and the
 record, and holds them until the write stage has taken them. The next read
 is sent once both lines are taken, which is well inside the eight or more
 register reads of a warp. Only a run of warps without register blocks is
-paced by the SIMT read latency. Note that the
-engine takes ``st_rd_done`` only from the cycle after ``st_rd_ready``, and
-reads the fields in the cycle of the pulse.
+paced by the SIMT read latency. Note that the engine takes ``st_rd_done``
+only from the cycle after ``st_rd_ready``, and reads the fields in the cycle
+of the pulse.
 
 The register reader requests one register per cycle in register order.
 Before each request it reserves an entry of the data queue, so the row that
@@ -1674,7 +1674,8 @@ The write stage picks, in this order, a state line, the oldest register
 line and the header, loads the command register, and gives the command the
 next of the stream's write tags. A tag whose response has not yet returned
 holds the stage until it returns, because responses of different AXI IDs
-return in any order.
+return in any order. The lines of an image are written in no fixed order,
+and the header can leave before the last register lines.
 
 .. list-table:: Save stream buffers
    :header-rows: 1
@@ -1760,8 +1761,9 @@ the context was still PREEMPTING in the cycle of that acknowledgement. A
 ``KILL`` that takes effect in that cycle meets the pulse, so ``ceu_ctrl``
 must ignore ``cs_save_done`` for a context that is not PREEMPTING.
 
-The fault merge registers one report per cycle. A save report goes first,
-and a restore report of the same cycle follows one cycle later. Reset clears
+The fault merge registers the report of either stream, the save stream's
+first. Each stream reports only while its own job is active, so the two
+never report in the same cycle, and the checker asserts it. Reset clears
 the queue, both streams and the tag table's flags, and a command in the
 first cycle after reset is taken.
 Dispatch
