@@ -233,10 +233,10 @@ module ceu_simt (
   // Each frame also holds its kind and its else flag, so the top frame's kind
   // arrives with its masks. ELSE writes its frame back with the flag set.
   wire [     FRAME_W-1:0] top_frame;
-  wire                    exec_wr_en;
-  wire [STACK_ADDR_W-1:0] exec_wr_addr;
-  wire [     FRAME_W-1:0] exec_wr_data;
-  wire [STACK_ADDR_W-1:0] grant_rd_addr = {grant_slot, grant_depth[LEVEL_W-1:0] - 4'd1};
+  wire                    frame_wr_en;
+  wire [STACK_ADDR_W-1:0] frame_wr_addr;
+  wire [     FRAME_W-1:0] frame_wr_data;
+  wire [STACK_ADDR_W-1:0] frame_rd_addr = {grant_slot, grant_depth[LEVEL_W-1:0] - 4'd1};
   wire                    port_rd_en;
   wire [STACK_ADDR_W-1:0] port_rd_addr;
   wire                    port_wr_en;
@@ -247,11 +247,11 @@ module ceu_simt (
   // A grant always reads, and the read port uses only cycles without one.
   // The load port writes only while no control instruction executes, so
   // the write side is chosen by a register.
-  wire                    frame_rd_en = grant_valid | port_rd_en;
-  wire [STACK_ADDR_W-1:0] frame_rd_addr = grant_valid ? grant_rd_addr : port_rd_addr;
-  wire                    frame_wr_en = exec_wr_en | port_wr_en;
-  wire [STACK_ADDR_W-1:0] frame_wr_addr = ex_valid_reg ? exec_wr_addr : port_wr_addr;
-  wire [     FRAME_W-1:0] frame_wr_data = ex_valid_reg ? exec_wr_data : port_wr_data;
+  wire                    stack_rd_en = grant_valid | port_rd_en;
+  wire [STACK_ADDR_W-1:0] stack_rd_addr = grant_valid ? frame_rd_addr : port_rd_addr;
+  wire                    stack_wr_en = frame_wr_en | port_wr_en;
+  wire [STACK_ADDR_W-1:0] stack_wr_addr = ex_valid_reg ? frame_wr_addr : port_wr_addr;
+  wire [     FRAME_W-1:0] stack_wr_data = ex_valid_reg ? frame_wr_data : port_wr_data;
 
   ceu_ram_1r1w #(
       .DEPTH (STACK_WORDS),
@@ -259,11 +259,11 @@ module ceu_simt (
       .ADDR_W(STACK_ADDR_W)
   ) u_stack (
       .clk    (clk),
-      .wr_en  (frame_wr_en),
-      .wr_addr(frame_wr_addr),
-      .wr_data(frame_wr_data),
-      .rd_en  (frame_rd_en),
-      .rd_addr(frame_rd_addr),
+      .wr_en  (stack_wr_en),
+      .wr_addr(stack_wr_addr),
+      .wr_data(stack_wr_data),
+      .rd_en  (stack_rd_en),
+      .rd_addr(stack_rd_addr),
       .rd_data(top_frame)
   );
 
@@ -341,9 +341,9 @@ module ceu_simt (
   );
 
   // Write a pushed frame, or mark the top frame's else
-  assign exec_wr_en = ex_valid_reg & (x_push | x_mark_else);
-  assign exec_wr_addr = {ex_slot_reg, x_push ? x_push_level : ex_top_level};
-  assign exec_wr_data = x_push ? {1'b0, x_push_loop, x_push_third, x_push_second, x_push_entry} :
+  assign frame_wr_en   = ex_valid_reg & (x_push | x_mark_else);
+  assign frame_wr_addr = {ex_slot_reg, x_push ? x_push_level : ex_top_level};
+  assign frame_wr_data = x_push ? {1'b0, x_push_loop, x_push_third, x_push_second, x_push_entry} :
       {1'b1, top_frame[FRAME_LOOP:0]};
 
   // Read and load the state of a stopped warp
