@@ -22,7 +22,18 @@ module ceu_simt_miter #(
     input logic [                    `CEU_PW_PORTS*2-1:0] pw_preg,
     input logic [        `CEU_PW_PORTS*`CEU_CHANNELS-1:0] pw_mask,
     input logic [        `CEU_PW_PORTS*`CEU_CHANNELS-1:0] pw_value,
-    input logic [                         `CEU_WARPS-1:0] bar_release
+    input logic [                         `CEU_WARPS-1:0] bar_release,
+    input logic                                           launch_restore,
+    input logic                                           st_rd_valid,
+    input logic [                        `CEU_SLOT_W-1:0] st_rd_slot,
+    input logic                                           st_ld_valid,
+    input logic [                        `CEU_SLOT_W-1:0] st_ld_slot,
+    input logic [          `CEU_PREDS*`CEU_CHANNELS-1:0] st_ld_preds,
+    input logic [                                    4:0] st_ld_depth,
+    input logic [                   `CEU_STACK_DEPTH-1:0] st_ld_loop,
+    input logic [                   `CEU_STACK_DEPTH-1:0] st_ld_else,
+    input logic [    `CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_ld_entry,
+    input logic [    `CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_ld_other
 );
 
   localparam int Warps = `CEU_WARPS;
@@ -31,10 +42,16 @@ module ceu_simt_miter #(
   localparam int OutW = Warps * Ch + Warps * `CEU_PREDS * Ch + 4 * `CEU_SLOT_W + `CEU_PC_W + 6 +
       `CEU_FREP_W + `CEU_RET_W;
 
+  localparam int FramesW = `CEU_STACK_DEPTH * Ch;
+  localparam int StateW = 2 * Warps + 3 + Ch + `CEU_PREDS * Ch + 5 + 2 * `CEU_STACK_DEPTH +
+      2 * FramesW + 1 + `CEU_PC_W;
+
   logic [OutW-1:0] gold_out;
   logic [OutW-1:0] gate_out;
+  logic [StateW-1:0] gold_state;
+  logic [StateW-1:0] gate_state;
 
-`define SIMT_PORTS(side) \
+`define SIMT_PORTS(side, state) \
       .clk(clk), \
       .rst_n(rst_n), \
       .launch_valid(launch_valid), \
@@ -67,11 +84,36 @@ module ceu_simt_miter #(
       .fault_valid(side[OutW-53]), \
       .fault_report(side[OutW-54-:`CEU_FREP_W]), \
       .ret_valid(side[OutW-54-`CEU_FREP_W]), \
-      .ret_bus(side[OutW-55-`CEU_FREP_W-:`CEU_RET_W])
+      .ret_bus(side[OutW-55-`CEU_FREP_W-:`CEU_RET_W]), \
+      .launch_restore(launch_restore), \
+      .bar_wait(state[0+:Warps]), \
+      .ctrl_hold(state[Warps+:Warps]), \
+      .st_rd_valid(st_rd_valid), \
+      .st_rd_ready(state[2*Warps]), \
+      .st_rd_slot(st_rd_slot), \
+      .st_rd_done(state[2*Warps+1]), \
+      .st_active(state[2*Warps+2+:Ch]), \
+      .st_preds(state[2*Warps+2+Ch+:`CEU_PREDS*Ch]), \
+      .st_depth(state[2*Warps+2+Ch+`CEU_PREDS*Ch+:5]), \
+      .st_loop(state[2*Warps+7+Ch+`CEU_PREDS*Ch+:`CEU_STACK_DEPTH]), \
+      .st_else(state[2*Warps+7+Ch+`CEU_PREDS*Ch+`CEU_STACK_DEPTH+:`CEU_STACK_DEPTH]), \
+      .st_entry(state[2*Warps+7+Ch+`CEU_PREDS*Ch+2*`CEU_STACK_DEPTH+:FramesW]), \
+      .st_other(state[2*Warps+7+Ch+`CEU_PREDS*Ch+2*`CEU_STACK_DEPTH+FramesW+:FramesW]), \
+      .st_bar(state[2*Warps+7+Ch+`CEU_PREDS*Ch+2*`CEU_STACK_DEPTH+2*FramesW]), \
+      .st_bar_pc(state[2*Warps+8+Ch+`CEU_PREDS*Ch+2*`CEU_STACK_DEPTH+2*FramesW+:`CEU_PC_W]), \
+      .st_ld_valid(st_ld_valid), \
+      .st_ld_ready(state[StateW-1]), \
+      .st_ld_slot(st_ld_slot), \
+      .st_ld_preds(st_ld_preds), \
+      .st_ld_depth(st_ld_depth), \
+      .st_ld_loop(st_ld_loop), \
+      .st_ld_else(st_ld_else), \
+      .st_ld_entry(st_ld_entry), \
+      .st_ld_other(st_ld_other)
 
   // Both units take the same inputs
-  ceu_simt gold (`SIMT_PORTS(gold_out));
-  mut_simt gate (`SIMT_PORTS(gate_out));
+  ceu_simt gold (`SIMT_PORTS(gold_out, gold_state));
+  mut_simt gate (`SIMT_PORTS(gate_out, gate_state));
 
   // Start with two cycles of reset
   logic [1:0] boot = 2'd0;
@@ -79,22 +121,30 @@ module ceu_simt_miter #(
   always_ff @(posedge clk) if (!started) boot <= boot + 2'd1;
   always_comb if (!started) assume (!rst_n);
 
-  // Track the slots launched since reset, as the unit's own reset register
-  // sees them, because a grant in the first cycle of reset still executes
+  // Track the slots launched or loaded since reset, as the unit's own reset
+  // register sees them, because a grant in the first cycle of reset still
+  // executes. A load sets the state that a launch would clear.
   logic [Warps-1:0] launched_reg;
   always_ff @(posedge clk) begin
     if (!gold.rst_n_reg) launched_reg <= '0;
-    else if (launch_valid) launched_reg[launch_slot] <= 1'b1;
+    else begin
+      if (launch_valid) launched_reg[launch_slot] <= 1'b1;
+      if (gold.load_take) launched_reg[st_ld_slot] <= 1'b1;
+    end
   end
 
-  // The arbiter grants only a warp that was launched in an earlier cycle
+  // The arbiter grants only a warp that was launched in an earlier cycle, a
+  // restore launches only a loaded slot, and the save engine reads only live
+  // warps
   always_comb begin
     if (LaunchRule && gold.rst_n_reg && grant_valid) assume (launched_reg[grant_slot]);
+    if (LaunchRule && launch_valid && launch_restore) assume (launched_reg[launch_slot]);
+    if (LaunchRule && st_rd_valid) assume (launched_reg[st_rd_slot]);
   end
 
   // Equivalence at the ports
   always_comb begin
-    if (rst_n && started) assert (gold_out == gate_out);
+    if (rst_n && started) assert (gold_out == gate_out && gold_state == gate_state);
   end
 
   // Strengthening for induction: both units power up in the same state,
@@ -182,6 +232,36 @@ module ceu_simt_miter #(
     `SAME(fault_valid)
     `SAME(ret_valid)
     `SAME(rst_n_reg)
+    `SAME(u_port.rd_busy_reg)
+    `SAME(u_port.rd_slot_reg)
+    `SAME(u_port.rd_level_reg)
+    `SAME(u_port.rd_data_reg)
+    `SAME(u_port.rd_data_level_reg)
+    `SAME(u_port.rd_alive_reg)
+    `SAME(u_port.rd_removed_reg)
+    `SAME(u_port.rd_cont_reg)
+    `SAME(u_port.rd_wait_reg)
+    `SAME(u_port.ld_busy_reg)
+    `SAME(u_port.ld_slot_reg)
+    `SAME(u_port.ld_depth_reg)
+    `SAME(u_port.ld_level_reg)
+    `SAME(u_port.ld_loop_reg)
+    `SAME(u_port.ld_else_reg)
+    `SAME(u_port.ld_entry_reg)
+    `SAME(u_port.ld_other_reg)
+    `SAME(u_port.ld_last_other_reg)
+    `SAME(u_port.ld_wait_reg)
+    `SAME(u_port.st_rd_done)
+    `SAME(u_port.st_active)
+    `SAME(u_port.st_preds)
+    `SAME(u_port.st_depth)
+    `SAME(u_port.st_loop)
+    `SAME(u_port.st_else)
+    `SAME(u_port.st_entry)
+    `SAME(u_port.st_other)
+    `SAME(u_port.st_bar)
+    `SAME(u_port.st_bar_pc)
+    `SAME(u_port.ctrl_hold)
     if (boot == 2'd0 || !LaunchRule) begin
       `SAME(ex_removed_reg)
     end else if (gold.ex_valid_reg) begin
