@@ -748,7 +748,7 @@ is taken until its last frame is written, so its first control
 instruction cannot read a frame before it is written, even when the
 restore launch follows the load at once. Every slot is held while an
 access has waited eight cycles without finishing, so the RAM becomes free
-two cycles later. A read is therefore done, and a load written, at most
+within three cycles. A read is therefore done, and a load written, at most
 30 cycles after it is taken, and the checker asserts a bound of 32 cycles.
 A read is not taken while a load is still writing frames, because a
 restored context can be stopped again before its last load is written.
