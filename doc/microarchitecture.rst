@@ -275,12 +275,13 @@ the stop through the same register as the context state, so a pick can
 still happen in the first cycle of the stop and none after it. A fetch
 already picked completes and writes its pair into the buffer.
 
-``fetch_busy`` of a context is high in the cycle of a pick of one of its
-warps, while the fetch is in the RAM access or lookup stage, while it waits
-for a fill, and from the delivery until the buffer count of the warp is
-seen non-zero or fetch stops behind a control instruction. It is formed
-from these states in the same cycle, so it is never low while a fetch of
-the context can still write a buffer.
+``fetch_busy`` of a context is high while one of its warps can be picked,
+while a fetch of one of its warps is in the RAM access or lookup stage,
+while it waits for a fill, and from the delivery until the buffer count of
+the warp is seen non-zero or fetch stops behind a control instruction. It
+is formed from these states in the same cycle, so it is never low while a
+fetch of the context can still write a buffer. In a stopped context no
+warp can be picked from the second cycle of the stop on.
 
 ``warp_pc`` gives, for each warp, the address of its next fetch. A launch
 (with or without ``launch_restore``) sets it to ``launch_pc`` and a redirect

@@ -729,14 +729,15 @@ module ceu_ifetch #(
 
   // Report contexts with a fetch under way
   // A fetch is under way from its pick until its pair is in the buffer or
-  // its warp stops behind a control instruction. The pick itself counts,
-  // because a stop reaches the pick a cycle late.
+  // its warp stops behind a control instruction. A warp that can be picked
+  // counts as well, because a stop reaches the pick a cycle late. It is
+  // taken before the round robin, which keeps the pick off this output.
   reg [ CTXS-1:0] ctx_fetch;
   reg [WARPS-1:0] warp_fetch;
 
   always @* begin
     for (w = 0; w < WARPS; w = w + 1) begin
-      warp_fetch[w] = pick_bits[w] || (state_reg[w] == ST_LOOKUP) || (state_reg[w] == ST_MISS) ||
+      warp_fetch[w] = eligible[w] || (state_reg[w] == ST_LOOKUP) || (state_reg[w] == ST_MISS) ||
           (state_reg[w] == ST_SENT);
     end
     for (c = 0; c < CTXS; c = c + 1) begin
