@@ -34,6 +34,7 @@ module ceu_simt_chk #(
     input logic                    ex_valid_reg,
     input logic [ `CEU_SLOT_W-1:0] ex_slot_reg,
     input logic [  `CEU_WARPS-1:0] ex_done_reg,
+    input logic                    grant_bar,
     input logic                    launch_restore,
     input logic [  `CEU_WARPS-1:0] bar_wait,
     input logic [  `CEU_WARPS-1:0] bar_release,
@@ -64,6 +65,7 @@ module ceu_simt_chk #(
   localparam int Warps = `CEU_WARPS;
 
   logic [Warps-1:0] outstanding;
+  logic [Warps-1:0] bar_outstanding;
   int unsigned age[Warps];
   logic [`CEU_SLOT_W-1:0] ret_slot;
 
@@ -73,18 +75,22 @@ module ceu_simt_chk #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
+      bar_outstanding <= '0;
       for (int w = 0; w < Warps; w++) age[w] <= 0;
     end else begin
       for (int w = 0; w < Warps; w++) begin
         if (launch_valid && int'(launch_slot) == w) begin
           // A slot freed at a barrier after a save is launched again
           outstanding[w] <= 1'b0;
+          bar_outstanding[w] <= 1'b0;
           age[w] <= 0;
         end else if (ret_valid && int'(ret_slot) == w) begin
           outstanding[w] <= 1'b0;
+          bar_outstanding[w] <= 1'b0;
           age[w] <= 0;
         end else if (grant_valid && int'(grant_slot) == w) begin
           outstanding[w] <= 1'b1;
+          bar_outstanding[w] <= grant_bar;
           age[w] <= 0;
         end else if (outstanding[w] && !bar_wait_reg[w]) begin
           age[w] <= age[w] + 1;
@@ -219,7 +225,7 @@ module ceu_simt_chk #(
       assert property (@(posedge clk) disable iff (in_reset) pending_reg[w] |-> outstanding[w]);
 
       a_bar_wait_outstanding :
-      assert property (@(posedge clk) disable iff (in_reset) bar_wait[w] |-> outstanding[w]);
+      assert property (@(posedge clk) disable iff (in_reset) bar_wait[w] |-> bar_outstanding[w]);
 
       a_bar_wait_release :
       assert property (@(posedge clk) disable iff (in_reset) bar_release[w] |-> !bar_wait[w]);
@@ -257,6 +263,7 @@ bind ceu_simt ceu_simt_chk u_simt_chk (
     .ex_valid_reg(ex_valid_reg),
     .ex_slot_reg(ex_slot_reg),
     .ex_done_reg(ex_done_reg),
+    .grant_bar(grant_bar),
     .launch_restore(launch_restore),
     .bar_wait(bar_wait),
     .bar_release(bar_release),
