@@ -584,8 +584,8 @@ module ceu_dispatch_chk (
   else
     $error(
         "slot %0d launched with %0d restored writes outstanding",
-        launch_slot,
-        outstanding[launch_slot]
+        $sampled(launch_slot),
+        $sampled(outstanding[launch_slot])
     );
   a_restore_launch_flag :
   assert property (@(posedge clk) disable iff (in_reset)

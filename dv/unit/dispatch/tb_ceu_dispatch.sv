@@ -215,10 +215,11 @@ module tb;
   int releases[Warps];
   int restore_writes;
   int free_count[Warps];
+  logic [Banks-1:0] rf_stall = '0;
 
   // Backpressure on the register file and the completion stream
   always @(posedge clk) begin
-    rf_wr_ready   <= 4'($urandom);
+    rf_wr_ready   <= ~rf_stall & 4'($urandom);
     m_done_tready <= ($urandom % 4) != 0;
   end
 
@@ -267,6 +268,58 @@ module tb;
     end
   end
 
+  // Payload of a warp from the stream: beat k of register j
+  function automatic logic [127:0] payload_beat(logic [15:0] tag, int j, int k);
+    return {16'hBEEF, tag, 32'(j), 32'(k), 32'h5A5A_0000 + 32'(tag)};
+  endfunction
+
+  function automatic logic [`CEU_VEC_W-1:0] restored_value(int s, int r);
+    logic [`CEU_VEC_W-1:0] value = '0;
+    value[3:0] = 4'(s);
+    value[15:8] = 8'(r);
+    value[511:480] = 32'hCAFE_0000;
+    return value;
+  endfunction
+
+  // Register file contents as the accepted dispatch writes leave them
+  logic [`CEU_VEC_W-1:0] shadow[bit [10:0]];
+  int npayload_of[logic [15:0]];
+  int contents_checked;
+
+  // Check every register of a warp at its launch against what its packet
+  // or the save image gives
+  task automatic check_contents(int s, bit restored);
+    int blocks;
+    logic [15:0] tag;
+    bit ok = 1;
+    blocks = warp_blocks[s*`CEU_NBLK_W+:`CEU_NBLK_W];
+    tag = warp_tag[s*16+:16];
+    for (int r = 0; r < 8 * blocks; r++) begin
+      logic [7:0] block;
+      bit [10:0] key;
+      logic [`CEU_VEC_W-1:0] expected;
+      block = warp_map[8*(32*s+(r>>3))+:8];
+      key   = {2'(r + s), block, 1'(r >> 2)};
+      if (restored) begin
+        expected = restored_value(s, r);
+      end else if (npayload_of.exists(tag) && r < npayload_of[tag]) begin
+        for (int k = 0; k < 4; k++) expected[128*k+:128] = payload_beat(tag, r, k);
+      end else begin
+        expected = '0;
+      end
+      if (!shadow.exists(key) || shadow[key] !== expected) begin
+        if (ok) $error("[%0d] slot %0d launched with r%0d wrong", cycle, s, r);
+        ok = 0;
+      end
+    end
+    check(ok, $sformatf("register contents of slot %0d at its launch", s));
+    contents_checked++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && launch_valid) check_contents(launch_slot, launch_restore);
+  end
+
   // Restored writes carry their slot and register in the data, so every
   // accepted write can be checked against the bank and row rule
   always @(posedge clk) begin
@@ -275,6 +328,7 @@ module tb;
         if (rf_wr_valid[b] && rf_wr_ready[b]) begin
           logic [`CEU_VEC_W-1:0] data;
           data = rf_wr_data[b*`CEU_VEC_W+:`CEU_VEC_W];
+          shadow[{2'(b), rf_wr_row[b*9+:9]}] = data;
           check(rf_wr_mask[b*16+:16] == 16'hFFFF, "dispatch write without every channel");
           check(rf_wr_bank[b*2+:2] == 2'(b), "dispatch writer on another bank");
           if (data[511:480] == 32'hCAFE_0000) begin
@@ -330,6 +384,35 @@ module tb;
     do @(posedge clk); while (!s_dispatch_tready);
     #1;
     s_dispatch_tvalid = 1'b0;
+  endtask
+
+  // Send a packet with its payload, every beat held until it is taken
+  task automatic send_packet(int c, bit first, int warps, int blocks, logic [15:0] tag,
+                             int npayload);
+    npayload_of[tag] = npayload;
+    s_dispatch_tdata = '0;
+    s_dispatch_tdata[`CEU_DH_CTX] = 2'(c);
+    s_dispatch_tdata[`CEU_DH_FIRST] = first;
+    s_dispatch_tdata[`CEU_DH_WARPS] = 5'(warps);
+    s_dispatch_tdata[`CEU_DH_BLOCKS] = 6'(blocks);
+    s_dispatch_tdata[`CEU_DH_NPAYLOAD] = 8'(npayload);
+    s_dispatch_tdata[`CEU_DH_PC] = 32'h1000 + 32'(tag) * 16;
+    s_dispatch_tdata[`CEU_DH_MASK] = 16'hFFFF;
+    s_dispatch_tdata[`CEU_DH_TAG] = tag;
+    s_dispatch_tlast = npayload == 0;
+    s_dispatch_tvalid = 1'b1;
+    do @(posedge clk); while (!s_dispatch_tready);
+    #1;
+    for (int j = 0; j < npayload; j++) begin
+      for (int k = 0; k < 4; k++) begin
+        s_dispatch_tdata = payload_beat(tag, j, k);
+        s_dispatch_tlast = (j == npayload - 1) && (k == 3);
+        do @(posedge clk); while (!s_dispatch_tready);
+        #1;
+      end
+    end
+    s_dispatch_tvalid = 1'b0;
+    s_dispatch_tlast  = 1'b0;
   endtask
 
   task automatic wait_for(string what, ref bit flag);
@@ -428,15 +511,23 @@ module tb;
   task automatic restore_registers(int slot, int blocks);
     for (int r = 0; r < 8 * blocks; r++) begin
       rs_reg_valid = 1'b1;
-      rs_reg_slot = 4'(slot);
+      rs_reg_slot  = 4'(slot);
       rs_reg_index = 8'(r);
-      rs_reg_data = '0;
-      rs_reg_data[3:0] = 4'(slot);
-      rs_reg_data[15:8] = 8'(r);
-      rs_reg_data[511:480] = 32'hCAFE_0000;
+      rs_reg_data  = restored_value(slot, r);
       do @(posedge clk); while (!rs_reg_ready);
       #1;
     end
+    rs_reg_valid = 1'b0;
+  endtask
+
+  // Write one restored register
+  task automatic write_register(int slot, int r);
+    rs_reg_valid = 1'b1;
+    rs_reg_slot  = 4'(slot);
+    rs_reg_index = 8'(r);
+    rs_reg_data  = restored_value(slot, r);
+    do @(posedge clk); while (!rs_reg_ready);
+    #1;
     rs_reg_valid = 1'b0;
   endtask
 
@@ -757,6 +848,159 @@ module tb;
     beats.delete();
   endtask
 
+  // End every live warp and wait for the slots to empty
+  task automatic end_all();
+    int n = 0;
+    for (int s = 0; s < Warps; s++) if (live_model[s]) end_warp(s);
+    while (u_dut.slot_busy_reg != '0 && n < Timeout) begin
+      step();
+      n++;
+    end
+    check(u_dut.slot_busy_reg == '0, "slots still taken after every warp ended");
+    beats.delete();
+  endtask
+
+  // A restore and warps from the stream share the register writers
+  task automatic scenario_shared_writers();
+    int base;
+    int placed[3];
+    $display("tb_ceu_dispatch: restore beside payload from the stream");
+    end_all();
+    base = launches;
+    set_state(2, `CEU_PST_ENABLED);
+    set_state(3, `CEU_PST_RESUMING);
+    step();
+    reserve(3, 3, 12);
+    step(3);
+    check(rs_resv_whole[3], "reservation not whole with room free");
+    fork
+      begin
+        for (int w = 0; w < 6; w++) send_packet(2, 1, 1, 2, 16'h2300 + 16'(w), 12);
+      end
+      begin
+        for (int k = 0; k < 3; k++) place(3, 4, k == 0, 3, placed[k]);
+        for (int k = 0; k < 3; k++) begin
+          restore_registers(placed[k], 4);
+          launch_restored(placed[k], 32'hA000, 16'hFFFF, 16'h3F00 + 16'(k));
+        end
+      end
+    join
+    wait_launches(base + 9);
+    check(contents_checked >= 9, "launched warps without a contents check");
+    set_state(3, `CEU_PST_ENABLED);
+
+    end_all();
+  endtask
+
+  // A launch waits for restored writes held back by the register file, and
+  // a kill while a placed warp still takes its blocks frees them all
+  task automatic scenario_stalls();
+    int s0;
+    int sx;
+    int s1;
+    int base;
+    int base_frees;
+    int stalled;
+    int rx;
+    $display("tb_ceu_dispatch: launch behind stalled writes, kill while blocks are taken");
+    end_all();
+    set_state(1, `CEU_PST_RESUMING);
+    step();
+    reserve(1, 3, 35);
+    step(3);
+    place(1, 2, 1, 1, s0);
+    place(1, 1, 1, 1, sx);
+
+    // Write all but r15 of the first warp and all but one register of the
+    // second on the bank of r15, and let the register file take them
+    stalled = (15 + s0) % 4;
+    rx = (stalled - sx + 8) % 4;
+    for (int r = 0; r < 15; r++) write_register(s0, r);
+    for (int r = 0; r < 8; r++) if (r != rx) write_register(sx, r);
+    step(20);
+
+    // Hold that bank back: the second warp's register waits in its writer
+    // and r15 of the first in the buffer, with no other write of its slot
+    rf_stall = 4'b0001 << stalled;
+    write_register(sx, rx);
+    step(3);
+    write_register(s0, 15);
+    base = launches;
+    fork
+      launch_restored(s0, 32'hB000, 16'h0F0F, 16'h1F00);
+      step(30);
+    join
+    check(launches == base, "restored warp launched while its last write waits in the buffer");
+    rf_stall = '0;
+    wait_launches(base + 1);
+    check(launched_restore[s0] && launched_tag[s0] == 16'h1F00, "launch after the stall");
+    launch_restored(sx, 32'hB100, 16'h00F0, 16'h1F01);
+    wait_launches(base + 2);
+    end_warp(sx);
+    wait_beats(1);
+    beats.delete();
+
+    // Kill while the second warp still takes its 32 blocks
+    place(1, 32, 1, 1, s1);
+    base_frees = free_count[s1];
+    set_state(1, `CEU_PST_DRAINING, 1);
+    wait_beats(1);
+    step(80);
+    check(free_count[s1] == base_frees + 1, "warp killed while taking blocks not freed");
+    check(has_beat(16'h1F00, `CEU_DONE_KILLED, 0) && beats.size() == 1,
+          "only the launched warp has a beat");
+    check(u_dut.slot_busy_reg == '0 && !ctx_live[1], "slots left after the kill");
+    set_state(1, `CEU_PST_HALTED);
+    beats.delete();
+  endtask
+
+  // Reset in the middle of a restore abandons it
+  task automatic scenario_reset();
+    int s0;
+    int s1;
+    int base;
+    $display("tb_ceu_dispatch: reset in the middle of a restore");
+    set_state(1, `CEU_PST_RESUMING);
+    step();
+    reserve(1, 2, 8);
+    step(3);
+    place(1, 4, 1, 2, s0);
+    place(1, 4, 0, 2, s1);
+    fork
+      restore_registers(s0, 4);
+      begin
+        step(5);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    rs_reg_valid = 1'b0;
+    for (int c = 0; c < Ctxs; c++) set_state(c, `CEU_PST_DISABLED);
+    foreach (at_barrier[s]) at_barrier[s] = 0;
+    foreach (live_model[s]) live_model[s] = 0;
+    step(3);
+    rst_n = 1'b1;
+    check(
+        !s_dispatch_tready && !rs_resv_ready && !rs_place_ready && !rs_reg_ready &&
+          !rs_launch_ready,
+        "a port ready while its logic is in reset");
+    step();
+    check(warp_valid == '0 && ctx_live == '0 && rs_resv_whole == '0 && !m_done_tvalid,
+          "state left after the reset");
+    check(u_dut.slot_busy_reg == '0 && u_dut.u_resv.claim_warps_reg[1] == 0,
+          "slots or claims left after the reset");
+
+    // The first transfer after the reset is accepted normally
+    base = launches;
+    set_state(0, `CEU_PST_ENABLED);
+    send_packet(0, 1, 1, 1, 16'h0F00, 2);
+    wait_launches(base + 1);
+    end_warp(find_slot(16'h0F00));
+    wait_beats(1);
+    check(has_beat(16'h0F00, `CEU_DONE_OK, 0), "warp after the reset without its beat");
+    beats.delete();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -815,7 +1059,12 @@ module tb;
     scenario_resume();
     scenario_kill_resuming();
     scenario_two_resumes();
+    scenario_shared_writers();
+    scenario_stalls();
+    scenario_reset();
 
+    $display("tb_ceu_dispatch: %0d launches with their registers checked, %0d restored writes",
+             contents_checked, restore_writes);
     $display("tb_ceu_dispatch: %0d passed, %0d failed", passed, failed);
     $finish;
   end
