@@ -166,11 +166,13 @@ module ceu_simt_chk #(
     end
   end
 
-  // Read fields stay as they were at the done pulse until the next read is taken
+  // Read fields stay as they were at the done pulse until the next read is
+  // taken. The BAR PC of a warp that never executed BAR is unknown and is read
+  // as it is, so the comparison is of four-state values.
   a_read_stable :
   assert property (@(posedge clk) disable iff (in_reset) fields_held && !$past(
       read_take
-  ) |-> st_fields == fields_prev);
+  ) |-> st_fields === fields_prev);
 
   a_read_done_once :
   assert property (@(posedge clk) disable iff (in_reset) st_rd_done |=> !st_rd_done);
