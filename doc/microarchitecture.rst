@@ -720,8 +720,8 @@ into the image form as follows.
      - ``st_entry``
      - ``st_other``
    * - IF
-     - Entry mask, less exited channels and the removed channels of the
-       innermost loop below it
+     - Entry mask, less exited channels and the channels that BREAK or
+       CONTINUE removed in the loop around it
      - Else mask, cleared the same way
    * - LOOP
      - Entry mask, less exited channels
