@@ -113,6 +113,7 @@ module ceu_dispatch_chk (
     input logic [           `CEU_SLOT_W-1:0] rs_reg_slot,
     input logic [                       7:0] rs_reg_index,
     input logic                              head_pop,
+    input logic [                       1:0] reg_buffer_count,
     input logic                              head_target,
     input logic [           `CEU_SLOT_W-1:0] head_slot,
     input logic                              rs_launch_valid,
@@ -530,6 +531,26 @@ module ceu_dispatch_chk (
       rs_launch_slot
   ));
 
+  // No restore request is taken in reset, and the register buffer holds two
+  a_restore_ready_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !rs_resv_ready && !rs_place_ready && !rs_reg_ready && !rs_launch_ready);
+  a_reg_buffer_bound :
+  assert property (@(posedge clk) disable iff (in_reset) reg_buffer_count <= 2'd2);
+  a_reg_buffer_full :
+  assert property (@(posedge clk) disable iff (in_reset)
+      reg_buffer_count == 2'd2 |-> !rs_reg_ready);
+  a_reg_buffer_count :
+  assert property (@(posedge clk) disable iff (in_reset) reg_buffer_count == $past(
+      reg_buffer_count
+  ) + 2'($past(
+      rs_reg_valid && rs_reg_ready
+  )) - 2'($past(
+      head_pop
+  )));
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (in_reset) head_pop |-> reg_buffer_count != 2'd0);
+
   // A placed warp is not seen as live before its launch
   a_held_not_live :
   assert property (@(posedge clk) disable iff (in_reset) !(|(restore_held & warp_valid)));
@@ -584,8 +605,12 @@ module ceu_dispatch_chk (
   else
     $error(
         "slot %0d launched with %0d restored writes outstanding",
-        $sampled(launch_slot),
-        $sampled(outstanding[launch_slot])
+        $sampled(
+            launch_slot
+        ),
+        $sampled(
+            outstanding[launch_slot]
+        )
     );
   a_restore_launch_flag :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -710,6 +735,7 @@ bind ceu_dispatch ceu_dispatch_chk u_dispatch_chk (
     .rs_reg_slot(rs_reg_slot),
     .rs_reg_index(rs_reg_index),
     .head_pop(u_restore.in_pop),
+    .reg_buffer_count(u_restore.in_count_reg),
     .head_target(u_restore.head_target),
     .head_slot(u_restore.head_slot),
     .rs_launch_valid(rs_launch_valid),
