@@ -1136,9 +1136,9 @@ slot is marked saved, and the marked warps are freed as the table in Warp
 table and launch gives. A warp that waits at a barrier still has its BAR
 outstanding in the scoreboard, so its ``sb_idle`` is low, and saved warps
 are freed without it. ``ctx_live`` falls in the cycle of the
-``free_valid`` pulse of the last of them. A saved warp that is not yet freed when its context leaves
-PREEMPTING (after a ``KILL``) is freed by the drain instead, with status
-KILLED and the flag clear.
+``free_valid`` pulse of the last of them. A saved warp that is not yet
+freed when its context leaves PREEMPTING (after a ``KILL``) is freed by the
+drain instead, with status KILLED and the flag clear.
 
 Reservations
 ^^^^^^^^^^^^
@@ -1156,9 +1156,8 @@ the stream, and every claim held. The header decision of the same cycle
 sees what is left after the claim, so a freed slot goes to the oldest
 resume and never to a new workgroup. On the headroom outputs, which show
 the previous cycle, a claim counts as used by its context and as free for
-no context. ``rs_resv_whole`` of a context rises in the
-cycle after its claim is complete, and the next request starts to claim in
-that cycle.
+no context. ``rs_resv_whole`` of a context rises in the cycle after its
+claim is complete, and the next request starts to claim in that cycle.
 
 Barrier slots are not counted. Every barrier slot in use belongs to a
 workgroup with at least one slot taken or reserved, so a claim of ``W``
@@ -1174,7 +1173,10 @@ Placement, writes and launch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Every ready output of these interfaces comes from a register, so it never
-depends on the request.
+depends on the request. Because ``ctx_pstate`` arrives late, these requests
+are judged against the state of the cycle before, and a launch also needs
+RESUMING in its own cycle. A placed warp whose context has left RESUMING is
+freed from the cycle after.
 
 ``rs_place_ready`` is high while no placement request is waiting and no
 restored warp is taking blocks. A request is taken into a register and
