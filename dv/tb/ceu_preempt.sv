@@ -38,6 +38,10 @@ class ceu_preempt;
   int moved_blocks;
   int images_checked;
   int lines_checked;
+  // Saved warps by what they stopped at: a barrier, inside a stack frame, with channels off
+  int saved_at_barrier;
+  int saved_in_frames;
+  int saved_divergent;
 
   // Cycle bound of every wait, and how many mismatches of one image are reported
   int bound_cycles;
@@ -416,6 +420,10 @@ class ceu_preempt;
       ceu_warp_model model = order[k].model;
       string who = $sformatf("context %0d record %0d (tag %h, slot %0d)", ctx, k,
                              order[k].packet.tag, order[k].slot);
+      logic [127:0] next = env.ifetch.read_word128(model.pc);
+      if (next[`CEU_I_OP] == `CEU_OP_BAR) saved_at_barrier++;
+      if (model.stack.size() > 0) saved_in_frames++;
+      if (model.active != order[k].packet.mask) saved_divergent++;
       image_tags[ctx].push_back(order[k].packet.tag);
       image_record_line[ctx].push_back(line);
       addr = base + 64 * line;
@@ -671,5 +679,7 @@ class ceu_preempt;
   function void summary(string test);
     $display("%s: %0d saves, %0d restores, %0d images and %0d lines checked, %0d warps placed in another slot, %0d blocks moved",
              test, saves, restores, images_checked, lines_checked, relocated_warps, moved_blocks);
+    $display("%s: saved warps stopped at a barrier %0d, inside a stack frame %0d, with an active mask other than their launch mask %0d",
+             test, saved_at_barrier, saved_in_frames, saved_divergent);
   endfunction
 endclass

@@ -307,7 +307,7 @@ class ceu_tests_preempt extends ceu_test_lib;
   // ------------------------------------------------------------------
   static task random_test(ceu_env env, string name);
     ceu_preempt agent = new(env);
-    int rounds = 4;
+    int rounds = 6;
     preempt_setup(env, 4);
     agent.setup_bases();
     agent.start_watchdog(50000, 3_000_000);
@@ -519,7 +519,7 @@ class ceu_tests_preempt extends ceu_test_lib;
              save_cycles);
     $display("preempt-rate: save writes %.2f bytes per cycle between 20%% and 80%% of its %0d W beats, %.2f from the first write address to the last response",
              save_rate, beats, save_stream);
-    $display("preempt-rate: ALU busy of contexts 1 and 2, FPU %.3f INT %.3f before the save, FPU %.3f INT %.3f during it",
+    $display("preempt-rate: ALU busy of all three contexts before the save, FPU %.3f INT %.3f, and of contexts 1 and 2 during it, FPU %.3f INT %.3f",
              real'(fpu[1] - fpu[0]) / real'(cycles[1] - cycles[0]),
              real'(int_busy[1] - int_busy[0]) / real'(cycles[1] - cycles[0]),
              real'(fpu[3] - fpu[2]) / real'(cycles[3] - cycles[2]),
