@@ -26,16 +26,11 @@ class ceu_preempt;
   logic [15:0] image_tags[4][$];
   int image_record_line[4][$];
   int image_bytes[4];
-  // Where each saved warp lived before its save, by tag
-  int saved_slot[int];
-  logic [7:0] saved_map[int][$];
 
   ceu_preempt_stat_t last_save[4];
   ceu_preempt_stat_t last_restore[4];
   int saves;
   int restores;
-  int relocated_warps;
-  int moved_blocks;
   int images_checked;
   int lines_checked;
   // Saved warps by what they stopped at: a barrier, inside a stack frame, with channels off
@@ -207,13 +202,16 @@ class ceu_preempt;
   // Save
   // ------------------------------------------------------------------
 
-  // Image bytes of the warps the context holds now
+  // Image bytes of every warp of the context that can still be saved: those live, and those
+  // sent but not yet launched
   function int live_image_bytes(int ctx);
-    ceu_warp_record order[$];
-    int sizes[$];
     int bytes = 64;
-    env.scoreboard.image_order(ctx, order, sizes);
-    foreach (order[k]) bytes += 128 + 512 * order[k].model.blocks;
+    foreach (env.scoreboard.by_tag[tag]) begin
+      ceu_warp_record record = env.scoreboard.by_tag[tag];
+      if (record.packet.ctx != ctx || record.done_seen || record.abandoned) continue;
+      if (record.launched && env.scoreboard.finished(record)) continue;
+      bytes += 128 + 512 * record.packet.blocks;
+    end
     return bytes;
   endfunction
 
@@ -230,15 +228,15 @@ class ceu_preempt;
 
   // Write PREEMPT. The live warps' area, and a line beyond it, are filled with poison first.
   task preempt(int ctx, bit expect_error = 0);
-    int bytes = live_image_bytes(ctx);
-    int span = bytes + 4096;
-    if (span > 133184 + 64) span = 133184 + 64;
+    int bytes;
+    int span;
     stream.get();
+    bytes = live_image_bytes(ctx);
+    span  = (bytes + 4096 > 133184 + 64) ? 133184 + 64 : bytes + 4096;
     if (!expect_error) begin
       stopped[ctx] = 1;
       for (int a = 0; a < span; a += 4) env.mem.write_word(save_base[ctx] + a, poison(save_base[ctx] + a));
       claim_regions(ctx, save_base[ctx], span);
-      record_residence(ctx);
       env.scoreboard.begin_save(ctx);
       last_save[ctx] = '{default: 0};
       last_save[ctx].first_request = env.mem.now;
@@ -248,20 +246,6 @@ class ceu_preempt;
     stream.put();
     if (!expect_error) $display("[%0d] PREEMPT context %0d, %0d live bytes", ceu_obs::cycle, ctx, bytes);
   endtask
-
-  // Slots and block maps of the context's warps before the save
-  function void record_residence(int ctx);
-    ceu_warp_record order[$];
-    int sizes[$];
-    env.scoreboard.image_order(ctx, order, sizes);
-    foreach (order[k]) begin
-      int tag = order[k].packet.tag;
-      saved_slot[tag] = order[k].slot;
-      saved_map[tag] = {};
-      for (int e = 0; e < order[k].model.blocks; e++)
-        saved_map[tag].push_back(ceu_rfw_check::warp_map[order[k].slot][e]);
-    end
-  endfunction
 
   // Wait for PREEMPTED, then check the beats, the image, the size and the interrupt
   task wait_preempted(int ctx, output bit ok, input int max_cycles = 0);
@@ -592,7 +576,6 @@ class ceu_preempt;
     end while (waiting > 0 && ceu_obs::cycle - started < 200);
     ceu_obs::check(waiting == 0, $sformatf(
                    "context %0d ENABLED with %0d saved warps not placed again", ctx, waiting));
-    count_relocations(ctx);
     last_restore[ctx].warps = image_tags[ctx].size();
     image_times(ctx, 0, last_restore[ctx]);
     stopped[ctx] = 0;
@@ -604,18 +587,6 @@ class ceu_preempt;
     resume(ctx);
     wait_resumed(ctx, ok, max_cycles);
   endtask
-
-  // Warps placed in another slot, and blocks placed elsewhere, since their save
-  function void count_relocations(int ctx);
-    for (int k = 0; k < image_tags[ctx].size(); k++) begin
-      int tag = image_tags[ctx][k];
-      ceu_warp_record record = env.scoreboard.by_tag[tag];
-      if (record.saved) continue;
-      if (record.slot != saved_slot[tag]) relocated_warps++;
-      for (int e = 0; e < record.model.blocks && e < saved_map[tag].size(); e++)
-        if (ceu_rfw_check::warp_map[record.slot][e] != saved_map[tag][e]) moved_blocks++;
-    end
-  endfunction
 
   // Kill a context whose warps are saved: it halts at once and sends no further beat
   task kill_preempted(int ctx);
@@ -678,7 +649,8 @@ class ceu_preempt;
 
   function void summary(string test);
     $display("%s: %0d saves, %0d restores, %0d images and %0d lines checked, %0d warps placed in another slot, %0d blocks moved",
-             test, saves, restores, images_checked, lines_checked, relocated_warps, moved_blocks);
+             test, saves, restores, images_checked, lines_checked,
+             env.scoreboard.relocated_warps, env.scoreboard.moved_blocks);
     $display("%s: saved warps stopped at a barrier %0d, inside a stack frame %0d, with an active mask other than their launch mask %0d",
              test, saved_at_barrier, saved_in_frames, saved_divergent);
   endfunction

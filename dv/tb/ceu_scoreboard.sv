@@ -19,6 +19,8 @@ class ceu_warp_record;
   int saves;
   // Saved, then its context was killed, so no further beat comes
   bit abandoned;
+  // Block map of the current residence, as dispatch published it at the launch
+  logic [7:0] block_map[$];
 endclass
 
 class ceu_scoreboard;
@@ -73,6 +75,9 @@ class ceu_scoreboard;
   ceu_warp_record saved_now[4][$];
   longint unsigned preempted_beats;
   longint unsigned restores;
+  // Restored warps placed in another slot, and block-map entries that changed
+  int relocated_warps;
+  int moved_blocks;
 
   function new(ceu_axi_slave imem, bit variant_c, ceu_mem_slave dmem = null);
     this.imem = imem;
@@ -152,6 +157,14 @@ class ceu_scoreboard;
     record.model.lsu_built = lsu_built;
     slots[ev.slot] = record;
     record.model.msg_built = ceu_msg_model::built;
+    take_map(record, ev.slot);
+  endfunction
+
+  // The map of a warp is written before its launch, so the launch event finds it published
+  function void take_map(ceu_warp_record record, int slot);
+    record.block_map = {};
+    for (int e = 0; e < record.packet.blocks && e < 32; e++)
+      record.block_map.push_back(ceu_rfw_check::warp_map[slot][e]);
   endfunction
 
   // A warp placed again from a save image continues its own model in the new slot
@@ -179,6 +192,13 @@ class ceu_scoreboard;
     if (verbose)
       $display("[%0d] tag %h restored from slot %0d into slot %0d at pc %h", ev.cycle, ev.tag,
                record.slot, ev.slot, ev.pc);
+    begin
+      logic [7:0] old_map[$] = record.block_map;
+      if (ev.slot != record.slot) relocated_warps++;
+      take_map(record, ev.slot);
+      foreach (old_map[e])
+      if (e < record.block_map.size() && record.block_map[e] != old_map[e]) moved_blocks++;
+    end
     record.saved = 0;
     record.slot = ev.slot;
     record.events.delete();

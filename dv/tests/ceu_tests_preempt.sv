@@ -269,6 +269,19 @@ class ceu_tests_preempt extends ceu_test_lib;
     return order.size() > 0;
   endfunction
 
+  // Whether a live warp of the context has a BAR as its next instruction, which it is executing
+  // or waits at
+  static function bit at_barrier(ceu_env env, int ctx);
+    ceu_warp_record order[$];
+    int sizes[$];
+    env.scoreboard.image_order(ctx, order, sizes);
+    foreach (order[k]) begin
+      logic [127:0] next = env.ifetch.read_word128(order[k].model.pc);
+      if (next[`CEU_I_OP] == `CEU_OP_BAR) return 1;
+    end
+    return 0;
+  endfunction
+
   // PREEMPT and RESUME of random contexts at random times, while traffic runs. The context
   // with the fewest saves of live warps goes next, and sometimes a second one is saved before
   // the first resumes.
@@ -286,6 +299,14 @@ class ceu_tests_preempt extends ceu_test_lib;
       held.push_back(order[0]);
       if (ceu_rand::percent(30)) held.push_back(order[1]);
       foreach (held[i]) begin
+        // Often stop a context while one of its warps is at a barrier
+        if (ceu_rand::percent(40)) begin
+          int waited = 0;
+          while (!at_barrier(env, held[i]) && waited < 3000) begin
+            @(posedge env.ctl_vif.clk);
+            waited++;
+          end
+        end
         agent.save(held[i]);
         if (agent.last_save[held[i]].warps > 0) live_saves[held[i]]++;
         if (ceu_rand::percent(20)) begin
@@ -375,11 +396,12 @@ class ceu_tests_preempt extends ceu_test_lib;
     agent.restore(0);
     env.wait_done();
     $display("preempt-relocate: %0d warps saved (%0d live at the PREEMPT), %0d placed in another slot, %0d blocks moved",
-             agent.last_save[0].warps, saved, agent.relocated_warps, agent.moved_blocks);
+             agent.last_save[0].warps, saved, env.scoreboard.relocated_warps,
+             env.scoreboard.moved_blocks);
     ceu_obs::check(agent.last_save[0].warps > 0, "preempt-relocate: the save held no warp");
-    ceu_obs::check(agent.relocated_warps > 0 && agent.moved_blocks > 0, $sformatf(
+    ceu_obs::check(env.scoreboard.relocated_warps > 0 && env.scoreboard.moved_blocks > 0, $sformatf(
                    "preempt-relocate: %0d warps moved slot and %0d blocks moved, so the resume was not relocated",
-                   agent.relocated_warps, agent.moved_blocks));
+                   env.scoreboard.relocated_warps, env.scoreboard.moved_blocks));
     ceu_tests_mem::slm_dump(env, 0, 0, 1024);
     agent.summary("preempt-relocate");
   endtask
