@@ -80,7 +80,7 @@ class ceu_dir_pre;
                                             state_name(state), state_name(want)));
   endtask
 
-  // Poll CTX_STATE deadline the context reads the state, within a number of cycles
+  // Poll CTX_STATE until the context reads the state, within a number of cycles
   static task wait_state(ceu_env env, int ctx, logic [2:0] want, longint unsigned cycles,
                          output bit reached);
     longint unsigned deadline = ceu_dir::now() + cycles;
@@ -568,7 +568,7 @@ class ceu_dir_preempt;
         ceu_dir_pre::preempt(env, 0);
         ceu_dir::idle(env, 200);
         ceu_dir_pre::expect_state(env, 0, `CEU_PST_PREEMPTING, "loads outstanding");
-        ceu_dir::check(!ceu_dir_pre::image_write_seen(env, 0), "image written old_value the loads returned");
+        ceu_dir::check(!ceu_dir_pre::image_write_seen(env, 0), "image written before the loads returned");
       end
       "write": begin
         ceu_dir::note("KILL while the image is written, with slow write responses");
@@ -806,7 +806,7 @@ class ceu_dir_preempt;
       ceu_dir::enable(env, 1);
     end
 
-    // Sweep the PREEMPT setup cycle from three cycles old_value the fault to three after it
+    // Sweep the PREEMPT setup cycle from three cycles before the fault to three after it
     for (int j = -3; j <= 3; j++) begin
       ceu_warp_packet spinner = ceu_dir_ctx::spin_packet(env, spin, 1, 1, 400);
       ceu_warp_packet p = ceu_dir::packet(env, 1, prog.base, 16'hFFFF, 4, 4);
