@@ -24,16 +24,30 @@ LSU_UNIT_TESTS := $(addprefix unit-lsu-,$(LSU_CASES)) unit-lsu-random-a unit-lsu
   unit-lsu-random-small \
   unit-lsu-replace unit-lsu-drain-slm
 
+# Save engine tests, of the save stream and of the whole engine with a
+# stand-in restore stream: the part of each name before its first dash
+# selects the test
+CTXSAVE_UNIT_TESTS := unit-ctxsave-random-a unit-ctxsave-random-b unit-ctxsave-rate \
+  unit-ctxsave-errors unit-ctxsave-abort unit-ctxsave-reset
+CTXSAVE_ENGINE_TESTS := unit-ctxsave-engine-queue-a unit-ctxsave-engine-queue-b \
+  unit-ctxsave-engine-reset
+# Restore stream of the context save engine: one run per test name
+CTXSAVE_RESTORE_TESTS := $(addprefix unit-ctxsave-restore-,random rate checks errors abort reset) \
+  unit-ctxsave-restore-small-ring unit-ctxsave-restore-randinit
+
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
-  unit-simt-random-a unit-simt-random-b unit-simt-nested-c \
+  unit-simt-random-a unit-simt-random-b unit-simt-nested-c unit-simt-save-restore \
   unit-arbiter-weights-a unit-arbiter-weights-b \
-  unit-scoreboard-random-a unit-scoreboard-random-b \
+  unit-scoreboard-random-a unit-scoreboard-random-b unit-scoreboard-preempt \
+  unit-ifetch-stop-a unit-ifetch-stop-b \
   unit-msg-random-a unit-msg-random-b \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
+  unit-lsu-axi-engine-mix unit-lsu-axi-engine-rate \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
-  unit-lsu-front unit-opcoll-lsu unit-issue-lsu \
-  unit-ram unit-ram-macros unit-regfile $(LSU_UNIT_TESTS)
+  unit-lsu-front unit-opcoll-lsu unit-opcoll-lsu-save unit-issue-lsu \
+  unit-ram unit-ram-macros unit-regfile unit-regfile-save $(LSU_UNIT_TESTS) \
+  $(CTXSAVE_UNIT_TESTS) $(CTXSAVE_ENGINE_TESTS) $(CTXSAVE_RESTORE_TESTS)
 
 # Top-level tests
 TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
@@ -186,10 +200,12 @@ test-unit-lsu-alu: $(BUILD)/vec/.done
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_alu/tb_ceu_lsu_atom_alu.f --top tb_ceu_lsu_atom_alu \
 	  --seed $(call seed,lsu-alu-mix) +SEED=$(call seed,lsu-alu-mix) +VEC_DIR=$(BUILD)/vec
 
+# The engine tests name their mode, the random ones run with the engine idle
 test-unit-lsu-axi-%:
 	@$(RUN) unit-lsu-axi-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_lsu-axi) \
-	  --seed $(call seed,lsu_axi_$(subst -,_,$*)) +SEED=$(call seed,lsu_axi_$(subst -,_,$*))
+	  --seed $(call seed,lsu_axi_$(subst -,_,$*)) +SEED=$(call seed,lsu_axi_$(subst -,_,$*)) \
+	  $(if $(filter engine-%,$*),+MODE=$*)
 
 test-unit-lsu-slm-%:
 	@$(RUN) unit-lsu-slm-$* $(LOGS) \
@@ -211,6 +227,21 @@ test-unit-regfile:
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_regfile.f --top tb_ceu_regfile \
 	  --seed $(call seed,regfile-mixed) +seed=regfile_mixed
 
+test-unit-regfile-save:
+	@$(RUN) unit-regfile-save $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_regfile.f --top tb_ceu_regfile \
+	  --seed $(call seed,regfile-save) +seed=regfile_save +save
+# The preemption runs drive the state ports and the context stop
+test-unit-simt-save-restore:
+	@$(RUN) unit-simt-save-restore $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_simt) \
+	  --seed $(call seed,simt_save_restore) +seed=simt_save_restore +save_restore
+
+test-unit-scoreboard-preempt:
+	@$(RUN) unit-scoreboard-preempt $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_scoreboard) \
+	  --seed $(call seed,sb_preempt) +seed=sb_preempt +preempt
+
 test-unit-simt-%:
 	@$(RUN) unit-simt-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_simt) \
@@ -220,6 +251,11 @@ test-unit-arbiter-%:
 	@$(RUN) unit-arbiter-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_arbiter) \
 	  --seed $(call seed,arb_$(subst -,_,$*)) +seed=arb_$(subst -,_,$*)
+
+test-unit-ifetch-%:
+	@$(RUN) unit-ifetch-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_ifetch) \
+	  --seed $(call seed,ifetch_$(subst -,_,$*)) +seed=ifetch_$(subst -,_,$*)
 
 test-unit-scoreboard-%:
 	@$(RUN) unit-scoreboard-$* $(LOGS) \
@@ -231,6 +267,37 @@ test-unit-msg-%:
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_msg) \
 	  --seed $(call seed,msg_$(subst -,_,$*)) +seed=msg_$(subst -,_,$*)
 
+test-unit-ctxsave-engine-%:
+	@$(RUN) unit-ctxsave-engine-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_ctxsave-engine) \
+	  --seed $(call seed,ctxsave_engine_$(subst -,_,$*)) \
+	  +SEED=$(call seed,ctxsave_engine_$(subst -,_,$*)) +TEST=$(firstword $(subst -, ,$*))
+
+test-unit-ctxsave-%:
+	@$(RUN) unit-ctxsave-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_ctxsave) \
+	  --seed $(call seed,ctxsave_$(subst -,_,$*)) +SEED=$(call seed,ctxsave_$(subst -,_,$*)) \
+	  +TEST=$(firstword $(subst -, ,$*))
+# A 16-line landing buffer, so that a full buffer holds the reads back often
+test-unit-ctxsave-restore-small-ring:
+	@$(RUN) unit-ctxsave-restore-small-ring $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ctxsave_restore/tb_ceu_ctxsave_restore.f \
+	  --top tb_ceu_ctxsave_restore -G RingLines=16 --seed $(call seed,ctxsave-restore-small-ring) \
+	  +SEED=$(call seed,ctxsave-restore-small-ring) +TEST=random
+
+# The random runs from a random start state of the stream
+test-unit-ctxsave-restore-randinit:
+	@$(RUN) unit-ctxsave-restore-randinit $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(call SIM_RANDINIT,$(call seed,ctxsave-restore-randinit),ceu_ctxsave_restore) \
+	  -f dv/unit/ctxsave_restore/tb_ceu_ctxsave_restore.f --top tb_ceu_ctxsave_restore \
+	  --seed $(call seed,ctxsave-restore-randinit) +SEED=$(call seed,ctxsave-restore-randinit) +TEST=random
+
+test-unit-ctxsave-restore-%:
+	@$(RUN) unit-ctxsave-restore-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ctxsave_restore/tb_ceu_ctxsave_restore.f \
+	  --top tb_ceu_ctxsave_restore --seed $(call seed,ctxsave-restore-$*) \
+	  +SEED=$(call seed,ctxsave-restore-$*) +TEST=$*
+
 test-unit-lsu-front:
 	@$(RUN) unit-lsu-front $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_front/tb_lsu_front.f --top tb \
@@ -240,6 +307,11 @@ test-unit-opcoll-lsu:
 	@$(RUN) unit-opcoll-lsu $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_front/tb_opcoll.f --top tb_ceu_opcoll_lsu \
 	  --seed $(call seed,opcoll-lsu-mixed) +seed=opcoll_lsu_mixed
+
+test-unit-opcoll-lsu-save:
+	@$(RUN) unit-opcoll-lsu-save $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_front/tb_opcoll.f --top tb_ceu_opcoll_lsu \
+	  --seed $(call seed,opcoll-lsu-save) +seed=opcoll_lsu_save +save
 
 test-unit-issue-lsu:
 	@$(RUN) unit-issue-lsu $(LOGS) \
@@ -328,7 +400,7 @@ test-reset-randinit:
 # test-macros) compiles for itself. Each test's call is recorded by running
 # its own recipe, and a call that does not match its batch's build fails.
 BATCH_DIR := $(CURDIR)/$(BUILD)/batch
-BATCH_BUILDS := tb-g directed-g tb-c simt arbiter scoreboard msg lsu-axi lsu-slm lsu
+BATCH_BUILDS := tb-g directed-g tb-c simt arbiter scoreboard msg lsu-axi lsu-slm lsu ctxsave ctxsave-engine
 
 SIM_ARGS_tb-g := -f dv/tb/tb.f -f rtl/ceu_g.f --top tb
 SIM_ARGS_tb-c := -f dv/tb/tb.f -f rtl/ceu_c.f --top tb +define+CEU_TB_C
@@ -336,10 +408,13 @@ SIM_ARGS_directed-g = -f $(BUILD)/dv2/g/files.f --top tb
 SIM_ARGS_simt := -f dv/unit/simt/tb_ceu_simt.f --top tb
 SIM_ARGS_arbiter := -f dv/unit/arbiter/tb_ceu_arbiter.f --top tb
 SIM_ARGS_scoreboard := -f dv/unit/scoreboard/tb_ceu_scoreboard.f --top tb
+SIM_ARGS_ifetch := -f dv/unit/ifetch/tb_ceu_ifetch.f --top tb
 SIM_ARGS_msg := -f dv/unit/msg/tb_ceu_msg.f --top tb
 SIM_ARGS_lsu-axi := -f dv/unit/lsu_axi/tb_ceu_lsu_axi.f --top tb_ceu_lsu_axi
 SIM_ARGS_lsu-slm := -f dv/unit/lsu_slm/tb_ceu_lsu_slm.f --top tb_ceu_lsu_slm
 SIM_ARGS_lsu = -f $(LSU_RTL_F) -f dv/unit/lsu/tb_ceu_lsu.f --top tb
+SIM_ARGS_ctxsave := -f dv/unit/ctxsave/tb_ceu_ctxsave_save.f --top tb_ceu_ctxsave_save
+SIM_ARGS_ctxsave-engine := -f dv/unit/ctxsave/tb_ceu_ctxsave.f --top tb_ceu_ctxsave
 
 BATCH_TESTS_tb-g := $(filter-out %-c fp-selftest asm-selftest axi-selftest mem-ref-selftest,$(TOP_TESTS)) \
   $(CASE_TESTS)
@@ -352,12 +427,14 @@ BATCH_TESTS_msg := $(filter unit-msg-%,$(UNIT_TESTS))
 BATCH_TESTS_lsu-axi := $(filter unit-lsu-axi-%,$(UNIT_TESTS))
 BATCH_TESTS_lsu-slm := $(filter unit-lsu-slm-%,$(UNIT_TESTS))
 BATCH_TESTS_lsu := $(filter-out unit-lsu-random-small,$(LSU_UNIT_TESTS))
+BATCH_TESTS_ctxsave := $(CTXSAVE_UNIT_TESTS)
+BATCH_TESTS_ctxsave-engine := $(CTXSAVE_ENGINE_TESTS)
 
 BATCH_SPLIT_tb-g := 1 2 3 4 5 6 7 8
 BATCH_SPLIT_tb-c := 1 2 3
 BATCH_SPLIT_directed-g := 1 2 3
 BATCH_SPLIT_lsu := 1 2
-$(foreach build,simt arbiter scoreboard msg lsu-axi lsu-slm,$(eval BATCH_SPLIT_$(build) := 1))
+$(foreach build,simt arbiter scoreboard msg lsu-axi lsu-slm ctxsave ctxsave-engine,$(eval BATCH_SPLIT_$(build) := 1))
 
 # Seconds a row may take, as the scripts give their tests
 BATCH_TIMEOUT := $(or $(TEST_TIMEOUT),1800)

@@ -195,7 +195,9 @@ it holds a live warp (``warp_valid``), its context (``warp_ctx``), its
 register size in blocks (``warp_blocks``) and its block map (``warp_map``,
 entry ``e`` of slot ``s`` at bits ``8*(32*s+e)+7:8*(32*s+e)``). Register ``r``
 of slot ``s`` is at bank ``(r[1:0] + s[1:0]) % 4``, row
-``{map[s][r[7:3]], r[2]}``.
+``{map[s][r[7:3]], r[2]}``. The save engine also reads the warp's dispatch
+tag (``warp_tag``, bits ``16*s+15:16*s``) and the barrier slot of its
+workgroup (``warp_wg``, bits ``4*s+3:4*s``).
 
 A warp is launched with one ``launch_valid`` pulse carrying its slot, context,
 kernel PC and channel mask, after its payload and zero fill are written. Every
@@ -203,17 +205,57 @@ unit with per-warp state initialises it for that slot on this pulse. A warp
 leaves with one ``free_valid`` pulse, after which the slot may be launched
 again at the earliest in the following cycle.
 
+A slot is taken when a warp is placed, which for a warp from the stream is
+its header decision and for a restored warp its placement from a
+reservation. ``warp_valid`` rises only with the launch, so fetch, the
+scoreboard and the arbiters never see a warp whose registers are still being
+written. A restored warp is launched with ``launch_restore`` high, its resume
+PC on ``launch_pc`` and its saved active mask on ``launch_mask``. The stream
+and the restore never launch in the same cycle. The launch event on
+``CEU_RET_DISPATCH`` carries the warp's dispatch tag in ``CEU_RET_TAG`` for
+every launch, and ``CEU_RET_RESTORE`` for a restored one.
+
 Dispatch writes payload and zero fill through four register-file writers,
 ``CEU_RFW_DISPATCH + b`` on bank ``b``, one 512-bit row per accepted write
 with every channel enabled. They have the lowest priority of all writers.
+Restored registers use the same writers. A restored write that waits for
+its bank takes the writer ahead of the payload and zero fill of a warp from
+the stream.
 
 The row and data of a dispatch writer, the completion beat and the quota
 fault report are defined only while their valid is high. Dispatch loads
 them ahead of its late decisions, so they can change while the valid is low.
 
-Dispatch frees a warp when ``sb_idle`` is high for its slot and either the
-warp has ended (``exit_valid``) or its context is draining. It then sends the
-completion beat and frees the register blocks.
+Dispatch frees one warp at a time, the lowest slot first among those that
+are ready, and returns its blocks one per cycle before the ``free_valid``
+pulse. A warp is ready to be freed in these cases:
+
+.. list-table:: Freeing a warp
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Waits for ``sb_idle``
+     - Completion beat
+   * - The warp has ended (``exit_valid``).
+     - yes
+     - OK
+   * - Its context is draining.
+     - yes
+     - FAULTED or KILLED
+   * - Its context is PREEMPTING and ``cs_save_done`` marked it.
+     - no
+     - OK with ``CEU_DONE_PREEMPTED``
+   * - It was placed from a reservation and not launched, and its context
+       left RESUMING.
+     - no
+     - none
+
+The beat is loaded into the output register before the blocks are
+returned. ``retire_pulse`` (``C_RETIRED``) counts only the first case.
+The free reads registered copies of the context states, so it acts on a
+drain or a preemption one cycle after ``ctx_state`` or ``ctx_pstate`` shows
+it. The barriers see a drain in its own cycle.
 
 Barriers
 --------
@@ -223,6 +265,20 @@ BAR, and waits. ``ceu_dispatch`` counts the arrivals of each workgroup's
 barrier, counting ended warps as arrived, and pulses ``bar_release`` with one
 bit per slot to release every waiting warp of the workgroup together. When a
 context drains, every barrier of that context is released.
+
+Each workgroup takes one of 16 barrier slots with its first warp and keeps
+it while any of its warps holds a slot or is still to be placed. A barrier
+stays closed while warps of its workgroup are still to be placed, and a
+placed warp that has not been launched counts as a member that has not
+arrived. A restored workgroup takes a barrier slot of its own with its first
+warp, with no arrival recorded.
+
+A ``bar_withdraw`` pulse for a context clears the recorded arrival of every
+warp of that context. Such a warp still waits in SIMT control, so dispatch
+marks it withdrawn. A withdrawn warp takes no part in a barrier and is
+released only by a drain of its context, with one ``bar_release`` pulse in
+the cycle after dispatch sees the drain. Its mark is cleared by that pulse
+or by its free. An arrival in the same cycle as the withdrawal is recorded.
 
 Fetch and decode
 ----------------
@@ -270,6 +326,57 @@ An invalidation clears every valid line of the context in one cycle, so
 outstanding at the request are not installed, and the warps waiting on them
 fetch again.
 
+A warp of a context whose ``ctx_stop`` is high is not picked. The pick reads
+the stop through the same register as the context state, so a pick can
+still happen in the first cycle of the stop and none after it. A fetch
+already picked completes and writes its pair into the buffer.
+
+``fetch_busy`` of a context is high in the cycle of a pick of one of its
+warps, while the fetch is in the RAM access or lookup stage, while it waits
+for a fill, and from the delivery until the buffer count of the warp is
+seen non-zero or fetch stops behind a control instruction. It is formed
+from these states in the same cycle, so it is never low while a fetch of
+the context can still write a buffer.
+
+``warp_pc`` gives, for each warp, the address of its next fetch. A launch
+(with or without ``launch_restore``) sets it to ``launch_pc`` and a redirect
+to ``redirect_pc``. The lookup that delivers a pair moves it past the pair,
+one or two instructions. A fetch error leaves it at the failing address.
+
+Resume PC
+~~~~~~~~~
+
+The save engine takes the resume PC of a quiescent warp from three
+sources, in this order. Each gives the warp's next unissued instruction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Warp
+     - Resume PC
+     - Reason
+   * - Waiting at a barrier (``st_bar``)
+     - ``st_bar_pc``
+     - The BAR was issued, but its arrival is withdrawn, so it must run
+       again.
+   * - Buffer head valid
+     - ``head_pc``
+     - The head is the oldest instruction not yet granted. This covers a
+       control instruction at the head, whose fetched successor was dropped
+       and already counted in ``warp_pc``, and a fetch-error instruction,
+       whose ``head_pc`` is the failing address.
+   * - Buffer empty
+     - ``warp_pc``
+     - Every buffered instruction has issued. A control instruction that
+       was granted has completed, because its ``ctrl_done`` is part of
+       quiescence, and its redirect has set ``warp_pc``. Otherwise
+       ``warp_pc`` lies just past the last pair written, or at the address
+       of a fill that returned an error and has not been fetched again.
+
+A warp whose control instruction ends it or faults is never saved, because
+it is freed or its context drains.
+
 Scoreboard
 ----------
 
@@ -311,6 +418,14 @@ so a warp of a killed context can still be requested in the first cycle in
 which the state reads DRAINING. A head that arrives in an empty instruction
 buffer is requested from the cycle after it arrives.
 
+``ctx_stop`` of a context holds ``ready`` of its warps low as any state
+other than ENABLED does, judged in the cycle before the request. A port
+can therefore still grant one instruction of the context in the second
+cycle of the stop and none later. Nothing is discarded. ``ctrl_hold`` of a
+warp, driven by SIMT control, holds ``ready`` low from the next cycle when
+the head is for the control port, so no control instruction of the warp is
+granted from the second cycle of the hold on.
+
 The scoreboard presents ``ready`` already split by port (``req``, one
 vector of ``CEU_WARPS`` bits per port) and registers, with it, the
 destination kind of the head (``head_kind``: global, SLM, sampler or render
@@ -322,6 +437,10 @@ no outstanding control instruction and no memory operation, and with
 ``ready`` low in this cycle and in the cycle before. A grant answers the
 request of the cycle before, so it can arrive just after the warp's context
 began to drain, and the warp must not be freed under it.
+
+``quiet`` is formed as ``idle`` without the outstanding control
+instruction. A warp waiting at a barrier has its BAR outstanding, so its
+``idle`` is low while its ``quiet`` can be high.
 
 Arbiter
 -------
@@ -624,6 +743,72 @@ and predicates are read by the issue stages as flat buses (slot ``s``
 at bits ``16*s+15:16*s``, predicate ``p`` of slot ``s`` at
 ``16*(4*s+p)+15:16*(4*s+p)``).
 
+``bar_wait`` is high for a warp that executed BAR and whose release has
+not been taken. It is formed from the wait register and ``bar_release``,
+so it is low in the cycle in which the release is taken. A warp freed
+while it waits (after a save) keeps the register set until its slot is
+launched again, and dispatch sends it no release.
+
+State read and load ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The save engine reads a warp's state through the read port and writes it
+back, into another slot, through the load port. Both ports take one
+access at a time, and ready is low while one is under way or the unit is
+in reset.
+
+A read that is taken copies the warp's active mask, predicates, depth,
+barrier wait and BAR PC at once, clears the frame fields and then reads
+the frames from the stack RAM, from the top down. A control grant always
+has the RAM read port, so the frames are read in cycles without a grant.
+``st_rd_done`` pulses in the cycle after the last frame arrives, and the
+fields then hold until the next read is taken.
+
+The RAM keeps frames in execution form, and the read port converts them
+into the image form as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Frame
+     - ``st_entry``
+     - ``st_other``
+   * - IF
+     - Entry mask, less exited channels and the removed channels of the
+       innermost loop below it
+     - Else mask, cleared the same way
+   * - LOOP
+     - Entry mask, less exited channels
+     - Continue mask: the warp's own for the innermost loop, else the one
+       kept in the next LOOP frame above, less exited channels
+
+The removed channels that apply to an IF frame are the warp's own for
+frames above the innermost loop, and the ones kept in the next LOOP frame
+above for the others. ``st_else`` is set only for IF frames.
+
+A load that is taken writes the slot's predicates, depth and loop count in
+the same edge, together with the warp registers that the image leaves out:
+the removed channels are cleared, the continue mask is the ``other`` mask of
+the innermost LOOP frame, and the alive channels are the union of every
+frame's two masks. The frames are then written from the bottom up in
+cycles in which no control instruction executes, with each LOOP frame
+keeping the ``other`` mask of the LOOP frame below it. A launch with
+``launch_restore`` keeps all of this, sets the active mask to
+``launch_mask`` and adds it to the alive channels. Every other launch
+clears the slot's state.
+
+SIMT control holds the control port through ``ctrl_hold`` (see
+Scoreboard). The slot being loaded is held from the cycle after the load
+is taken until its last frame is written, so its first control
+instruction cannot read a frame before it is written, even when the
+restore launch follows the load at once. Every slot is held while an
+access has waited eight cycles without finishing, so the RAM becomes free
+two cycles later. A read is therefore done, and a load written, at most
+30 cycles after it is taken, and the checker asserts a bound of 32 cycles.
+A read is not taken while a load is still writing frames, because a
+restored context can be stopped again before its last load is written.
+
 Operand collector
 -----------------
 
@@ -647,8 +832,11 @@ collector takes the free buffers from ``buf_free`` of the previous cycle,
 less the buffer it allocated in that cycle, so a buffer is allocated at the
 earliest in the second cycle in which ``buf_free`` shows it free. No output
 of the collector depends on ``buf_free``, ``feed_ready`` or ``rd_gnt`` in the
-same cycle. The unit is free when its last compressed cycle has entered the
-pipe, so the next instruction can start in the following cycle. The tag of
+same cycle. In a cycle in which the save engine asks for a bank
+(``sv_rd_req`` and ``sv_rd_bank``), the scheduler grants that bank to no
+unit, because the register file serves the save read first. The unit is
+free when its last compressed cycle has entered the pipe, so the next
+instruction can start in the following cycle. The tag of
 each compressed cycle gives the result buffer, the feed cycle number and the
 first and last flags.
 
@@ -680,8 +868,9 @@ high is accepted into it, and every accepted write spends at least one cycle
 there. In each cycle every bank picks the oldest staged write for it (writes
 accepted in one cycle by writer number) and loads it into the bank's
 registers, so the write is made in the next cycle. ``wr_ready`` is high while
-the writer's stage is empty or its write is picked in that cycle, so a writer
-alone on its bank makes one write per cycle whatever the reads do. A bank
+the writer's stage is empty or its write is picked in that cycle, unless a
+save read holds writes off (below), so a writer alone on its bank makes one
+write per cycle whatever the collectors' reads do. A bank
 makes its writes in the order they were accepted, each within nine cycles of
 its acceptance.
 
@@ -693,6 +882,43 @@ write accepted before ``c`` and none accepted from ``c`` on, which is the
 collision rule of the interface document. ``wr_ready`` and ``rd_gnt`` come
 straight from registers, because the pick of the next cycle is made with the
 stage contents of the next cycle.
+
+The save engine has a read port of its own on the register file
+(``sv_rd_req``, ``sv_rd_bank``, ``sv_rd_row``), driven from the engine's
+registers. Its read is promised in a cycle in which ``rd_gnt`` of its bank
+is high, exactly as a collector's read, and it then takes the bank ahead of
+the collectors' ``rd_req``. The engine forms its grant itself from
+``rd_gnt`` of its bank and its own request. A grant formed in
+``ceu_opcoll`` or ``ceu_regfile`` would be a path from an input to an output
+of a unit, which the port budgets leave no time for. The row is on
+``rd_data`` of the bank two cycles after the promise, and no collector
+latches it. The request must hold, with its bank and row, until it is
+promised.
+
+Because writes win, a save read waits while writes are staged for its bank.
+Once a request has waited eight cycles, ``wr_ready`` of every writer is held
+low until the read is promised. No new write is then taken, and the bank
+makes the at most eight writes already staged for it, one a cycle, so a save
+read waits at most 16 cycles. A writer whose ready is held low keeps its
+write and offers it again, as it does when its bank is busy.
+
+.. list-table:: Save read port
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sv_rd_req``
+     - 1
+     - A read of one row, held until promised.
+   * - ``sv_rd_bank``, ``sv_rd_row``
+     - 2, 9
+     - The bank and row of the read.
+   * - ``rd_gnt`` of ``sv_rd_bank``
+     - 1
+     - The read is promised in a cycle in which this and ``sv_rd_req`` are
+       high. At most 16 cycles of waiting pass before it.
 
 .. list-table:: Register file timing
    :header-rows: 1
@@ -711,6 +937,12 @@ stage contents of the next cycle.
        row in cycle ``t + 2``, and only then.
    * - ``rd_req`` with ``rd_gnt`` low
      - Nothing. The request may be made again in a later cycle.
+   * - ``sv_rd_req`` with ``rd_gnt`` of its bank high
+     - As for ``rd_req``. The bank reads ``sv_rd_row`` whatever ``rd_req``
+       of the bank asks.
+   * - ``sv_rd_req`` unpromised for the eighth cycle
+     - ``wr_ready`` is low from ``t + 1`` up to and including the cycle in
+       which the read is promised.
    * - Reset
      - Staged writes and promised reads are dropped. No array is enabled
        from the second cycle of reset.
@@ -806,22 +1038,32 @@ Faults and drain
 ----------------
 
 Each fault source reports on ``fault_valid`` with a ``CEU_FREP_*`` word.
-``ceu_ctrl`` records the first fault of each context and puts it into the
-draining state. In that state no warp of the context is ready, collected
-instructions complete, barriers are released, and dispatch frees each slot
-when it is idle. The context halts when it has no live warp and no fill
-outstanding.
+``ceu_ctrl`` records the first fault of each context and puts an ENABLED,
+PREEMPTING or RESUMING context into the draining state. In that state no
+warp of the context is ready, collected instructions complete, barriers are
+released, and dispatch frees each slot when it is idle. The context reads
+HALTED from the cycle after the first cycle in which it has no live warp, no
+fill is outstanding (``ifetch_ctx_busy``, ``lsu_ctx_busy`` and
+``msg_ctx_busy`` are low) and ``cs_ctx_busy`` is low. A fault of a context in
+any other state is recorded if it is the first and sets the fault bit, but
+leaves the state as it is. A DRAINING context is already draining, and a
+DISABLED, HALTED or PREEMPTED context has no warp to drain.
 
 After an ``inval_req`` or ``slm_zero_req`` pulse, the matching busy input must
 be high from the following cycle until the work is done, and ``ceu_ctrl``
-samples it from the cycle after the pulse.
+samples it from the cycle after the pulse. ``ENABLE``, ``INVAL`` and
+``RESUME`` each pulse ``inval_req``, and only ``ENABLE`` pulses
+``slm_zero_req``.
 
 ``ceu_dispatch`` raises ``ctx_header`` for the context of the header it is
 deciding on, from registers alone, and ``ceu_ctrl`` refuses a ``DISABLE`` of
 that context in the setup cycle, as it does for a fault report. Either could
 otherwise make the context live or draining in the access cycle, after the
-response is registered. ``ceu_ctrl`` also keeps the APB address of the setup
-phase in a register and decodes its writes from it in the access phase.
+response is registered. A ``PREEMPT`` is refused for a fault report in its
+setup cycle for the same reason, but not for a header, because a workgroup
+placed up to the access cycle is completed before the context quiesces.
+``ceu_ctrl`` also keeps the APB address of the setup phase in a register and
+decodes its writes from it in the access phase.
 
 Context save and restore
 ------------------------
@@ -1054,6 +1296,596 @@ of it has been accepted by the register file. The launch event on
 ``CEU_RET_DISPATCH`` has ``CEU_RET_RESTORE`` set, and every launch event
 carries the warp's tag in ``CEU_RET_TAG``.
 
+Control block
+~~~~~~~~~~~~~
+
+Each context has its own state machine (``ceu_ctrl_ctx``), which holds the
+state that software reads and registers the run state and ``ctx_stop`` from
+the same next-state logic, so the three outputs change at the same edge. The
+APB decode in ``ceu_ctrl`` judges every command in its setup cycle against
+the state machine's outputs and passes it on as a one-cycle command in the
+access cycle, which is called cycle ``A`` below.
+
+.. list-table:: Outputs for each state
+   :header-rows: 1
+   :widths: 28 28 16 28
+
+   * - ``ctx_pstate``
+     - ``ctx_state``
+     - ``ctx_stop``
+     - ``C_CTRL`` busy
+   * - DISABLED, ENABLED, DRAINING, HALTED
+     - the same state
+     - 0
+     - ENABLE or INVAL in progress
+   * - PREEMPTING
+     - ENABLED
+     - 1
+     - INVAL in progress
+   * - PREEMPTED
+     - HALTED
+     - 1
+     - INVAL in progress
+   * - RESUMING
+     - ENABLED
+     - 0
+     - from the cycle after the ``RESUME`` to the cycle before
+       ``cs_resume_req``, and while an INVAL is in progress
+
+The transitions of the preemption states are given below. A fault report or
+a ``KILL`` takes precedence over every other transition of PREEMPTING and
+RESUMING.
+
+.. list-table:: Preemption transitions
+   :header-rows: 1
+   :widths: 18 18 40 24
+
+   * - From
+     - To
+     - Condition in cycle ``T``
+     - Outputs
+   * - ENABLED
+     - PREEMPTING
+     - ``PREEMPT`` in ``T = A`` and no fault report in ``A``
+     - ``cs_preempt_req`` in ``A + 1``
+   * - PREEMPTING
+     - PREEMPTED
+     - ``cs_save_done`` pulsed in an earlier cycle of PREEMPTING and
+       ``ctx_live`` is low in ``T``
+     - ``C_SAVE_SIZE`` and preempt-done from ``T + 1``
+   * - PREEMPTING, RESUMING
+     - DRAINING
+     - fault report or ``KILL`` in ``T``
+     - as for a drain from ENABLED
+   * - PREEMPTED
+     - RESUMING
+     - ``RESUME`` in ``T = A``
+     - ``inval_req`` in ``A + 1``
+   * - PREEMPTED
+     - HALTED
+     - ``KILL`` in ``T = A``
+     - kill-done from ``A + 1``
+   * - RESUMING
+     - ENABLED
+     - ``cs_resume_done`` in ``T``
+     - none
+
+Each state becomes visible in the cycle after ``T``. The ``cs_save_done``
+pulse is registered before it is used, so a context with no live warp
+becomes PREEMPTED two cycles after the pulse, and ``cs_save_bytes`` is kept
+from the pulse until then. A pulse of ``cs_save_done`` outside PREEMPTING,
+or of ``cs_resume_done`` outside RESUMING, is ignored.
+
+A ``RESUME`` waits for the invalidation that it starts. From cycle ``A + 2``
+the state machine watches ``inval_req``, ``ifetch_inval_busy`` and
+``lsu_inval_busy``, and in the cycle after the first cycle in which all three
+are low it pulses ``cs_resume_req``. An ``INVAL`` accepted while the
+``RESUME`` waits therefore delays the request until that invalidation is
+done too. A fault or ``KILL`` before the request cancels it, so the engine
+gets no request for a context that is already draining.
+
+``C_SAVE_BASE`` keeps bits 31:6 only, because a write with any of bits 5:0
+set is refused, and ``cfg_save_base`` reads with those bits zero. The
+refusals while PREEMPTING and RESUMING keep it stable for the whole save or
+restore. A ``KILL`` in PREEMPTED sets ``ctx_drain_kill`` as any ``KILL``
+does, although no warp is left to end KILLED.
+The restore stream is ``ceu_ctxsave_restore``. The engine's queue gives it
+the two jobs of a resume, the header phase and the records phase, one at a
+time, and only the reads of the running job are ever in flight. Its parts
+are the header checks (``ceu_ctxsave_rs_hdr``), the landing buffer
+(``ceu_ctxsave_rs_land``), the placement walker (``ceu_ctxsave_rs_place``)
+and the record drain (``ceu_ctxsave_rs_drain``). The warp count
+(``WARPS``) and the landing buffer depth (``RING_LINES``) are parameters,
+so you can build the stream at a reduced size for a proof.
+
+.. list-table:: Jobs of the restore stream
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``hdr_start``, ``hdr_ctx``, ``hdr_base``, ``hdr_quota_warps``,
+       ``hdr_quota_blocks``
+     - 1, 2, 32, 5, 9
+     - Pulse: read the header line of the context's image at ``hdr_base``
+       and check it against the quotas given with the pulse.
+   * - ``hdr_done``
+     - 1
+     - Pulse: the header phase has ended, with the reservation requested,
+       a restore fault reported or the job aborted.
+   * - ``rec_start``, ``rec_ctx``
+     - 1, 2
+     - Pulse: the context's reservation is whole. Stream its records.
+   * - ``rec_done``
+     - 1
+     - Pulse: every warp has launched, or the job has stopped and every
+       read and every accepted placement has been answered.
+   * - ``resume_done``
+     - 4
+     - Pulse: every saved warp of the context has launched.
+   * - ``busy``
+     - 4
+     - Level: a job of the context is running.
+
+Header phase
+^^^^^^^^^^^^
+
+The header line is read alone, with tag 0x80. It is registered where it
+lands and checked in two register stages. The first stage checks every
+field against its range, the quotas and the ``FIRST`` bits, and sums the
+directory. The second compares the sum with ``BLOCKS`` and ``BYTES`` with
+``64 + 128 * W + 512 * B``. A read error or any failed check gives one
+restore fault with the address of the header line.
+
+A header that passes is kept for its context: the warp count, the
+directory, the ``FIRST`` bits, the record line count ``2 * W + 8 * B`` and
+the address of the first record. Each context has its own copy, so all four
+contexts can wait between their two phases at once. The stream then asks
+dispatch for the reservation and ends the phase when ``rs_resv_ready`` takes
+it. A header with ``W`` equal to 0 asks for no reservation. Its context has
+no records, so ``resume_done`` pulses together with ``hdr_done`` and the
+control block makes the context ENABLED.
+
+Records phase
+^^^^^^^^^^^^^
+
+At ``rec_start`` the kept header of the context is copied into the job
+registers, and the placement walker, the read issue and the drain start in
+the next cycle. The walker sends one ``rs_place`` per cycle in image order.
+Each carries the record's directory entry, its ``FIRST`` bit and the size of
+its workgroup, which is the distance from the workgroup's first record to
+the next ``FIRST`` bit or to ``W``. The slots that ``rs_slot`` returns are
+stored in order.
+
+The records follow each other from the line after the header, so the read
+of record line ``n`` goes to ``base + 64 + 64 * n`` and the issue needs no
+record state. The walker puts one command per cycle into a queue of two,
+which offers them on ``cs_rd_cmd``, so its decisions do not wait for
+``cs_rd_cmd_ready``. A line on a 128-byte boundary
+with another line after it is read as a pair (``cs_rd_cmd_pair``), and any
+other line alone. The tag is the landing entry of the first line, ``n`` mod
+128, and the second line of a pair lands in the next entry. A command is
+loaded only when the landing buffer has a free entry for each of its lines,
+counted as lines issued minus lines taken out of the buffer, so every
+response has its place when it arrives. Responses are registered and
+written into the buffer in the next cycle. The stream takes a response in
+every cycle and never holds the read data channel.
+
+The drain takes lines out of the buffer in image order, at most one per
+cycle. The head line leaves when it has landed, the slot of its warp has
+returned, and its destination has room. It is read from the RAM and handled
+in the next cycle, by its place in the record.
+
+.. list-table:: Record lines in the drain
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Line
+     - Check
+     - Destination
+   * - First state line
+     - ``DEPTH`` at most 16, ``BLOCKS`` equal to the directory entry,
+       ``WG_WARPS`` equal to the workgroup size
+     - A launch entry (slot, resume PC, active mask, tag), and a hold
+       register for the predicates, depth and frame flags.
+   * - Second state line
+     - None
+     - The SIMT load register, with the held fields, offered on ``st_ld``.
+   * - Register line ``j``
+     - None
+     - The register queue, offered on ``rs_reg`` with index ``j``.
+
+A launch entry is complete when its SIMT load has been taken and its last
+register line has been taken by ``rs_reg``, or at once for a warp with no
+blocks. Complete entries leave through a launch register in image order.
+Within a warp the SIMT load comes before the register writes, which follow
+in register order, and every write of a warp is taken before any write of
+the next warp. Bits 3:0 of ``rs_launch_pc`` are zero. When the last warp has
+launched, ``resume_done`` and ``rec_done`` pulse.
+
+Faults and abort
+^^^^^^^^^^^^^^^^
+
+An error response stops the walker in the cycle after it lands and marks
+its entry, and the commands already queued are still sent. The fault is
+reported when the drain reaches the first marked line, or a first state
+line that fails its check, with the address of that line. Because reads and
+the drain both follow image order, the reported line is the lowest failing
+line of the image. After the fault the job stops. It
+withdraws its requests to dispatch and SIMT control in the next cycle,
+takes no more lines out of the buffer, discards every line that lands, and
+pulses ``rec_done`` once every read has landed and every placement that
+dispatch took has returned its slot. Warps already launched are left to
+drain.
+
+The job's context state is compared with RESUMING in a register. Once the
+state has left RESUMING, a records phase stops in the same way two cycles
+later, with no fault report and no ``resume_done``. An aborted header phase
+waits for its header read to land and ends with no reservation, and a
+reservation request still waiting is withdrawn one cycle after the state
+change. A request that is offered before the stop, a reservation included,
+can still be taken after the state has left RESUMING, so dispatch must
+ignore it for a context that is no longer RESUMING.
+
+Note that ``rs_place``, ``rs_reg``, ``st_ld`` and ``rs_launch`` can be
+withdrawn without being taken when a job stops. Dispatch and SIMT control
+must not wait for such a request, and dispatch must still pulse ``rs_slot``
+for every placement that it took.
+
+Rates and sizes
+^^^^^^^^^^^^^^^
+
+The data bus returns at most one line every two cycles, 32 bytes per cycle.
+With the 170-cycle memory model and the registers of the AXI master, a line
+is in flight for about 180 cycles, so about 68 lines must be in flight for
+24 bytes per cycle and 90 to fill the bus. The 128-line landing buffer
+covers 0.7 lines per cycle, and its spare entries absorb stalls of
+``rs_reg``. The register queue offers two lines every three cycles, because
+its credit counts the line being read out of the RAM, which is more than
+the bus brings.
+
+.. list-table:: Storage of the restore stream
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Storage
+     - Size
+     - Kind
+   * - Command queue
+     - 2 x 35 bits
+     - Flops
+   * - Landing buffer
+     - 128 x 512 bits
+     - ``ceu_ram_1r1w``
+   * - Landed and error flags
+     - 2 x 128 bits
+     - Flops
+   * - Register queue
+     - 2 x 527 bits
+     - Flops
+   * - SIMT load and hold registers
+     - 619 and 101 bits
+     - Flops
+   * - Launch entries and launch register
+     - 4 x 71 and 68 bits
+     - Flops
+   * - Kept headers
+     - 4 x 155 bits
+     - Flops
+
+The unit test ``unit-ctxsave-restore-rate`` restores an image of 16 warps
+and 256 blocks from a memory that answers 174 cycles after each command
+(170 cycles and the master's four registers), one line every two cycles,
+with ``rs_reg_ready`` low three cycles in every sixteen.
+
+.. list-table:: Restore rate
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measurement
+     - Result
+     - Target
+   * - Bytes per cycle from ``rec_start`` to ``rec_done``
+     - 28.7
+     - At least 24
+Save engine
+~~~~~~~~~~~
+
+``ceu_ctxsave`` holds the job queue, the quiescence detector and the fault
+merge, and instances the save stream (``ceu_ctxsave_save``) and the restore
+stream (``ceu_ctxsave_restore``). Only one stream runs at a time, and the
+top passes each stream's ports straight through. Every output of the unit
+that another unit reads comes from a register, except ``cs_ctx_busy``, which
+is the OR of the queue's registers and the restore stream's busy level.
+
+Job queue
+^^^^^^^^^
+
+A context has at most one job queued or active, so the queue has one entry
+per context: a pending flag, the job kind (save, header or records) and one
+age bit for each other context. A command pulse enters the entry of its
+context at the end of its cycle. Entries that enter in the same cycle are
+ordered by context number, lower first. The head is the pending entry with
+no older pending entry, and it starts when the engine is idle. A records job
+enters once the header job of its context has ended and ``rs_resv_whole`` of
+the context is high. A queued job whose context has left the state it was
+queued for (PREEMPTING for a save, RESUMING for the others) is dropped from
+the queue before it starts.
+
+You can rely on the following timing. ``cs_ctx_busy`` rises in the cycle
+after ``cs_preempt_req`` or ``cs_resume_req``, which is before any ``KILL``
+can take effect, because a register write takes two APB cycles.
+
+.. list-table:: Save start after a PREEMPT that takes effect in cycle ``A``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Event
+   * - ``A + 1``
+     - ``cs_preempt_req`` pulses and the job enters the queue.
+   * - ``A + 2``, ``A + 3``
+     - The quiescence inputs of the context are sampled. Samples are taken
+       only while a save of the context waits in the queue, so no sample
+       from before the stop counts.
+   * - ``A + 4``
+     - Both samples were quiet, the save is the head and the engine is
+       idle: the job starts.
+   * - ``A + 5``
+     - ``bar_withdraw`` pulses and the save stream starts its walk.
+
+The first image write is offered about nine cycles after the stream starts
+when the master is ready and the register grants and SIMT reads are answered
+at once.
+
+Save stream
+^^^^^^^^^^^
+
+The stream is a pipeline of four stages that run at the same time and meet
+only through small queues, so the register reads of one warp overlap the
+SIMT read of the next and the writes of both.
+
+The walk takes the live warps of the context from a mask loaded at the
+start. It spends one cycle picking the workgroup of the lowest remaining
+slot, one cycle counting that workgroup's live warps, and then one cycle
+per warp in slot order. Each warp becomes a record (slot, blocks, first
+flag, workgroup size and the number of its first line), which is pushed into
+two queues of two records, one for the state reader and one for the register
+reader. The walk also builds the header fields, so the header line is
+written last, after the walk has counted every record.
+
+The state reader sends one SIMT read at a time and waits for ``st_rd_done``.
+It then forms both state lines from the read fields, the warp table and the
+record, and holds them until the write stage has taken them. The next read
+is sent once both lines are taken, which is well inside the eight or more
+register reads of a warp. Only a run of warps without register blocks is
+paced by the SIMT read latency. Note that the
+engine takes ``st_rd_done`` only from the cycle after ``st_rd_ready``, and
+reads the fields in the cycle of the pulse.
+
+The register reader requests one register per cycle in register order.
+Before each request it reserves an entry of the data queue, so the row that
+arrives two cycles after ``sv_rd_gnt`` always has a place. A request waits
+for its grant with its bank and row held, and the reads that follow it
+wait behind it.
+
+The write stage picks, in this order, a state line, the oldest register
+line and the header, loads the command register, and gives the command the
+next of the stream's write tags. A tag whose response has not yet returned
+holds the stage until it returns, because responses of different AXI IDs
+return in any order.
+
+.. list-table:: Save stream buffers
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Buffer
+     - Size
+     - Use
+   * - Record queues
+     - 2 x 2 records of 28 bits
+     - Walk to the state and register readers.
+   * - State lines
+     - 2 lines
+     - One warp's state lines until they are written.
+   * - Data queue
+     - 8 lines of 512 bits, with their line numbers
+     - Register rows from landing to the write command. It is kept in
+       flops, because 4,096 bits do not pass the RAM wrapper's limit.
+   * - Tag table
+     - 128 line numbers of 12 bits (``ceu_ram_1r1w``)
+     - The line of each write in flight, for the fault address.
+
+A data queue entry is held only from its request to the cycle in which the
+master takes the command, about five cycles, because the command carries the
+whole line. The lines in flight to memory hold only a tag. At the data bus's
+rate of half a line per cycle and a round trip of about 175 cycles, 88 tags
+are in use, so 128 tags leave room for slower responses.
+
+.. list-table:: Save stream parameters
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``WARPS``
+     - 16
+     - Warp slots walked. The walk, table ports and records scale with it.
+   * - ``TAGS``, ``TAG_INDEX_W``
+     - 128, 7
+     - Write tags and their width.
+   * - ``DATA_DEPTH``, ``DATA_PTR_W``, ``DATA_COUNT_W``
+     - 8, 3, 4
+     - Data queue depth, pointer and count widths.
+   * - ``LINE_W``
+     - 12
+     - Width of a line number, at least 9.
+
+Rate and bounds
+^^^^^^^^^^^^^^^
+
+.. list-table:: Measured by the save stream's unit test
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Result
+   * - Largest image (16 warps, 256 blocks, 2,081 lines), master taking one
+       line every second cycle, 170-cycle write responses
+     - 133,184 bytes in 4,333 cycles from the first write to the last
+       response, 30.7 bytes per cycle
+
+The bound checker asserts that a register read waits fewer than 32 cycles
+for its grant. The bank schedule must serve the save port within that
+bound. The checker also asserts that a halted job ends within 1,024 cycles,
+which holds when every write is answered within the memory model's latency.
+
+Errors, kills and reset
+^^^^^^^^^^^^^^^^^^^^^^^
+
+On the first write response with ``SLVERR`` or ``DECERR`` the stream stops
+issuing in the cycle of the response and reads the failing line's number
+from the tag table. Three cycles after the response the unit reports
+``CEU_FAULT_SAVE`` with the address ``C_SAVE_BASE + 64 * line``. A command that is already offered is
+still sent, because a valid command is held until it is taken. The job ends
+in the cycle in which the last request is answered (every write response,
+a SIMT read that was taken and every granted register row), and no
+``cs_save_done`` is sent. A context that leaves PREEMPTING stops the stream
+in the same way one cycle later, without a fault report.
+
+``cs_save_done`` pulses in the cycle after the last acknowledgement when
+the context was still PREEMPTING in the cycle of that acknowledgement. A
+``KILL`` that takes effect in that cycle meets the pulse, so ``ceu_ctrl``
+must ignore ``cs_save_done`` for a context that is not PREEMPTING.
+
+The fault merge registers one report per cycle. A save report goes first,
+and a restore report of the same cycle follows one cycle later. Reset clears
+the queue, both streams and the tag table's flags, and a command in the
+first cycle after reset is taken.
+Dispatch
+~~~~~~~~
+
+Dispatch takes part in a preemption at four points. It completes the open
+workgroup when the context stops, withdraws barrier arrivals before the
+image is written, frees the saved warps when the save is done, and
+reserves, places, writes and launches the warps of a resume.
+
+A first header is placed only while ``ctx_pstate`` of its context reads
+ENABLED, so a header that dispatch decides on while the context is
+PREEMPTING, PREEMPTED or RESUMING is dropped by rule 1 of the workgroup
+rules. Later headers of an open workgroup follow ``ctx_state``, in which
+PREEMPTING reads ENABLED, so a workgroup whose first header was placed up to
+and including the access cycle of the ``PREEMPT`` is completed. A header
+that fits in the access cycle for a context with no live warp is placed
+only in the next cycle (see Workgroups in the interface specification), so
+it is dropped. ``disp_quiet`` of a context is low while its workgroup is
+open, while one of its warps from the stream is placed but not yet
+launched, and while one of its warps has ended and is not yet freed. It is
+formed from registers in the same cycle.
+
+On ``cs_save_done`` of a context, every warp of the context that holds a
+slot is marked saved, and the marked warps are freed as the table in Warp
+table and launch gives. A warp that waits at a barrier still has its BAR
+outstanding in the scoreboard, so its ``sb_idle`` is low, and saved warps
+are freed without it. ``ctx_live`` falls in the cycle of the
+``free_valid`` pulse of the last of them. A saved warp that is not yet freed when its context leaves
+PREEMPTING (after a ``KILL``) is freed by the drain instead, with status
+KILLED and the flag clear.
+
+Reservations
+^^^^^^^^^^^^
+
+``rs_resv_ready`` is high whenever dispatch is out of reset. A request is
+taken for a context that is RESUMING and holds no request, and any other
+request is ignored. A request for no warps and no blocks is whole at once.
+Every other request waits, and the requests wait in the order in which they
+were taken.
+
+In every cycle the oldest waiting request claims slots and blocks up to
+what it still needs, from what is free. The free counts exclude the slots
+and blocks of every placed warp, those reserved for the open workgroup of
+the stream, and every claim held. The header decision of the same cycle
+sees what is left after the claim, so a freed slot goes to the oldest
+resume and never to a new workgroup. On the headroom outputs, which show
+the previous cycle, a claim counts as used by its context and as free for
+no context. ``rs_resv_whole`` of a context rises in the
+cycle after its claim is complete, and the next request starts to claim in
+that cycle.
+
+Barrier slots are not counted. Every barrier slot in use belongs to a
+workgroup with at least one slot taken or reserved, so a claim of ``W``
+slots leaves a free barrier slot for each restored workgroup.
+
+When the context leaves RESUMING, for ENABLED at the end of the resume or
+for DRAINING after a ``KILL`` or a restore fault, dispatch clears its
+request, its claim and ``rs_resv_whole`` at the next edge. Placed warps of
+the context that are not launched are then freed with no beat, each once
+its blocks are taken from the pool and its restored writes are accepted.
+
+Placement, writes and launch
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every ready output of these interfaces comes from a register, so it never
+depends on the request.
+
+``rs_place_ready`` is high while no placement request is waiting and no
+restored warp is taking blocks. A request is taken into a register and
+decided on in the next cycle. It is placed when its context is RESUMING,
+its claim holds a warp and at least ``rs_place_blocks`` blocks, and
+``rs_place_blocks`` is at most 32. The warp takes the highest free slot,
+and one block per cycle from the highest free block of the pool. The stream
+takes the lowest slot and block, so both can place in the same cycle. A
+warp with ``rs_place_first`` set, or one of another context than the open
+restored workgroup or with none open, opens a workgroup of
+``rs_place_wg_warps`` warps on the highest free barrier slot. The following
+warps join it until that count is placed. ``rs_slot_valid`` pulses two
+cycles after each placement request is taken, in request order.
+
+``rs_reg_ready`` is high while a buffer of two restored registers has room.
+The register at the head of the buffer is written when its slot holds a
+placed warp that is not launched, the context is RESUMING, and ``r[7:3]``
+is below the warp's block count. It waits until block ``r[7:3]`` of the
+warp is mapped and the writer of its bank (``(r[1:0] + slot[1:0]) % 4``) is
+free, and is then moved into that writer, with row ``{map[r[7:3]], r[2]}``
+and every channel enabled. Registers sent in register order use the banks
+in turn, so one is taken per cycle while the register file accepts them.
+
+``rs_launch_ready`` is high while the launch register is empty. A launch of
+a placed warp of a RESUMING context waits there until no restored write of
+the slot is in the buffer or in a writer, its blocks are mapped, and the
+stream does not launch in that cycle. ``launch_valid`` with
+``launch_restore`` then pulses in the next cycle, and the tag of the request
+is written to the warp table. A launch pulses at the earliest two cycles
+after its request is taken.
+
+Dispatch takes the requests below and ignores them, so that an engine that
+ends a job never waits on dispatch.
+
+.. list-table:: Requests that dispatch ignores
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Request
+     - Condition
+     - Result
+   * - ``rs_resv``
+     - The context is not RESUMING, or it holds a request.
+     - Nothing is reserved.
+   * - ``rs_place``
+     - The context is not RESUMING, its claim has no warp or too few
+       blocks, or ``rs_place_blocks`` is above 32.
+     - ``rs_slot`` is 0, and nothing is placed.
+   * - ``rs_reg``
+     - The slot holds no placed warp of a RESUMING context, or the register
+       is outside the warp's blocks.
+     - Nothing is written.
+   * - ``rs_launch``
+     - The slot holds no placed warp of a RESUMING context, or the context
+       leaves RESUMING while the launch waits.
+     - Nothing is launched.
+
 Load-store path
 ---------------
 
@@ -1191,7 +2023,8 @@ unused upper bits of an entry index at zero.
    * - ``rd_rsp_valid``, ``rd_rsp_ready``
      - 1
      - One 64-byte line of a response. Low ready holds ``rready`` low once
-       a second line is waiting behind it.
+       a second line is waiting behind it and another L1 line has had its
+       first beat and not its second.
    * - ``rd_rsp_tag``, ``rd_rsp_half``
      - 8, 1
      - The command's tag, and which line of a pair (0 for the lower).
@@ -1218,11 +2051,100 @@ unused upper bits of an entry index at zero.
        ``ceu_lsu_l1`` always takes it.
    * - ``ctx_busy``
      - 4
-     - A context has a command taken and not yet answered.
+     - A context has a command of the L1 taken and not yet answered. The
+       save engine's commands are not counted, because the engine reports
+       its own on ``cs_ctx_busy``.
 
 Exclusive commands use AXI IDs 12 to 15, one per sequence (``CEU_XSEQS``).
 Other commands use IDs 0 to 11. The AXI master keeps the tags of each ID in
 issue order, because AXI returns the responses of one ID in order.
+
+The save engine reaches the master through ``ceu_lsu``, on a port of its own
+with the fields of the L1's ports. Its reads may be lines or pairs, and its
+writes are whole lines, sent with every strobe set.
+
+.. list-table:: Save engine port of ``ceu_lsu_axi``
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cs_rd_cmd_valid``, ``cs_rd_cmd_ready``
+     - 1
+     - A read is offered, and held in the master as an L1 read is.
+   * - ``cs_rd_cmd_tag``, ``cs_rd_cmd_addr``, ``cs_rd_cmd_pair``,
+       ``cs_rd_cmd_ctx``
+     - 8, 32, 1, 2
+     - As for the L1's reads. There is no exclusive read.
+   * - ``cs_rd_rsp_valid``
+     - 1
+     - One line, in the cycle after its last beat. There is no ready.
+   * - ``cs_rd_rsp_tag``, ``cs_rd_rsp_half``, ``cs_rd_rsp_data``,
+       ``cs_rd_rsp_resp``
+     - 8, 1, 512, 2
+     - As for the L1's lines.
+   * - ``cs_wr_cmd_valid``, ``cs_wr_cmd_ready``
+     - 1
+     - A write of one whole line is offered, and held as an L1 write is.
+   * - ``cs_wr_cmd_tag``, ``cs_wr_cmd_addr``, ``cs_wr_cmd_data``,
+       ``cs_wr_cmd_ctx``
+     - 8, 32, 512, 2
+     - Tag, 64-byte aligned address, line and context.
+   * - ``cs_wr_rsp_valid``, ``cs_wr_rsp_tag``, ``cs_wr_rsp_resp``
+     - 1, 8, 2
+     - A write response, in the second cycle after its B transfer, as for
+       the L1. There is no ready.
+
+Each source has its own held command, so that each ready comes from a
+register. Where a command takes its ID and the address register, the two
+sources take turns when both can go, separately for reads and writes. The
+engine takes IDs 0 to 11 from the same round-robin pointer as the L1's plain
+commands. Every tag in the ID queues carries a source bit, and a response
+goes to the port of its source only. The L1's ports behave as before while
+the engine is idle, apart from the ``rready`` rule below.
+
+The first beat of every line waits in a holding register of its ID. A line
+of the engine is passed on at its second beat and never waits. A line of the
+L1 goes to the response register, or to a second place behind it while the
+L1 holds the first. ``rready`` comes from registers, because the port budgets
+leave no time for it to depend on ``rid``, so it must allow for whatever
+beat the fabric offers next. The only beat that can find no place is the
+second beat of an L1 line. ``rready`` is therefore low only while both L1
+places are taken and some ID has had the first beat of an L1 line and not
+its second (the ID's beat count is odd and its oldest tag is the L1's). An
+engine line thus never blocks the L1. The L1 holds up an engine line only
+when the fabric has already begun an L1 line that has no place to land, and
+then only until the L1 takes a line. This cannot be avoided without a place
+for every L1 line in flight, because AXI does not let the fabric withdraw a
+beat it has offered.
+
+The tracking needs no change for the engine. A line spends about 173 cycles
+in its ID queue against a 170-cycle memory, so the engine needs about 65
+writes and 65 reads in flight for 24 bytes a cycle. It can have 96 writes and
+192 reads in flight on IDs 0 to 11, and the 256-bit data channels limit it to
+32 bytes a cycle. ``unit-lsu-axi-engine-rate`` measures the rates below with
+a 170-cycle memory, every ready high and the L1 idle, over 2,000 lines each.
+
+.. list-table:: Save engine rates on the data master
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Traffic
+     - Bytes a cycle
+     - Target
+   * - Line writes alone
+     - 30.7
+     - 24
+   * - Line reads alone
+     - 30.7
+     - 24
+   * - Pair reads alone
+     - 30.7
+     - 24
+   * - Line reads and writes together
+     - 30.7 each
+     - 24
 
 Every completion reaches ``ceu_lsu_ret`` as a piece (``CEU_LP_*``): the
 instruction table entry, the channels completed, and either a 64-byte line

@@ -107,7 +107,15 @@ class ceu_preempt;
     $fatal(1, "stopped: %s", text);
   endtask
 
-  // Write one command to C_CTRL; a refusal that was not expected ends the test
+  // C_CTRL reads the same state in bits 2:0
+  task check_control_state(int ctx, logic [2:0] want);
+    logic [31:0] value;
+    env.apb.read(ceu_apb_driver::ctx_reg(ctx, `CEU_REG_C_CTRL), value);
+    ceu_obs::check(value[2:0] == want, $sformatf("context %0d: C_CTRL reads state %s, expected %s",
+                                                 ctx, state_name(value[2:0]), state_name(want)));
+  endtask
+
+  // Write one command to C_CTRL. A refusal that was not expected ends the test.
   task command(int ctx, int command_bit, bit expect_error = 0);
     logic [31:0] rdata;
     bit slverr;
@@ -124,6 +132,27 @@ class ceu_preempt;
   task set_save_base(int ctx, logic [31:0] base, bit expect_error = 0);
     env.apb.write(ceu_apb_driver::ctx_reg(ctx, `CEU_REG_C_SAVE_BASE), base, expect_error);
     if (!expect_error) save_base[ctx] = base;
+  endtask
+
+  // End the test when no instruction retires, no beat completes and no dispatch beat is taken
+  // for the given number of cycles, or when the test runs past its cycle limit
+  task start_watchdog(int quiet_cycles, longint unsigned limit_cycles);
+    longint unsigned started = ceu_obs::cycle;
+    env.last_progress = ceu_obs::cycle;
+    fork
+      forever begin
+        @(posedge env.ctl_vif.clk);
+        if (ceu_obs::cycle - env.last_progress > quiet_cycles) begin
+          stop_on_timeout = 1;
+          timeout($sformatf("watchdog: no retirement, completion or dispatch beat for %0d cycles",
+                            quiet_cycles));
+        end
+        if (ceu_obs::cycle - started > limit_cycles) begin
+          stop_on_timeout = 1;
+          timeout($sformatf("watchdog: the test ran past %0d cycles", limit_cycles));
+        end
+      end
+    join_none
   endtask
 
   // Point every context's C_SAVE_BASE at its default area
@@ -237,6 +266,7 @@ class ceu_preempt;
     wait_state(ctx, `CEU_PST_PREEMPTED, max_cycles, ok, "save: ");
     if (!ok) return;
     last_save[ctx].done_cycle = ceu_obs::cycle;
+    check_control_state(ctx, `CEU_PST_PREEMPTED);
     check_save(ctx);
     wait_preempt_irq(ctx, 64, seen);
     env.scoreboard.end_save(ctx);
@@ -540,6 +570,7 @@ class ceu_preempt;
     wait_state(ctx, `CEU_PST_ENABLED, max_cycles, ok, "restore: ");
     if (!ok) return;
     last_restore[ctx].done_cycle = ceu_obs::cycle;
+    check_control_state(ctx, `CEU_PST_ENABLED);
 
     // Launch events travel a few cycles behind the state
     started = ceu_obs::cycle;
@@ -590,7 +621,8 @@ class ceu_preempt;
   // Another context takes every slot and block
   // ------------------------------------------------------------------
 
-  // A program that writes every register of its allocation, spins, and exits
+  // A program that writes every register of its allocation, spins, and exits. Its loop counts
+  // in r30, so it needs at least four blocks.
   function ceu_prog filler_program(int blocks, int spin);
     ceu_prog prog = env.new_program();
     int loop_at;
@@ -618,6 +650,22 @@ class ceu_preempt;
     send_workgroup(packets);
     $display("[%0d] context %0d takes %0d slots and %0d blocks", ceu_obs::cycle, ctx, warps,
              warps * blocks);
+  endtask
+
+  // C_RETIRED counts final OK beats only, never the PREEMPTED ones
+  task check_retired_counts(string test);
+    logic [31:0] value;
+    int ok[4] = '{0, 0, 0, 0};
+    foreach (env.scoreboard.by_tag[tag]) begin
+      ceu_warp_record record = env.scoreboard.by_tag[tag];
+      if (record.done_seen && record.launched && record.model.ended) ok[record.packet.ctx]++;
+    end
+    for (int c = 0; c < 4; c++) begin
+      env.apb.read(ceu_apb_driver::ctx_reg(c, `CEU_REG_C_RETIRED), value);
+      ceu_obs::check(value == ok[c], $sformatf(
+                     "%s: C_RETIRED of context %0d is %0d, expected %0d final OK beats", test, c,
+                     value, ok[c]));
+    end
   endtask
 
   function void summary(string test);

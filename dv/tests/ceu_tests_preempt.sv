@@ -310,6 +310,7 @@ class ceu_tests_preempt extends ceu_test_lib;
     int rounds = 4;
     preempt_setup(env, 4);
     agent.setup_bases();
+    agent.start_watchdog(50000, 3_000_000);
     set_mode(env, `CEU_MODE_SCC);
     fork
       begin
@@ -324,6 +325,7 @@ class ceu_tests_preempt extends ceu_test_lib;
       random_preemptions(env, agent, 4);
     join
     env.wait_done();
+    agent.check_retired_counts(name);
     for (int c = 0; c < 4; c++) begin
       ceu_obs::check(live_saves[c] >= 2, $sformatf(
                      "%s: context %0d was saved with live warps %0d times, fewer than 2", name, c,
@@ -346,6 +348,7 @@ class ceu_tests_preempt extends ceu_test_lib;
     int saved;
     preempt_setup(env, 2);
     agent.setup_bases();
+    agent.start_watchdog(50000, 3_000_000);
 
     // Context 0 runs two workgroups
     random_workgroup(env, 0, 3, 10, 4, first_group);
@@ -363,9 +366,9 @@ class ceu_tests_preempt extends ceu_test_lib;
     wait_final(env, fillers);
 
     // Hold the slots context 0 had with long warps of context 1, then resume
-    holder = agent.filler_program(2, 400);
+    holder = agent.filler_program(4, 400);
     for (int w = 0; w < agent.last_save[0].warps; w++)
-      holders.push_back(env.packet(1, holder.base, 16'hFFFF, 2, 0, agent.last_save[0].warps,
+      holders.push_back(env.packet(1, holder.base, 16'hFFFF, 4, 0, agent.last_save[0].warps,
                                    w == 0));
     if (holders.size() > 0) agent.send_workgroup(holders);
     repeat (200) @(posedge env.ctl_vif.clk);
@@ -391,6 +394,7 @@ class ceu_tests_preempt extends ceu_test_lib;
     int pc_edits = 0;
     preempt_setup(env, 1);
     agent.setup_bases();
+    agent.start_watchdog(50000, 3_000_000);
     random_workgroup(env, 0, 4, 10, 6, group);
     agent.send_workgroup(group);
 
@@ -425,6 +429,7 @@ class ceu_tests_preempt extends ceu_test_lib;
       agent.restore(0);
     end
     env.wait_done();
+    agent.check_retired_counts("preempt-image-edit");
     $display("preempt-image-edit: %0d register channels and %0d resume PCs edited", edits,
              pc_edits);
     ceu_obs::check(edits > 0 && pc_edits > 0, "preempt-image-edit: no edit was made");
@@ -461,24 +466,27 @@ class ceu_tests_preempt extends ceu_test_lib;
     longint unsigned save_cycles;
     longint unsigned restore_cycles;
 
-    // Memory at 170 cycles with no stalls, and nothing else on the data master
+    // Memory answers reads and writes 170 cycles after their address and data, with no stalls,
+    // and nothing else uses the data master
     ceu_tests_mem::rate_timing(env);
     env.mem.write_latency_min = 170;
     env.mem.write_latency_max = 170;
     env.mem.aw_stall_percent = 0;
     env.mem.w_stall_percent = 0;
     env.mem.b_gap_percent = 0;
+    env.mem.response_delay_max = 0;
     preempt_setup(env, 3);
     agent.setup_bases();
+    agent.start_watchdog(50000, 3_000_000);
 
     // Context 0: eight warps of 24 blocks, every register written, a long loop
-    saved_prog = agent.filler_program(24, 4000);
+    saved_prog = agent.filler_program(24, 800);
     for (int w = 0; w < 8; w++)
       packets.push_back(env.packet(0, saved_prog.base, 16'hFFFF, 24, 0, 8, w == 0));
     agent.send_workgroup(packets);
 
     // Contexts 1 and 2: four warps each of independent FFMA and IMAD
-    busy = busy_program(env, 8, 600);
+    busy = busy_program(env, 8, 250);
     for (int c = 1; c < 3; c++) begin
       packets = {};
       for (int w = 0; w < 4; w++) begin
@@ -491,9 +499,9 @@ class ceu_tests_preempt extends ceu_test_lib;
     end
 
     // Busy figures before and during the save
-    repeat (3000) @(posedge env.ctl_vif.clk);
+    repeat (2500) @(posedge env.ctl_vif.clk);
     read_busy(env, cycles[0], fpu[0], int_busy[0]);
-    repeat (4000) @(posedge env.ctl_vif.clk);
+    repeat (2500) @(posedge env.ctl_vif.clk);
     read_busy(env, cycles[1], fpu[1], int_busy[1]);
     agent.preempt(0);
     read_busy(env, cycles[2], fpu[2], int_busy[2]);
