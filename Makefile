@@ -40,6 +40,7 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-simt-random-a unit-simt-random-b unit-simt-nested-c unit-simt-save-restore \
   unit-arbiter-weights-a unit-arbiter-weights-b \
   unit-scoreboard-random-a unit-scoreboard-random-b unit-scoreboard-preempt \
+  unit-dispatch-preempt-a unit-dispatch-preempt-b \
   unit-ifetch-stop-a unit-ifetch-stop-b \
   unit-msg-random-a unit-msg-random-b \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
@@ -297,6 +298,12 @@ test-unit-ctxsave-restore-%:
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/ctxsave_restore/tb_ceu_ctxsave_restore.f \
 	  --top tb_ceu_ctxsave_restore --seed $(call seed,ctxsave-restore-$*) \
 	  +SEED=$(call seed,ctxsave-restore-$*) +TEST=$*
+
+# Dispatch's preemption paths against a model of the save engine and the register file
+test-unit-dispatch-%:
+	@$(RUN) unit-dispatch-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/dispatch/tb_ceu_dispatch.f --top tb \
+	  --seed $(call seed,dispatch_$(subst -,_,$*)) +seed=dispatch_$(subst -,_,$*)
 
 test-unit-lsu-front:
 	@$(RUN) unit-lsu-front $(LOGS) \
