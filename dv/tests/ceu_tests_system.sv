@@ -353,7 +353,7 @@ class ceu_tests_system extends ceu_test_lib;
     env.apb.read(12'h01C, value, 1);
     ceu_obs::check(value == 0, "an unmapped read returned data");
     env.apb.read(12'h200, value, 1);
-    env.apb.read(ceu_apb_driver::ctx_reg(1, 6'h30), value, 1);
+    env.apb.read(ceu_apb_driver::ctx_reg(1, 6'h38), value, 1);
     env.apb.read(`CEU_REG_PERF_CLEAR, value);
     ceu_obs::check(value == 0, "a write-only register read non-zero");
     env.apb.write(ceu_apb_driver::ctx_reg(0, `CEU_REG_C_QUOTA), 32'd17, 1);

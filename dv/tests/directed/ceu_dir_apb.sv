@@ -13,8 +13,8 @@ class ceu_dir_apb;
     ceu_prog mixed = ceu_dir::load_case(env, "r6_ctrl_first", 32'h0020_0000);
     ceu_prog stream = ceu_dir_ctx::straight_program(env, 32'h0033_0000, 200);
     ceu_prog illegal = env.new_program();
-    logic [11:0] unmapped[$] = '{12'h01C, 12'h048, 12'h080, 12'h0FC, 12'h130, 12'h13C,
-                                 12'h170, 12'h1F0, 12'h200, 12'h400, 12'h800, 12'hFFC};
+    logic [11:0] unmapped[$] = '{12'h01C, 12'h048, 12'h080, 12'h0FC, 12'h138, 12'h13C,
+                                 12'h178, 12'h1F8, 12'h200, 12'h400, 12'h800, 12'hFFC};
     logic [11:0] read_only[$];
     logic [5:0] ctx_read_only[7] = '{`CEU_REG_C_FCAUSE, `CEU_REG_C_FPC, `CEU_REG_C_FADDR,
                                     `CEU_REG_C_HEADROOM, `CEU_REG_C_DROPPED, `CEU_REG_C_ISSUED,
