@@ -27,6 +27,13 @@ class ceu_preempt;
   int image_record_line[4][$];
   int image_bytes[4];
 
+  // Slot and block map of each saved warp at its save, by tag, and the warps and blocks that
+  // wait_resumed found elsewhere (the scoreboard counts every restore the same way)
+  int saved_slot[int];
+  logic [7:0] saved_map[int][$];
+  int relocated_warps;
+  int moved_blocks;
+
   ceu_preempt_stat_t last_save[4];
   ceu_preempt_stat_t last_restore[4];
   int saves;
@@ -237,6 +244,7 @@ class ceu_preempt;
       stopped[ctx] = 1;
       for (int a = 0; a < span; a += 4) env.mem.write_word(save_base[ctx] + a, poison(save_base[ctx] + a));
       claim_regions(ctx, save_base[ctx], span);
+      record_residence(ctx);
       env.scoreboard.begin_save(ctx);
       last_save[ctx] = '{default: 0};
       last_save[ctx].first_request = env.mem.now;
@@ -246,6 +254,17 @@ class ceu_preempt;
     stream.put();
     if (!expect_error) $display("[%0d] PREEMPT context %0d, %0d live bytes", ceu_obs::cycle, ctx, bytes);
   endtask
+
+  // Slots and block maps of the context's live warps
+  function void record_residence(int ctx);
+    ceu_warp_record order[$];
+    int sizes[$];
+    env.scoreboard.image_order(ctx, order, sizes);
+    foreach (order[k]) begin
+      saved_slot[order[k].packet.tag] = order[k].slot;
+      saved_map[order[k].packet.tag] = order[k].block_map;
+    end
+  endfunction
 
   // Wait for PREEMPTED, then check the beats, the image, the size and the interrupt
   task wait_preempted(int ctx, output bit ok, input int max_cycles = 0);
@@ -392,6 +411,7 @@ class ceu_preempt;
     end
 
     env.scoreboard.image_order(ctx, order, sizes);
+    record_residence(ctx);
     want = header_line(ctx, order);
     bytes = want[`CEU_SH_BYTES];
     compare_line($sformatf("context %0d image header", ctx), base, read_line(base), want,
@@ -576,11 +596,24 @@ class ceu_preempt;
     end while (waiting > 0 && ceu_obs::cycle - started < 200);
     ceu_obs::check(waiting == 0, $sformatf(
                    "context %0d ENABLED with %0d saved warps not placed again", ctx, waiting));
+    count_relocations(ctx);
     last_restore[ctx].warps = image_tags[ctx].size();
     image_times(ctx, 0, last_restore[ctx]);
     stopped[ctx] = 0;
     restores++;
   endtask
+
+  // Warps of the last image placed in another slot, and block-map entries that changed
+  function void count_relocations(int ctx);
+    for (int k = 0; k < image_tags[ctx].size(); k++) begin
+      int tag = image_tags[ctx][k];
+      ceu_warp_record record = env.scoreboard.by_tag[tag];
+      if (record.saved || !saved_slot.exists(tag)) continue;
+      if (record.slot != saved_slot[tag]) relocated_warps++;
+      foreach (saved_map[tag][e])
+      if (e < record.block_map.size() && record.block_map[e] != saved_map[tag][e]) moved_blocks++;
+    end
+  endfunction
 
   task restore(int ctx, input int max_cycles = 0);
     bit ok;
