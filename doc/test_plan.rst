@@ -393,11 +393,14 @@ that runs out ends the test with a failure.
        CONTINUE, EXIT, barriers, global and SLM loads, stores and atomics.
        Every 100 to 2,500 cycles one context, or two, is preempted and
        resumed 0 to 1,500 cycles later, the context with live warps and the
-       fewest saves first. One save in five moves its image through
-       ``C_SAVE_BASE`` before the resume.
+       fewest saves first. Two saves in five wait, up to 3,000 cycles, for a
+       warp of the context whose next instruction is a BAR. One save in five
+       moves its image through ``C_SAVE_BASE`` before the resume.
      - Every retirement, image and completion beat matches the model, every
-       context was saved at least twice with live warps, and the SLM of
-       every context reads back as the model expects at the end.
+       context was saved at least twice with live warps, ``C_RETIRED`` counts
+       only the final OK beats, and the SLM of every context reads back as
+       the model expects at the end. The test prints how many saved warps
+       stopped at a barrier, inside a stack frame or diverged.
    * - ``preempt-relocate``, ``preempt-relocate-c``
      - Context 0 runs two workgroups and is preempted. Context 1 then takes
        all 16 slots and 256 blocks and writes every register, and when it
