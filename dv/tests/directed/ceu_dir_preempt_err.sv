@@ -28,11 +28,11 @@ class ceu_dir_preempt_err;
   // ------------------------------------------------------------------
   static task save_error(ceu_env env);
     ceu_prog spin = ceu_dir_ctx::spin_program(env);
-    logic [31:0] line = ceu_dir_pre::image_base(0) + 64 + 128 + 2 * 64;
+    logic [31:0] line;
     longint unsigned since;
-    bit reached;
 
     ceu_dir_pre::begin_test(env, 400_000, 2);
+    line = ceu_dir_pre::image_base(0) + 64 + 128 + 2 * 64;
     ceu_dir_pre::spinners(env, spin, 1, 2, 1, 4000);
     three_warps(env, spin);
     ceu_dir_pre::wait_launches(env, 0, 3);
@@ -57,11 +57,13 @@ class ceu_dir_preempt_err;
   // ------------------------------------------------------------------
   static task restore_error(ceu_env env, bit on_record);
     ceu_prog spin = ceu_dir_ctx::spin_program(env);
-    logic [31:0] base = ceu_dir_pre::image_base(0);
-    logic [31:0] line = on_record ? base + 64 + (128 + 512) : base;
+    logic [31:0] base;
+    logic [31:0] line;
     longint unsigned since;
 
     ceu_dir_pre::begin_test(env, 400_000, 2);
+    base = ceu_dir_pre::image_base(0);
+    line = on_record ? base + 64 + (128 + 512) : base;
     ceu_dir_pre::spinners(env, spin, 1, 2, 1, 6000);
     three_warps(env, spin);
     ceu_dir_pre::wait_launches(env, 0, 3);
@@ -95,7 +97,7 @@ class ceu_dir_preempt_err;
 
   static task image_fields(ceu_env env);
     ceu_prog spin = ceu_dir_ctx::spin_program(env);
-    logic [31:0] base = ceu_dir_pre::image_base(0);
+    logic [31:0] base;
     field_row_t rows[$];
     field_row_t row;
     int good_bytes = ceu_dir_pre::image_bytes(3, 3);
@@ -117,6 +119,7 @@ class ceu_dir_preempt_err;
     rows.push_back('{"record stack depth above 16", 64 + 16, 1, 32'd17});
 
     ceu_dir_pre::begin_test(env, 2_000_000, 2);
+    base = ceu_dir_pre::image_base(0);
     ceu_dir_pre::spinners(env, spin, 1, 1, 1, 20000);
     foreach (rows[r]) begin
       logic [31:0] line;
@@ -153,10 +156,11 @@ class ceu_dir_preempt_err;
   // ------------------------------------------------------------------
   static task quota_lowered(ceu_env env);
     ceu_prog spin = ceu_dir_ctx::spin_program(env);
-    logic [31:0] base = ceu_dir_pre::image_base(0);
+    logic [31:0] base;
     int quotas[3][2] = '{'{2, 256}, '{16, 2}, '{3, 3}};
 
     ceu_dir_pre::begin_test(env, 800_000, 2);
+    base = ceu_dir_pre::image_base(0);
     foreach (quotas[r]) begin
       longint unsigned since;
       if (r > 0) ceu_dir::enable(env, 0);
