@@ -8,9 +8,11 @@ position given by its draw order, that changes the line. New draws only add
 rows: rows already in the table keep their ID and text.
 
 A later draw for units added after the first names them with --units, so
-that their rows are drawn from their own lines only.
+that their rows are drawn from their own lines only. A draw for a feature
+that changed existing units adds --since REV, which keeps only the lines
+that are new or changed since that revision.
 
-usage: draw.py COUNT [--seed NAME] [--table FILE] [--units UNIT,...]
+usage: draw.py COUNT [--seed NAME] [--table FILE] [--units UNIT,...] [--since REV]
 """
 
 import argparse
@@ -36,6 +38,7 @@ UNITS = {
     "wb": "rtl/wb",
     "lsu": "rtl/lsu",
     "msg": "rtl/msg",
+    "ctxsave": "rtl/ctxsave",
 }
 
 # Units of the first draw, which a draw without --units takes
@@ -76,7 +79,21 @@ SKIP = re.compile(
 )
 
 
-def candidate_lines(root, units):
+def changed_lines(root, rel, since):
+    """Return the line numbers of a file that are new or changed since a revision."""
+    diff = subprocess.run(
+        ["git", "diff", "-U0", since, "--", rel],
+        cwd=root, capture_output=True, text=True, check=True,
+    ).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start = int(match.group(1))
+        length = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(start, start + length))
+    return numbers
+
+
+def candidate_lines(root, units, since=None):
     """Yield (unit, path, line number, text) for every mutable logic line."""
     for unit, folder in UNITS.items():
         if unit not in units:
@@ -88,8 +105,11 @@ def candidate_lines(root, units):
             if not name.endswith(".v") or "_table" in name:
                 continue
             rel = os.path.join(folder, name)
+            keep = changed_lines(root, rel, since) if since else None
             with open(os.path.join(root, rel)) as handle:
                 for number, text in enumerate(handle, start=1):
+                    if keep is not None and number not in keep:
+                        continue
                     body = text.split("//")[0]
                     if not body.strip() or SKIP.match(body):
                         continue
@@ -130,6 +150,7 @@ def main():
     parser.add_argument("--seed", default="canterbury-mutants")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", default=",".join(FIRST_DRAW))
+    parser.add_argument("--since", help="draw only lines changed since this git revision")
     args = parser.parse_args()
     units = args.units.split(",")
 
@@ -148,7 +169,7 @@ def main():
     taken = {(row[2], row[3]) for row in rows}
 
     pools = {"control": [], "datapath": []}
-    for unit, rel, number, text in candidate_lines(root, units):
+    for unit, rel, number, text in candidate_lines(root, units, args.since):
         if (rel, str(number)) in taken:
             continue
         kind = "control" if CONTROL_WORDS.search(text) else "datapath"
