@@ -9,6 +9,7 @@
 # survivor listed in waived.txt, with its reason, is reported as waived, and
 # a row with an equivalence proof in formal/mutants/ as proved: that proof
 # runs under make formal-mutants. RESULTS keeps the rows in table order.
+# MUTANT_ROWS, a list of row IDs, runs only those rows.
 
 set -u
 root=$(git rev-parse --show-toplevel)
@@ -106,6 +107,9 @@ declare -A row
 while IFS=$'\t' read -r id unit file line class operator old new test; do
   case "$id" in "#"*|"") continue ;; esac
   grep -qx "$unit" "$enabled" || continue
+  if [ -n "${MUTANT_ROWS:-}" ] && ! grep -qw "$id" <<<"$MUTANT_ROWS"; then
+    continue
+  fi
   ids+=("$id")
   row[$id]="$unit"$'\t'"$file"$'\t'"$line"$'\t'"$operator"$'\t'"$old"$'\t'"$new"$'\t'"$test"
 done <"$table"
