@@ -37,9 +37,11 @@ CTXSAVE_RESTORE_TESTS := $(addprefix unit-ctxsave-restore-,random rate checks er
 
 # Tests of units that have a testbench of their own
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
-  unit-simt-random-a unit-simt-random-b unit-simt-nested-c \
+  unit-simt-random-a unit-simt-random-b unit-simt-nested-c unit-simt-save-restore \
   unit-arbiter-weights-a unit-arbiter-weights-b \
-  unit-scoreboard-random-a unit-scoreboard-random-b \
+  unit-scoreboard-random-a unit-scoreboard-random-b unit-scoreboard-preempt \
+  unit-dispatch-preempt-a unit-dispatch-preempt-b \
+  unit-ifetch-stop-a unit-ifetch-stop-b \
   unit-msg-random-a unit-msg-random-b \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
   unit-lsu-axi-engine-mix unit-lsu-axi-engine-rate \
@@ -63,10 +65,27 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
   mem-slm-miss-full-c msg-sample-miss-full reset-pulse reset-pulse-c drr-loops-full \
   drr-latency
 
+# Preemption: random stops and resumes in four contexts, relocation, image edits and rates
+TOP_TESTS += preempt-random-a preempt-random-b preempt-random-c preempt-relocate \
+  preempt-relocate-c preempt-image-edit preempt-image-edit-c preempt-rate preempt-rate-c
+
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
   stack-limit kill-drain reset drr-alternate slm-window wg-cancel \
-  apb-disable-header apb-kill-fault apb-disable-fault
+  apb-disable-header apb-kill-fault apb-disable-fault \
+  preempt-refused preempt-kill-stop preempt-kill-quiesce preempt-kill-write preempt-kill-saved \
+  preempt-kill-wait preempt-kill-stream preempt-reset-save preempt-reset-restore \
+  preempt-fault-race preempt-save-error preempt-restore-error-header \
+  preempt-restore-error-record preempt-image-fields preempt-quota-lowered \
+  preempt-loads preempt-barrier preempt-ctrl-stop preempt-stack16 preempt-exited preempt-empty \
+  preempt-open-wg preempt-p2 preempt-two-resumes preempt-resume-headroom preempt-p3-stream \
+  preempt-sampler
+
+# Directed top-level tests of the C variant
+DIRECTED_C_TESTS := preempt-fp64-c
+
+# Self-test of the completion monitor on scripted port sequences
+MONITOR_TESTS := done-mon-selftest
 
 # Hand-written programs, each run under the reference model
 CASE_TESTS := $(addprefix case-,$(basename $(notdir $(wildcard dv/tests/cases/*.s))))
@@ -75,6 +94,8 @@ CASE_TESTS := $(addprefix case-,$(basename $(notdir $(wildcard dv/tests/cases/*.
 RANDINIT_TESTS := rand-arith-randinit rand-ctrl-randinit reset-randinit
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(DIRECTED_TESTS) $(CASE_TESTS) $(RANDINIT_TESTS)
+TESTS += $(DIRECTED_C_TESTS)
+TESTS += $(MONITOR_TESTS)
 
 # Top-level tests rerun on the simulation models of the RAM macros, outside CI
 MACRO_TESTS := $(filter-out fp-selftest asm-selftest axi-selftest mem-ref-selftest,$(TOP_TESTS)) \
@@ -211,6 +232,16 @@ test-unit-regfile-save:
 	@$(RUN) unit-regfile-save $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_regfile.f --top tb_ceu_regfile \
 	  --seed $(call seed,regfile-save) +seed=regfile_save +save
+# The preemption runs drive the state ports and the context stop
+test-unit-simt-save-restore:
+	@$(RUN) unit-simt-save-restore $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_simt) \
+	  --seed $(call seed,simt_save_restore) +seed=simt_save_restore +save_restore
+
+test-unit-scoreboard-preempt:
+	@$(RUN) unit-scoreboard-preempt $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_scoreboard) \
+	  --seed $(call seed,sb_preempt) +seed=sb_preempt +preempt
 
 test-unit-simt-%:
 	@$(RUN) unit-simt-$* $(LOGS) \
@@ -221,6 +252,11 @@ test-unit-arbiter-%:
 	@$(RUN) unit-arbiter-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_arbiter) \
 	  --seed $(call seed,arb_$(subst -,_,$*)) +seed=arb_$(subst -,_,$*)
+
+test-unit-ifetch-%:
+	@$(RUN) unit-ifetch-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_ifetch) \
+	  --seed $(call seed,ifetch_$(subst -,_,$*)) +seed=ifetch_$(subst -,_,$*)
 
 test-unit-scoreboard-%:
 	@$(RUN) unit-scoreboard-$* $(LOGS) \
@@ -262,6 +298,12 @@ test-unit-ctxsave-restore-%:
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/ctxsave_restore/tb_ceu_ctxsave_restore.f \
 	  --top tb_ceu_ctxsave_restore --seed $(call seed,ctxsave-restore-$*) \
 	  +SEED=$(call seed,ctxsave-restore-$*) +TEST=$*
+
+# Dispatch's preemption paths against a model of the save engine and the register file
+test-unit-dispatch-%:
+	@$(RUN) unit-dispatch-$* $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/dispatch/tb_ceu_dispatch.f --top tb \
+	  --seed $(call seed,dispatch_$(subst -,_,$*)) +seed=dispatch_$(subst -,_,$*)
 
 test-unit-lsu-front:
 	@$(RUN) unit-lsu-front $(LOGS) \
@@ -341,6 +383,16 @@ $(addprefix test-,$(DIRECTED_TESTS)): test-%:
 	@$(SIM_ENV) SIMULATORS=sim BUILD=$(BUILD)/dv2 DIRECTED_PREPARED=$(DIRECTED_PREPARED) \
 	  $(RUN) $* $(LOGS) dv/tests/directed/run.sh $*
 
+test-done-mon-selftest:
+	@$(RUN) done-mon-selftest $(LOGS) $(SIM) $(SIM_FLAGS) +incdir+rtl/include +incdir+dv/model \
+	  +incdir+dv/tb +incdir+dv/asm +incdir+dv/tests dv/model/ceu_model_pkg.sv dv/tb/ceu_tb_if.sv \
+	  dv/tb/ceu_tb_pkg.sv dv/tb/ceu_done_mon.sv dv/tests/directed/ceu_dir_preempt_mon_selftest.sv \
+	  --top ceu_done_mon_selftest
+
+$(addprefix test-,$(DIRECTED_C_TESTS)): test-%-c:
+	@$(SIM_ENV) SIMULATORS=sim VARIANT=c BUILD=$(BUILD)/dv2 \
+	  $(RUN) $*-c $(LOGS) dv/tests/directed/run.sh $*
+
 test-rand-arith-randinit test-rand-ctrl-randinit: test-%-randinit:
 	@SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS) $(call SIM_RANDINIT,$(call seed,$*-randinit),ceu_core)" \
 	  $(RUN) $*-randinit $(LOGS) dv/tests/run.sh --seed-name $*-randinit $*
@@ -363,6 +415,7 @@ SIM_ARGS_directed-g = -f $(BUILD)/dv2/g/files.f --top tb
 SIM_ARGS_simt := -f dv/unit/simt/tb_ceu_simt.f --top tb
 SIM_ARGS_arbiter := -f dv/unit/arbiter/tb_ceu_arbiter.f --top tb
 SIM_ARGS_scoreboard := -f dv/unit/scoreboard/tb_ceu_scoreboard.f --top tb
+SIM_ARGS_ifetch := -f dv/unit/ifetch/tb_ceu_ifetch.f --top tb
 SIM_ARGS_msg := -f dv/unit/msg/tb_ceu_msg.f --top tb
 SIM_ARGS_lsu-axi := -f dv/unit/lsu_axi/tb_ceu_lsu_axi.f --top tb_ceu_lsu_axi
 SIM_ARGS_lsu-slm := -f dv/unit/lsu_slm/tb_ceu_lsu_slm.f --top tb_ceu_lsu_slm
@@ -477,7 +530,7 @@ $(addprefix formal-fault-,$(FORMAL_PROOFS)): formal-fault-%:
 
 # Synthesis of every unit and of both tops
 SYNTH_UNITS := dispatch ifetch decode scoreboard arbiter arbiter_share simt issue opcoll regfile wb ipu sfu \
-  ctrl lsu msg
+  ctrl lsu msg ctxsave
 LSU_PARTS := agu coal l1 axi slm ret
 SYNTH_UNIT_BLOCKS := $(addprefix ceu_,$(SYNTH_UNITS)) $(addprefix ceu_lsu_,$(LSU_PARTS)) \
   ceu_fpu_g ceu_fpu_c ceu_fpu_lane ceu_fpu_dp
@@ -492,7 +545,7 @@ SYNTH_LIST_ceu_c_top := rtl/ceu_c.f
 # in one run instead (synth-flat-ceu_g_top, synth-flat-ceu_c_top).
 SYNTH_TOP_UNITS := ceu_ctrl ceu_dispatch ceu_ifetch ceu_decode ceu_scoreboard ceu_arbiter \
   ceu_arbiter_share ceu_issue ceu_simt ceu_opcoll ceu_regfile ceu_fpu ceu_ipu ceu_wb \
-  ceu_lsu_agu ceu_lsu_coal ceu_lsu_l1 ceu_lsu_axi ceu_lsu_slm ceu_lsu_ret ceu_msg
+  ceu_lsu_agu ceu_lsu_coal ceu_lsu_l1 ceu_lsu_axi ceu_lsu_slm ceu_lsu_ret ceu_msg ceu_ctxsave
 SYNTH_TOP_FLOW ?= stitched
 SYNTH_TOP_NAME = $(if $(filter flat,$(SYNTH_TOP_FLOW)),flat-$(1),$(1))
 

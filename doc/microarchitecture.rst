@@ -195,7 +195,9 @@ it holds a live warp (``warp_valid``), its context (``warp_ctx``), its
 register size in blocks (``warp_blocks``) and its block map (``warp_map``,
 entry ``e`` of slot ``s`` at bits ``8*(32*s+e)+7:8*(32*s+e)``). Register ``r``
 of slot ``s`` is at bank ``(r[1:0] + s[1:0]) % 4``, row
-``{map[s][r[7:3]], r[2]}``.
+``{map[s][r[7:3]], r[2]}``. The save engine also reads the warp's dispatch
+tag (``warp_tag``, bits ``16*s+15:16*s``) and the barrier slot of its
+workgroup (``warp_wg``, bits ``4*s+3:4*s``).
 
 A warp is launched with one ``launch_valid`` pulse carrying its slot, context,
 kernel PC and channel mask, after its payload and zero fill are written. Every
@@ -203,17 +205,57 @@ unit with per-warp state initialises it for that slot on this pulse. A warp
 leaves with one ``free_valid`` pulse, after which the slot may be launched
 again at the earliest in the following cycle.
 
+A slot is taken when a warp is placed, which for a warp from the stream is
+its header decision and for a restored warp its placement from a
+reservation. ``warp_valid`` rises only with the launch, so fetch, the
+scoreboard and the arbiters never see a warp whose registers are still being
+written. A restored warp is launched with ``launch_restore`` high, its resume
+PC on ``launch_pc`` and its saved active mask on ``launch_mask``. The stream
+and the restore never launch in the same cycle. The launch event on
+``CEU_RET_DISPATCH`` carries the warp's dispatch tag in ``CEU_RET_TAG`` for
+every launch, and ``CEU_RET_RESTORE`` for a restored one.
+
 Dispatch writes payload and zero fill through four register-file writers,
 ``CEU_RFW_DISPATCH + b`` on bank ``b``, one 512-bit row per accepted write
 with every channel enabled. They have the lowest priority of all writers.
+Restored registers use the same writers. A restored write that waits for
+its bank takes the writer ahead of the payload and zero fill of a warp from
+the stream.
 
 The row and data of a dispatch writer, the completion beat and the quota
 fault report are defined only while their valid is high. Dispatch loads
 them ahead of its late decisions, so they can change while the valid is low.
 
-Dispatch frees a warp when ``sb_idle`` is high for its slot and either the
-warp has ended (``exit_valid``) or its context is draining. It then sends the
-completion beat and frees the register blocks.
+Dispatch frees one warp at a time, the lowest slot first among those that
+are ready, and returns its blocks one per cycle before the ``free_valid``
+pulse. A warp is ready to be freed in these cases:
+
+.. list-table:: Freeing a warp
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Waits for ``sb_idle``
+     - Completion beat
+   * - The warp has ended (``exit_valid``).
+     - yes
+     - OK
+   * - Its context is draining.
+     - yes
+     - FAULTED or KILLED
+   * - Its context is PREEMPTING and ``cs_save_done`` marked it.
+     - no
+     - OK with ``CEU_DONE_PREEMPTED``
+   * - It was placed from a reservation and not launched, and its context
+       left RESUMING.
+     - no
+     - none
+
+The beat is loaded into the output register before the blocks are
+returned. ``retire_pulse`` (``C_RETIRED``) counts only the first case.
+The free reads registered copies of the context states, so it acts on a
+drain or a preemption one cycle after ``ctx_state`` or ``ctx_pstate`` shows
+it. The barriers see a drain in its own cycle.
 
 Barriers
 --------
@@ -223,6 +265,20 @@ BAR, and waits. ``ceu_dispatch`` counts the arrivals of each workgroup's
 barrier, counting ended warps as arrived, and pulses ``bar_release`` with one
 bit per slot to release every waiting warp of the workgroup together. When a
 context drains, every barrier of that context is released.
+
+Each workgroup takes one of 16 barrier slots with its first warp and keeps
+it while any of its warps holds a slot or is still to be placed. A barrier
+stays closed while warps of its workgroup are still to be placed, and a
+placed warp that has not been launched counts as a member that has not
+arrived. A restored workgroup takes a barrier slot of its own with its first
+warp, with no arrival recorded.
+
+A ``bar_withdraw`` pulse for a context clears the recorded arrival of every
+warp of that context. Such a warp still waits in SIMT control, so dispatch
+marks it withdrawn. A withdrawn warp takes no part in a barrier and is
+released only by a drain of its context, with one ``bar_release`` pulse in
+the cycle after dispatch sees the drain. Its mark is cleared by that pulse
+or by its free. An arrival in the same cycle as the withdrawal is recorded.
 
 Fetch and decode
 ----------------
@@ -270,6 +326,58 @@ An invalidation clears every valid line of the context in one cycle, so
 outstanding at the request are not installed, and the warps waiting on them
 fetch again.
 
+A warp of a context whose ``ctx_stop`` is high is not picked. The pick reads
+the stop through the same register as the context state, so a pick can
+still happen in the first cycle of the stop and none after it. A fetch
+already picked completes and writes its pair into the buffer.
+
+``fetch_busy`` of a context is high while one of its warps can be picked,
+while a fetch of one of its warps is in the RAM access or lookup stage,
+while it waits for a fill, and from the delivery until the buffer count of
+the warp is seen non-zero or fetch stops behind a control instruction. It
+is formed from these states in the same cycle, so it is never low while a
+fetch of the context can still write a buffer. In a stopped context no
+warp can be picked from the second cycle of the stop on.
+
+``warp_pc`` gives, for each warp, the address of its next fetch. A launch
+(with or without ``launch_restore``) sets it to ``launch_pc`` and a redirect
+to ``redirect_pc``. The lookup that delivers a pair moves it past the pair,
+one or two instructions. A fetch error leaves it at the failing address.
+
+Resume PC
+~~~~~~~~~
+
+The save engine takes the resume PC of a quiescent warp from three
+sources, in this order. Each gives the warp's next unissued instruction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Warp
+     - Resume PC
+     - Reason
+   * - Waiting at a barrier (``st_bar``)
+     - ``st_bar_pc``
+     - The BAR was issued, but its arrival is withdrawn, so it must run
+       again.
+   * - Buffer head valid
+     - ``head_pc``
+     - The head is the oldest instruction not yet granted. This covers a
+       control instruction at the head, whose fetched successor was dropped
+       and already counted in ``warp_pc``, and a fetch-error instruction,
+       whose ``head_pc`` is the failing address.
+   * - Buffer empty
+     - ``warp_pc``
+     - Every buffered instruction has issued. A control instruction that
+       was granted has completed, because its ``ctrl_done`` is part of
+       quiescence, and its redirect has set ``warp_pc``. Otherwise
+       ``warp_pc`` lies just past the last pair written, or at the address
+       of a fill that returned an error and has not been fetched again.
+
+A warp whose control instruction ends it or faults is never saved, because
+it is freed or its context drains.
+
 Scoreboard
 ----------
 
@@ -311,6 +419,14 @@ so a warp of a killed context can still be requested in the first cycle in
 which the state reads DRAINING. A head that arrives in an empty instruction
 buffer is requested from the cycle after it arrives.
 
+``ctx_stop`` of a context holds ``ready`` of its warps low as any state
+other than ENABLED does, judged in the cycle before the request. A port
+can therefore still grant one instruction of the context in the second
+cycle of the stop and none later. Nothing is discarded. ``ctrl_hold`` of a
+warp, driven by SIMT control, holds ``ready`` low from the next cycle when
+the head is for the control port, so no control instruction of the warp is
+granted from the second cycle of the hold on.
+
 The scoreboard presents ``ready`` already split by port (``req``, one
 vector of ``CEU_WARPS`` bits per port) and registers, with it, the
 destination kind of the head (``head_kind``: global, SLM, sampler or render
@@ -322,6 +438,10 @@ no outstanding control instruction and no memory operation, and with
 ``ready`` low in this cycle and in the cycle before. A grant answers the
 request of the cycle before, so it can arrive just after the warp's context
 began to drain, and the warp must not be freed under it.
+
+``quiet`` is formed as ``idle`` without the outstanding control
+instruction. A warp waiting at a barrier has its BAR outstanding, so its
+``idle`` is low while its ``quiet`` can be high.
 
 Arbiter
 -------
@@ -624,6 +744,72 @@ and predicates are read by the issue stages as flat buses (slot ``s``
 at bits ``16*s+15:16*s``, predicate ``p`` of slot ``s`` at
 ``16*(4*s+p)+15:16*(4*s+p)``).
 
+``bar_wait`` is high for a warp that executed BAR and whose release has
+not been taken. It is formed from the wait register and ``bar_release``,
+so it is low in the cycle in which the release is taken. A warp freed
+while it waits (after a save) keeps the register set until its slot is
+launched again, and dispatch sends it no release.
+
+State read and load ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The save engine reads a warp's state through the read port and writes it
+back, into another slot, through the load port. Both ports take one
+access at a time, and ready is low while one is under way or the unit is
+in reset.
+
+A read that is taken copies the warp's active mask, predicates, depth,
+barrier wait and BAR PC at once, clears the frame fields and then reads
+the frames from the stack RAM, from the top down. A control grant always
+has the RAM read port, so the frames are read in cycles without a grant.
+``st_rd_done`` pulses in the cycle after the last frame arrives, and the
+fields then hold until the next read is taken.
+
+The RAM keeps frames in execution form, and the read port converts them
+into the image form as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Frame
+     - ``st_entry``
+     - ``st_other``
+   * - IF
+     - Entry mask, less exited channels and the channels that BREAK or
+       CONTINUE removed in the loop around it
+     - Else mask, cleared the same way
+   * - LOOP
+     - Entry mask, less exited channels
+     - Continue mask: the warp's own for the innermost loop, else the one
+       kept in the next LOOP frame above, less exited channels
+
+The removed channels that apply to an IF frame are the warp's own for
+frames above the innermost loop, and the ones kept in the next LOOP frame
+above for the others. ``st_else`` is set only for IF frames.
+
+A load that is taken writes the slot's predicates, depth and loop count in
+the same edge, together with the warp registers that the image leaves out:
+the removed channels are cleared, the continue mask is the ``other`` mask of
+the innermost LOOP frame, and the alive channels are the union of every
+frame's two masks. The frames are then written from the bottom up in
+cycles in which no control instruction executes, with each LOOP frame
+keeping the ``other`` mask of the LOOP frame below it. A launch with
+``launch_restore`` keeps all of this, sets the active mask to
+``launch_mask`` and adds it to the alive channels. Every other launch
+clears the slot's state.
+
+SIMT control holds the control port through ``ctrl_hold`` (see
+Scoreboard). The slot being loaded is held from the cycle after the load
+is taken until its last frame is written, so its first control
+instruction cannot read a frame before it is written, even when the
+restore launch follows the load at once. Every slot is held while an
+access has waited eight cycles without finishing, so the RAM becomes free
+within three cycles. A read is therefore done, and a load written, at most
+30 cycles after it is taken, and the checker asserts a bound of 32 cycles.
+A read is not taken while a load is still writing frames, because a
+restored context can be stopped again before its last load is written.
+
 Operand collector
 -----------------
 
@@ -647,8 +833,11 @@ collector takes the free buffers from ``buf_free`` of the previous cycle,
 less the buffer it allocated in that cycle, so a buffer is allocated at the
 earliest in the second cycle in which ``buf_free`` shows it free. No output
 of the collector depends on ``buf_free``, ``feed_ready`` or ``rd_gnt`` in the
-same cycle. The unit is free when its last compressed cycle has entered the
-pipe, so the next instruction can start in the following cycle. The tag of
+same cycle. In a cycle in which the save engine asks for a bank
+(``sv_rd_req`` and ``sv_rd_bank``), the scheduler grants that bank to no
+unit, because the register file serves the save read first. The unit is
+free when its last compressed cycle has entered the pipe, so the next
+instruction can start in the following cycle. The tag of
 each compressed cycle gives the result buffer, the feed cycle number and the
 first and last flags.
 
@@ -680,8 +869,9 @@ high is accepted into it, and every accepted write spends at least one cycle
 there. In each cycle every bank picks the oldest staged write for it (writes
 accepted in one cycle by writer number) and loads it into the bank's
 registers, so the write is made in the next cycle. ``wr_ready`` is high while
-the writer's stage is empty or its write is picked in that cycle, so a writer
-alone on its bank makes one write per cycle whatever the reads do. A bank
+the writer's stage is empty or its write is picked in that cycle, unless a
+save read holds writes off (below), so a writer alone on its bank makes one
+write per cycle whatever the collectors' reads do. A bank
 makes its writes in the order they were accepted, each within nine cycles of
 its acceptance.
 
@@ -693,6 +883,43 @@ write accepted before ``c`` and none accepted from ``c`` on, which is the
 collision rule of the interface document. ``wr_ready`` and ``rd_gnt`` come
 straight from registers, because the pick of the next cycle is made with the
 stage contents of the next cycle.
+
+The save engine has a read port of its own on the register file
+(``sv_rd_req``, ``sv_rd_bank``, ``sv_rd_row``), driven from the engine's
+registers. Its read is promised in a cycle in which ``rd_gnt`` of its bank
+is high, exactly as a collector's read, and it then takes the bank ahead of
+the collectors' ``rd_req``. The engine forms its grant itself from
+``rd_gnt`` of its bank and its own request. A grant formed in
+``ceu_opcoll`` or ``ceu_regfile`` would be a path from an input to an output
+of a unit, which the port budgets leave no time for. The row is on
+``rd_data`` of the bank two cycles after the promise, and no collector
+latches it. The request must hold, with its bank and row, until it is
+promised.
+
+Because writes win, a save read waits while writes are staged for its bank.
+Once a request has waited eight cycles, ``wr_ready`` of every writer is held
+low until the read is promised. No new write is then taken, and the bank
+makes the at most eight writes already staged for it, one a cycle, so a save
+read waits at most 16 cycles. A writer whose ready is held low keeps its
+write and offers it again, as it does when its bank is busy.
+
+.. list-table:: Save read port
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``sv_rd_req``
+     - 1
+     - A read of one row, held until promised.
+   * - ``sv_rd_bank``, ``sv_rd_row``
+     - 2, 9
+     - The bank and row of the read.
+   * - ``rd_gnt`` of ``sv_rd_bank``
+     - 1
+     - The read is promised in a cycle in which this and ``sv_rd_req`` are
+       high. At most 16 cycles of waiting pass before it.
 
 .. list-table:: Register file timing
    :header-rows: 1
@@ -711,6 +938,12 @@ stage contents of the next cycle.
        row in cycle ``t + 2``, and only then.
    * - ``rd_req`` with ``rd_gnt`` low
      - Nothing. The request may be made again in a later cycle.
+   * - ``sv_rd_req`` with ``rd_gnt`` of its bank high
+     - As for ``rd_req``. The bank reads ``sv_rd_row`` whatever ``rd_req``
+       of the bank asks.
+   * - ``sv_rd_req`` unpromised for the eighth cycle
+     - ``wr_ready`` is low from ``t + 1`` up to and including the cycle in
+       which the read is promised.
    * - Reset
      - Staged writes and promised reads are dropped. No array is enabled
        from the second cycle of reset.
@@ -809,12 +1042,13 @@ Each fault source reports on ``fault_valid`` with a ``CEU_FREP_*`` word.
 ``ceu_ctrl`` records the first fault of each context and puts an ENABLED,
 PREEMPTING or RESUMING context into the draining state. In that state no
 warp of the context is ready, collected instructions complete, barriers are
-released, and dispatch frees each slot when it is idle. The context halts in
-the cycle after the first cycle in which it has no live warp, no fill is
-outstanding (``ifetch_ctx_busy``, ``lsu_ctx_busy`` and ``msg_ctx_busy`` are
-low) and ``cs_ctx_busy`` is low. A fault of a context in any other state is
-recorded and sets its fault bit, but does not change the state, because the
-context has no warp to drain.
+released, and dispatch frees each slot when it is idle. The context reads
+HALTED from the cycle after the first cycle in which it has no live warp, no
+fill is outstanding (``ifetch_ctx_busy``, ``lsu_ctx_busy`` and
+``msg_ctx_busy`` are low) and ``cs_ctx_busy`` is low. A fault of a context in
+any other state is recorded if it is the first and sets the fault bit, but
+leaves the state as it is. A DRAINING context is already draining, and a
+DISABLED, HALTED or PREEMPTED context has no warp to drain.
 
 After an ``inval_req`` or ``slm_zero_req`` pulse, the matching busy input must
 be high from the following cycle until the work is done, and ``ceu_ctrl``
@@ -1071,7 +1305,7 @@ state that software reads and registers the run state and ``ctx_stop`` from
 the same next-state logic, so the three outputs change at the same edge. The
 APB decode in ``ceu_ctrl`` judges every command in its setup cycle against
 the state machine's outputs and passes it on as a one-cycle command in the
-access cycle.
+access cycle, which is called cycle ``A`` below.
 
 .. list-table:: Outputs for each state
    :header-rows: 1
@@ -1080,7 +1314,7 @@ access cycle.
    * - ``ctx_pstate``
      - ``ctx_state``
      - ``ctx_stop``
-     - C_CTRL busy
+     - ``C_CTRL`` busy
    * - DISABLED, ENABLED, DRAINING, HALTED
      - the same state
      - 0
@@ -1096,12 +1330,12 @@ access cycle.
    * - RESUMING
      - ENABLED
      - 0
-     - from ``A + 1`` of the ``RESUME`` to the cycle before ``cs_resume_req``,
-       and while an INVAL is in progress
+     - from the cycle after the ``RESUME`` to the cycle before
+       ``cs_resume_req``, and while an INVAL is in progress
 
-The transitions of the preemption states are given below. Cycle ``A`` is the
-access cycle of the command. A fault report or a ``KILL`` takes precedence
-over every other transition of PREEMPTING and RESUMING.
+The transitions of the preemption states are given below. A fault report or
+a ``KILL`` takes precedence over every other transition of PREEMPTING and
+RESUMING.
 
 .. list-table:: Preemption transitions
    :header-rows: 1
@@ -1117,7 +1351,8 @@ over every other transition of PREEMPTING and RESUMING.
      - ``cs_preempt_req`` in ``A + 1``
    * - PREEMPTING
      - PREEMPTED
-     - ``cs_save_done`` came before ``T`` and ``ctx_live`` is low in ``T``
+     - ``cs_save_done`` pulsed in an earlier cycle of PREEMPTING and
+       ``ctx_live`` is low in ``T``
      - ``C_SAVE_SIZE`` and preempt-done from ``T + 1``
    * - PREEMPTING, RESUMING
      - DRAINING
@@ -1355,6 +1590,306 @@ with ``rs_reg_ready`` low three cycles in every sixteen.
    * - Bytes per cycle from ``rec_start`` to ``rec_done``
      - 28.7
      - At least 24
+Save engine
+~~~~~~~~~~~
+
+``ceu_ctxsave`` holds the job queue, the quiescence detector and the fault
+merge, and instances the save stream (``ceu_ctxsave_save``) and the restore
+stream (``ceu_ctxsave_restore``). Only one stream runs at a time, and the
+top passes each stream's ports straight through. Every output of the top
+and of the save stream comes from a register, except ``cs_ctx_busy``, which
+is the OR of the queue's registers and the restore stream's busy level.
+
+Job queue
+^^^^^^^^^
+
+A context has at most one job queued or active, so the queue has one entry
+per context: a pending flag, the job kind (save, header or records) and one
+age bit for each other context. A command pulse enters the entry of its
+context at the end of its cycle. Entries that enter in the same cycle are
+ordered by context number, lower first. The head is the pending entry with
+no older pending entry, and it starts when the engine is idle. A records job
+enters once the header job of its context has ended and ``rs_resv_whole`` of
+the context is high. A queued job whose context has left the state it was
+queued for (PREEMPTING for a save, RESUMING for the others) is dropped from
+the queue before it starts.
+
+You can rely on the following timing. ``cs_ctx_busy`` rises in the cycle
+after ``cs_preempt_req`` or ``cs_resume_req``, which is before any ``KILL``
+can take effect, because a register write takes two APB cycles.
+
+.. list-table:: Save start after a PREEMPT that takes effect in cycle ``A``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Cycle
+     - Event
+   * - ``A + 1``
+     - ``cs_preempt_req`` pulses and the job enters the queue.
+   * - ``A + 2``, ``A + 3``
+     - The quiescence inputs of the context are sampled. Samples are taken
+       only while a save of the context waits in the queue, so no sample
+       from before the stop counts.
+   * - ``A + 4``
+     - Both samples were quiet, the save is the head and the engine is
+       idle: the job starts.
+   * - ``A + 5``
+     - ``bar_withdraw`` pulses and the save stream starts its walk.
+
+The first image write is offered about nine cycles after the stream starts
+when the master is ready and the register grants and SIMT reads are answered
+at once.
+
+Save stream
+^^^^^^^^^^^
+
+The stream is a pipeline of four stages that run at the same time and meet
+only through small queues, so the register reads of one warp overlap the
+SIMT read of the next and the writes of both.
+
+The walk takes the live warps of the context from a mask loaded at the
+start. It spends one cycle picking the workgroup of the lowest remaining
+slot, one cycle counting that workgroup's live warps, and then one cycle
+per warp in slot order. Each warp becomes a record (slot, blocks, first
+flag, workgroup size and the number of its first line), which is pushed into
+two queues of two records, one for the state reader and one for the register
+reader. The walk also builds the header fields, so the header line is
+written only after the walk has counted every record.
+
+The state reader sends one SIMT read at a time and waits for ``st_rd_done``.
+It then forms both state lines from the read fields, the warp table and the
+record, and holds them until the write stage has taken them. The next read
+is sent once both lines are taken, which is well inside the eight or more
+register reads of a warp. Only a run of warps without register blocks is
+paced by the SIMT read latency. Note that the engine takes ``st_rd_done``
+only from the cycle after ``st_rd_ready``, and reads the fields in the cycle
+of the pulse.
+
+The register reader requests one register per cycle in register order.
+Before each request it reserves an entry of the data queue, so the row that
+arrives two cycles after ``sv_rd_gnt`` always has a place. A request waits
+for its grant with its bank and row held, and the reads that follow it
+wait behind it.
+
+The write stage picks, in this order, a state line, the oldest register
+line and the header, loads the command register, and gives the command the
+next of the stream's write tags. A tag whose response has not yet returned
+holds the stage until it returns, because responses of different AXI IDs
+return in any order. The lines of an image are written in no fixed order,
+and the header can leave before the last register lines.
+
+.. list-table:: Save stream buffers
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Buffer
+     - Size
+     - Use
+   * - Record queues
+     - 2 x 2 records of 28 bits
+     - Walk to the state and register readers.
+   * - State lines
+     - 2 lines
+     - One warp's state lines until they are written.
+   * - Data queue
+     - 8 lines of 512 bits, with their line numbers
+     - Register rows from landing to the write command. It is kept in
+       flops, because 4,096 bits do not pass the RAM wrapper's limit.
+   * - Tag table
+     - 128 line numbers of 12 bits (``ceu_ram_1r1w``)
+     - The line of each write in flight, for the fault address.
+
+A data queue entry is held only from its request to the cycle in which the
+master takes the command, about five cycles, because the command carries the
+whole line. The lines in flight to memory hold only a tag. At the data bus's
+rate of half a line per cycle and a round trip of about 175 cycles, 88 tags
+are in use, so 128 tags leave room for slower responses.
+
+.. list-table:: Save stream parameters
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``WARPS``
+     - 16
+     - Warp slots walked. The walk, table ports and records scale with it.
+   * - ``TAGS``, ``TAG_INDEX_W``
+     - 128, 7
+     - Write tags and their width.
+   * - ``DATA_DEPTH``, ``DATA_PTR_W``, ``DATA_COUNT_W``
+     - 8, 3, 4
+     - Data queue depth, pointer and count widths.
+   * - ``LINE_W``
+     - 12
+     - Width of a line number, at least 9.
+
+Rate and bounds
+^^^^^^^^^^^^^^^
+
+.. list-table:: Measured by the save stream's unit test
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Result
+   * - Largest image (16 warps, 256 blocks, 2,081 lines), master taking one
+       line every second cycle, 170-cycle write responses
+     - 133,184 bytes in 4,333 cycles from the first write to the last
+       response, 30.7 bytes per cycle
+
+The bound checker asserts that a register read waits fewer than 32 cycles
+for its grant. The bank schedule must serve the save port within that
+bound. The checker also asserts that a halted job ends within 1,024 cycles,
+which holds when every write is answered within the memory model's latency.
+
+Errors, kills and reset
+^^^^^^^^^^^^^^^^^^^^^^^
+
+On the first write response with ``SLVERR`` or ``DECERR`` the stream stops
+issuing in the cycle of the response and reads the failing line's number
+from the tag table. Three cycles after the response the unit reports
+``CEU_FAULT_SAVE`` with the address ``C_SAVE_BASE + 64 * line``. A command that is already offered is
+still sent, because a valid command is held until it is taken. The job ends
+in the cycle in which the last request is answered (every write response,
+a SIMT read that was taken and every granted register row), and no
+``cs_save_done`` is sent. A context that leaves PREEMPTING stops the stream
+in the same way one cycle later, without a fault report.
+
+``cs_save_done`` pulses in the cycle after the last acknowledgement when
+the context was still PREEMPTING in the cycle of that acknowledgement. A
+``KILL`` that takes effect in that cycle meets the pulse, so ``ceu_ctrl``
+must ignore ``cs_save_done`` for a context that is not PREEMPTING.
+
+The fault merge registers the report of either stream, the save stream's
+first. Each stream reports only while its own job is active, so the two
+never report in the same cycle, and the checker asserts it. Reset clears
+the queue, both streams and the tag table's flags, and a command in the
+first cycle after reset is taken.
+Dispatch
+~~~~~~~~
+
+Dispatch takes part in a preemption at four points. It completes the open
+workgroup when the context stops, withdraws barrier arrivals before the
+image is written, frees the saved warps when the save is done, and
+reserves, places, writes and launches the warps of a resume.
+
+A first header is placed only while ``ctx_pstate`` of its context reads
+ENABLED, so a header that dispatch decides on while the context is
+PREEMPTING, PREEMPTED or RESUMING is dropped by rule 1 of the workgroup
+rules. Later headers of an open workgroup follow ``ctx_state``, in which
+PREEMPTING reads ENABLED, so a workgroup whose first header was placed up to
+and including the access cycle of the ``PREEMPT`` is completed. A header
+that fits in the access cycle for a context with no live warp is placed
+only in the next cycle (see Workgroups in the interface specification), so
+it is dropped. ``disp_quiet`` of a context is low while its workgroup is
+open, while one of its warps from the stream is placed but not yet
+launched, and while one of its warps has ended and is not yet freed. It is
+formed from registers in the same cycle.
+
+On ``cs_save_done`` of a context, every warp of the context that holds a
+slot is marked saved, and the marked warps are freed as the table in Warp
+table and launch gives. A warp that waits at a barrier still has its BAR
+outstanding in the scoreboard, so its ``sb_idle`` is low, and saved warps
+are freed without it. ``ctx_live`` falls in the cycle of the
+``free_valid`` pulse of the last of them. A saved warp that is not yet
+freed when its context leaves PREEMPTING (after a ``KILL``) is freed by the
+drain instead, with status KILLED and the flag clear.
+
+Reservations
+^^^^^^^^^^^^
+
+``rs_resv_ready`` is high whenever dispatch is out of reset. A request is
+taken for a context that is RESUMING and holds no request, and any other
+request is ignored. A request for no warps and no blocks is whole at once.
+Every other request waits, and the requests wait in the order in which they
+were taken.
+
+In every cycle the oldest waiting request claims slots and blocks up to
+what it still needs, from what is free. The free counts exclude the slots
+and blocks of every placed warp, those reserved for the open workgroup of
+the stream, and every claim held. The header decision of the same cycle
+sees what is left after the claim, so a freed slot goes to the oldest
+resume and never to a new workgroup. On the headroom outputs, which show
+the previous cycle, a claim counts as used by its context and as free for
+no context. ``rs_resv_whole`` of a context rises in the cycle after its
+claim is complete, and the next request starts to claim in that cycle.
+
+Barrier slots are not counted. Every barrier slot in use belongs to a
+workgroup with at least one slot taken or reserved, so a claim of ``W``
+slots leaves a free barrier slot for each restored workgroup.
+
+When the context leaves RESUMING, for ENABLED at the end of the resume or
+for DRAINING after a ``KILL`` or a restore fault, dispatch clears its
+request, its claim and ``rs_resv_whole`` at the next edge. Placed warps of
+the context that are not launched are then freed with no beat, each once
+its blocks are taken from the pool and its restored writes are accepted.
+
+Placement, writes and launch
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every ready output of these interfaces comes from a register, so it never
+depends on the request. Because ``ctx_pstate`` arrives late, these requests
+are judged against the state of the cycle before, and a launch also needs
+RESUMING in its own cycle. A placed warp whose context has left RESUMING is
+freed from the cycle after.
+
+``rs_place_ready`` is high while no placement request is waiting and no
+restored warp is taking blocks. A request is taken into a register and
+decided on in the next cycle. It is placed when its context is RESUMING,
+its claim holds a warp and at least ``rs_place_blocks`` blocks, and
+``rs_place_blocks`` is at most 32. The warp takes the highest free slot,
+and one block per cycle from the highest free block of the pool. The stream
+takes the lowest slot and block, so both can place in the same cycle. A
+warp with ``rs_place_first`` set, or one of another context than the open
+restored workgroup or with none open, opens a workgroup of
+``rs_place_wg_warps`` warps on the highest free barrier slot. The following
+warps join it until that count is placed. ``rs_slot_valid`` pulses two
+cycles after each placement request is taken, in request order.
+
+``rs_reg_ready`` is high while a buffer of two restored registers has room.
+The register at the head of the buffer is written when its slot holds a
+placed warp that is not launched, the context is RESUMING, and ``r[7:3]``
+is below the warp's block count. It waits until block ``r[7:3]`` of the
+warp is mapped and the writer of its bank (``(r[1:0] + slot[1:0]) % 4``) is
+free, and is then moved into that writer, with row ``{map[r[7:3]], r[2]}``
+and every channel enabled. Registers sent in register order use the banks
+in turn, so one is taken per cycle while the register file accepts them.
+
+``rs_launch_ready`` is high while the launch register is empty. A launch of
+a placed warp of a RESUMING context waits there until no restored write of
+the slot is in the buffer or in a writer, its blocks are mapped, and the
+stream does not launch in that cycle. ``launch_valid`` with
+``launch_restore`` then pulses in the next cycle, and the tag of the request
+is written to the warp table. A launch pulses at the earliest two cycles
+after its request is taken.
+
+Dispatch takes the requests below and ignores them, so that an engine that
+ends a job never waits on dispatch.
+
+.. list-table:: Requests that dispatch ignores
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Request
+     - Condition
+     - Result
+   * - ``rs_resv``
+     - The context is not RESUMING, or it holds a request.
+     - Nothing is reserved.
+   * - ``rs_place``
+     - The context is not RESUMING, its claim has no warp or too few
+       blocks, or ``rs_place_blocks`` is above 32.
+     - ``rs_slot`` is 0, and nothing is placed.
+   * - ``rs_reg``
+     - The slot holds no placed warp of a RESUMING context, or the register
+       is outside the warp's blocks.
+     - Nothing is written.
+   * - ``rs_launch``
+     - The slot holds no placed warp of a RESUMING context, or the context
+       leaves RESUMING while the launch waits.
+     - Nothing is launched.
 
 Load-store path
 ---------------
@@ -1493,7 +2028,8 @@ unused upper bits of an entry index at zero.
    * - ``rd_rsp_valid``, ``rd_rsp_ready``
      - 1
      - One 64-byte line of a response. Low ready holds ``rready`` low once
-       a second line is waiting behind it.
+       a second line is waiting behind it and another L1 line has had its
+       first beat and not its second.
    * - ``rd_rsp_tag``, ``rd_rsp_half``
      - 8, 1
      - The command's tag, and which line of a pair (0 for the lower).
@@ -1520,11 +2056,100 @@ unused upper bits of an entry index at zero.
        ``ceu_lsu_l1`` always takes it.
    * - ``ctx_busy``
      - 4
-     - A context has a command taken and not yet answered.
+     - A context has a command of the L1 taken and not yet answered. The
+       save engine's commands are not counted, because the engine reports
+       its own on ``cs_ctx_busy``.
 
 Exclusive commands use AXI IDs 12 to 15, one per sequence (``CEU_XSEQS``).
 Other commands use IDs 0 to 11. The AXI master keeps the tags of each ID in
 issue order, because AXI returns the responses of one ID in order.
+
+The save engine reaches the master through ``ceu_lsu``, on a port of its own
+with the fields of the L1's ports. Its reads may be lines or pairs, and its
+writes are whole lines, sent with every strobe set.
+
+.. list-table:: Save engine port of ``ceu_lsu_axi``
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``cs_rd_cmd_valid``, ``cs_rd_cmd_ready``
+     - 1
+     - A read is offered, and held in the master as an L1 read is.
+   * - ``cs_rd_cmd_tag``, ``cs_rd_cmd_addr``, ``cs_rd_cmd_pair``,
+       ``cs_rd_cmd_ctx``
+     - 8, 32, 1, 2
+     - As for the L1's reads. There is no exclusive read.
+   * - ``cs_rd_rsp_valid``
+     - 1
+     - One line, in the cycle after its last beat. There is no ready.
+   * - ``cs_rd_rsp_tag``, ``cs_rd_rsp_half``, ``cs_rd_rsp_data``,
+       ``cs_rd_rsp_resp``
+     - 8, 1, 512, 2
+     - As for the L1's lines.
+   * - ``cs_wr_cmd_valid``, ``cs_wr_cmd_ready``
+     - 1
+     - A write of one whole line is offered, and held as an L1 write is.
+   * - ``cs_wr_cmd_tag``, ``cs_wr_cmd_addr``, ``cs_wr_cmd_data``,
+       ``cs_wr_cmd_ctx``
+     - 8, 32, 512, 2
+     - Tag, 64-byte aligned address, line and context.
+   * - ``cs_wr_rsp_valid``, ``cs_wr_rsp_tag``, ``cs_wr_rsp_resp``
+     - 1, 8, 2
+     - A write response, in the second cycle after its B transfer, as for
+       the L1. There is no ready.
+
+Each source has its own held command, so that each ready comes from a
+register. Where a command takes its ID and the address register, the two
+sources take turns when both can go, separately for reads and writes. The
+engine takes IDs 0 to 11 from the same round-robin pointer as the L1's plain
+commands. Every tag in the ID queues carries a source bit, and a response
+goes to the port of its source only. The L1's ports behave as before while
+the engine is idle, apart from the ``rready`` rule below.
+
+The first beat of every line waits in a holding register of its ID. A line
+of the engine is passed on at its second beat and never waits. A line of the
+L1 goes to the response register, or to a second place behind it while the
+L1 holds the first. ``rready`` comes from registers, because the port budgets
+leave no time for it to depend on ``rid``, so it must allow for whatever
+beat the fabric offers next. The only beat that can find no place is the
+second beat of an L1 line. ``rready`` is therefore low only while both L1
+places are taken and some ID has had the first beat of an L1 line and not
+its second (the ID's beat count is odd and its oldest tag is the L1's). An
+engine line thus never blocks the L1. The L1 holds up an engine line only
+when the fabric has already begun an L1 line that has no place to land, and
+then only until the L1 takes a line. This cannot be avoided without a place
+for every L1 line in flight, because AXI does not let the fabric withdraw a
+beat it has offered.
+
+The tracking needs no change for the engine. A line spends about 173 cycles
+in its ID queue against a 170-cycle memory, so the engine needs about 65
+writes and 65 reads in flight for 24 bytes a cycle. It can have 96 writes and
+192 reads in flight on IDs 0 to 11, and the 256-bit data channels limit it to
+32 bytes a cycle. ``unit-lsu-axi-engine-rate`` measures the rates below with
+a 170-cycle memory, every ready high and the L1 idle, over 2,000 lines each.
+
+.. list-table:: Save engine rates on the data master
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Traffic
+     - Bytes a cycle
+     - Target
+   * - Line writes alone
+     - 30.7
+     - 24
+   * - Line reads alone
+     - 30.7
+     - 24
+   * - Pair reads alone
+     - 30.7
+     - 24
+   * - Line reads and writes together
+     - 30.7 each
+     - 24
 
 Every completion reaches ``ceu_lsu_ret`` as a piece (``CEU_LP_*``): the
 instruction table entry, the channels completed, and either a 64-byte line

@@ -71,7 +71,7 @@ module ceu_ctxsave (
     output wire                             sv_rd_req,
     output wire [                      1:0] sv_rd_bank,
     output wire [           `CEU_ROW_W-1:0] sv_rd_row,
-    input  wire                             sv_rd_gnt,
+    input  wire [           `CEU_BANKS-1:0] rf_rd_gnt,
     input  wire [`CEU_BANKS*`CEU_VEC_W-1:0] rf_rd_data,
 
     // Image reads
@@ -355,6 +355,11 @@ module ceu_ctxsave (
   wire save_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Promise a save read in a cycle in which its bank takes reads. The
+  // request comes from a register and the grants from the register file's
+  // registers, so the promise is formed here rather than in a unit upstream.
+  wire save_read_promised = sv_rd_req & rf_rd_gnt[sv_rd_bank];
+
   ceu_ctxsave_save u_save (
       .clk            (clk),
       .rst_n          (rst_n_reg),
@@ -393,7 +398,7 @@ module ceu_ctxsave (
       .sv_rd_req      (sv_rd_req),
       .sv_rd_bank     (sv_rd_bank),
       .sv_rd_row      (sv_rd_row),
-      .sv_rd_gnt      (sv_rd_gnt),
+      .sv_rd_gnt      (save_read_promised),
       .rf_rd_data     (rf_rd_data),
       .cs_wr_cmd_valid(cs_wr_cmd_valid),
       .cs_wr_cmd_ready(cs_wr_cmd_ready),
@@ -503,34 +508,18 @@ module ceu_ctxsave (
 
   assign cs_ctx_busy = pending_reg | restore_busy;
 
-  // Register one report per cycle, the save stream's first. A restore report
-  // in the same cycle waits one cycle in a holding register.
+  // Register one report per cycle, the save stream's first. Each stream
+  // reports only while its own job is active, so the two never meet.
   reg fault_valid_reg;
   reg [FREP_W-1:0] fault_report_reg;
-  reg held_valid_reg;
-  reg [FREP_W-1:0] held_report_reg;
 
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       fault_valid_reg  <= 1'b0;
       fault_report_reg <= {FREP_W{1'b0}};
-      held_valid_reg   <= 1'b0;
-      held_report_reg  <= {FREP_W{1'b0}};
-    end else if (save_fault_valid) begin
-      fault_valid_reg  <= 1'b1;
-      fault_report_reg <= save_fault_report;
-      if (restore_fault_valid) begin
-        held_valid_reg  <= 1'b1;
-        held_report_reg <= restore_fault_report;
-      end
-    end else if (held_valid_reg) begin
-      fault_valid_reg  <= 1'b1;
-      fault_report_reg <= held_report_reg;
-      held_valid_reg   <= restore_fault_valid;
-      held_report_reg  <= restore_fault_report;
     end else begin
-      fault_valid_reg  <= restore_fault_valid;
-      fault_report_reg <= restore_fault_report;
+      fault_valid_reg  <= save_fault_valid || restore_fault_valid;
+      fault_report_reg <= save_fault_valid ? save_fault_report : restore_fault_report;
     end
   end
 

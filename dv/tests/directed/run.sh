@@ -43,6 +43,34 @@ tests=(
   "apb-disable-header:apb_disable_header_a"
   "apb-kill-fault:apb_kill_fault_a"
   "apb-disable-fault:apb_disable_fault_a"
+  "preempt-refused:preempt_refused_a"
+  "preempt-kill-stop:preempt_kill_stop_a"
+  "preempt-kill-quiesce:preempt_kill_quiesce_a"
+  "preempt-kill-write:preempt_kill_write_a"
+  "preempt-kill-saved:preempt_kill_saved_a"
+  "preempt-kill-wait:preempt_kill_wait_a"
+  "preempt-kill-stream:preempt_kill_stream_a"
+  "preempt-reset-save:preempt_reset_save_a"
+  "preempt-reset-restore:preempt_reset_restore_a"
+  "preempt-fault-race:preempt_fault_race_a"
+  "preempt-save-error:preempt_save_error_a"
+  "preempt-restore-error-header:preempt_restore_error_header_a"
+  "preempt-restore-error-record:preempt_restore_error_record_a"
+  "preempt-image-fields:preempt_image_fields_a"
+  "preempt-quota-lowered:preempt_quota_lowered_a"
+  "preempt-loads:preempt_loads_a"
+  "preempt-barrier:preempt_barrier_a"
+  "preempt-ctrl-stop:preempt_ctrl_stop_a"
+  "preempt-stack16:preempt_stack16_a"
+  "preempt-exited:preempt_exited_a"
+  "preempt-empty:preempt_empty_a"
+  "preempt-open-wg:preempt_open_wg_a"
+  "preempt-p2:preempt_p2_a"
+  "preempt-two-resumes:preempt_two_resumes_a"
+  "preempt-resume-headroom:preempt_resume_headroom_a"
+  "preempt-p3-stream:preempt_p3_stream_a"
+  "preempt-fp64:preempt_fp64_a"
+  "preempt-sampler:preempt_sampler_a"
 )
 if [ $# -gt 0 ]; then
   selected=()
@@ -90,6 +118,7 @@ $define
 dv/model/ceu_model_pkg.sv
 dv/tb/ceu_tb_if.sv
 dv/tb/ceu_tb_pkg.sv
+dv/tb/ceu_done_mon.sv
 dv/tests/directed/ceu_directed_pkg.sv
 dv/tb/ceu_ret_mon.sv
 -f dv/chk/top_chk.f
