@@ -1,7 +1,7 @@
 Formal Proofs
 =============
 
-Six properties that simulation reaches only by luck are proved with
+Seven properties that simulation reaches only by luck are proved with
 SymbiYosys. Each proof runs on one module, at the size given below, against
 a harness in ``formal/`` that drives the module's inputs freely except for
 the stated assumptions about its neighbours. A proof passes only when the
@@ -80,6 +80,23 @@ Properties
        line. Two stores of one line run at once at step 5.
      - ``a_oldest_write_runs``
 
+   * - A save writes each line of its image exactly once and no line
+       outside it. A save that ends without a stop or a write error has
+       written every line and reports the image size. A running save has a
+       line taken by the data master, or ends, within 14 cycles of its
+       start and of each line taken. Once it is told to stop (its context
+       is killed) or gets a write error, it ends within 11 cycles with every
+       request answered.
+     - ``ceu_ctxsave_save`` at 2 warps sharing 2 register blocks, 4 write
+       tags, one line followed
+     - k-induction, depth 3
+     - A halted save issues again once the stop falls. The stop bound's
+       invariant for a waiting write command fails at step 8.
+     - ``a_line_once``, ``a_line_offset``, ``a_ok_complete``,
+       ``a_ok_all_lines``, ``a_end_answered``, ``a_end_ok``, ``a_tag_free``,
+       ``a_line_gap``, ``a_job_bound``, ``a_halt_end``, ``a_halt_bound``,
+       and in ``ceu_ctxsave_chk`` ``a_abort_bound`` and ``a_abort_idle``
+
 A proof that follows one entry or one pair picks it freely at the start and
 keeps it, so the proof holds for every entry or pair. Where a proof names a
 depth, the induction closed at that depth from any state that meets the
@@ -145,6 +162,48 @@ is closed the same way: the cycles counted plus the work left in the unit
 ahead of the entry's last piece never exceed eight, and every cycle with
 the register file ready takes at least one step of that work.
 
+The save stream takes its warp count and its number of write tags from
+parameters (``WARPS`` and ``TAGS``), and its proof runs at 2 warps and 4
+tags. The register blocks are not a parameter. The harness assumes instead
+that the saved warps hold at most 2 blocks between them, so an image has at
+most 21 lines and every tag is used up to six times in one save, which
+covers the wait for a tag's response that a full turn of the tags brings.
+The engine instantiates the stream with 128 tags, so at full size no tag
+is reused within a save of this size. Two warps are always walked in slot
+order, whatever their workgroups, and the harness places each record by
+that order. The data of the image (state fields and register rows) is tied
+to zero and not followed, because the properties are about lines only.
+
+The harness follows one line of the image, chosen freely and then fixed,
+and states where it is: still ahead of the walk, in a record queue, in the
+state reader, among the register reads in flight, in the write command
+register, or written. Exactly one of these holds for a line of the image
+and none holds for any other line. With invariants on the walk, the two
+record queues and the order of the register reads in flight, this closes
+the induction at depth 3. The gap bound is closed by the cycles left until
+the next line can be taken, which the harness works out from the same
+places and the neighbour bounds, and the stop bound by the cycles left
+until each request in flight is answered.
+
+A save takes at most 21 lines, so the gap bound limits a save that is not
+stopped to 22 x 14 = 308 cycles from its start, and a stopped one ends 11
+cycles after the stop at most. A direct bound on the length of a save was
+tried first and did not decide. PDR did not converge in five minutes, and
+BMC found a save of 62 cycles but had not decided a bound of 70 after ten
+minutes. The figures of 14 and 11 cycles are bounds at which the induction
+closes. It does not close at 10 for either, so they are not shown to be
+tight.
+
+The engine's top (``ceu_ctxsave``) has no size parameters. It takes its
+warp and context counts from ``ceu_defs.vh``, and it instantiates the save
+stream with 128 tags and the restore stream with a ring of 128 lines of 512
+bits, so it is not proved. At its ports a save ends two cycles later than
+in the stream. The stop is registered from ``ctx_pstate`` one cycle after
+the context leaves PREEMPTING, and the job leaves ``pending_reg`` and
+``cs_ctx_busy`` one cycle after the stream's ``job_end``, which is also the
+cycle before ``cs_save_done``. This step is checked in simulation only, by
+``a_abort_bound`` and ``a_abort_idle``.
+
 Assumptions
 -----------
 
@@ -198,8 +257,27 @@ concurrent assertions in the bound checker.
        ``a_excl_rsp_outstanding``,
        ``a_calc_done_outstanding``, ``a_wrsp_outstanding``
 
+   * - save stream
+     - A save starts only while the stream is idle, on a 64-byte aligned
+       base, with the context's warps holding at most 2 blocks, and their
+       blocks and workgroups stay as they were while it runs. SIMT control
+       takes a state read within 2 cycles and answers it once, within 2
+       cycles of taking it. The register read port grants within 2 cycles.
+       The data master takes a write within 2 cycles and answers every
+       write exactly once, within 4 cycles of taking it and in any order,
+       with OKAY or an error. The stop is free in every cycle.
+     - ``a_start_idle``, ``a_base_aligned``, ``a_table_stable``,
+       ``a_st_done_taken``, ``a_wr_rsp_tag``, ``a_sv_wait_bound`` (at 32
+       cycles). The read port's, the master's and the response times are not
+       asserted, because at full size they depend on the memory path.
+
 What the proofs leave out:
 
+- The engine's top (``ceu_ctxsave``): its job queue, quiescence, the
+  dropping of a queued job whose context has left its state, and the kill
+  of a restore. The restore stream's properties (each image line read
+  once, each warp launched once, and its end after a kill) are not proved
+  either.
 - The order of writes in the L1 as a whole. The write-table proof relies on
   the L1 lookup stage for the first-pass check, which the checker asserts in
   simulation and the protocol models check at the message level.
@@ -217,7 +295,8 @@ From the repository root, run:
    make formal-run
 
 It runs ``formal-compact``, ``formal-arbiter``, ``formal-share``,
-``formal-lsu-miss``, ``formal-lsu-ret`` and ``formal-lsu-wtab``, and
+``formal-lsu-miss``, ``formal-lsu-ret``, ``formal-lsu-wtab`` and
+``formal-ctxsave``, and
 appends one line for each to ``build/logs/results.txt``. Each one runs ``formal/NAME/run.sh``, whose work
 folder is ``build/formal/NAME``. ``make formal`` runs the same proofs and the
 equivalence proofs of mutants, and closes with a count.

@@ -147,12 +147,12 @@ module ceu_ctxsave_chk #(
 
   // A context outside PREEMPTING and RESUMING leaves the engine within the
   // same bound
-  int idle_wait[Ctxs];
+  logic [31:0] idle_wait[Ctxs];
 
   for (genvar c = 0; c < Ctxs; c++) begin : g_idle
     always @(posedge clk) begin
-      if (in_reset || !cs_ctx_busy[c] || preempting[c] || resuming[c]) idle_wait[c] <= 0;
-      else idle_wait[c] <= idle_wait[c] + 1;
+      if (in_reset || !cs_ctx_busy[c] || preempting[c] || resuming[c]) idle_wait[c] <= '0;
+      else idle_wait[c] <= idle_wait[c] + 1'b1;
     end
 
     a_abort_idle :

@@ -312,15 +312,15 @@ module ceu_ctxsave_save_chk #(
   // A job that was never told to stop and saw no write error ends well,
   // and every job ends within the bound
   logic halted_seen;
-  int job_wait;
+  logic [31:0] job_wait;
 
   always @(posedge clk) begin
     if (in_reset || start) begin
       halted_seen <= 1'b0;
-      job_wait <= 0;
+      job_wait <= '0;
     end else if (active) begin
       if (stop || rsp_error) halted_seen <= 1'b1;
-      job_wait <= job_wait + 1;
+      job_wait <= job_wait + 1'b1;
     end
   end
 
@@ -331,11 +331,11 @@ module ceu_ctxsave_save_chk #(
   a_job_bound :
   assert property (@(posedge clk) disable iff (in_reset) job_wait < JobBound);
 
-  int gap_wait;
+  logic [31:0] gap_wait;
 
   always @(posedge clk) begin
-    if (in_reset || start || wr_take) gap_wait <= 0;
-    else if (active && !job_end && !halted_seen && !stop && !rsp_error) gap_wait <= gap_wait + 1;
+    if (in_reset || start || wr_take) gap_wait <= '0;
+    else if (active && !job_end && !halted_seen && !stop && !rsp_error) gap_wait <= gap_wait + 1'b1;
   end
 
   a_line_gap :
