@@ -426,10 +426,13 @@ module ceu_ctxsave_save_formal #(
   logic [LineW-1:0] left_lines;
 
   always_comb begin
+    logic [LineW-1:0] next_line;
     left_lines = dut.record_line_reg;
+    next_line  = LineW'(1);
     for (int w = 0; w < Warps; w++) begin
       rec_size[w] = LineW'(2) + LineW'(8 * job_blocks[NblkW*w+:NblkW]);
-      rec_line[w] = (w == 0) ? LineW'(1) : rec_line[w-1] + (job_live[w-1] ? rec_size[w-1] : '0);
+      rec_line[w] = next_line;
+      if (job_live[w]) next_line = next_line + rec_size[w];
       if (dut.remaining_reg[w]) left_lines = left_lines + rec_size[w];
     end
   end
