@@ -306,7 +306,8 @@ its folder) to a copy of the module in ``build/formal/NAME-fault`` and
 passes only when the proof fails on it. The load-store faults are searched
 by bounded model checking (to depth 8 for the miss table and 12 for the
 return unit and the write table), the share fault by BMC to depth 50, and
-the arbiter fault by PDR.
+the arbiter fault by PDR. The save-stream fault is searched by BMC to
+depth 20.
 
 Results
 -------
@@ -349,13 +350,26 @@ under a load of about 8 (``make formal-share``).
      - complete proof (induction, depth 2)
      - 62 s
      - 60 s
+   * - ``formal-ctxsave``
+     - complete proof (induction, depth 3)
+     - 51 s
+     - 176 s
+
+The save stream proof was run alone (``formal/ctxsave/run.sh``) under a
+load of about 50 on the eight cores, which stretched its wall time. Its
+first run under a lower load took 74 s.
 
 With the default PDR settings, ``formal-share`` took 506 s on the same two
 cores under a load of about 25 to 30, of which PDR took 331 s of process
 time.
 
 ``make formal-faults`` caught each planted fault at the step named in the
-table of properties, in 88 s in all. The miss-table and write-table faults
+table of properties, in 88 s in all. The save-stream fault was run on its own
+(``make formal-fault-ctxsave``) and was caught in 21 s. A second fault,
+which gives the second state line the number of the first, was run once
+by hand with BMC to depth 14, and the invariant that puts every line in
+exactly one place failed at step 10. It is not part of ``make
+formal-faults``. The miss-table and write-table faults
 were also run in the load-store unit testbench (``unit-lsu-random-a`` with
 the faulty module in place of the original), where
 ``a_one_entry_per_region`` and ``a_oldest_write_runs`` failed on them.
