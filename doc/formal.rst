@@ -79,7 +79,6 @@ Properties
      - A held store starts without waiting for the older writes of its
        line. Two stores of one line run at once at step 5.
      - ``a_oldest_write_runs``
-
    * - A save writes each line of its image exactly once and no line
        outside it. A save that ends without a stop or a write error has
        written every line and reports the image size. A running save has a
@@ -365,7 +364,7 @@ time.
 
 ``make formal-faults`` caught each planted fault at the step named in the
 table of properties, in 88 s in all. The save-stream fault was run on its own
-(``make formal-fault-ctxsave``) and was caught in 21 s. A second fault,
+(``make formal-fault-ctxsave``) and was caught at step 8 in 27 s. A second fault,
 which gives the second state line the number of the first, was run once
 by hand with BMC to depth 14, and the invariant that puts every line in
 exactly one place failed at step 10. It is not part of ``make
