@@ -31,6 +31,8 @@ module ceu_ctxsave_chk #(
     input logic                       fault_valid,
     input logic                       save_fault_valid,
     input logic                       restore_fault_valid,
+    input logic                       restore_stop,
+    input logic                       restore_abort,
     input logic                       rs_resv_valid,
     input logic                       rs_resv_ready,
     input logic                       rs_place_valid,
@@ -149,25 +151,27 @@ module ceu_ctxsave_chk #(
   // Restore handshakes held stable
   // ---------------------------------------------------------------------
 
+  // The restore stream withdraws its requests to dispatch and SIMT control
+  // only when it stops, and a waiting reservation only when it aborts
   a_resv_hold :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_resv_valid && !rs_resv_ready |=> rs_resv_valid);
+      rs_resv_valid && !rs_resv_ready |=> rs_resv_valid || restore_abort);
 
   a_place_hold :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_place_valid && !rs_place_ready |=> rs_place_valid);
+      rs_place_valid && !rs_place_ready |=> rs_place_valid || restore_stop);
 
   a_reg_hold :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_reg_valid && !rs_reg_ready |=> rs_reg_valid);
+      rs_reg_valid && !rs_reg_ready |=> rs_reg_valid || restore_stop);
 
   a_launch_hold :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_launch_valid && !rs_launch_ready |=> rs_launch_valid);
+      rs_launch_valid && !rs_launch_ready |=> rs_launch_valid || restore_stop);
 
   a_st_ld_hold :
   assert property (@(posedge clk) disable iff (in_reset)
-      st_ld_valid && !st_ld_ready |=> st_ld_valid);
+      st_ld_valid && !st_ld_ready |=> st_ld_valid || restore_stop);
 
   a_rd_cmd_hold :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -227,6 +231,8 @@ bind ceu_ctxsave ceu_ctxsave_chk u_ctxsave_chk (
     .restore_fault_valid(restore_fault_valid),
     .rs_resv_valid      (rs_resv_valid),
     .rs_resv_ready      (rs_resv_ready),
+    .restore_stop       (u_restore.stop_reg),
+    .restore_abort      (u_restore.abort_reg),
     .rs_place_valid     (rs_place_valid),
     .rs_place_ready     (rs_place_ready),
     .rs_reg_valid       (rs_reg_valid),

@@ -11,8 +11,8 @@ module ceu_ctxsave_save_chk #(
     // Cycles a register read may wait for its grant. The bank schedule
     // serves the save port ahead of every collector, so only writes hold it.
     parameter int SvWaitBound = 32,
-    // Cycles from a halt to the job's end, with every write answered within
-    // the memory model's latency and the master taking one line in two cycles
+    // Cycles of a halt, not counting those in which an image write waits
+    // for its response, whose latency is the memory's and not the engine's
     parameter int HaltBound = 1024
 ) (
     input logic                         clk,
@@ -120,7 +120,7 @@ module ceu_ctxsave_save_chk #(
   // Count the cycles of a halt and of a register read's wait
   always @(posedge clk) begin
     if (in_reset || !active || !halt) halt_wait <= '0;
-    else halt_wait <= halt_wait + 1'b1;
+    else if (inflight == '0) halt_wait <= halt_wait + 1'b1;
     if (in_reset || !sv_rd_req || sv_rd_gnt) sv_wait <= '0;
     else sv_wait <= sv_wait + 1'b1;
   end

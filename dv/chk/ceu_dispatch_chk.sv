@@ -514,22 +514,39 @@ module ceu_dispatch_chk (
       rs_place_valid && rs_place_ready, 2
   ));
 
-  // The engine holds each request until it is taken
+  // The engine holds each request until it is taken, or withdraws it when
+  // its restore stops, which a fault or a kill of the resuming context does.
+  // The context then leaves RESUMING within a few cycles.
+  logic [`CEU_CTX_W-1:0] restore_ctx_reg;
+  always_ff @(posedge clk) if (rs_place_valid) restore_ctx_reg <= rs_place_ctx;
+
   a_place_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_place_valid && !rs_place_ready |=> rs_place_valid && $stable(
+      rs_place_valid && !rs_place_ready ##1 rs_place_valid |-> $stable(
       {rs_place_ctx, rs_place_blocks, rs_place_first, rs_place_wg_warps}
   ));
   a_reg_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_reg_valid && !rs_reg_ready |=> rs_reg_valid && $stable(
+      rs_reg_valid && !rs_reg_ready ##1 rs_reg_valid |-> $stable(
       {rs_reg_slot, rs_reg_index}
   ));
   a_launch_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_launch_valid && !rs_launch_ready |=> rs_launch_valid && $stable(
+      rs_launch_valid && !rs_launch_ready ##1 rs_launch_valid |-> $stable(
       rs_launch_slot
   ));
+  a_place_withdrawn :
+  assert property (@(posedge clk) disable iff (in_reset)
+      rs_place_valid && !rs_place_ready ##1 !rs_place_valid
+      |-> ##[0:4] pstate_of(restore_ctx_reg) != `CEU_PST_RESUMING);
+  a_reg_withdrawn :
+  assert property (@(posedge clk) disable iff (in_reset)
+      rs_reg_valid && !rs_reg_ready ##1 !rs_reg_valid
+      |-> ##[0:4] pstate_of(restore_ctx_reg) != `CEU_PST_RESUMING);
+  a_launch_withdrawn :
+  assert property (@(posedge clk) disable iff (in_reset)
+      rs_launch_valid && !rs_launch_ready ##1 !rs_launch_valid
+      |-> ##[0:4] pstate_of(restore_ctx_reg) != `CEU_PST_RESUMING);
 
   // No restore request is taken in reset, and the register buffer holds two
   a_restore_ready_reset :
