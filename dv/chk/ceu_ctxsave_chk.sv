@@ -31,6 +31,7 @@ module ceu_ctxsave_chk #(
     input logic                       fault_valid,
     input logic                       save_fault_valid,
     input logic                       restore_fault_valid,
+    input logic                       memory_waited,
     input logic                       restore_stop,
     input logic                       restore_abort,
     input logic                       rs_resv_valid,
@@ -65,14 +66,16 @@ module ceu_ctxsave_chk #(
     assign resuming[c]   = ctx_pstate[`CEU_PST_W*c+:`CEU_PST_W] == `CEU_PST_RESUMING;
   end
 
-  // Count the cycles of a job whose context has left its state
+  // Count the cycles of a job whose context has left its state, leaving out
+  // those in which a request waits for the memory's answer, whose latency is
+  // the memory's and not the engine's
   logic [31:0] abort_wait;
   wire abandoned = active && (active_kind == JobSave ? !preempting[active_ctx] :
       !resuming[active_ctx]);
 
   always @(posedge clk) begin
     if (in_reset || !abandoned) abort_wait <= '0;
-    else abort_wait <= abort_wait + 1'b1;
+    else if (!memory_waited) abort_wait <= abort_wait + 1'b1;
   end
 
 `ifndef FORMAL
@@ -231,6 +234,7 @@ bind ceu_ctxsave ceu_ctxsave_chk u_ctxsave_chk (
     .restore_fault_valid(restore_fault_valid),
     .rs_resv_valid      (rs_resv_valid),
     .rs_resv_ready      (rs_resv_ready),
+    .memory_waited      (u_save.inflight_reg != 0 || u_restore.outstanding_reg != 0),
     .restore_stop       (u_restore.stop_reg),
     .restore_abort      (u_restore.abort_reg),
     .rs_place_valid     (rs_place_valid),
