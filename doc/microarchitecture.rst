@@ -1080,7 +1080,11 @@ as ``DRAINING`` does, without discarding anything.
 
 ``ceu_ctxsave`` runs one save or restore stream at a time, taking jobs in
 the order of their commands. Every interface below is valid/ready unless
-it is named a pulse or a level.
+it is named a pulse or a level. A request is held until it is taken, with
+one exception: when a restore stops (its context leaves RESUMING, or a
+restore fault), the restore stream withdraws the requests to dispatch and
+SIMT control that were not taken, in the cycle after the stop, and its
+context leaves RESUMING within four cycles of the withdrawal.
 
 .. list-table:: Control block and save engine
    :header-rows: 1
@@ -1219,22 +1223,27 @@ A launch with ``launch_restore`` high keeps the predicates and stack that
 the load port wrote for the slot and takes ``launch_mask`` as the active
 mask. Every other launch clears them as before.
 
-.. list-table:: Save read port of the operand collector
+.. list-table:: Save read port of the register file
    :header-rows: 1
    :widths: 30 10 60
 
    * - Signal
      - Width
      - Meaning
-   * - ``sv_rd_req``, ``sv_rd_bank``, ``sv_rd_row``
-     - 1, 2, 9
-     - A read of one register row.
-   * - ``sv_rd_gnt``
+   * - ``sv_rd_req``, ``sv_rd_bank``
+     - 1, 2
+     - A read of one register row, to the register file and to the bank
+       scheduler of the operand collector, held until promised.
+   * - ``sv_rd_row``
+     - 9
+     - The row, to the register file.
+   * - ``rf_rd_gnt`` of ``sv_rd_bank``
      - 1
-     - The read is promised in this cycle, as a collector's read is, and
-       ``rf_rd_data`` of the bank holds the row two cycles later. The bank
-       scheduler serves it ahead of every collector, so it waits only for
-       writes.
+     - The engine forms the promise itself from its registered request and
+       the register file's registered ``rd_gnt``. ``rf_rd_data`` of the bank
+       holds the row two cycles after the promise. The save read takes its
+       bank ahead of every collector, so it waits only for writes, and at
+       most 16 cycles (see Register file).
 
 Writes and reads of the image go through the load-store unit's AXI master,
 on a port of their own (``cs_rd_*``, ``cs_wr_*``) that the master takes in
