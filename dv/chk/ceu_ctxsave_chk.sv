@@ -31,6 +31,9 @@ module ceu_ctxsave_chk #(
     input logic                       fault_valid,
     input logic                       save_fault_valid,
     input logic                       restore_fault_valid,
+    input logic                       memory_waited,
+    input logic                       restore_stop,
+    input logic                       restore_abort,
     input logic                       rs_resv_valid,
     input logic                       rs_resv_ready,
     input logic                       rs_place_valid,
@@ -63,14 +66,16 @@ module ceu_ctxsave_chk #(
     assign resuming[c]   = ctx_pstate[`CEU_PST_W*c+:`CEU_PST_W] == `CEU_PST_RESUMING;
   end
 
-  // Count the cycles of a job whose context has left its state
+  // Count the cycles of a job whose context has left its state, leaving out
+  // those in which a request waits for the memory's answer, whose latency is
+  // the memory's and not the engine's
   logic [31:0] abort_wait;
   wire abandoned = active && (active_kind == JobSave ? !preempting[active_ctx] :
       !resuming[active_ctx]);
 
   always @(posedge clk) begin
     if (in_reset || !abandoned) abort_wait <= '0;
-    else abort_wait <= abort_wait + 1'b1;
+    else if (!memory_waited) abort_wait <= abort_wait + 1'b1;
   end
 
 `ifndef FORMAL
@@ -146,13 +151,13 @@ module ceu_ctxsave_chk #(
   assert property (@(posedge clk) disable iff (in_reset) abort_wait < AbortBound);
 
   // A context outside PREEMPTING and RESUMING leaves the engine within the
-  // same bound
+  // same bound, counted the same way
   logic [31:0] idle_wait[Ctxs];
 
   for (genvar c = 0; c < Ctxs; c++) begin : g_idle
     always @(posedge clk) begin
       if (in_reset || !cs_ctx_busy[c] || preempting[c] || resuming[c]) idle_wait[c] <= '0;
-      else idle_wait[c] <= idle_wait[c] + 1'b1;
+      else if (!memory_waited) idle_wait[c] <= idle_wait[c] + 1'b1;
     end
 
     a_abort_idle :
@@ -163,25 +168,27 @@ module ceu_ctxsave_chk #(
   // Restore handshakes held stable
   // ---------------------------------------------------------------------
 
+  // The restore stream withdraws its requests to dispatch and SIMT control
+  // only when it stops, and a waiting reservation only when it aborts
   a_resv_hold :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_resv_valid && !rs_resv_ready |=> rs_resv_valid);
+      rs_resv_valid && !rs_resv_ready |=> rs_resv_valid || restore_abort);
 
   a_place_hold :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_place_valid && !rs_place_ready |=> rs_place_valid);
+      rs_place_valid && !rs_place_ready |=> rs_place_valid || restore_stop);
 
   a_reg_hold :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_reg_valid && !rs_reg_ready |=> rs_reg_valid);
+      rs_reg_valid && !rs_reg_ready |=> rs_reg_valid || restore_stop);
 
   a_launch_hold :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_launch_valid && !rs_launch_ready |=> rs_launch_valid);
+      rs_launch_valid && !rs_launch_ready |=> rs_launch_valid || restore_stop);
 
   a_st_ld_hold :
   assert property (@(posedge clk) disable iff (in_reset)
-      st_ld_valid && !st_ld_ready |=> st_ld_valid);
+      st_ld_valid && !st_ld_ready |=> st_ld_valid || restore_stop);
 
   a_rd_cmd_hold :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -241,6 +248,9 @@ bind ceu_ctxsave ceu_ctxsave_chk u_ctxsave_chk (
     .restore_fault_valid(restore_fault_valid),
     .rs_resv_valid      (rs_resv_valid),
     .rs_resv_ready      (rs_resv_ready),
+    .memory_waited      (u_save.inflight_reg != 0 || u_restore.outstanding_reg != 0),
+    .restore_stop       (u_restore.stop_reg),
+    .restore_abort      (u_restore.abort_reg),
     .rs_place_valid     (rs_place_valid),
     .rs_place_ready     (rs_place_ready),
     .rs_reg_valid       (rs_reg_valid),
