@@ -193,6 +193,11 @@ minutes. The figures of 14 and 11 cycles are bounds at which the induction
 closes. It does not close at 10 for either, so they are not shown to be
 tight.
 
+The harness also covers a whole save of two warps and one block (13 lines)
+and a save that is stopped. A run in cover mode to depth 45, made by hand
+and not part of ``make formal``, reached the whole save at step 22 and the
+stopped one at step 3, so the assumptions leave such saves possible.
+
 The engine's top (``ceu_ctxsave``) has no size parameters. It takes its
 warp and context counts from ``ceu_defs.vh``, and it instantiates the save
 stream with 128 tags and the restore stream with a ring of 128 lines of 512
@@ -351,12 +356,12 @@ under a load of about 8 (``make formal-share``).
      - 60 s
    * - ``formal-ctxsave``
      - complete proof (induction, depth 3)
-     - 51 s
-     - 176 s
+     - 43 s
+     - 63 s
 
 The save stream proof was run alone (``formal/ctxsave/run.sh``) under a
-load of about 50 on the eight cores, which stretched its wall time. Its
-first run under a lower load took 74 s.
+load of about 50 on the eight cores. Another run under the same load took
+176 s of wall time and 51 s of process time.
 
 With the default PDR settings, ``formal-share`` took 506 s on the same two
 cores under a load of about 25 to 30, of which PDR took 331 s of process

@@ -342,6 +342,14 @@ module ceu_ctxsave_save_formal #(
     end
   end
 
+  // Reach a whole save of two warps and one block, and a stopped one
+  always_comb begin
+    if (started) begin
+      cover (job_ok && job_lines == LineW'(13) && job_live == 2'b11);
+      cover (job_end && stopped);
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Invariants
   // ---------------------------------------------------------------------
