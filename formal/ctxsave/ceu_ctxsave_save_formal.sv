@@ -44,7 +44,6 @@ module ceu_ctxsave_save_formal #(
   localparam int NblkW = `CEU_NBLK_W;
   localparam int AddrW = `CEU_AXI_ADDR_W;
   localparam int LineW = 12;
-  localparam int MaxLines = 1 + 2 * Warps + 8 * Blocks;
 
   // Hold reset for the first cycle and check from the next
   logic started = 1'b0;
