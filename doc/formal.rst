@@ -204,9 +204,9 @@ stream with 128 tags and the restore stream with a ring of 128 lines of 512
 bits, so it is not proved. At its ports a save ends two cycles later than
 in the stream. The stop is registered from ``ctx_pstate`` one cycle after
 the context leaves PREEMPTING, and the job leaves ``pending_reg`` and
-``cs_ctx_busy`` one cycle after the stream's ``job_end``, which is also the
-cycle before ``cs_save_done``. This step is checked in simulation only, by
-``a_abort_bound`` and ``a_abort_idle``.
+``cs_ctx_busy`` one cycle after the stream's ``job_end``, in the cycle in
+which ``cs_save_done`` pulses after a whole save. This step is checked in
+simulation only, by ``a_abort_bound`` and ``a_abort_idle``.
 
 Assumptions
 -----------
