@@ -242,28 +242,39 @@ module ceu_ifetch_chk #(
   )]);
 
   // Every stage of a fetch, up to the write into the buffer, shows as busy
+  // The report is registered, so each stage shows in the cycle after it.
   a_busy_pick :
-  assert property (@(posedge clk) disable iff (in_reset) pick_fire |-> fetch_busy[ctx_of(
-      pick_slot
+  assert property (@(posedge clk) disable iff (in_reset) pick_fire |=> fetch_busy[$past(
+      ctx_of(pick_slot)
   )]);
 
   a_busy_access :
   assert property (@(posedge clk) disable iff (in_reset)
-      s0_valid && warp_valid[s0_slot] |-> fetch_busy[ctx_of(
-      s0_slot
+      s0_valid && warp_valid[s0_slot] |=> fetch_busy[$past(
+      ctx_of(s0_slot)
   )]);
 
   a_busy_lookup :
   assert property (@(posedge clk) disable iff (in_reset)
-      s1_valid && warp_valid[s1_slot] |-> fetch_busy[ctx_of(
-      s1_slot
+      s1_valid && warp_valid[s1_slot] |=> fetch_busy[$past(
+      ctx_of(s1_slot)
   )]);
 
   a_busy_return :
   assert property (@(posedge clk) disable iff (in_reset)
-      fetch_valid && warp_valid[fetch_slot] |-> fetch_busy[ctx_of(
-      fetch_slot
+      fetch_valid && warp_valid[fetch_slot] |=> fetch_busy[$past(
+      ctx_of(fetch_slot)
   )]);
+
+  // Once low after the first cycle of a stop, the report stays low, which
+  // is what lets the save engine read it a cycle late
+  generate
+    for (genvar c = 0; c < CTXS; c++) begin : g_busy_stop
+      a_busy_stays_low :
+      assert property (@(posedge clk) disable iff (in_reset)
+          stop_prev[c] && ctx_stop[c] && !fetch_busy[c] |=> !fetch_busy[c]);
+    end
+  endgenerate
 
   // The next fetch address follows the pair that reaches the buffer
   a_pc_after_pair :

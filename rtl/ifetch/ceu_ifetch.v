@@ -732,7 +732,11 @@ module ceu_ifetch #(
   // its warp stops behind a control instruction. A warp that can be picked
   // counts as well, because a stop reaches the pick a cycle late. It is
   // taken before the round robin, which keeps the pick off this output.
+  // The report leaves through a register because warp_ctx is an input. Once
+  // the context is stopped the report cannot rise again after it falls, so
+  // the cycle of delay only postpones the save.
   reg [ CTXS-1:0] ctx_fetch;
+  reg [ CTXS-1:0] fetch_busy_reg;
   reg [WARPS-1:0] warp_fetch;
 
   always @* begin
@@ -747,6 +751,14 @@ module ceu_ifetch #(
           ctx_fetch[c] = 1'b1;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      fetch_busy_reg <= {CTXS{1'b0}};
+    end else begin
+      fetch_busy_reg <= ctx_fetch;
     end
   end
 
@@ -780,6 +792,6 @@ module ceu_ifetch #(
   assign fetch_error = out_error_reg;
   assign inval_busy = inval_pending_reg;
   assign ctx_busy = ctx_fill;
-  assign fetch_busy = ctx_fetch;
+  assign fetch_busy = fetch_busy_reg;
 
 endmodule
