@@ -50,6 +50,8 @@ module ceu_simt_chk #(
     input logic                    ld_busy,
     input logic [ `CEU_SLOT_W-1:0] ld_slot,
     input logic                    ld_writing,
+    input logic                    load_apply,
+    input logic [ `CEU_SLOT_W-1:0] load_apply_slot,
     input logic                    port_rd_en,
     input logic                    port_wr_en,
     input logic [             7:0] port_wr_addr
@@ -211,6 +213,20 @@ module ceu_simt_chk #(
   assert property (@(posedge clk) disable iff (in_reset)
       read_take && ld_writing |-> st_rd_slot != ld_slot);
 
+  // The warp registers of a load are written in the cycle after the take
+  a_read_not_applying :
+  assert property (@(posedge clk) disable iff (in_reset) read_take |-> !load_apply);
+
+  a_apply_after_take :
+  assert property (@(posedge clk) disable iff (in_reset)
+      load_take |=> load_apply && load_apply_slot == $past(
+      st_ld_slot
+  ));
+
+  c_launch_at_apply :
+  cover property (@(posedge clk) disable iff (in_reset)
+      launch_valid && launch_restore && load_apply && launch_slot == load_apply_slot);
+
   c_restore_launch :
   cover property (@(posedge clk) disable iff (in_reset) launch_valid && launch_restore);
 
@@ -229,8 +245,13 @@ module ceu_simt_chk #(
       a_bar_wait_outstanding :
       assert property (@(posedge clk) disable iff (in_reset) bar_wait[w] |-> bar_outstanding[w]);
 
+      // The wait is registered, so it still shows in the cycle of its release
       a_bar_wait_release :
-      assert property (@(posedge clk) disable iff (in_reset) bar_release[w] |-> !bar_wait[w]);
+      assert property (@(posedge clk) disable iff (in_reset) bar_release[w] |=> !bar_wait[w]);
+
+      a_bar_wait_registered :
+      assert property (@(posedge clk) disable iff (in_reset)
+          bar_release[w] && bar_wait_reg[w] |-> bar_wait[w]);
 
       a_depth_limit :
       assert property (@(posedge clk) disable iff (in_reset)
@@ -283,6 +304,8 @@ bind ceu_simt ceu_simt_chk u_simt_chk (
     .ld_busy(u_port.ld_busy_reg),
     .ld_slot(u_port.ld_slot_reg),
     .ld_writing(u_port.ld_writing),
+    .load_apply(load_apply),
+    .load_apply_slot(load_apply_slot),
     .port_rd_en(port_rd_en),
     .port_wr_en(port_wr_en),
     .port_wr_addr(port_wr_addr)

@@ -347,56 +347,63 @@ module ceu_simt (
       {1'b1, top_frame[FRAME_LOOP:0]};
 
   // Read and load the state of a stopped warp
-  wire               load_take;
-  wire [DEPTH_W-1:0] load_loops;
-  wire [     CH-1:0] load_cont;
-  wire [     CH-1:0] load_alive;
+  wire                 load_apply;
+  wire [   SLOT_W-1:0] load_apply_slot;
+  wire [PRED_BITS-1:0] load_preds;
+  wire [  DEPTH_W-1:0] load_depth;
+  wire [  DEPTH_W-1:0] load_loops;
+  wire [       CH-1:0] load_cont;
+  wire [       CH-1:0] load_alive;
 
   ceu_simt_port u_port (
-      .clk          (clk),
-      .rst_n        (rst_n_reg),
-      .st_rd_valid  (st_rd_valid),
-      .st_rd_ready  (st_rd_ready),
-      .st_rd_slot   (st_rd_slot),
-      .st_rd_done   (st_rd_done),
-      .st_active    (st_active),
-      .st_preds     (st_preds),
-      .st_depth     (st_depth),
-      .st_loop      (st_loop),
-      .st_else      (st_else),
-      .st_entry     (st_entry),
-      .st_other     (st_other),
-      .st_bar       (st_bar),
-      .st_bar_pc    (st_bar_pc),
-      .slot_active  (active_reg[st_rd_slot*CH+:CH]),
-      .slot_alive   (alive_reg[st_rd_slot*CH+:CH]),
-      .slot_removed (removed_reg[st_rd_slot*CH+:CH]),
-      .slot_cont    (cont_reg[st_rd_slot*CH+:CH]),
-      .slot_depth   (depth_reg[st_rd_slot*DEPTH_W+:DEPTH_W]),
-      .slot_preds   (pred_reg[st_rd_slot*PRED_BITS+:PRED_BITS]),
-      .slot_bar     (bar_wait_reg[st_rd_slot]),
-      .slot_bar_pc  (hold_pc_reg[st_rd_slot*PC_W+:PC_W]),
-      .st_ld_valid  (st_ld_valid),
-      .st_ld_ready  (st_ld_ready),
-      .st_ld_slot   (st_ld_slot),
-      .st_ld_depth  (st_ld_depth),
-      .st_ld_loop   (st_ld_loop),
-      .st_ld_else   (st_ld_else),
-      .st_ld_entry  (st_ld_entry),
-      .st_ld_other  (st_ld_other),
-      .load_take    (load_take),
-      .load_loops   (load_loops),
-      .load_cont    (load_cont),
-      .load_alive   (load_alive),
-      .grant_valid  (grant_valid),
-      .ex_valid     (ex_valid_reg),
-      .frame_rd_en  (port_rd_en),
-      .frame_rd_addr(port_rd_addr),
-      .frame_rd_data(top_frame),
-      .frame_wr_en  (port_wr_en),
-      .frame_wr_addr(port_wr_addr),
-      .frame_wr_data(port_wr_data),
-      .ctrl_hold    (ctrl_hold)
+      .clk            (clk),
+      .rst_n          (rst_n_reg),
+      .st_rd_valid    (st_rd_valid),
+      .st_rd_ready    (st_rd_ready),
+      .st_rd_slot     (st_rd_slot),
+      .st_rd_done     (st_rd_done),
+      .st_active      (st_active),
+      .st_preds       (st_preds),
+      .st_depth       (st_depth),
+      .st_loop        (st_loop),
+      .st_else        (st_else),
+      .st_entry       (st_entry),
+      .st_other       (st_other),
+      .st_bar         (st_bar),
+      .st_bar_pc      (st_bar_pc),
+      .slot_active    (active_reg[st_rd_slot*CH+:CH]),
+      .slot_alive     (alive_reg[st_rd_slot*CH+:CH]),
+      .slot_removed   (removed_reg[st_rd_slot*CH+:CH]),
+      .slot_cont      (cont_reg[st_rd_slot*CH+:CH]),
+      .slot_depth     (depth_reg[st_rd_slot*DEPTH_W+:DEPTH_W]),
+      .slot_preds     (pred_reg[st_rd_slot*PRED_BITS+:PRED_BITS]),
+      .slot_bar       (bar_wait_reg[st_rd_slot]),
+      .slot_bar_pc    (hold_pc_reg[st_rd_slot*PC_W+:PC_W]),
+      .st_ld_valid    (st_ld_valid),
+      .st_ld_ready    (st_ld_ready),
+      .st_ld_slot     (st_ld_slot),
+      .st_ld_preds    (st_ld_preds),
+      .st_ld_depth    (st_ld_depth),
+      .st_ld_loop     (st_ld_loop),
+      .st_ld_else     (st_ld_else),
+      .st_ld_entry    (st_ld_entry),
+      .st_ld_other    (st_ld_other),
+      .load_apply     (load_apply),
+      .load_apply_slot(load_apply_slot),
+      .load_preds     (load_preds),
+      .load_depth     (load_depth),
+      .load_loops     (load_loops),
+      .load_cont      (load_cont),
+      .load_alive     (load_alive),
+      .grant_valid    (grant_valid),
+      .ex_valid       (ex_valid_reg),
+      .frame_rd_en    (port_rd_en),
+      .frame_rd_addr  (port_rd_addr),
+      .frame_rd_data  (top_frame),
+      .frame_wr_en    (port_wr_en),
+      .frame_wr_addr  (port_wr_addr),
+      .frame_wr_data  (port_wr_data),
+      .ctrl_hold      (ctrl_hold)
   );
 
   // Queue completions per warp and send one per cycle
@@ -434,6 +441,11 @@ module ceu_simt (
   end
 
   wire pick_direct = |(pick_bit & ex_done_reg);
+
+  // Take the alive mask of a restored warp from its load
+  // A restore may launch the slot in the cycle in which its load is written.
+  wire [CH-1:0] restore_alive = (load_apply && (load_apply_slot == launch_slot)) ? load_alive :
+      alive_reg[launch_slot*CH+:CH];
 
   // Next warp state
   always @* begin
@@ -476,13 +488,13 @@ module ceu_simt (
     end
 
     // Load the registers of a slot placed for a restore
-    if (load_take) begin
-      alive_next[st_ld_slot*CH+:CH] = load_alive;
-      removed_next[st_ld_slot*CH+:CH] = {CH{1'b0}};
-      cont_next[st_ld_slot*CH+:CH] = load_cont;
-      depth_next[st_ld_slot*DEPTH_W+:DEPTH_W] = st_ld_depth;
-      loops_next[st_ld_slot*DEPTH_W+:DEPTH_W] = load_loops;
-      pred_next[st_ld_slot*PRED_BITS+:PRED_BITS] = st_ld_preds;
+    if (load_apply) begin
+      alive_next[load_apply_slot*CH+:CH] = load_alive;
+      removed_next[load_apply_slot*CH+:CH] = {CH{1'b0}};
+      cont_next[load_apply_slot*CH+:CH] = load_cont;
+      depth_next[load_apply_slot*DEPTH_W+:DEPTH_W] = load_depth;
+      loops_next[load_apply_slot*DEPTH_W+:DEPTH_W] = load_loops;
+      pred_next[load_apply_slot*PRED_BITS+:PRED_BITS] = load_preds;
     end
 
     // Start a launched warp
@@ -491,7 +503,7 @@ module ceu_simt (
       bar_wait_next[launch_slot] = 1'b0;
       pending_next[launch_slot] = 1'b0;
       if (launch_restore) begin
-        alive_next[launch_slot*CH+:CH] = alive_reg[launch_slot*CH+:CH] | launch_mask;
+        alive_next[launch_slot*CH+:CH] = restore_alive | launch_mask;
       end else begin
         alive_next[launch_slot*CH+:CH] = launch_mask;
         removed_next[launch_slot*CH+:CH] = {CH{1'b0}};
@@ -636,8 +648,9 @@ module ceu_simt (
 
   assign fault_report = fault_word;
 
-  // A barrier wait ends in the cycle in which its release is taken
-  assign bar_wait = bar_wait_reg & ~bar_release;
+  // Report the barrier wait from its register, because bar_release is an
+  // input. The wait still shows in the cycle in which its release is taken.
+  assign bar_wait = bar_wait_reg;
   assign active_mask = active_reg;
   assign pred_file = pred_reg;
 

@@ -29,12 +29,16 @@ module ceu_simt_port (
     input  wire                                      st_ld_valid,
     output wire                                      st_ld_ready,
     input  wire [                   `CEU_SLOT_W-1:0] st_ld_slot,
+    input  wire [      `CEU_PREDS*`CEU_CHANNELS-1:0] st_ld_preds,
     input  wire [                               4:0] st_ld_depth,
     input  wire [              `CEU_STACK_DEPTH-1:0] st_ld_loop,
     input  wire [              `CEU_STACK_DEPTH-1:0] st_ld_else,
     input  wire [`CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_ld_entry,
     input  wire [`CEU_STACK_DEPTH*`CEU_CHANNELS-1:0] st_ld_other,
-    output wire                                      load_take,
+    output reg                                       load_apply,
+    output reg  [                   `CEU_SLOT_W-1:0] load_apply_slot,
+    output reg  [      `CEU_PREDS*`CEU_CHANNELS-1:0] load_preds,
+    output wire [                               4:0] load_depth,
     output reg  [                               4:0] load_loops,
     output reg  [                 `CEU_CHANNELS-1:0] load_cont,
     output reg  [                 `CEU_CHANNELS-1:0] load_alive,
@@ -92,11 +96,11 @@ module ceu_simt_port (
 
   // Handshakes
   wire                    read_take = st_rd_valid & st_rd_ready;
+  wire                    load_take = st_ld_valid & st_ld_ready;
 
-  // A read waits for a load still writing frames, which may be of its slot
-  // when a restored context is stopped again at once.
-  assign st_rd_ready = rst_n & ~rd_busy_reg & ~ld_writing;
-  assign load_take   = st_ld_valid & st_ld_ready;
+  // A read waits for a load still writing registers or frames, which may be
+  // of its slot when a restored context is stopped again at once.
+  assign st_rd_ready = rst_n & ~rd_busy_reg & ~load_apply & ~ld_writing;
   assign st_ld_ready = rst_n & ~ld_busy_reg;
 
   // Read frames top down in cycles without a control grant
@@ -182,21 +186,40 @@ module ceu_simt_port (
 
   // Find the warp registers that the loaded frames imply
   // The innermost loop's continue mask sits in the warp, and every channel
-  // still alive appears in the active mask or in a frame.
+  // still alive appears in the active mask or in a frame. The scan reads the
+  // fields registered at the take, and the warp registers are written in the
+  // next cycle, because the frames arrive too late in the take cycle.
   always @* begin
     load_loops = {DEPTH_W{1'b0}};
     load_cont  = {CH{1'b0}};
     load_alive = {CH{1'b0}};
     for (f = 0; f < FRAMES; f = f + 1) begin
-      if (f < st_ld_depth) begin
-        load_alive = load_alive | st_ld_entry[f*CH+:CH] | st_ld_other[f*CH+:CH];
-        if (st_ld_loop[f]) begin
+      if (f < ld_depth_reg) begin
+        load_alive = load_alive | ld_entry_reg[f*CH+:CH] | ld_other_reg[f*CH+:CH];
+        if (ld_loop_reg[f]) begin
           load_loops = load_loops + 5'd1;
-          load_cont  = st_ld_other[f*CH+:CH];
+          load_cont  = ld_other_reg[f*CH+:CH];
         end
       end
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_apply <= 1'b0;
+    end else begin
+      load_apply <= load_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_take) begin
+      load_apply_slot <= st_ld_slot;
+      load_preds <= st_ld_preds;
+    end
+  end
+
+  assign load_depth = ld_depth_reg;
 
   // Write frames bottom up in cycles without a control instruction executing
   assign ld_writing = ld_busy_reg & (ld_level_reg != ld_depth_reg);
@@ -258,14 +281,14 @@ module ceu_simt_port (
   // frames are written, because a restore may launch it before then.
   wire starved = (rd_busy_reg && rd_wait_reg == WAIT) || (ld_busy_reg && ld_wait_reg == WAIT);
   wire load_open = load_take || ld_writing;
-  wire [SLOT_W-1:0] load_slot = load_take ? st_ld_slot : ld_slot_reg;
+  wire [SLOT_W-1:0] hold_slot = load_take ? st_ld_slot : ld_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_hold <= {WARPS{1'b0}};
     end else begin
       ctrl_hold <= {WARPS{starved}} |
-          (load_open ? ({{(WARPS - 1) {1'b0}}, 1'b1} << load_slot) : {WARPS{1'b0}});
+          (load_open ? ({{(WARPS - 1) {1'b0}}, 1'b1} << hold_slot) : {WARPS{1'b0}});
     end
   end
 

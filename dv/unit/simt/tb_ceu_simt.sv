@@ -517,6 +517,20 @@ module tb;
     $error("%s", msg);
   endfunction
 
+  // Check that an arrived warp still shows its wait in the cycle of its release
+  int releases_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.rst_n_reg) begin
+      for (int w = 0; w < Warps; w++) begin
+        if (bar_release[w] && ws[w] == W_RELEASED && w_arrived[w]) begin
+          releases_seen++;
+          if (bar_wait[w] !== 1'b1) fail($sformatf("warp %0d bar_wait low in its release cycle", w));
+        end
+      end
+    end
+  end
+
   function automatic void model_launch(int w, logic [Ch-1:0] mask);
     m_active[w] = mask;
     m_exited[w] = '0;
@@ -1340,9 +1354,10 @@ module tb;
     if (ws[w] inside {W_FLIGHT, W_BAR, W_RELEASED}) fail($sformatf("warp %0d never completed", w));
 
     $display(
-        "tb_ceu_simt: %0d retired, %0d exits, %0d faults, %0d barriers, %0d regions reconverged, max depth %0d",
-        retired, exits_seen, faults_seen, bars_seen, reconverged, max_depth_seen);
-    if (retired < 1000 || exits_seen < 50 || reconverged < 500) fail("too little traffic");
+        "tb_ceu_simt: %0d retired, %0d exits, %0d faults, %0d barriers (%0d released while waiting), %0d regions reconverged, max depth %0d",
+        retired, exits_seen, faults_seen, bars_seen, releases_seen, reconverged, max_depth_seen);
+    if (retired < 1000 || exits_seen < 50 || reconverged < 500 || releases_seen < 50)
+      fail("too little traffic");
     if (save_restore) begin
       $display(
           "tb_ceu_simt: %0d state reads (%0d at a barrier, %0d at depth 4 or more), %0d restores, longest read %0d cycles",
