@@ -331,13 +331,15 @@ the stop through the same register as the context state, so a pick can
 still happen in the first cycle of the stop and none after it. A fetch
 already picked completes and writes its pair into the buffer.
 
-``fetch_busy`` of a context is high while one of its warps can be picked,
-while a fetch of one of its warps is in the RAM access or lookup stage,
-while it waits for a fill, and from the delivery until the buffer count of
-the warp is seen non-zero or fetch stops behind a control instruction. It
-is formed from these states in the same cycle, so it is never low while a
-fetch of the context can still write a buffer. In a stopped context no
-warp can be picked from the second cycle of the stop on.
+``fetch_busy`` of a context reports that one of its warps can be picked,
+that a fetch of one of its warps is in the RAM access or lookup stage or
+waits for a fill, or that a pair has been delivered and the buffer count of
+the warp is not yet seen non-zero and fetch has not stopped behind a control
+instruction. The report is registered because ``warp_ctx`` is an input, so
+``fetch_busy`` shows each of these states one cycle late. In a stopped
+context no warp can be picked from the second cycle of the stop on, so once
+``fetch_busy`` is low in a cycle after the first cycle of the stop, it stays
+low while the stop lasts and no fetch of the context writes a buffer again.
 
 ``warp_pc`` gives, for each warp, the address of its next fetch. A launch
 (with or without ``launch_restore``) sets it to ``launch_pc`` and a redirect
@@ -744,11 +746,13 @@ and predicates are read by the issue stages as flat buses (slot ``s``
 at bits ``16*s+15:16*s``, predicate ``p`` of slot ``s`` at
 ``16*(4*s+p)+15:16*(4*s+p)``).
 
-``bar_wait`` is high for a warp that executed BAR and whose release has
-not been taken. It is formed from the wait register and ``bar_release``,
-so it is low in the cycle in which the release is taken. A warp freed
-while it waits (after a save) keeps the register set until its slot is
-launched again, and dispatch sends it no release.
+``bar_wait`` is the wait register of each warp. It is set in the cycle
+after a BAR executes without its release and cleared in the cycle after
+the release is taken, so it is still high in the cycle in which
+``bar_release`` is taken. The output is not formed from ``bar_release``
+because a path from that input to the save engine would have no time left.
+A warp freed while it waits (after a save) keeps the register set until
+its slot is launched again, and dispatch sends it no release.
 
 State read and load ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -788,16 +792,19 @@ The removed channels that apply to an IF frame are the warp's own for
 frames above the innermost loop, and the ones kept in the next LOOP frame
 above for the others. ``st_else`` is set only for IF frames.
 
-A load that is taken writes the slot's predicates, depth and loop count in
-the same edge, together with the warp registers that the image leaves out:
-the removed channels are cleared, the continue mask is the ``other`` mask of
-the innermost LOOP frame, and the alive channels are the union of every
-frame's two masks. The frames are then written from the bottom up in
+A load that is taken registers its fields. In the next cycle the slot's
+predicates, depth and loop count are written, together with the warp
+registers that the image leaves out: the removed channels are cleared, the
+continue mask is the ``other`` mask of the innermost LOOP frame, and the
+alive channels are the union of every frame's two masks. These are found
+from the registered fields, because the frame fields arrive too late in the
+take cycle to be scanned. The frames are written from the bottom up in
 cycles in which no control instruction executes, with each LOOP frame
 keeping the ``other`` mask of the LOOP frame below it. A launch with
 ``launch_restore`` keeps all of this, sets the active mask to
-``launch_mask`` and adds it to the alive channels. Every other launch
-clears the slot's state.
+``launch_mask`` and adds it to the alive channels. It can come in the cycle
+after the take, in which the alive channels are taken from the load being
+written. Every other launch clears the slot's state.
 
 SIMT control holds the control port through ``ctrl_hold`` (see
 Scoreboard). The slot being loaded is held from the cycle after the load
@@ -807,8 +814,9 @@ restore launch follows the load at once. Every slot is held while an
 access has waited eight cycles without finishing, so the RAM becomes free
 within three cycles. A read is therefore done, and a load written, at most
 30 cycles after it is taken, and the checker asserts a bound of 32 cycles.
-A read is not taken while a load is still writing frames, because a
-restored context can be stopped again before its last load is written.
+A read is not taken in the cycle after a load is taken, nor while a load
+is still writing frames, because a restored context can be stopped again
+before its last load is written.
 
 Operand collector
 -----------------
@@ -1149,16 +1157,30 @@ high. A warp is quiet when the scoreboard's ``idle`` is high, or its
        does not count.
    * - ``bar_wait`` (SIMT control)
      - 16
-     - The warp executed BAR and has not been released. Low from the cycle
-       in which a release is taken.
+     - The warp executed BAR and has not been released. Registered, so it
+       is low from the cycle after a release is taken.
    * - ``fetch_busy`` (fetch)
      - 4
      - A fetch of a warp of the context is between the pick and the write
-       into its instruction buffer, or waits for a fill.
+       into its instruction buffer, or waits for a fill. Registered, so it
+       shows each fetch state one cycle late.
    * - ``disp_quiet`` (dispatch)
      - 4
      - The context has no open workgroup and no ended warp still to be
        freed.
+
+Two of these inputs are registered in their units, and the two samples
+make up for the cycle of delay. ``fetch_busy`` cannot rise again once it is
+low after the first cycle of the stop (``A + 1``), and the first sample, in
+``A + 2``, already shows cycle ``A + 1``. ``bar_wait`` is still high in the
+cycle in which a release is taken, and a pair of samples that ends in that
+cycle can be quiet only when the release follows a last arrival, because an
+exit that opens a barrier holds ``disp_quiet`` low in the cycle before the
+release. The save then starts after the release. SIMT control has cleared
+the wait before the engine's first state read can be taken, and the BAR's
+redirect sets ``warp_pc`` at least two cycles before ``st_rd_done``, so the
+warp is saved past its barrier, which every warp of the workgroup has
+reached.
 
 At the start of the write step the engine pulses ``bar_withdraw`` for the
 context. Dispatch then forgets every recorded arrival of the context's
@@ -1217,7 +1239,9 @@ warp's entry of fetch's ``warp_pc`` bus (the address of its next fetch).
 
 A launch with ``launch_restore`` high keeps the predicates and stack that
 the load port wrote for the slot and takes ``launch_mask`` as the active
-mask. Every other launch clears them as before.
+mask. The load port writes the warp registers in the cycle after the load
+is taken, so the launch must come no earlier than that cycle. Every other
+launch clears them as before.
 
 .. list-table:: Save read port of the operand collector
    :header-rows: 1
