@@ -123,13 +123,14 @@ module ceu_simt_miter #(
 
   // Track the slots launched or loaded since reset, as the unit's own reset
   // register sees them, because a grant in the first cycle of reset still
-  // executes. A load sets the state that a launch would clear.
+  // executes. A load sets the state that a launch would clear, in the cycle
+  // after it is taken.
   logic [Warps-1:0] launched_reg;
   always_ff @(posedge clk) begin
     if (!gold.rst_n_reg) launched_reg <= '0;
     else begin
       if (launch_valid) launched_reg[launch_slot] <= 1'b1;
-      if (gold.load_take) launched_reg[st_ld_slot] <= 1'b1;
+      if (gold.load_apply) launched_reg[gold.load_apply_slot] <= 1'b1;
     end
   end
 
@@ -251,6 +252,9 @@ module ceu_simt_miter #(
     `SAME(u_port.ld_other_reg)
     `SAME(u_port.ld_last_other_reg)
     `SAME(u_port.ld_wait_reg)
+    `SAME(u_port.load_apply)
+    `SAME(u_port.load_apply_slot)
+    `SAME(u_port.load_preds)
     `SAME(u_port.st_rd_done)
     `SAME(u_port.st_active)
     `SAME(u_port.st_preds)
