@@ -1,7 +1,7 @@
 Formal Proofs
 =============
 
-Seven properties that simulation reaches only by luck are proved with
+Eight properties that simulation reaches only by luck are proved with
 SymbiYosys. Each proof runs on one module, at the size given below, against
 a harness in ``formal/`` that drives the module's inputs freely except for
 the stated assumptions about its neighbours. A proof passes only when the
@@ -95,6 +95,16 @@ Properties
        ``a_ok_all_lines``, ``a_end_answered``, ``a_end_ok``, ``a_tag_free``,
        ``a_line_gap``, ``a_job_bound``, ``a_halt_end``, ``a_halt_bound``,
        and in ``ceu_ctxsave_chk`` ``a_abort_bound`` and ``a_abort_idle``
+   * - A context that leaves PREEMPTING (killed or faulted) has no job
+       queued or active in the engine, and ``cs_ctx_busy`` low, within 13
+       cycles, whatever phase its save was in.
+     - ``ceu_ctxsave``, full size (16 warps, 4 contexts), with both streams
+       replaced by free outputs and saves only
+     - PDR, unbounded
+     - not run in ``make formal-faults``. By hand, a queued job of a killed
+       context that is never dropped keeps it busy past the bound at step
+       17.
+     - ``a_abort_idle``, ``a_abort_bound``
 
 A proof that follows one entry or one pair picks it freely at the start and
 keeps it, so the proof holds for every entry or pair. Where a proof names a
@@ -201,12 +211,23 @@ stopped one at step 3, so the assumptions leave such saves possible.
 The engine's top (``ceu_ctxsave``) has no size parameters. It takes its
 warp and context counts from ``ceu_defs.vh``, and it instantiates the save
 stream with 128 tags and the restore stream with a ring of 128 lines of 512
-bits, so it is not proved. At its ports a save ends two cycles later than
-in the stream. The stop is registered from ``ctx_pstate`` one cycle after
-the context leaves PREEMPTING, and the job leaves ``pending_reg`` and
-``cs_ctx_busy`` one cycle after the stream's ``job_end``, in the cycle in
-which ``cs_save_done`` pulses after a whole save. This step is checked in
-simulation only, by ``a_abort_bound`` and ``a_abort_idle``.
+bits, so the two streams cannot be shrunk inside it. Its proof runs at full
+size with both streams replaced by modules of the same ports whose outputs
+are free (``ceu_ctxsave_save_stub.sv`` and ``ceu_ctxsave_restore_stub.sv``).
+The save stream's outputs are constrained only by what its own proof
+shows: a job ends only while one runs, a good end is an end, and a stopped
+job ends within 11 cycles of its stop. That bound was proved at the reduced
+size, so the engine proof holds for a save stream that meets it. No RESUME
+is sent and the restore stream stays idle, because the restore stream's
+properties are not proved. The queue, the quiescence registers and the
+stop register are the engine's own RTL.
+
+The stop is registered from ``ctx_pstate`` one cycle after the context
+leaves PREEMPTING, and the job leaves ``pending_reg`` and ``cs_ctx_busy``
+one cycle after the stream's ``job_end``, so a save killed in the cycle of
+its start keeps the context busy for 13 cycles. PDR finds that case with a
+bound of 12, so 13 is tight. A queued save whose context leaves PREEMPTING
+before it starts is dropped in the next cycle.
 
 Assumptions
 -----------
@@ -275,13 +296,24 @@ concurrent assertions in the bound checker.
        cycles). The read port's, the master's and the response times are not
        asserted, because at full size they depend on the memory path.
 
+   * - engine
+     - Commands follow the control block's rules: a PREEMPT only for a
+       context in PREEMPTING with no job, and no RESUME. The save stream
+       ends a job only while one runs, and within 11 cycles of its stop.
+       The restore stream stays idle.
+     - ``a_preempt_state``, ``a_queue_room``, and the save stream's own
+       proof. The absence of RESUME is a reduction of the proof, not a
+       rule.
+
 What the proofs leave out:
 
-- The engine's top (``ceu_ctxsave``): its job queue, quiescence, the
-  dropping of a queued job whose context has left its state, and the kill
-  of a restore. The restore stream's properties (each image line read
-  once, each warp launched once, and its end after a kill) are not proved
-  either.
+- The restore stream: each image line read once, each warp launched once,
+  and its end after a kill of a RESUMING context, and with it every
+  restore job in the engine proof. The engine proof also leaves out the
+  order of jobs and the quiescence rule, which it does not state.
+- The save stream at full size. Its bounds are proved at 2 warps and 4
+  tags with the neighbour bounds of the assumptions, and the engine proof
+  assumes the stop bound at full size.
 - The order of writes in the L1 as a whole. The write-table proof relies on
   the L1 lookup stage for the first-pass check, which the checker asserts in
   simulation and the protocol models check at the message level.
@@ -311,7 +343,7 @@ passes only when the proof fails on it. The load-store faults are searched
 by bounded model checking (to depth 8 for the miss table and 12 for the
 return unit and the write table), the share fault by BMC to depth 50, and
 the arbiter fault by PDR. The save-stream fault is searched by BMC to
-depth 20.
+depth 20, and ``formal-fault-ctxsave`` runs only the save stream proof.
 
 Results
 -------
@@ -355,13 +387,15 @@ under a load of about 8 (``make formal-share``).
      - 62 s
      - 60 s
    * - ``formal-ctxsave``
-     - complete proof (induction, depth 3)
-     - 43 s
+     - complete proofs (save stream by induction, depth 3, and engine by
+       PDR)
+     - 43 s and 3 s
      - 63 s
 
-The save stream proof was run alone (``formal/ctxsave/run.sh``) under a
-load of about 50 on the eight cores. Another run under the same load took
-176 s of wall time and 51 s of process time.
+The save stream proof was run alone under a load of about 50 on the eight
+cores. Another run under the same load took 176 s of wall time and 51 s of
+process time. ``formal/ctxsave/run.sh`` runs the save stream proof and
+then the engine proof, and took 46 s for both.
 
 With the default PDR settings, ``formal-share`` took 506 s on the same two
 cores under a load of about 25 to 30, of which PDR took 331 s of process
