@@ -390,12 +390,12 @@ under a load of about 8 (``make formal-share``).
      - complete proofs (save stream by induction, depth 3, and engine by
        PDR)
      - 43 s and 3 s
-     - 63 s
+     - 46 s
 
-The save stream proof was run alone under a load of about 50 on the eight
-cores. Another run under the same load took 176 s of wall time and 51 s of
-process time. ``formal/ctxsave/run.sh`` runs the save stream proof and
-then the engine proof, and took 46 s for both.
+``formal-ctxsave`` (``formal/ctxsave/run.sh``) runs the save stream proof
+and then the engine proof. It was run alone under a load of about 50 on
+the eight cores. An earlier run of the save stream proof under the same
+load took 176 s of wall time and 51 s of process time.
 
 With the default PDR settings, ``formal-share`` took 506 s on the same two
 cores under a load of about 25 to 30, of which PDR took 331 s of process
