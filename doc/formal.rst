@@ -389,12 +389,12 @@ under a load of about 8 (``make formal-share``).
    * - ``formal-ctxsave``
      - complete proofs (save stream by induction, depth 3, and engine by
        PDR)
-     - 43 s and 3 s
-     - 46 s
+     - 39 s and 2 s
+     - 43 s
 
 ``formal-ctxsave`` (``formal/ctxsave/run.sh``) runs the save stream proof
-and then the engine proof. It was run alone under a load of about 50 on
-the eight cores. An earlier run of the save stream proof under the same
+and then the engine proof. It was run alone (``make formal-ctxsave``)
+under a load of about 35 on the eight cores. An earlier run of the save stream proof under the same
 load took 176 s of wall time and 51 s of process time.
 
 With the default PDR settings, ``formal-share`` took 506 s on the same two
@@ -403,7 +403,8 @@ time.
 
 ``make formal-faults`` caught each planted fault at the step named in the
 table of properties, in 88 s in all. The save-stream fault was run on its own
-(``make formal-fault-ctxsave``) and was caught at step 8 in 27 s. A second fault,
+(``make formal-fault-ctxsave``) and was caught at step 8 in 5 to 27 s,
+depending on the load. A second fault,
 which gives the second state line the number of the first, was run once
 by hand with BMC to depth 14, and the invariant that puts every line in
 exactly one place failed at step 10. It is not part of ``make
