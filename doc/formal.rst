@@ -394,21 +394,23 @@ under a load of about 8 (``make formal-share``).
 
 ``formal-ctxsave`` (``formal/ctxsave/run.sh``) runs the save stream proof
 and then the engine proof. It was run alone (``make formal-ctxsave``)
-under a load of about 35 on the eight cores. An earlier run of the save stream proof under the same
-load took 176 s of wall time and 51 s of process time.
+under a load of about 35 on the eight cores. An earlier run of the save
+stream proof under a load of about 50 took 176 s of wall time and 51 s of
+process time.
 
 With the default PDR settings, ``formal-share`` took 506 s on the same two
 cores under a load of about 25 to 30, of which PDR took 331 s of process
 time.
 
 ``make formal-faults`` caught each planted fault at the step named in the
-table of properties, in 88 s in all. The save-stream fault was run on its own
-(``make formal-fault-ctxsave``) and was caught at step 8 in 5 to 27 s,
-depending on the load. A second fault,
-which gives the second state line the number of the first, was run once
-by hand with BMC to depth 14, and the invariant that puts every line in
-exactly one place failed at step 10. It is not part of ``make
-formal-faults``. The miss-table and write-table faults
+table of properties, in 88 s in all. The save-stream fault was run on its
+own (``make formal-fault-ctxsave``) and was caught at step 8 in 5 to 27 s,
+depending on the load. Two more faults were run once by hand and are not
+part of ``make formal-faults``. One gives the second state line the number
+of the first, and BMC to depth 14 found the invariant that puts every line
+in exactly one place failing at step 10. The other never drops a queued job
+of a context that has left its state, and PDR found the engine's bound
+broken at step 17. The miss-table and write-table faults
 were also run in the load-store unit testbench (``unit-lsu-random-a`` with
 the faulty module in place of the original), where
 ``a_one_entry_per_region`` and ``a_oldest_write_runs`` failed on them.
