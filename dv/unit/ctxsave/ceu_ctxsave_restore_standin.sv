@@ -133,6 +133,12 @@ module ceu_ctxsave_restore (
     end
   end
 
+  // State that the engine's checker reads from the real stream. The stand-in
+  // sends no request, so nothing of it waits for memory or is withdrawn.
+  wire outstanding_reg = 1'b0;
+  wire stop_reg = !(header_active || records_active) || !resuming;
+  wire abort_reg = (header_active || records_active) && !resuming;
+
   assign cs_rd_cmd_valid = 1'b0;
   assign cs_rd_cmd_tag = '0;
   assign cs_rd_cmd_addr = '0;

@@ -77,7 +77,7 @@ module tb_ceu_ctxsave;
   logic sv_rd_req;
   logic [1:0] sv_rd_bank;
   logic [8:0] sv_rd_row;
-  logic sv_rd_gnt;
+  logic [`CEU_BANKS-1:0] rf_rd_gnt;
   logic cs_rd_cmd_valid;
   logic [7:0] cs_rd_cmd_tag;
   logic [31:0] cs_rd_cmd_addr;
@@ -169,7 +169,7 @@ module tb_ceu_ctxsave;
       .sv_rd_req        (sv_rd_req),
       .sv_rd_bank       (sv_rd_bank),
       .sv_rd_row        (sv_rd_row),
-      .sv_rd_gnt        (sv_rd_gnt),
+      .rf_rd_gnt        (rf_rd_gnt),
       .rf_rd_data       (2048'd0),
       .cs_rd_cmd_valid  (cs_rd_cmd_valid),
       .cs_rd_cmd_ready  (1'b1),
@@ -380,7 +380,8 @@ module tb_ceu_ctxsave;
   always @(posedge clk) begin
     st_rd_ready <= rst_n && ($urandom_range(3) != 0);
     st_rd_done  <= rst_n && st_rd_valid && st_rd_ready;
-    sv_rd_gnt   <= rst_n && ($urandom_range(4) != 0);
+    for (int bank = 0; bank < `CEU_BANKS; bank++)
+      rf_rd_gnt[bank] <= rst_n && ($urandom_range(4) != 0);
   end
 
   rsp_t pending_rsp[$];
