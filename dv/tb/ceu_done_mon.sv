@@ -30,6 +30,8 @@ package ceu_done_pkg;
   class ceu_done_state;
     static ceu_tag_entry_t tags[int unsigned];
     static longint unsigned last_preempt[4];
+    // A PREEMPT accepted and not yet followed by a RESUME or a finished drain
+    static bit stopping[4];
     static longint unsigned headers[4];
     static longint unsigned final_beats[4];
     static longint unsigned preempted_beats[4];
@@ -59,6 +61,7 @@ package ceu_done_pkg;
     static function void clear();
       tags.delete();
       foreach (last_preempt[c]) last_preempt[c] = 0;
+      foreach (stopping[c]) stopping[c] = 0;
     endfunction
 
     // Tags in use, of one context or of all
@@ -97,6 +100,8 @@ package ceu_done_pkg;
       entry.ctx = ctx;
       entry.saves = 0;
       entry.residence_start = cycle;
+      // A warp of a workgroup that the stop completes is saved by the PREEMPT before its header
+      if (stopping[ctx]) entry.residence_start = last_preempt[ctx] - 1;
       entry.resume_seen = 0;
       entry.kill_seen = 0;
       tags[tag] = entry;
@@ -163,9 +168,11 @@ package ceu_done_pkg;
     // Accepted commands of a context
     static function void preempt(int ctx, longint unsigned cycle);
       last_preempt[ctx] = cycle;
+      stopping[ctx] = 1;
     endfunction
 
     static function void resume(int ctx, longint unsigned cycle);
+      stopping[ctx] = 0;
       foreach (tags[t]) begin
         if (tags[t].ctx != ctx) continue;
         if (tags[t].state == TAG_SAVED) begin
@@ -193,6 +200,7 @@ package ceu_done_pkg;
     // restored one may still have its final beat in the output register.
     static function void kill_done(int ctx);
       int unsigned gone[$];
+      stopping[ctx] = 0;
       foreach (tags[t]) begin
         if (tags[t].ctx != ctx) continue;
         case (tags[t].state)

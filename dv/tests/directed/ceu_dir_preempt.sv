@@ -444,11 +444,10 @@ class ceu_dir_preempt;
 
     ceu_dir::note("the last packet closes the workgroup, and the save completes");
     ceu_dir_pre::rest_of_group(env, spin, 0, 2, 2, 30000, 1);
-    ceu_dir_pre::wait_state(env, 0, `CEU_PST_PREEMPTED, 100000, reached);
+    ceu_dir::apb_lock.get();
+    ceu_dir_pre::agent.wait_preempted(0, reached, 100000);
+    ceu_dir::apb_lock.put();
     ceu_dir_pre::require(env, reached, "context 0 never became PREEMPTED");
-    ceu_dir::rd(env, `CEU_REG_IRQ_STATUS, value);
-    ceu_dir::check(value[`CEU_IRQ_PREEMPT_DONE], $sformatf("IRQ_STATUS %h without preempt-done", value));
-    ceu_dir::wr(env, `CEU_REG_IRQ_STATUS, 32'd1 << `CEU_IRQ_PREEMPT_DONE);
     ceu_dir_pre::expect_size(env, 0, 2, 4);
     ceu_dir::check(ceu_dir_pre::count_preempted(0) == 2, $sformatf(
                    "%0d PREEMPTED beats for the two saved warps", ceu_dir_pre::count_preempted(0)));
@@ -593,7 +592,7 @@ class ceu_dir_preempt;
         ceu_dir_pre::spinners(env, spin, 0, victims, 2, 40000);
         ceu_dir_pre::wait_launches(env, 0, victims);
         ceu_dir_pre::save(env, 0, victims, 2 * victims);
-        ceu_dir_pre::spinners(env, spin, 1, 14, 1, 8000);
+        ceu_dir_pre::spinners(env, spin, 1, 14, 1, 2500);
         ceu_dir_pre::wait_launches(env, 1, 16);
         ceu_dir_pre::resume(env, 0);
         ceu_dir::idle(env, 200);

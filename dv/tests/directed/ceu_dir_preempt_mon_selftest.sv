@@ -177,6 +177,18 @@ module ceu_done_mon_selftest;
     beat(3, 20, `CEU_DONE_OK, 0);
     expect_breaches(mark, 0, "restored warp's beat after kill-done, and reuse of an unlaunched one");
 
+    // A workgroup that the stop completes: its last warp's header follows the PREEMPT
+    mark = ceu_done_state::breaches;
+    header(1, 21, 2);
+    command(1, `CEU_CCTRL_PREEMPT);
+    header(1, 22);
+    beat(1, 21, `CEU_DONE_OK, 1);
+    beat(1, 22, `CEU_DONE_OK, 1);
+    command(1, `CEU_CCTRL_RESUME);
+    beat(1, 21, `CEU_DONE_OK, 0);
+    beat(1, 22, `CEU_DONE_OK, 0);
+    expect_breaches(mark, 0, "warp launched while its context stops, then saved");
+
     // Breaches, one at a time
     mark = ceu_done_state::breaches;
     header(0, 5);
