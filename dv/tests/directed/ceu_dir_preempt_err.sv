@@ -59,11 +59,13 @@ class ceu_dir_preempt_err;
     ceu_prog spin = ceu_dir_ctx::spin_program(env);
     logic [31:0] base;
     logic [31:0] line;
+    logic [31:0] first_failed;
     longint unsigned since;
 
     ceu_dir_pre::begin_test(env, 400_000, 2);
     base = ceu_dir_pre::image_base(0);
     line = on_record ? base + 64 + (128 + 512) : base;
+    first_failed = line;
     ceu_dir_pre::spinners(env, spin, 1, 2, 1, 6000);
     three_warps(env, spin);
     ceu_dir_pre::wait_launches(env, 0, 3);
@@ -73,7 +75,15 @@ class ceu_dir_preempt_err;
     ceu_dir_pre::error_line(env, line, `CEU_MEM_PH_READ);
     since = ceu_dir::now();
     ceu_dir_pre::resume(env, 0);
-    expect_engine_fault(env, 0, `CEU_FAULT_RESTORE, line, since, "read error on the image");
+    ceu_dir::idle(env, 2000);
+
+    // The memory model answers every beat of a burst that touches the line with the error, so
+    // when the line was read in a 128-byte burst, the first line of that burst failed first
+    foreach (env.mem.log[i])
+    if (!env.mem.log[i].write && env.mem.log[i].len == 4 && env.mem.log[i].addr == (line & ~32'h7F))
+      first_failed = line & ~32'h7F;
+    ceu_dir::note($sformatf("the first image line that failed is at %h", first_failed));
+    expect_engine_fault(env, 0, `CEU_FAULT_RESTORE, first_failed, since, "read error on the image");
     if (!on_record)
       ceu_dir::check(ceu_dir_pre::beats_since(0, since) == 0, $sformatf(
                      "%0d beats after a header that could not be read",
