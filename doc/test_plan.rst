@@ -534,7 +534,9 @@ ran to its OK beats.
    * - ``preempt-restore-error-header``, ``preempt-restore-error-record``
      - ``SLVERR`` on the read of the header line, and of the first state
        line of the second record.
-     - ``CEU_FAULT_RESTORE`` with that line's address, HALTED with
+     - ``CEU_FAULT_RESTORE`` with that line's address, or with the first
+       line of the 128-byte burst that read it, because the memory model
+       answers every beat of such a burst with the error. HALTED with
        kill-done, no beat after a header error, and no warp OK or KILLED.
    * - ``preempt-image-fields``
      - One fresh save per row, with one field set out of range in place:

@@ -605,12 +605,12 @@ class ceu_dir_preempt_flow;
 
     ceu_dir_pre::begin_test(env, 3_000_000, 3);
     ceu_dir::note("context 0 (A) saved with a workgroup of eight warps");
-    ceu_dir_pre::spinners(env, spin, 0, 8, 2, 6000);
+    ceu_dir_pre::spinners(env, spin, 0, 8, 2, 2000);
     ceu_dir_pre::wait_launches(env, 0, 8);
     ceu_dir_pre::save(env, 0, 8, 16);
 
     ceu_dir::note("context 1 (B) takes 12 slots, context 2 (C) 4, and C keeps sending small workgroups");
-    ceu_dir_pre::spinners(env, spin, 1, 12, 1, 30000);
+    ceu_dir_pre::spinners(env, spin, 1, 12, 1, 6000);
     ceu_dir_pre::wait_launches(env, 1, 12);
     fork
       while (feeding) ceu_dir_pre::send(env, ceu_dir_ctx::spin_packet(env, shorter, 2, 1, 200));
