@@ -731,7 +731,7 @@ class ceu_dir_preempt_flow;
 
     ceu_dir::note("context 1 takes 14 slots of 4 blocks, with warps that end one by one");
     for (int w = 0; w < 14; w++)
-      ceu_dir_pre::send(env, ceu_dir_ctx::spin_packet(env, spin, 1, 4, 2000 + 500 * w));
+      ceu_dir_pre::send(env, ceu_dir_ctx::spin_packet(env, spin, 1, 4, 800 + 200 * w));
     ceu_dir_pre::wait_launches(env, 1, 14);
     ceu_dir_pre::resume(env, 0);
     ceu_dir::idle(env, 200);
@@ -750,7 +750,11 @@ class ceu_dir_preempt_flow;
     join_none
     ended = 0;
     while (ceu_dir_pre::count_final(1, `CEU_DONE_OK) < 1) ceu_dir::idle(env, 1);
-    ceu_dir::idle(env, 3);
+
+    // The beat leaves before the slot and blocks are returned, so give the return some cycles
+    for (int wait_cycles = 0; wait_cycles < 200 && ceu_dir_obs::headroom_blocks[2] != 256 - 52 - 16;
+         wait_cycles++)
+      ceu_dir::idle(env, 1);
     ceu_dir_pre::expect_headroom(env, 2, 0, 256 - 52 - 16, "context 2 after one slot freed");
     ceu_dir::check(ceu_dir::launch_cycle(late.tag) < 0,
                    "context 2's workgroup took the slot that A had claimed");
