@@ -809,7 +809,7 @@ class ceu_dir_preempt_flow;
     env.mem.r_gap_percent = 0;
     env.mem.ar_stall_percent = 0;
     env.mem.response_delay_max = 0;
-    ceu_dir_pre::spinners(env, spin, 0, 4, 8, 60000);
+    ceu_dir_pre::spinners(env, spin, 0, 4, 8, 3000);
     ceu_dir_pre::wait_launches(env, 0, 4);
     ceu_dir_pre::save(env, 0, 4, 32);
 
