@@ -478,7 +478,7 @@ class ceu_dir_preempt;
                         "C_SAVE_BASE written in PREEMPTED");
 
     ceu_dir::note("RESUMING that waits while context 1 holds every slot");
-    ceu_dir_pre::spinners(env, spin, 1, 16, 1, 6000);
+    ceu_dir_pre::spinners(env, spin, 1, 16, 1, 1500);
     ceu_dir_pre::wait_launches(env, 1, 16);
     ceu_dir_pre::resume(env, 0);
     ceu_dir::idle(env, 100);

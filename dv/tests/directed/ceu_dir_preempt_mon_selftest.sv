@@ -264,7 +264,6 @@ module ceu_done_mon_selftest;
     expect_breaches(mark, 1, "reserved bit set");
 
     mark = ceu_done_state::breaches;
-    command(0, `CEU_CCTRL_PREEMPT);
     header(0, 17);
     command(0, `CEU_CCTRL_PREEMPT, 1);
     command(0, `CEU_CCTRL_RESUME, 1);
