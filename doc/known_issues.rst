@@ -35,6 +35,45 @@ Checks that fail
        both ports and passes, and ``drr-latency`` shows that the other
        contexts split what context 0 leaves by their weights.
 
+   * - ``preempt-kill-saved``, ``preempt-open-wg``,
+       ``preempt-two-resumes``, ``preempt-save-error``,
+       ``preempt-restore-error-header``, ``preempt-restore-error-record``,
+       ``preempt-image-fields``, ``preempt-quota-lowered``,
+       ``preempt-sampler``
+     - The SIMT checker's ``a_read_stable`` (read fields stay as they were
+       at the done pulse until the next read is taken) fails in every cycle
+       from a few cycles after the first ``PREEMPT`` of these runs, and the
+       simulator stops at its error limit. Run with the limit lifted
+       (``SIM_FLAGS="--threads 1 --timescale 1ns/1ps --stop-after-errors
+       100000000"``), every check of each test passes and the assertion is
+       the only failure.
+   * - ``preempt-kill-write``
+     - ``a_read_stable`` as above, and the save stream checker's
+       ``a_halt_bound`` when a ``KILL`` meets a save whose write responses
+       take 3,000 cycles. The interface lets the save wait for every answer
+       in flight with no bound, so the checker's bound assumes a faster
+       fabric than the interface does. Every check of the test passes.
+   * - ``preempt-kill-stream``
+     - ``a_read_stable`` as above, and in the cycle after a ``KILL`` of a
+       context whose records are being read (800-cycle read latency), the
+       dispatch checker's ``a_place_held`` and the engine checker's
+       ``a_place_hold``: the restore's placement request is withdrawn before
+       dispatch takes it. Every check of the test passes.
+   * - ``preempt-reset-save``, ``preempt-reset-restore``
+     - After a reset in the middle of a save (image writes answered after
+       600 cycles), or of a restore (records read at 600 cycles), context 0
+       is enabled again and two new warps are launched and preempted. The
+       context then reads PREEMPTING for 200,000 cycles and the warps
+       retire no instruction. Reset must abandon any save or restore, so a
+       later save must complete. ``a_read_stable`` fails in these runs too.
+   * - ``preempt-p3-stream``
+     - Context 1's unit-stride loads fell to 0.75 of their rate while
+       context 0 was restored (2.73 bytes per cycle before, 2.05 during a
+       restore of 998 cycles), below the test's margin of 0.85. Read data
+       was never held off, and the restore moved 18.37 bytes per cycle. The
+       window spans only about six load round trips, so the figure is
+       coarse. ``a_read_stable`` fails in this run too.
+
 Targets not yet met or measured
 -------------------------------
 
