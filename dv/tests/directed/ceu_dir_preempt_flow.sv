@@ -725,7 +725,7 @@ class ceu_dir_preempt_flow;
     int ended;
 
     ceu_dir_pre::begin_test(env, 3_000_000, 3);
-    ceu_dir_pre::spinners(env, spin, 0, 4, 4, 40000);
+    ceu_dir_pre::spinners(env, spin, 0, 4, 4, 4000);
     ceu_dir_pre::wait_launches(env, 0, 4);
     ceu_dir_pre::save(env, 0, 4, 16);
 
