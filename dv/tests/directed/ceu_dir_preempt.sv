@@ -540,7 +540,7 @@ class ceu_dir_preempt;
     ceu_dir_pre::begin_test(env, 900_000, 2);
 
     ceu_dir::note("context 1 runs beside the victim and must end normally");
-    ceu_dir_pre::spinners(env, spin, 1, 2, 1, 5000);
+    ceu_dir_pre::spinners(env, spin, 1, 2, 1, 3000);
 
     case (step)
       "stop": begin
@@ -667,6 +667,9 @@ class ceu_dir_preempt;
     while (ceu_dir_pre::count_final(1, `CEU_DONE_OK) < 2 + ((step == "wait") ? 14 : 0) &&
            ceu_dir::now() < killed_at + 400000)
       ceu_dir::idle(env, 20);
+    ceu_dir::check(ceu_dir_pre::count_final(1, `CEU_DONE_OK) == 2 + ((step == "wait") ? 14 : 0),
+                   "context 1 did not end within 400,000 cycles of the KILL");
+    ceu_dir::idle(env, 200);
     ceu_dir_pre::expect_headroom(env, 0, 16, 256, "victim halted and context 1 ended");
 
     ceu_dir::note("the saved tags are free again: context 0 runs new warps with them");
