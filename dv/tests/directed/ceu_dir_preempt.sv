@@ -429,7 +429,7 @@ class ceu_dir_preempt;
                                        value));
 
     ceu_dir::note("PREEMPTING held by an open workgroup of context 0");
-    ceu_dir_pre::spinners(env, spin, 0, 2, 2, 30000, 1);
+    ceu_dir_pre::spinners(env, spin, 0, 2, 2, 3000, 1);
     ceu_dir_pre::wait_launches(env, 0, 1);
     ceu_dir_pre::preempt(env, 0);
     ceu_dir_pre::expect_state(env, 0, `CEU_PST_PREEMPTING, "PREEMPT with a workgroup open");
@@ -443,7 +443,7 @@ class ceu_dir_preempt;
     ceu_dir::check(ceu_dir_pre::count_preempted(0) == 0, "a warp was saved with its workgroup open");
 
     ceu_dir::note("the last packet closes the workgroup, and the save completes");
-    ceu_dir_pre::rest_of_group(env, spin, 0, 2, 2, 30000, 1);
+    ceu_dir_pre::rest_of_group(env, spin, 0, 2, 2, 3000, 1);
     ceu_dir::apb_lock.get();
     ceu_dir_pre::agent.wait_preempted(0, reached, 100000);
     ceu_dir::apb_lock.put();
