@@ -40,7 +40,7 @@ Checks that fail
        ``preempt-restore-error-header``, ``preempt-restore-error-record``,
        ``preempt-image-fields``, ``preempt-quota-lowered``,
        ``preempt-sampler``, ``preempt-resume-headroom``, ``preempt-p2``,
-       ``preempt-fp64-c``
+       ``preempt-kill-wait``, ``preempt-fp64-c``
      - The SIMT checker's ``a_read_stable`` (read fields stay as they were
        at the done pulse until the next read is taken) fails in every cycle
        from a few cycles after the first ``PREEMPT`` of these runs, and the
