@@ -35,7 +35,7 @@ Checks that fail
        both ports and passes, and ``drr-latency`` shows that the other
        contexts split what context 0 leaves by their weights.
 
-   * - ``preempt-kill-saved``, ``preempt-open-wg``,
+   * - ``preempt-refused``, ``preempt-kill-saved``, ``preempt-open-wg``,
        ``preempt-two-resumes``, ``preempt-save-error``,
        ``preempt-restore-error-header``, ``preempt-restore-error-record``,
        ``preempt-image-fields``, ``preempt-quota-lowered``,
