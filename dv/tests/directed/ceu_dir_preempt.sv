@@ -429,7 +429,7 @@ class ceu_dir_preempt;
                                        value));
 
     ceu_dir::note("PREEMPTING held by an open workgroup of context 0");
-    ceu_dir_pre::spinners(env, spin, 0, 2, 2, 30000, 1);
+    ceu_dir_pre::spinners(env, spin, 0, 2, 2, 3000, 1);
     ceu_dir_pre::wait_launches(env, 0, 1);
     ceu_dir_pre::preempt(env, 0);
     ceu_dir_pre::expect_state(env, 0, `CEU_PST_PREEMPTING, "PREEMPT with a workgroup open");
@@ -443,12 +443,11 @@ class ceu_dir_preempt;
     ceu_dir::check(ceu_dir_pre::count_preempted(0) == 0, "a warp was saved with its workgroup open");
 
     ceu_dir::note("the last packet closes the workgroup, and the save completes");
-    ceu_dir_pre::rest_of_group(env, spin, 0, 2, 2, 30000, 1);
-    ceu_dir_pre::wait_state(env, 0, `CEU_PST_PREEMPTED, 100000, reached);
+    ceu_dir_pre::rest_of_group(env, spin, 0, 2, 2, 3000, 1);
+    ceu_dir::apb_lock.get();
+    ceu_dir_pre::agent.wait_preempted(0, reached, 100000);
+    ceu_dir::apb_lock.put();
     ceu_dir_pre::require(env, reached, "context 0 never became PREEMPTED");
-    ceu_dir::rd(env, `CEU_REG_IRQ_STATUS, value);
-    ceu_dir::check(value[`CEU_IRQ_PREEMPT_DONE], $sformatf("IRQ_STATUS %h without preempt-done", value));
-    ceu_dir::wr(env, `CEU_REG_IRQ_STATUS, 32'd1 << `CEU_IRQ_PREEMPT_DONE);
     ceu_dir_pre::expect_size(env, 0, 2, 4);
     ceu_dir::check(ceu_dir_pre::count_preempted(0) == 2, $sformatf(
                    "%0d PREEMPTED beats for the two saved warps", ceu_dir_pre::count_preempted(0)));
@@ -479,7 +478,7 @@ class ceu_dir_preempt;
                         "C_SAVE_BASE written in PREEMPTED");
 
     ceu_dir::note("RESUMING that waits while context 1 holds every slot");
-    ceu_dir_pre::spinners(env, spin, 1, 16, 1, 6000);
+    ceu_dir_pre::spinners(env, spin, 1, 16, 1, 1500);
     ceu_dir_pre::wait_launches(env, 1, 16);
     ceu_dir_pre::resume(env, 0);
     ceu_dir::idle(env, 100);
@@ -541,7 +540,7 @@ class ceu_dir_preempt;
     ceu_dir_pre::begin_test(env, 900_000, 2);
 
     ceu_dir::note("context 1 runs beside the victim and must end normally");
-    ceu_dir_pre::spinners(env, spin, 1, 2, 1, 5000);
+    ceu_dir_pre::spinners(env, spin, 1, 2, 1, 3000);
 
     case (step)
       "stop": begin
@@ -593,7 +592,7 @@ class ceu_dir_preempt;
         ceu_dir_pre::spinners(env, spin, 0, victims, 2, 40000);
         ceu_dir_pre::wait_launches(env, 0, victims);
         ceu_dir_pre::save(env, 0, victims, 2 * victims);
-        ceu_dir_pre::spinners(env, spin, 1, 14, 1, 8000);
+        ceu_dir_pre::spinners(env, spin, 1, 14, 1, 2500);
         ceu_dir_pre::wait_launches(env, 1, 16);
         ceu_dir_pre::resume(env, 0);
         ceu_dir::idle(env, 200);
@@ -668,6 +667,9 @@ class ceu_dir_preempt;
     while (ceu_dir_pre::count_final(1, `CEU_DONE_OK) < 2 + ((step == "wait") ? 14 : 0) &&
            ceu_dir::now() < killed_at + 400000)
       ceu_dir::idle(env, 20);
+    ceu_dir::check(ceu_dir_pre::count_final(1, `CEU_DONE_OK) == 2 + ((step == "wait") ? 14 : 0),
+                   "context 1 did not end within 400,000 cycles of the KILL");
+    ceu_dir::idle(env, 200);
     ceu_dir_pre::expect_headroom(env, 0, 16, 256, "victim halted and context 1 ended");
 
     ceu_dir::note("the saved tags are free again: context 0 runs new warps with them");

@@ -605,12 +605,12 @@ class ceu_dir_preempt_flow;
 
     ceu_dir_pre::begin_test(env, 3_000_000, 3);
     ceu_dir::note("context 0 (A) saved with a workgroup of eight warps");
-    ceu_dir_pre::spinners(env, spin, 0, 8, 2, 6000);
+    ceu_dir_pre::spinners(env, spin, 0, 8, 2, 2000);
     ceu_dir_pre::wait_launches(env, 0, 8);
     ceu_dir_pre::save(env, 0, 8, 16);
 
     ceu_dir::note("context 1 (B) takes 12 slots, context 2 (C) 4, and C keeps sending small workgroups");
-    ceu_dir_pre::spinners(env, spin, 1, 12, 1, 30000);
+    ceu_dir_pre::spinners(env, spin, 1, 12, 1, 6000);
     ceu_dir_pre::wait_launches(env, 1, 12);
     fork
       while (feeding) ceu_dir_pre::send(env, ceu_dir_ctx::spin_packet(env, shorter, 2, 1, 200));
@@ -725,13 +725,13 @@ class ceu_dir_preempt_flow;
     int ended;
 
     ceu_dir_pre::begin_test(env, 3_000_000, 3);
-    ceu_dir_pre::spinners(env, spin, 0, 4, 4, 40000);
+    ceu_dir_pre::spinners(env, spin, 0, 4, 4, 4000);
     ceu_dir_pre::wait_launches(env, 0, 4);
     ceu_dir_pre::save(env, 0, 4, 16);
 
     ceu_dir::note("context 1 takes 14 slots of 4 blocks, with warps that end one by one");
     for (int w = 0; w < 14; w++)
-      ceu_dir_pre::send(env, ceu_dir_ctx::spin_packet(env, spin, 1, 4, 2000 + 500 * w));
+      ceu_dir_pre::send(env, ceu_dir_ctx::spin_packet(env, spin, 1, 4, 800 + 200 * w));
     ceu_dir_pre::wait_launches(env, 1, 14);
     ceu_dir_pre::resume(env, 0);
     ceu_dir::idle(env, 200);
@@ -750,7 +750,11 @@ class ceu_dir_preempt_flow;
     join_none
     ended = 0;
     while (ceu_dir_pre::count_final(1, `CEU_DONE_OK) < 1) ceu_dir::idle(env, 1);
-    ceu_dir::idle(env, 3);
+
+    // The beat leaves before the slot and blocks are returned, so give the return some cycles
+    for (int wait_cycles = 0; wait_cycles < 200 && ceu_dir_obs::headroom_blocks[2] != 256 - 52 - 16;
+         wait_cycles++)
+      ceu_dir::idle(env, 1);
     ceu_dir_pre::expect_headroom(env, 2, 0, 256 - 52 - 16, "context 2 after one slot freed");
     ceu_dir::check(ceu_dir::launch_cycle(late.tag) < 0,
                    "context 2's workgroup took the slot that A had claimed");
@@ -805,7 +809,7 @@ class ceu_dir_preempt_flow;
     env.mem.r_gap_percent = 0;
     env.mem.ar_stall_percent = 0;
     env.mem.response_delay_max = 0;
-    ceu_dir_pre::spinners(env, spin, 0, 4, 8, 60000);
+    ceu_dir_pre::spinners(env, spin, 0, 4, 8, 3000);
     ceu_dir_pre::wait_launches(env, 0, 4);
     ceu_dir_pre::save(env, 0, 4, 32);
 
