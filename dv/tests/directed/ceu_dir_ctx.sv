@@ -371,7 +371,7 @@ class ceu_dir_ctx;
     ceu_dir::check(ceu_dir::count_done(0, `CEU_DONE_OK) == 2 && ceu_dir::count_done(2, `CEU_DONE_OK) == 4,
                    "contexts 0 and 2 did not complete every warp OK");
     ceu_dir::expect_reg(env, `CEU_REG_CTX_STATE,
-                        {24'd0, 2'd0, `CEU_CTX_ENABLED, `CEU_CTX_HALTED, `CEU_CTX_ENABLED},
+                        {20'd0, 2'd0, `CEU_CTX_ENABLED, 2'd0, `CEU_CTX_HALTED, 2'd0, `CEU_CTX_ENABLED},
                         "context states after the drain");
   endtask
 

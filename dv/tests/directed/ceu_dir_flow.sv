@@ -248,7 +248,7 @@ class ceu_dir_flow;
     ceu_dir::expect_reg(env, ceu_dir::creg(1, `CEU_REG_C_FPC), if_pc, "C_FPC of context 1");
     ceu_dir::expect_reg(env, ceu_dir::creg(1, `CEU_REG_C_FADDR), 0, "C_FADDR of context 1");
     ceu_dir::expect_reg(env, `CEU_REG_CTX_STATE,
-                        {24'd0, 2'd0, `CEU_CTX_ENABLED, `CEU_CTX_HALTED, `CEU_CTX_ENABLED},
+                        {20'd0, 2'd0, `CEU_CTX_ENABLED, 2'd0, `CEU_CTX_HALTED, 2'd0, `CEU_CTX_ENABLED},
                         "context states after the overflow");
     ceu_dir::expect_reg(env, `CEU_REG_IRQ_STATUS, 32'h22, "IRQ_STATUS after the overflow");
     ceu_dir::check(ceu_dir_obs::irq == 1, "irq low with fault and kill-done of context 1 enabled");
@@ -377,7 +377,8 @@ class ceu_dir_flow;
     ceu_dir::expect_reg(env, ceu_dir::creg(2, `CEU_REG_C_FPC), error_pc, "C_FPC of context 2");
     ceu_dir::expect_reg(env, ceu_dir::creg(2, `CEU_REG_C_FADDR), error_pc, "C_FADDR of context 2");
     ceu_dir::expect_reg(env, `CEU_REG_CTX_STATE,
-                        {24'd0, `CEU_CTX_ENABLED, `CEU_CTX_HALTED, `CEU_CTX_ENABLED, `CEU_CTX_ENABLED},
+                        {16'd0, 2'd0, `CEU_CTX_ENABLED, 2'd0, `CEU_CTX_HALTED, 2'd0, `CEU_CTX_ENABLED,
+                         2'd0, `CEU_CTX_ENABLED},
                         "context states after the fetch error");
     ceu_dir::expect_reg(env, `CEU_REG_IRQ_STATUS, 32'h44, "IRQ_STATUS after the fetch error");
     ceu_dir::check(ceu_dir_obs::fills_open[2] == 0, $sformatf(
