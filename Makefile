@@ -46,7 +46,7 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-lsu-axi-engine-mix unit-lsu-axi-engine-rate \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
   unit-lsu-front unit-opcoll-lsu unit-opcoll-lsu-save unit-issue-lsu \
-  unit-ram unit-ram-macros unit-regfile unit-regfile-save $(LSU_UNIT_TESTS) \
+  unit-ram unit-ram-macros unit-regfile unit-regfile-save unit-regfile-save-hold $(LSU_UNIT_TESTS) \
   $(CTXSAVE_UNIT_TESTS) $(CTXSAVE_ENGINE_TESTS) $(CTXSAVE_RESTORE_TESTS)
 
 # Top-level tests
@@ -231,6 +231,12 @@ test-unit-regfile-save:
 	@$(RUN) unit-regfile-save $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_regfile.f --top tb_ceu_regfile \
 	  --seed $(call seed,regfile-save) +seed=regfile_save +save
+
+test-unit-regfile-save-hold:
+	@$(RUN) unit-regfile-save-hold $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) -f dv/unit/ram/tb_ceu_regfile_hold.f --top tb_ceu_regfile_hold \
+	  --seed $(call seed,regfile-save-hold) +seed=regfile_save_hold
+
 # The preemption runs drive the state ports and the context stop
 test-unit-simt-save-restore:
 	@$(RUN) unit-simt-save-restore $(LOGS) \
