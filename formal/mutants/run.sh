@@ -50,7 +50,9 @@ prove() {
   else
     (cd "$build/$name" && timeout 1800 sby -f "$name.sby" -d run >log.txt 2>&1)
     status=$?
-    grep -q "DONE (PASS, rc=0)" "$build/$name/log.txt" && grep -q "successful proof" "$build/$name/log.txt"
+    # k-induction reports a successful proof, PDR only that it passed
+    grep -q "DONE (PASS, rc=0)" "$build/$name/log.txt" &&
+      grep -qE "successful proof|engine_[0-9]+ \(abc pdr\) returned PASS" "$build/$name/log.txt"
     proved=$?
   fi
   elapsed=$(($(date +%s) - start))
