@@ -38,8 +38,10 @@ is counted only through the arms of its ``?:``. A branch is an ``if`` or
 ``else`` arm, an arm of ``?:``, or a ``case`` item, default arms included.
 The generated SFU tables are counted like the rest of the RTL. An exclusion
 names a file and line in ``dv/cov/exclusions.txt`` with its reason, and is
-only made for code that cannot be reached. The list is empty at present. The
-uncovered lines and branches of the last run are written to
+only made for code that cannot be reached. At present it holds the bodies of
+the constant functions of ``ceu_fpu_csa`` and ``ceu_sfu`` that are called only
+from localparams, because they run at elaboration and never in simulation.
+The uncovered lines and branches of the last run are written to
 ``build/cov/missed.txt``.
 
 The tests below run under coverage. The others of ``make test`` are left out
@@ -861,9 +863,9 @@ Faults, kill, responses and reset
 Preemption
 ~~~~~~~~~~
 
-These cover points watch the ports of the top, through the module
-``ceu_preempt_cov``. A context's state is the one its last read of
-``CTX_STATE`` or ``C_CTRL`` showed.
+The first four cover points below watch the ports of the top, through the
+module ``ceu_preempt_cov``. For them, a context's state is the one its last
+read of ``CTX_STATE`` or ``C_CTRL`` showed.
 
 .. list-table::
    :header-rows: 1
@@ -890,3 +892,102 @@ These cover points watch the ports of the top, through the module
        restore fault
      - ``preempt-save-error``, ``preempt-restore-error-header``,
        ``preempt-image-fields``
+
+The module ``ceu_preempt_flow_cov`` is bound into the core. It sees the
+core's APB, dispatch and data master ports, and the signals between the
+control block, dispatch and the save engine: the context states, the save
+bases and quotas, the fault reports of the units, the invalidation requests,
+and the save engine's image commands and responses, reservations and
+launches. It follows each context through the phases below, from the state
+that the control block drives and the engine's traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Phase
+     - The context is in it while
+   * - stop
+     - PREEMPTING, and dispatch still holds a workgroup of the context open
+       or has an ended warp of it to free (``disp_quiet`` low)
+   * - quiesce
+     - PREEMPTING, dispatch is quiet for the context, and no image line of
+       it has been sent to the data master
+   * - write
+     - PREEMPTING, after the first image write command of the context
+   * - saved
+     - PREEMPTED
+   * - wait
+     - RESUMING, the reservation has been asked for and is not whole
+   * - stream
+     - RESUMING, the reservation is whole and no warp has been launched
+   * - launch
+     - RESUMING, after the first restore launch of the context
+
+A restore fault is put down to a cause from the image lines that the engine
+received. A read error counts when the line at the fault's address came
+with ``SLVERR`` or ``DECERR``. Otherwise, for the header line, every field
+check that the line fails is sampled, with the quotas of the cycle in which
+the line arrived, and for a record's first state line, the record checks.
+An access of the shaders is told from the image's own by its address,
+because the engine's commands are seen before they reach the data master.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 40 28
+
+   * - Cover point
+     - Bins
+     - Hit by
+   * - ``cg_preempt_phase.phase_cp``
+     - ``stop``, ``quiesce``, ``write``, ``wait_room``, ``stream``,
+       ``launch``: a context enters the phase
+     - ``preempt-refused``, ``preempt-kill-quiesce``, every test that
+       resumes
+   * - ``cg_preempt_kill_phase.phase_cp``
+     - ``stop``, ``quiesce``, ``write``, ``saved``, ``wait_room``,
+       ``stream``, ``launch``: a ``KILL`` accepted in that phase
+     - ``preempt-kill-stop``, ``-quiesce``, ``-write``, ``-saved``,
+       ``-wait``, ``-stream``
+   * - ``cg_preempt_error.cause_cp``
+     - ``save_write``: a save fault. ``read_header``, ``read_record``: a
+       restore fault on a read error of the header or of a record line.
+       Header fields: ``format``, ``ctx`` (not the context), ``warps``
+       (above 16), ``blocks`` (above 256), ``bytes``, ``dir_entry`` (above
+       32), ``dir_beyond`` (an entry at or above the warp count is not 0),
+       ``dir_sum`` (the entries do not add up to the block count),
+       ``first_clear`` (bit 0 clear with warps), ``first_beyond`` (a bit at
+       or above the warp count), ``workgroups`` (not the number of first
+       bits), ``quota_warps`` and ``quota_blocks`` (in range but above the
+       quota). Record fields: ``record_depth`` (above 16),
+       ``record_blocks`` (not the directory entry), ``record_wg_warps``
+       (not the records of the workgroup)
+     - ``preempt-save-error``, ``preempt-restore-error-header``,
+       ``preempt-restore-error-record``, ``preempt-image-fields``,
+       ``preempt-quota-lowered``
+   * - ``cg_preempt_race.race_cp``
+     - ``preempt_fault_setup``: a ``PREEMPT`` of an ENABLED context refused
+       for a fault reported in its setup cycle. ``preempt_fault_access``:
+       a ``PREEMPT`` accepted with a fault of its context reported in its
+       access cycle. ``fault_preempting``: a unit reports a fault of a
+       PREEMPTING context. ``preempt_enable``, ``preempt_inval``,
+       ``resume_inval``: a ``PREEMPT`` refused during an ``ENABLE`` or an
+       ``INVAL`` of its context, and a ``RESUME`` refused during an
+       ``INVAL``. ``inval_preempting``, ``inval_preempted``,
+       ``inval_resuming``: an ``INVAL`` accepted in that state.
+       ``preempt_open_workgroup``: a ``PREEMPT`` accepted while a workgroup
+       of the context is open at the dispatch port.
+       ``kill_writes_in_flight``, ``kill_reads_in_flight``: a ``KILL``
+       while image writes or reads of the context are outstanding.
+       ``error_reads_in_flight``: a restore fault while other image reads
+       of the context are outstanding. ``quota_preempted``,
+       ``save_base_preempted``: a ``C_QUOTA`` or ``C_SAVE_BASE`` write
+       accepted in PREEMPTED. ``shader_save_area``: a data read or write
+       of the shaders that falls in the save area (133,184 bytes from
+       ``C_SAVE_BASE``) of a context that is PREEMPTING, PREEMPTED or
+       RESUMING. ``reset_save``, ``reset_restore``: reset asserted while a
+       context is in a phase of a save or of a restore
+     - ``preempt-fault-race``, ``preempt-refused``, ``preempt-open-wg``,
+       ``preempt-kill-write``, ``preempt-kill-stream``,
+       ``preempt-restore-error-record``, ``preempt-quota-lowered``,
+       ``preempt-reset-save``, ``preempt-reset-restore``

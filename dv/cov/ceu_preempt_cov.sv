@@ -123,7 +123,8 @@ module ceu_preempt_cov (
       end
 
       if (m_done_tvalid && m_done_tready) begin
-        int unsigned tag = m_done_tdata[`CEU_DONE_TAG];
+        int unsigned tag;
+        tag = m_done_tdata[`CEU_DONE_TAG];
         if (m_done_tdata[`CEU_DONE_PREEMPTED]) begin
           saved_tags[tag] = 1;
           beat_cg.sample(BEAT_PREEMPTED);
