@@ -70,7 +70,14 @@ add none), or because they run for minutes under coverage (``occupancy``,
        ``mem-errors``, every ``msg-*`` test, every ``cov-*`` test, every
        ``case-*`` program, and the directed ``r6-ctrl-first``,
        ``r3-reenable``, ``apb-traffic``, ``stack-limit``, ``reset`` and
-       ``slm-window``
+       ``slm-window``, the top-level ``preempt-random-a``, and the directed
+       ``preempt-p2``, ``preempt-empty``, ``preempt-refused``,
+       ``preempt-open-wg``, ``preempt-fault-race``, ``preempt-barrier``,
+       ``preempt-exited``, ``preempt-stack16``, every
+       ``preempt-kill-*`` and ``preempt-reset-*`` test, and the error tests
+       ``preempt-save-error``, ``preempt-restore-error-header``,
+       ``preempt-restore-error-record``, ``preempt-image-fields`` and
+       ``preempt-quota-lowered``
    * - C
      - ``smoke``, ``corner``, ``faults``, and ``rand-arith`` with programs
        of 100 instructions
@@ -78,10 +85,13 @@ add none), or because they run for minutes under coverage (``occupancy``,
 The load-store unit's own testbench is not run under coverage. The top-level
 tests reach every ordering bin below without it.
 
-The directed preemption tests ``preempt-refused``, ``preempt-kill-stop``,
-``preempt-kill-saved``, ``preempt-kill-wait``, ``preempt-save-error`` and
-``preempt-restore-error-header`` also run under coverage on G, for the
-preemption cover points.
+The save engine is shared by both variants, so its preemption tests run on G
+alone. A preemption test takes several minutes under coverage, so the
+top-level ``preempt-random-b``, ``preempt-relocate``, ``preempt-image-edit``
+and ``preempt-rate``, the directed ``preempt-loads``, ``preempt-ctrl-stop``,
+``preempt-two-resumes``, ``preempt-resume-headroom``, ``preempt-p3-stream``
+and ``preempt-sampler``, and the C runs of the preemption tests have not been
+run under coverage.
 
 Reset checks
 ------------
@@ -942,13 +952,15 @@ because the engine's commands are seen before they reach the data master.
    * - ``cg_preempt_phase.phase_cp``
      - ``stop``, ``quiesce``, ``write``, ``wait_room``, ``stream``,
        ``launch``: a context enters the phase
-     - ``preempt-refused``, ``preempt-kill-quiesce``, every test that
-       resumes
+     - ``preempt-kill-stop`` for ``stop``, every save for ``quiesce`` and
+       ``write``, ``preempt-p2`` and ``preempt-refused`` for ``wait_room``,
+       every resume of saved warps for ``stream`` and ``launch``
    * - ``cg_preempt_kill_phase.phase_cp``
      - ``stop``, ``quiesce``, ``write``, ``saved``, ``wait_room``,
        ``stream``, ``launch``: a ``KILL`` accepted in that phase
      - ``preempt-kill-stop``, ``-quiesce``, ``-write``, ``-saved``,
-       ``-wait``, ``-stream``
+       ``-wait``, ``-stream``. No test kills a context after its first
+       restore launch yet, so ``launch`` has no test.
    * - ``cg_preempt_error.cause_cp``
      - ``save_write``: a save fault. ``read_header``, ``read_record``: a
        restore fault on a read error of the header or of a record line.
@@ -990,4 +1002,6 @@ because the engine's commands are seen before they reach the data master.
      - ``preempt-fault-race``, ``preempt-refused``, ``preempt-open-wg``,
        ``preempt-kill-write``, ``preempt-kill-stream``,
        ``preempt-restore-error-record``, ``preempt-quota-lowered``,
-       ``preempt-reset-save``, ``preempt-reset-restore``
+       ``preempt-reset-save``, ``preempt-reset-restore``. No test makes a
+       shader access to a save area or an ``INVAL`` in RESUMING yet, so
+       ``shader_save_area`` and ``inval_resuming`` have no test.

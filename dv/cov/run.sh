@@ -17,6 +17,13 @@ rm -f "$build"/dat/*.dat "$build/merged.dat"
 # for a program in dv/tests/cases, or dir:NAME:SEED for a directed test. The longest runs come
 # first in each list.
 tests_g=(
+  preempt-random-a dir:preempt-p2:preempt_p2_a dir:preempt-kill-wait:preempt_kill_wait_a
+  dir:preempt-kill-stop:preempt_kill_stop_a dir:preempt-kill-saved:preempt_kill_saved_a
+  dir:preempt-kill-quiesce:preempt_kill_quiesce_a dir:preempt-kill-write:preempt_kill_write_a
+  dir:preempt-kill-stream:preempt_kill_stream_a dir:preempt-reset-save:preempt_reset_save_a
+  dir:preempt-reset-restore:preempt_reset_restore_a dir:preempt-fault-race:preempt_fault_race_a
+  dir:preempt-open-wg:preempt_open_wg_a dir:preempt-exited:preempt_exited_a
+  dir:preempt-barrier:preempt_barrier_a
   dir:apb-traffic:apb_rules_a rand-arith rand-ctrl reset mem-random-1
   smoke corner faults dispatch apb
   mem-review-1 mem-review-4 mem-r3 mem-r4 mem-r5 mem-r10 mem-kill-slm mem-isolation
@@ -26,10 +33,12 @@ tests_g=(
   case:if_else case:loop_break case:sfu_each case:sfu_guarded case:store_data_hazard
   dir:r6-ctrl-first:r6_pairs_a dir:r3-reenable:r3_rewrite_a
   dir:stack-limit:stack_nest_a dir:reset:reset_midflight_a dir:slm-window:slm_extend_a
-  dir:preempt-refused:preempt_refused_a dir:preempt-kill-stop:preempt_kill_stop_a
-  dir:preempt-kill-saved:preempt_kill_saved_a dir:preempt-kill-wait:preempt_kill_wait_a
+  dir:preempt-empty:preempt_empty_a dir:preempt-stack16:preempt_stack16_a
+  dir:preempt-refused:preempt_refused_a
+  dir:preempt-image-fields:preempt_image_fields_a dir:preempt-quota-lowered:preempt_quota_lowered_a
   dir:preempt-save-error:preempt_save_error_a
   dir:preempt-restore-error-header:preempt_restore_error_header_a
+  dir:preempt-restore-error-record:preempt_restore_error_record_a
 )
 tests_c=(rand-arith+LENGTH=100 smoke corner faults)
 [ -n "${COV_TESTS_G+x}" ] && read -r -a tests_g <<<"$COV_TESTS_G"
