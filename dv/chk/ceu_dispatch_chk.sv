@@ -113,6 +113,7 @@ module ceu_dispatch_chk (
     input logic [           `CEU_SLOT_W-1:0] rs_reg_slot,
     input logic [                       7:0] rs_reg_index,
     input logic                              head_pop,
+    input logic [                       1:0] reg_buffer_count,
     input logic                              head_target,
     input logic [           `CEU_SLOT_W-1:0] head_slot,
     input logic                              rs_launch_valid,
@@ -513,22 +514,59 @@ module ceu_dispatch_chk (
       rs_place_valid && rs_place_ready, 2
   ));
 
-  // The engine holds each request until it is taken
+  // The engine holds each request until it is taken, or withdraws it when
+  // its restore stops, which a fault or a kill of the resuming context does.
+  // The context then leaves RESUMING within a few cycles.
+  logic [`CEU_CTX_W-1:0] restore_ctx_reg;
+  always_ff @(posedge clk) if (rs_place_valid) restore_ctx_reg <= rs_place_ctx;
+
   a_place_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_place_valid && !rs_place_ready |=> rs_place_valid && $stable(
+      rs_place_valid && !rs_place_ready ##1 rs_place_valid |-> $stable(
       {rs_place_ctx, rs_place_blocks, rs_place_first, rs_place_wg_warps}
   ));
   a_reg_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_reg_valid && !rs_reg_ready |=> rs_reg_valid && $stable(
+      rs_reg_valid && !rs_reg_ready ##1 rs_reg_valid |-> $stable(
       {rs_reg_slot, rs_reg_index}
   ));
   a_launch_held :
   assert property (@(posedge clk) disable iff (in_reset)
-      rs_launch_valid && !rs_launch_ready |=> rs_launch_valid && $stable(
+      rs_launch_valid && !rs_launch_ready ##1 rs_launch_valid |-> $stable(
       rs_launch_slot
   ));
+  a_place_withdrawn :
+  assert property (@(posedge clk) disable iff (in_reset)
+      rs_place_valid && !rs_place_ready ##1 !rs_place_valid
+      |-> ##[0:4] pstate_of(restore_ctx_reg) != `CEU_PST_RESUMING);
+  a_reg_withdrawn :
+  assert property (@(posedge clk) disable iff (in_reset)
+      rs_reg_valid && !rs_reg_ready ##1 !rs_reg_valid
+      |-> ##[0:4] pstate_of(restore_ctx_reg) != `CEU_PST_RESUMING);
+  a_launch_withdrawn :
+  assert property (@(posedge clk) disable iff (in_reset)
+      rs_launch_valid && !rs_launch_ready ##1 !rs_launch_valid
+      |-> ##[0:4] pstate_of(restore_ctx_reg) != `CEU_PST_RESUMING);
+
+  // No restore request is taken in reset, and the register buffer holds two
+  a_restore_ready_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !rs_resv_ready && !rs_place_ready && !rs_reg_ready && !rs_launch_ready);
+  a_reg_buffer_bound :
+  assert property (@(posedge clk) disable iff (in_reset) reg_buffer_count <= 2'd2);
+  a_reg_buffer_full :
+  assert property (@(posedge clk) disable iff (in_reset)
+      reg_buffer_count == 2'd2 |-> !rs_reg_ready);
+  a_reg_buffer_count :
+  assert property (@(posedge clk) disable iff (in_reset) reg_buffer_count == $past(
+      reg_buffer_count
+  ) + 2'($past(
+      rs_reg_valid && rs_reg_ready
+  )) - 2'($past(
+      head_pop
+  )));
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (in_reset) head_pop |-> reg_buffer_count != 2'd0);
 
   // A placed warp is not seen as live before its launch
   a_held_not_live :
@@ -584,8 +622,12 @@ module ceu_dispatch_chk (
   else
     $error(
         "slot %0d launched with %0d restored writes outstanding",
-        $sampled(launch_slot),
-        $sampled(outstanding[launch_slot])
+        $sampled(
+            launch_slot
+        ),
+        $sampled(
+            outstanding[launch_slot]
+        )
     );
   a_restore_launch_flag :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -710,6 +752,7 @@ bind ceu_dispatch ceu_dispatch_chk u_dispatch_chk (
     .rs_reg_slot(rs_reg_slot),
     .rs_reg_index(rs_reg_index),
     .head_pop(u_restore.in_pop),
+    .reg_buffer_count(u_restore.in_count_reg),
     .head_target(u_restore.head_target),
     .head_slot(u_restore.head_slot),
     .rs_launch_valid(rs_launch_valid),
