@@ -956,8 +956,8 @@ because the engine's commands are seen before they reach the data master.
      - ``stop``, ``quiesce``, ``write``, ``wait_room``, ``stream``,
        ``launch``: a context enters the phase
      - ``preempt-kill-stop`` for ``stop``, every save for ``quiesce`` and
-       ``write``, ``preempt-p2`` and ``preempt-refused`` for ``wait_room``,
-       every resume of saved warps for ``stream`` and ``launch``
+       ``write``, and ``preempt-barrier``, ``preempt-exited`` and
+       ``preempt-stack16`` for ``wait_room``, ``stream`` and ``launch``
    * - ``cg_preempt_kill_phase.phase_cp``
      - ``stop``, ``quiesce``, ``write``, ``saved``, ``wait_room``,
        ``stream``, ``launch``: a ``KILL`` accepted in that phase
