@@ -449,7 +449,11 @@ Weaknesses
        the L1 reserved, the atomic unit answers only a sequence it was
        loaded for, and a completion piece is taken only when offered. The
        miter that proves M26 equivalent assumes that a warp is granted only
-       after its slot was launched, which no proof covers either.
+       after its slot was launched, which no proof covers either. The
+       miter that proves M71 covers the save stream only. That the
+       engine's stop register differs from the original only in the first
+       cycle after reset, while the stream is idle, is read from the engine
+       and not proved.
 
    * - Memory checks of the testbench
      - Each load is checked on its own against the states of its aligned

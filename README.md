@@ -122,7 +122,7 @@ it. The requirements' targets are in the second column.
 | SFU results against NumPy float64 | within the specification's ulp bounds | 120,000 sampled, worst 0.742 of the bound (RCP) | `unit-sfu` |
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts with charges of 0 to 3 cycles, full-size bound asserted in every top-level test | `make formal-arbiter` |
-| One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 54 rows: 47 killed, 7 proved equivalent, none waived | `make mutants`, `make formal-mutants` |
+| One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 74 rows: 64 killed, 8 proved equivalent, 2 waived (M58 and M72, equivalent by reasoning) | `make mutants`, `make formal-mutants` |
 | Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | met by each of the 23 blocks, which route with no violation and are proved equal to their RTL; the tops are not laid out whole | `make pnr` |
 | Clock in synthesis of the tops, stitched from their units, ideal clocks and by the layout estimate | 333 MHz (3.0 ns) | met: 51 ps to spare with ideal clocks and 116 ps (G) and 254 ps (C) by the estimate | `make synth` |
 
