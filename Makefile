@@ -506,8 +506,10 @@ COVERAGE_CHECKS := coverage-tests coverage-code coverage-bins
 coverage: results-clear coverage-run
 	@dv/bin/summary.sh $(RESULTS) $(COVERAGE_CHECKS)
 
+# The coverage run holds the preemption tests too, which took it past the
+# default limit of half an hour on three loaded cores
 coverage-run:
-	@$(RUN) coverage-tests $(LOGS) dv/cov/run.sh $(COV_DIR)
+	@TEST_TIMEOUT=3600 $(RUN) coverage-tests $(LOGS) dv/cov/run.sh $(COV_DIR)
 	@$(RUN) coverage-code $(LOGS) python3 dv/cov/check_code.py $(COV_DIR)/merged.dat \
 	  --exclusions dv/cov/exclusions.txt --missed $(COV_DIR)/missed.txt
 	@$(RUN) coverage-bins $(LOGS) python3 dv/cov/check_bins.py $(COV_DIR)/merged.dat \
