@@ -53,8 +53,12 @@ module ceu_ctxsave_chk #(
   localparam logic [1:0] JobSave = 2'd0;
   localparam logic [1:0] JobHeader = 2'd1;
 
+  // Check only once a reset has been seen, because the block can start
+  // from any state before its first reset
   logic rst_n_prev;
-  wire  in_reset = !rst_n || !rst_n_prev;
+  logic reset_seen = 1'b0;
+  wire  in_reset = !rst_n || !rst_n_prev || !reset_seen;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   always @(posedge clk) rst_n_prev <= rst_n;
 

@@ -83,6 +83,17 @@ module ceu_ctxsave_restore_chk #(
     input logic [                  4:0] slot_count
 );
 
+  // Check only once a reset has been seen and its first cycle is over,
+  // because the block can start from any state before its first reset
+  logic reset_seen = 1'b0;
+  logic rst_n_prev;
+  wire live = rst_n && rst_n_prev && reset_seen;
+
+  always @(posedge clk) begin
+    rst_n_prev <= rst_n;
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam int Slots = `CEU_WARPS;
   localparam int MaxLines = 4096;
   localparam int RingW = $clog2(RING_LINES);
@@ -96,28 +107,28 @@ module ceu_ctxsave_restore_chk #(
   // Held requests keep their fields. Requests to dispatch and SIMT control
   // are withdrawn only by a stop, and image reads never.
   a_cmd_stable :
-  assert property (@(posedge clk) rst_n && cs_rd_cmd_valid && !cs_rd_cmd_ready |=>
-      !rst_n || cs_rd_cmd_valid && $stable(cs_rd_cmd_tag) && $stable(cs_rd_cmd_addr) &&
+  assert property (@(posedge clk) live && cs_rd_cmd_valid && !cs_rd_cmd_ready |=>
+      !live || cs_rd_cmd_valid && $stable(cs_rd_cmd_tag) && $stable(cs_rd_cmd_addr) &&
       $stable(cs_rd_cmd_pair) && $stable(cs_rd_cmd_ctx));
   a_resv_stable :
-  assert property (@(posedge clk) rst_n && rs_resv_valid && !rs_resv_ready |=>
-      !rst_n || abort || rs_resv_valid && $stable(rs_resv_ctx) && $stable(rs_resv_warps) &&
+  assert property (@(posedge clk) live && rs_resv_valid && !rs_resv_ready |=>
+      !live || abort || rs_resv_valid && $stable(rs_resv_ctx) && $stable(rs_resv_warps) &&
       $stable(rs_resv_blocks));
   a_place_stable :
-  assert property (@(posedge clk) rst_n && rs_place_valid && !rs_place_ready |=>
-      !rst_n || stop || rs_place_valid && $stable(rs_place_ctx) && $stable(rs_place_blocks) &&
+  assert property (@(posedge clk) live && rs_place_valid && !rs_place_ready |=>
+      !live || stop || rs_place_valid && $stable(rs_place_ctx) && $stable(rs_place_blocks) &&
       $stable(rs_place_first) && $stable(rs_place_wg_warps));
   a_reg_stable :
-  assert property (@(posedge clk) rst_n && rs_reg_valid && !rs_reg_ready |=>
-      !rst_n || stop || rs_reg_valid && $stable(rs_reg_slot) && $stable(rs_reg_index) &&
+  assert property (@(posedge clk) live && rs_reg_valid && !rs_reg_ready |=>
+      !live || stop || rs_reg_valid && $stable(rs_reg_slot) && $stable(rs_reg_index) &&
       $stable(rs_reg_data));
   a_launch_stable :
-  assert property (@(posedge clk) rst_n && rs_launch_valid && !rs_launch_ready |=>
-      !rst_n || stop || rs_launch_valid && $stable(rs_launch_slot) && $stable(rs_launch_pc) &&
+  assert property (@(posedge clk) live && rs_launch_valid && !rs_launch_ready |=>
+      !live || stop || rs_launch_valid && $stable(rs_launch_slot) && $stable(rs_launch_pc) &&
       $stable(rs_launch_mask) && $stable(rs_launch_tag));
   a_st_stable :
-  assert property (@(posedge clk) rst_n && st_ld_valid && !st_ld_ready |=>
-      !rst_n || stop || st_ld_valid && $stable(st_ld_slot) && $stable(st_ld_preds) &&
+  assert property (@(posedge clk) live && st_ld_valid && !st_ld_ready |=>
+      !live || stop || st_ld_valid && $stable(st_ld_slot) && $stable(st_ld_preds) &&
       $stable(st_ld_depth) && $stable(st_ld_loop) && $stable(st_ld_else) &&
       $stable(st_ld_entry) && $stable(st_ld_other));
 
@@ -128,46 +139,46 @@ module ceu_ctxsave_restore_chk #(
 
   // Jobs start only on an idle engine, and a read on its own context
   a_start_idle :
-  assert property (@(posedge clk) rst_n && (hdr_start || rec_start) |-> idle);
+  assert property (@(posedge clk) live && (hdr_start || rec_start) |-> idle);
   a_one_start :
-  assert property (@(posedge clk) rst_n |-> !(hdr_start && rec_start));
+  assert property (@(posedge clk) live |-> !(hdr_start && rec_start));
   a_cmd_ctx :
-  assert property (@(posedge clk) rst_n && cs_rd_cmd_valid |-> cs_rd_cmd_ctx == job_ctx);
+  assert property (@(posedge clk) live && cs_rd_cmd_valid |-> cs_rd_cmd_ctx == job_ctx);
   a_busy :
-  assert property (@(posedge clk) rst_n && (outstanding != 0) |-> busy[job_ctx]);
+  assert property (@(posedge clk) live && (outstanding != 0) |-> busy[job_ctx]);
 
   // Landing buffer: a read is issued only into free places, and never more
   // lines are held or expected than the buffer has
   a_reserve :
-  assert property (@(posedge clk) rst_n && load_record |->
+  assert property (@(posedge clk) live && load_record |->
       (issue_count - ring_pop_count) + issue_step <= RING_LINES);
   a_ring_bound :
-  assert property (@(posedge clk) rst_n && running |-> (issue_count - ring_pop_count) <=
+  assert property (@(posedge clk) live && running |-> (issue_count - ring_pop_count) <=
       RING_LINES);
   a_land_empty :
-  assert property (@(posedge clk) rst_n && record_landed |-> !ring_full[land_entry]);
+  assert property (@(posedge clk) live && record_landed |-> !ring_full[land_entry]);
   a_pair_aligned :
-  assert property (@(posedge clk) rst_n && cs_rd_cmd_valid && cs_rd_cmd_pair |->
+  assert property (@(posedge clk) live && cs_rd_cmd_valid && cs_rd_cmd_pair |->
       cs_rd_cmd_addr[6:0] == 7'd0);
 
   // A job ends only when every read is answered
   a_done_answered :
-  assert property (@(posedge clk) rst_n && (hdr_done || rec_done) |-> outstanding == 0);
+  assert property (@(posedge clk) live && (hdr_done || rec_done) |-> outstanding == 0);
   a_stop_ends :
-  assert property (@(posedge clk) rst_n && records_drained |=> !rst_n || idle && rec_done);
+  assert property (@(posedge clk) live && records_drained |=> !live || idle && rec_done);
   a_abort_stops :
-  assert property (@(posedge clk) rst_n && running && abort |=> !rst_n || stop || idle);
+  assert property (@(posedge clk) live && running && abort |=> !live || stop || idle);
   a_land_in_job :
-  assert property (@(posedge clk) rst_n && land_valid |-> !idle);
+  assert property (@(posedge clk) live && land_valid |-> !idle);
   a_whole_ends :
-  assert property (@(posedge clk) rst_n && records_whole |=> !rst_n || idle && rec_done);
+  assert property (@(posedge clk) live && records_whole |=> !live || idle && rec_done);
 
   // Reservation only for a checked header with warps
   a_resv_warps :
-  assert property (@(posedge clk) rst_n && rs_resv_valid |->
+  assert property (@(posedge clk) live && rs_resv_valid |->
       rs_resv_warps != 0 && rs_resv_warps <= WARPS && rs_resv_ctx == job_ctx);
   a_fault_code :
-  assert property (@(posedge clk) rst_n && fault_valid |->
+  assert property (@(posedge clk) live && fault_valid |->
       fault_report[`CEU_FREP_CODE] == `CEU_FAULT_RESTORE &&
       fault_report[`CEU_FREP_SLOT] == 0 && fault_report[`CEU_FREP_PC] == 0);
 
@@ -187,7 +198,7 @@ module ceu_ctxsave_restore_chk #(
   bit job_rec;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!live) begin
       job_rec <= 1'b0;
       faults = 0;
       issued_lines = 0;
@@ -292,10 +303,10 @@ module ceu_ctxsave_restore_chk #(
 
   // Record requests only while the records phase runs
   a_place_in_job :
-  assert property (@(posedge clk) rst_n && (rs_place_valid || rs_reg_valid || st_ld_valid ||
+  assert property (@(posedge clk) live && (rs_place_valid || rs_reg_valid || st_ld_valid ||
       rs_launch_valid) |-> running && !stop);
   a_resume_one :
-  assert property (@(posedge clk) rst_n |-> $onehot0(resume_done));
+  assert property (@(posedge clk) live |-> $onehot0(resume_done));
 
 endmodule
 

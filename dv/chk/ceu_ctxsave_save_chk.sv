@@ -82,8 +82,12 @@ module ceu_ctxsave_save_chk #(
 
   localparam int Lines = 1 << LineW;
 
+  // Check only once a reset has been seen, because the block can start
+  // from any state before its first reset
   logic rst_n_prev;
-  wire  in_reset = !rst_n || !rst_n_prev;
+  logic reset_seen = 1'b0;
+  wire  in_reset = !rst_n || !rst_n_prev || !reset_seen;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   always @(posedge clk) rst_n_prev <= rst_n;
 
