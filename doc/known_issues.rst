@@ -35,45 +35,37 @@ Checks that fail
        both ports and passes, and ``drr-latency`` shows that the other
        contexts split what context 0 leaves by their weights.
 
-   * - ``preempt-refused``, ``preempt-kill-saved``, ``preempt-open-wg``,
-       ``preempt-two-resumes``, ``preempt-save-error``,
-       ``preempt-restore-error-header``, ``preempt-restore-error-record``,
-       ``preempt-image-fields``, ``preempt-quota-lowered``,
-       ``preempt-sampler``, ``preempt-resume-headroom``, ``preempt-p2``,
-       ``preempt-kill-wait``, ``preempt-fp64-c``
-     - The SIMT checker's ``a_read_stable`` (read fields stay as they were
-       at the done pulse until the next read is taken) fails in every cycle
-       from a few cycles after the first ``PREEMPT`` of these runs, and the
-       simulator stops at its error limit. Run with the limit lifted
-       (``SIM_FLAGS="--threads 1 --timescale 1ns/1ps --stop-after-errors
-       100000000"``), every check of each test passes and the assertion is
-       the only failure.
-   * - ``preempt-kill-write``
-     - ``a_read_stable`` as above, and the save stream checker's
-       ``a_halt_bound`` when a ``KILL`` meets a save whose write responses
-       take 3,000 cycles. The interface lets the save wait for every answer
-       in flight with no bound, so the checker's bound assumes a faster
-       fabric than the interface does. Every check of the test passes.
-   * - ``preempt-kill-stream``
-     - ``a_read_stable`` as above, and in the cycle after a ``KILL`` of a
-       context whose records are being read (800-cycle read latency), the
-       dispatch checker's ``a_place_held`` and the engine checker's
-       ``a_place_hold``: the restore's placement request is withdrawn before
-       dispatch takes it. Every check of the test passes.
    * - ``preempt-reset-save``, ``preempt-reset-restore``
-     - After a reset in the middle of a save (image writes answered after
-       600 cycles), or of a restore (records read at 600 cycles), context 0
-       is enabled again and two new warps are launched and preempted. The
-       context then reads PREEMPTING for 200,000 cycles and the warps
-       retire no instruction. Reset must abandon any save or restore, so a
-       later save must complete. ``a_read_stable`` fails in these runs too.
+     - A reset is given in the middle of a save (image writes answered
+       after 600 cycles) or of a restore (records read at 600 cycles).
+       Context 0 is then enabled again, two new warps are launched and
+       preempted, and the context reads PREEMPTING for 200,000 cycles. A
+       probe of ``preempt-reset-save`` showed the save engine of the new
+       save with three image writes taken by the data master and a fourth
+       waiting, and ``m_axi_mem_awready`` and ``m_axi_mem_wready`` low in
+       every cycle after the reset, so the memory model of the testbench
+       takes no write after a reset with writes outstanding. The model's
+       reset is the likely cause, and the design is not yet cleared.
+
    * - ``preempt-p3-stream``
      - Context 1's unit-stride loads fell to 0.75 of their rate while
        context 0 was restored (2.73 bytes per cycle before, 2.05 during a
        restore of 998 cycles), below the test's margin of 0.85. Read data
        was never held off, and the restore moved 18.37 bytes per cycle. The
        window spans only about six load round trips, so the figure is
-       coarse. ``a_read_stable`` fails in this run too.
+       coarse, and the margin is the test's own, not one of the
+       specification.
+
+   * - ``coverage-bins``
+     - Cover points of preemption whose bins no test of the coverage run
+       reaches: a reset in the middle of a save and of a restore (the two
+       tests above fail and are left out of the run), a ``KILL`` after the
+       first launch of a restore, an INVAL in RESUMING and a shader access
+       to a save area (no test exists). ``preempt-random-a`` is left out of
+       the run because it fails in the coverage build only, on the dispatch
+       checker's ``a_withdraw_clears`` (a withdrawal leaves no recorded
+       arrival of its context), while it passes in the simulator of ``make
+       test``. The cause was not found. No bin was removed.
 
 Targets not yet met or measured
 -------------------------------
@@ -84,6 +76,36 @@ Targets not yet met or measured
 
    * - Target
      - State
+
+   * - Layout of ``ceu_ctxsave``
+     - ``make pnr-ceu_ctxsave`` leaves router violations at the pin edges of
+       the landing buffer's eight ``fakeregfile_128x64`` macros: 1,381 with
+       the flow's own macro placement, the best of two attempts. The second
+       attempt placed the macros in back-to-back pairs with a channel at
+       every pin edge, as the L1 does, and left 2,636, so it was not kept.
+       Extraction then stops the flow. The routed netlist of the first
+       attempt is proved equal to the RTL (``make equiv-ceu_ctxsave``), and
+       the unit meets 3.0 ns in synthesis with 141 ps to spare by the layout
+       estimate (``make synth-ceu_ctxsave``). A landing buffer on the
+       shallow ``fakeregfile_32x46`` shape, which cured the same fault in
+       the L1's miss payload, was not tried.
+
+   * - Mutants of preemption
+     - Of the 20 rows drawn on the new and changed lines (M56 to M75), 17
+       are killed and M71 is proved equivalent. M58 and M72 are waived as
+       equivalent by reasoning, with the reasons in
+       ``dv/mutants/waived.txt``, so the two waivers that the table allows
+       are both used. M72's miter passed 39 frames of PDR without deciding
+       in about 50 minutes and is not in the table of proofs.
+
+   * - Proofs of the save engine
+     - ``make formal-ctxsave`` proves the save stream at two warps, two
+       blocks and four write tags (each image line written once, none
+       outside the image, every line written before a successful end, and
+       an end within a bound of a stop), and that a context leaving
+       PREEMPTING empties the engine within 13 cycles, for saves only. The
+       restore stream is not proved, and the engine's top has no size
+       parameters, so the whole engine is not proved at a reduced size.
 
    * - Paths from input to output ports
      - The port budgets of ``syn/ceu.sdc`` give the sender and the receiver
@@ -139,6 +161,22 @@ Checks not yet run
    * - Check
      - Reason
 
+   * - ``make pnr`` on this version
+     - ``make pnr`` was started on this version's RTL and had not ended
+       when the version was written down. Every unit that preemption
+       changed routes with no violation and meets setup and hold at WC and
+       BC, except ``ceu_ctxsave`` (see above). Of those units, only the
+       routed netlists of ``ceu_ctxsave``, ``ceu_lsu_axi`` and
+       ``ceu_regfile`` were proved equal to their RTL, and the L1, the SLM
+       and the two FPUs, whose RTL did not change, were not laid out again.
+       The gate-level tests of the stitched tops were not run.
+
+   * - Preemption in the coverage build of the C variant
+     - The coverage run has preemption tests on the G variant only. The C
+       variant's preemption tests (``preempt-random-c``,
+       ``preempt-relocate-c``, ``preempt-image-edit-c``, ``preempt-rate-c``,
+       ``preempt-fp64-c``) run under ``make test``.
+
    * - Routed-netlist equivalence and the gate-level test of ``make pnr``
      - Each routed netlist is proved equal to its RTL with the macros as
        black boxes (``make equiv-BLOCK``). The proofs of ``ceu_lsu_l1`` and
@@ -176,6 +214,54 @@ Weaknesses
 
    * - Item
      - Description
+
+   * - Read data beside a restore
+     - The data master takes an image line in the cycle after its last
+       beat, so the save engine never holds up the L1. An image line can
+       still wait while the fabric has started an L1 line, the L1 holds two
+       lines and the image line's beat comes after it, until the L1 takes a
+       line. Avoiding that would need a landing place for every L1 line in
+       flight, or an ``rready`` that depends on ``rid``, which the port
+       budgets rule out.
+
+   * - Saves of warps without registers
+     - The save stream keeps one SIMT state read outstanding, so a run of
+       warps with no register blocks is paced by the read's latency.
+
+   * - Restored state at the launch
+     - The reference model checks a restored warp's context, resume PC and
+       tag at its launch. Its active mask, predicates, stack and registers
+       are checked through the instructions it retires afterwards and the
+       final fold of every register in each program, not at the launch.
+
+   * - Barrier order after a resume in the random tests
+     - The memory reference accepts any order that the rules allow for SLM
+       and global loads, so a barrier released early after a resume would
+       not always fail the random preemption tests. ``preempt-barrier``
+       checks the SLM values written before a barrier after the resume.
+
+   * - Kill-done in the completion monitor
+     - The completion monitor learns that a killed context's saved tags are
+       free from APB reads of ``IRQ_STATUS``, ``CTX_STATE`` or ``C_CTRL``,
+       and takes a ``RESUME`` as the start of a new residence, because a
+       restore launch is not seen at the ports.
+
+   * - Fetch busy while a fill is outstanding
+     - The term of ``fetch_busy`` for a warp that waits for a fill changes no
+       saved state, so no test can tell whether it is there. It is kept, as
+       the quiescence rule asks.
+
+   * - Unchecked safeguard in dispatch
+     - A planted fault that lets dispatch free a warp while it still takes
+       its blocks was not caught. The free walks the blocks no faster than
+       they are taken, so it is thought harmless, and the rule is kept.
+
+   * - Abandoned saves and restores in the checkers
+     - The engine's checkers bound an abandoned or halted job only in the
+       cycles in which none of its requests waits for the memory, whose
+       latency is not the engine's. A fabric that never answers therefore
+       hangs a drain without a checker firing, and the test's cycle watchdog
+       is what catches it.
 
    * - Layout of the tops
      - ``make pnr`` lays out and proves each unit, and the tops are not laid

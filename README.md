@@ -45,6 +45,11 @@ Verilog-2005, and the checkers and testbench are SystemVerilog.
 - Sampler and render-target message ports on the G variant.
 - Context-weighted deficit round-robin issue and a 16-deep mask stack per warp
   for structured control flow.
+- Mid-thread preemption of a context: `PREEMPT` stops its warps at an
+  instruction boundary and the save engine writes their registers and SIMT
+  state to a save image in memory and frees their slots and blocks;
+  `RESUME` reserves the whole context again, reads the image back into any
+  free slots and blocks and lets the warps go on.
 - Two variants: `ceu_g_top` (graphics, with the message ports) and
   `ceu_c_top` (compute, with FP64).
 
@@ -68,7 +73,7 @@ synthesis front end on both builds), `make test` (unit, top-level and
 directed tests in the simulator), every mutant of `dv/mutants/` against its
 catching test, the formal proofs of `doc/formal.rst` (swizzle bijection,
 arbiter wait bound, load-store share rule, miss-table ownership, return-unit
-retirement and write-table ordering), the equivalence proofs of mutants, and
+retirement, write-table ordering and the save engine), the equivalence proofs of mutants, and
 the coverage run, and closes with one `N passed, N failed` line. Under
 `make test` the tests that share a testbench run in batches that build it
 once each, so 125 such tests compile 22 times in all instead of once each. `.ci/run` installs what these need and calls it as `make -jN -k ci`,
@@ -115,6 +120,9 @@ it. The requirements' targets are in the second column.
 | SLM loads of one context while another holds every miss entry | at least 75% of the rate alone | 97.9% | `mem-slm-miss-full` |
 | SAMPLEs in the same case (G) | at least 75% of the rate alone | 98.5% | `msg-sample-miss-full` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 26 cycles for 32 registers (bound 28), 82 for 256 (bound 84) | `launch-time` |
+| Image save at 170-cycle latency, data master otherwise idle, 99,392 bytes of 8 warps | at least 24 bytes per cycle | 32.00 bytes per cycle between 20% and 80% of its beats, 30.33 from the first write to the last response; 3,516 cycles from PREEMPT to PREEMPTED | `preempt-rate` |
+| Image restore, same image | at least 24 bytes per cycle | 28.57 bytes per cycle between 20% and 80% of its beats, 26.16 from the first read to the last data; 3,898 cycles from RESUME to ENABLED | `preempt-rate` |
+| ALU busy of the other two contexts during that save | reported | FPU 66.8%, INT 96.7% (46.0% and 99.8% of all three before it) | `preempt-rate` |
 | RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 98.7% (5,774 of 5,852) | `make coverage` |
 | RTL branches run, same runs | at least 90% | 98.5% (2,710 of 2,751) | `make coverage` |
 | Bins of the test plan's cover points | every bin hit | 196 of 196, in 42 cover points | `make coverage` |
@@ -123,8 +131,8 @@ it. The requirements' targets are in the second column.
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts with charges of 0 to 3 cycles, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 74 rows: 64 killed, 8 proved equivalent, 2 waived (M58 and M72, equivalent by reasoning) | `make mutants`, `make formal-mutants` |
-| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | met by each of the 23 blocks, which route with no violation and are proved equal to their RTL; the tops are not laid out whole | `make pnr` |
-| Clock in synthesis of the tops, stitched from their units, ideal clocks and by the layout estimate | 333 MHz (3.0 ns) | met: 51 ps to spare with ideal clocks and 116 ps (G) and 254 ps (C) by the estimate | `make synth` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | met by every block that routes; `ceu_ctxsave` does not route (1,381 router violations), and `make pnr` did not finish on this version, see below; the tops are not laid out whole | `make pnr` |
+| Clock in synthesis of the tops, stitched from their units, ideal clocks and by the layout estimate | 333 MHz (3.0 ns) | met: 51 ps to spare with ideal clocks and 151 ps (G) and 266 ps (C) by the estimate | `make synth` |
 
 ## Synthesis and layout
 
@@ -143,13 +151,13 @@ instantiates with parameters of its own is printed as `INFO`, because its
 top's line decides for it. `make synth-flat-ceu_g_top` and `make
 synth-flat-ceu_c_top` synthesize a top in one run instead.
 
-`make synth` on this version, with three runs at a time on six cores,
-passed in 5 minutes 37 seconds:
+`make synth` on this version passed, in about half an hour on a machine
+that other runs loaded to about four times its cores:
 
 | Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
 | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 980,256 | 198,086 | 298 | 116 ps to spare | 51 ps | `make synth` (`synth-ceu_g_top`) |
-| `ceu_c_top` | 955,728 | 188,446 | 298 | 254 ps to spare | 51 ps | `make synth` (`synth-ceu_c_top`) |
+| `ceu_g_top` | 1,059,489 | 216,593 | 306 | 151 ps to spare | 51 ps | `make synth` (`synth-ceu_g_top`) |
+| `ceu_c_top` | 1,035,316 | 206,953 | 306 | 266 ps to spare | 51 ps | `make synth` (`synth-ceu_c_top`) |
 
 The worst path of both tops runs inside the L1, from the miss table's
 lookup region into the replay queue. The slacks with ideal clocks are those
@@ -193,34 +201,41 @@ control output after reset. It passes only if every block and both tops pass. Yo
 run one step alone with `make pnr-BLOCK`, `make equiv-BLOCK` or `make
 gate-sim`.
 
-`make pnr` on this version, with three blocks at a time on six cores, took
-23 minutes and passed:
+`make pnr` was started on this version's RTL and had not finished when this
+was written. The table gives its layouts of the units that preemption
+changed, and for `ceu_lsu_axi`, `ceu_regfile` and `ceu_ctxsave` also their
+equivalence, which were run on their own. Their equivalence proofs in the
+run, the layouts of the L1, the SLM and the two FPUs, and the gate-level
+tests had not been reached. The other rows keep the figures of the previous
+version, whose RTL they share, and the run gave the same figures for each
+of them that it reached. `ceu_ctxsave` fails, as the known issues say:
 
 | Block | Cells after synthesis | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_dispatch` | 35,135 | 0 | 0 | 481 ps | 62 ps | 981 ps | 19 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
-| `ceu_ifetch` | 33,166 | 0 | 0 | 787 ps | 67 ps | 1,102 ps | 1 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
+| `ceu_dispatch` | 49,042 | 0 | 0 | 264 ps | 68 ps | 891 ps | 20 ps | not run | `make pnr-ceu_dispatch` |
+| `ceu_ifetch` | 33,179 | 0 | 0 | 666 ps | 56 ps | 1,081 ps | 8 ps | not run | `make pnr-ceu_ifetch` |
 | `ceu_decode` | 19,338 | 0 | 0 | 371 ps | 62 ps | 923 ps | 18 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
-| `ceu_scoreboard` | 21,660 | 0 | 0 | 464 ps | 59 ps | 957 ps | 21 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
+| `ceu_scoreboard` | 21,873 | 0 | 0 | 460 ps | 60 ps | 954 ps | 23 ps | not run | `make pnr-ceu_scoreboard` |
 | `ceu_arbiter` | 2,609 | 0 | 0 | 592 ps | 26 ps | 1,013 ps | 19 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
 | `ceu_arbiter_share` | 7,477 | 0 | 0 | 252 ps | 45 ps | 870 ps | 20 ps | proved | `make pnr-ceu_arbiter_share`, `make equiv-ceu_arbiter_share` |
 | `ceu_issue` | 9,726 | 0 | 0 | 306 ps | 62 ps | 869 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
-| `ceu_opcoll` | 159,624 | 0 | 0 | 163 ps | 60 ps | 768 ps | 20 ps | proved | `make pnr-ceu_opcoll`, `make equiv-ceu_opcoll` |
-| `ceu_regfile` | 29,086 | 0 | 0 | 353 ps | 62 ps | 833 ps | 3 ps | proved | `make pnr-ceu_regfile`, `make equiv-ceu_regfile` |
+| `ceu_opcoll` | 159,591 | 0 | 0 | 139 ps | 63 ps | 789 ps | 20 ps | not run | `make pnr-ceu_opcoll` |
+| `ceu_regfile` | 29,122 | 0 | 0 | 262 ps | 67 ps | 797 ps | 2 ps | proved | `make pnr-ceu_regfile`, `make equiv-ceu_regfile` |
 | `ceu_wb` | 40,686 | 0 | 0 | 264 ps | 71 ps | 810 ps | 22 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
 | `ceu_ipu` | 33,698 | 0 | 0 | 888 ps | 59 ps | 1,143 ps | 19 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
 | `ceu_sfu` | 11,326 | 0 | 0 | 669 ps | 65 ps | 1,061 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
-| `ceu_ctrl` | 8,180 | 0 | 0 | 504 ps | 58 ps | 973 ps | 26 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
+| `ceu_ctrl` | 9,619 | 0 | 0 | 515 ps | 79 ps | 981 ps | 28 ps | not run | `make pnr-ceu_ctrl` |
 | `ceu_msg` | 45,113 | 0 | 0 | 548 ps | 63 ps | 990 ps | 20 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
 | `ceu_lsu_agu` | 66,410 | 0 | 0 | 165 ps | 43 ps | 840 ps | 7 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
 | `ceu_lsu_coal` | 27,721 | 0 | 0 | 668 ps | 66 ps | 1,068 ps | 19 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
-| `ceu_lsu_axi` | 39,497 | 0 | 0 | 513 ps | 66 ps | 994 ps | 19 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
+| `ceu_lsu_axi` | 45,094 | 0 | 0 | 247 ps | 67 ps | 875 ps | 19 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
 | `ceu_lsu_slm` | 101,256 | 0 | 0 | 228 ps | 66 ps | 834 ps | 19 ps | proved | `make pnr-ceu_lsu_slm`, `make equiv-ceu_lsu_slm` |
 | `ceu_lsu_ret` | 38,353 | 0 | 0 | 217 ps | 34 ps | 839 ps | 20 ps | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
 | `ceu_fpu_g` | 53,329 | 0 | 0 | 751 ps | 60 ps | 1,100 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
 | `ceu_fpu_c` | 74,198 | 0 | 0 | 777 ps | 55 ps | 1,107 ps | 17 ps | proved | `make pnr-ceu_fpu_c`, `make equiv-ceu_fpu_c` |
-| `ceu_simt` | 23,360 | 0 | 0 | 781 ps | 64 ps | 1,107 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
+| `ceu_simt` | 32,121 | 0 | 0 | 664 ps | 62 ps | 1,049 ps | 19 ps | not run | `make pnr-ceu_simt` |
 | `ceu_lsu_l1` | 173,669 | 0 | 0 | 134 ps | 63 ps | 805 ps | 13 ps | proved | `make pnr-ceu_lsu_l1`, `make equiv-ceu_lsu_l1` |
+| `ceu_ctxsave` | 48,638 | not read | 1,381 | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_ctxsave`, `make equiv-ceu_ctxsave` |
 
 The L1 stands in `make pnr` with its 70 macros: 32 for the data array, 26
 of 32 rows each for the write table's payload and 12 for the miss table's
@@ -247,11 +262,24 @@ version either.
 
 ## Release
 
-This version is release 1.0. `make synth`, `make pnr` and `make ci` each
-passed as a whole on it, with the figures above, every feature of the
-specification is built, and the known issues (`doc/known_issues.rst`) list
-no data corruption or hang. They list the one test that still fails,
-`drr-loops`, whose weight-4 context cannot fill its weight share of a port
-even alone, the targets that are not yet met or measured, the CI time on
-two cores, which is over its half-hour aim, and the weaknesses found so
-far.
+This version is release 1.0 with mid-thread preemption added, and it is
+not release 1.1. Preemption is built on both variants: the save engine,
+its interfaces in dispatch, SIMT control, fetch, the scoreboard, the
+register file, the data master and the control block, the reference
+model's image checks and the preemption tests. `make synth` passed on
+this version's RTL. What release 1.1 still lacks:
+
+- `ceu_ctxsave` does not route (1,381 router violations at the pin edges
+  of its landing buffer's macros, the best of two attempts), and `make pnr`
+  was not run to its end on this version.
+- Three preemption tests fail: `preempt-reset-save` and
+  `preempt-reset-restore`, whose saves after a reset hang because the
+  testbench's memory model takes no write after that reset (not yet
+  cleared), and `preempt-p3-stream`, whose load-rate margin is not met.
+  The coverage run leaves bins of preemption empty.
+- Two mutants of preemption are waived instead of proved, and the restore
+  stream has no formal proof.
+
+The known issues (`doc/known_issues.rst`) give each with its figures, and
+list `drr-loops`, whose weight-4 context cannot fill its weight share of a
+port even alone, the CI time on two cores, and the weaknesses found so far.
