@@ -65,7 +65,10 @@ Checks that fail
        the run because it fails in the coverage build only, on the dispatch
        checker's ``a_withdraw_clears`` (a withdrawal leaves no recorded
        arrival of its context), while it passes in the simulator of ``make
-       test``. The cause was not found. No bin was removed.
+       test``. The cause was not found. ``preempt-p2`` is left out because it
+       runs past the coverage build's limit of 900 seconds a test. The last
+       coverage run hit 252 of 257 bins, in 50 cover points, and left
+       exactly the five bins named here empty. No bin was removed.
 
 Targets not yet met or measured
 -------------------------------

@@ -70,11 +70,10 @@ add none), or because they run for minutes under coverage (``occupancy``,
        ``mem-errors``, every ``msg-*`` test, every ``cov-*`` test, every
        ``case-*`` program, and the directed ``r6-ctrl-first``,
        ``r3-reenable``, ``apb-traffic``, ``stack-limit``, ``reset`` and
-       ``slm-window``, the top-level ``preempt-random-a``, and the directed
-       ``preempt-p2``, ``preempt-empty``, ``preempt-refused``,
-       ``preempt-open-wg``, ``preempt-fault-race``, ``preempt-barrier``,
-       ``preempt-exited``, ``preempt-stack16``, every
-       ``preempt-kill-*`` and ``preempt-reset-*`` test, and the error tests
+       ``slm-window``, and the directed ``preempt-empty``,
+       ``preempt-refused``, ``preempt-open-wg``, ``preempt-fault-race``,
+       ``preempt-barrier``, ``preempt-exited``, ``preempt-stack16``, every
+       ``preempt-kill-*`` test, and the error tests
        ``preempt-save-error``, ``preempt-restore-error-header``,
        ``preempt-restore-error-record``, ``preempt-image-fields`` and
        ``preempt-quota-lowered``
@@ -84,6 +83,12 @@ add none), or because they run for minutes under coverage (``occupancy``,
 
 The load-store unit's own testbench is not run under coverage. The top-level
 tests reach every ordering bin below without it.
+
+The tests that fail, ``preempt-reset-save`` and ``preempt-reset-restore``,
+are left out of the coverage run, and so are ``preempt-random-a``, which
+fails in the coverage build alone (see the known issues), and
+``preempt-p2``, which passes in the simulator of ``make test`` but runs past
+the coverage build's limit of 900 seconds a test.
 
 The save engine is shared by both variants, so its preemption tests run on G
 alone. A preemption test takes several minutes under coverage, so the

@@ -17,7 +17,7 @@ rm -f "$build"/dat/*.dat "$build/merged.dat"
 # for a program in dv/tests/cases, or dir:NAME:SEED for a directed test. The longest runs come
 # first in each list.
 tests_g=(
-  dir:preempt-p2:preempt_p2_a dir:preempt-kill-wait:preempt_kill_wait_a
+  dir:preempt-kill-wait:preempt_kill_wait_a
   dir:preempt-kill-stop:preempt_kill_stop_a dir:preempt-kill-saved:preempt_kill_saved_a
   dir:preempt-kill-quiesce:preempt_kill_quiesce_a dir:preempt-kill-write:preempt_kill_write_a
   dir:preempt-kill-stream:preempt_kill_stream_a dir:preempt-fault-race:preempt_fault_race_a
