@@ -76,13 +76,19 @@ arbiter wait bound, load-store share rule, miss-table ownership, return-unit
 retirement, write-table ordering and the save engine), the equivalence proofs of mutants, and
 the coverage run, and closes with one `N passed, N failed` line. Under
 `make test` the tests that share a testbench run in batches that build it
-once each, so 125 such tests compile 22 times in all instead of once each. `.ci/run` installs what these need and calls it as `make -jN -k ci`,
-with one job per core unless `CI_JOBS` sets the count. `.ci/run` on this
-version with `CI_JOBS=2`, pinned to two cores of an eight-core machine
-whose other cores ran layouts, passed all 216 checks in 2,022 s, against an
-aim of half an hour. Its longest steps were the coverage run (881 s), the
-mutant proofs (668 s), the miss-table proof (199 s) and the share proof
-(133 s).
+once each, instead of once a test. `.ci/run` installs what these need and
+calls it as `make -jN -k ci`, with one job per core unless `CI_JOBS` sets
+the count. The last `.ci/run`, with eight jobs on an eight-core machine
+that was also running layouts, took 2,219 s and counted 296 passed and 3
+failed, on a tree one step before this version: `rand-ctrl-randinit` and
+`reset-randinit` failed on the save engine's checkers, which this version
+starts only after a reset (both tests and the save engine's proof were
+rerun and pass), and the coverage run failed on `preempt-p2`'s time limit
+in the coverage build, which this version leaves out of that run. Its
+longest steps were the coverage run (1,544 s, 900 s of them `preempt-p2`),
+the mutant proofs (882 s) and the miss-table proof (487 s). No `.ci/run`
+was made on this version itself, and the CI time on two cores was not
+measured again.
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
@@ -123,9 +129,9 @@ it. The requirements' targets are in the second column.
 | Image save at 170-cycle latency, data master otherwise idle, 99,392 bytes of 8 warps | at least 24 bytes per cycle | 32.00 bytes per cycle between 20% and 80% of its beats, 30.33 from the first write to the last response; 3,516 cycles from PREEMPT to PREEMPTED | `preempt-rate` |
 | Image restore, same image | at least 24 bytes per cycle | 28.57 bytes per cycle between 20% and 80% of its beats, 26.16 from the first read to the last data; 3,898 cycles from RESUME to ENABLED | `preempt-rate` |
 | ALU busy of the other two contexts during that save | reported | FPU 66.8%, INT 96.7% (46.0% and 99.8% of all three before it) | `preempt-rate` |
-| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 98.7% (5,774 of 5,852) | `make coverage` |
-| RTL branches run, same runs | at least 90% | 98.5% (2,710 of 2,751) | `make coverage` |
-| Bins of the test plan's cover points | every bin hit | 196 of 196, in 42 cover points | `make coverage` |
+| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.1% (6,903 of 6,965) | `make coverage` |
+| RTL branches run, same runs | at least 90% | 98.5% (3,143 of 3,190) | `make coverage` |
+| Bins of the test plan's cover points | every bin hit | not met: 252 of 257, in 50 cover points; five bins of preemption are empty, see the known issues | `make coverage` |
 | FP32, FP16x2 and FP64 results, bit-exact against generated vectors | bit-exact | no mismatch: 165,947 checks on G, 213,636 on C (FP64 included) | `unit-fpu-g`, `unit-fpu-c` |
 | SFU results against NumPy float64 | within the specification's ulp bounds | 120,000 sampled, worst 0.742 of the bound (RCP) | `unit-sfu` |
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
