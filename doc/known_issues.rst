@@ -164,16 +164,6 @@ Checks not yet run
    * - Check
      - Reason
 
-   * - ``make pnr`` on this version
-     - ``make pnr`` was started on this version's RTL and had not ended
-       when the version was written down. Every unit that preemption
-       changed routes with no violation and meets setup and hold at WC and
-       BC, except ``ceu_ctxsave`` (see above). Of those units, only the
-       routed netlists of ``ceu_ctxsave``, ``ceu_lsu_axi`` and
-       ``ceu_regfile`` were proved equal to their RTL, and the L1, the SLM
-       and the two FPUs, whose RTL did not change, were not laid out again.
-       The gate-level tests of the stitched tops were not run.
-
    * - Preemption in the coverage build of the C variant
      - The coverage run has preemption tests on the G variant only. The C
        variant's preemption tests (``preempt-random-c``,

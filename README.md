@@ -137,7 +137,7 @@ it. The requirements' targets are in the second column.
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts with charges of 0 to 3 cycles, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 74 rows: 64 killed, 8 proved equivalent, 2 waived (M58 and M72, equivalent by reasoning) | `make mutants`, `make formal-mutants` |
-| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | met by every block that routes; `ceu_ctxsave` does not route (1,381 router violations), and `make pnr` did not finish on this version, see below; the tops are not laid out whole | `make pnr` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | met by each of the 24 blocks but `ceu_ctxsave`, which does not route (1,381 router violations); every routed netlist is proved equal to its RTL; the tops are not laid out whole | `make pnr` |
 | Clock in synthesis of the tops, stitched from their units, ideal clocks and by the layout estimate | 333 MHz (3.0 ns) | met: 51 ps to spare with ideal clocks and 151 ps (G) and 266 ps (C) by the estimate | `make synth` |
 
 ## Synthesis and layout
@@ -207,30 +207,26 @@ control output after reset. It passes only if every block and both tops pass. Yo
 run one step alone with `make pnr-BLOCK`, `make equiv-BLOCK` or `make
 gate-sim`.
 
-`make pnr` was started on this version's RTL and had not finished when this
-was written. The table gives its layouts of the units that preemption
-changed, and for `ceu_lsu_axi`, `ceu_regfile` and `ceu_ctxsave` also their
-equivalence, which were run on their own. Their equivalence proofs in the
-run, the layouts of the L1, the SLM and the two FPUs, and the gate-level
-tests had not been reached. The other rows keep the figures of the previous
-version, whose RTL they share, and the run gave the same figures for each
-of them that it reached. `ceu_ctxsave` fails, as the known issues say:
+`make pnr` on this version's RTL, with three blocks at a time on a machine
+that other runs loaded, laid out every block and proved every routed
+netlist equal to its RTL. It fails as a whole, because `ceu_ctxsave` does
+not route, as the known issues say. The gate-level test passes on the stitched netlist of each top (149 checks each, `gate-sim-g` and `gate-sim-c`).
 
 | Block | Cells after synthesis | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_dispatch` | 49,042 | 0 | 0 | 264 ps | 68 ps | 891 ps | 20 ps | not run | `make pnr-ceu_dispatch` |
-| `ceu_ifetch` | 33,179 | 0 | 0 | 666 ps | 56 ps | 1,081 ps | 8 ps | not run | `make pnr-ceu_ifetch` |
+| `ceu_dispatch` | 49,042 | 0 | 0 | 264 ps | 68 ps | 891 ps | 20 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
+| `ceu_ifetch` | 33,179 | 0 | 0 | 666 ps | 56 ps | 1,081 ps | 8 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
 | `ceu_decode` | 19,338 | 0 | 0 | 371 ps | 62 ps | 923 ps | 18 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
-| `ceu_scoreboard` | 21,873 | 0 | 0 | 460 ps | 60 ps | 954 ps | 23 ps | not run | `make pnr-ceu_scoreboard` |
+| `ceu_scoreboard` | 21,873 | 0 | 0 | 460 ps | 60 ps | 954 ps | 23 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
 | `ceu_arbiter` | 2,609 | 0 | 0 | 592 ps | 26 ps | 1,013 ps | 19 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
 | `ceu_arbiter_share` | 7,477 | 0 | 0 | 252 ps | 45 ps | 870 ps | 20 ps | proved | `make pnr-ceu_arbiter_share`, `make equiv-ceu_arbiter_share` |
 | `ceu_issue` | 9,726 | 0 | 0 | 306 ps | 62 ps | 869 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
-| `ceu_opcoll` | 159,591 | 0 | 0 | 139 ps | 63 ps | 789 ps | 20 ps | not run | `make pnr-ceu_opcoll` |
+| `ceu_opcoll` | 159,591 | 0 | 0 | 139 ps | 63 ps | 789 ps | 20 ps | proved | `make pnr-ceu_opcoll`, `make equiv-ceu_opcoll` |
 | `ceu_regfile` | 29,122 | 0 | 0 | 262 ps | 67 ps | 797 ps | 2 ps | proved | `make pnr-ceu_regfile`, `make equiv-ceu_regfile` |
 | `ceu_wb` | 40,686 | 0 | 0 | 264 ps | 71 ps | 810 ps | 22 ps | proved | `make pnr-ceu_wb`, `make equiv-ceu_wb` |
 | `ceu_ipu` | 33,698 | 0 | 0 | 888 ps | 59 ps | 1,143 ps | 19 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
 | `ceu_sfu` | 11,326 | 0 | 0 | 669 ps | 65 ps | 1,061 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
-| `ceu_ctrl` | 9,619 | 0 | 0 | 515 ps | 79 ps | 981 ps | 28 ps | not run | `make pnr-ceu_ctrl` |
+| `ceu_ctrl` | 9,619 | 0 | 0 | 515 ps | 79 ps | 981 ps | 28 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
 | `ceu_msg` | 45,113 | 0 | 0 | 548 ps | 63 ps | 990 ps | 20 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
 | `ceu_lsu_agu` | 66,410 | 0 | 0 | 165 ps | 43 ps | 840 ps | 7 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
 | `ceu_lsu_coal` | 27,721 | 0 | 0 | 668 ps | 66 ps | 1,068 ps | 19 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
@@ -239,7 +235,7 @@ of them that it reached. `ceu_ctxsave` fails, as the known issues say:
 | `ceu_lsu_ret` | 38,353 | 0 | 0 | 217 ps | 34 ps | 839 ps | 20 ps | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
 | `ceu_fpu_g` | 53,329 | 0 | 0 | 751 ps | 60 ps | 1,100 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
 | `ceu_fpu_c` | 74,198 | 0 | 0 | 777 ps | 55 ps | 1,107 ps | 17 ps | proved | `make pnr-ceu_fpu_c`, `make equiv-ceu_fpu_c` |
-| `ceu_simt` | 32,121 | 0 | 0 | 664 ps | 62 ps | 1,049 ps | 19 ps | not run | `make pnr-ceu_simt` |
+| `ceu_simt` | 32,121 | 0 | 0 | 664 ps | 62 ps | 1,049 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
 | `ceu_lsu_l1` | 173,669 | 0 | 0 | 134 ps | 63 ps | 805 ps | 13 ps | proved | `make pnr-ceu_lsu_l1`, `make equiv-ceu_lsu_l1` |
 | `ceu_ctxsave` | 48,638 | not read | 1,381 | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_ctxsave`, `make equiv-ceu_ctxsave` |
 
@@ -273,11 +269,13 @@ not release 1.1. Preemption is built on both variants: the save engine,
 its interfaces in dispatch, SIMT control, fetch, the scoreboard, the
 register file, the data master and the control block, the reference
 model's image checks and the preemption tests. `make synth` passed on
-this version's RTL. What release 1.1 still lacks:
+this version's RTL, and the last `make ci` is described under "Using it".
+What release 1.1 still lacks:
 
 - `ceu_ctxsave` does not route (1,381 router violations at the pin edges
-  of its landing buffer's macros, the best of two attempts), and `make pnr`
-  was not run to its end on this version.
+  of its landing buffer's macros, the best of two attempts), so `make pnr`
+  fails, although every other block routes and meets timing and every
+  routed netlist is proved equal to its RTL.
 - Three preemption tests fail: `preempt-reset-save` and
   `preempt-reset-restore`, whose saves after a reset hang because the
   testbench's memory model takes no write after that reset (not yet
