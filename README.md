@@ -87,8 +87,10 @@ rerun and pass), and the coverage run failed on `preempt-p2`'s time limit
 in the coverage build, which this version leaves out of that run. Its
 longest steps were the coverage run (1,544 s, 900 s of them `preempt-p2`),
 the mutant proofs (882 s) and the miss-table proof (487 s). No `.ci/run`
-was made on this version itself, and the CI time on two cores was not
-measured again.
+was made on this version itself. Its coverage run was made again on this
+version (`make coverage-run` with six jobs) and passed its tests in 662 s
+with the figures below, and the CI time on two cores was not measured
+again.
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
