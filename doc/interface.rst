@@ -27,6 +27,11 @@ such a cycle. The register file, caches and SLM are not cleared by reset, and
 nothing that you can observe depends on their contents before they are
 written.
 
+The block is timed at 3.0 ns with every input arriving between 50 ps and
+1,500 ps after the rising edge of ``clk``, driven by a BUFx2 cell, and with
+every output valid by 1,500 ps after the edge and held for at least 50 ps
+after it, into a 2 fF load.
+
 No transfer completes at a port of the block while the logic is in reset, in
 either direction. Every ready and valid output, ``irq``, the headroom outputs
 and the APB response are gated by a register that follows ``rst_n`` with the
@@ -384,7 +389,10 @@ Each warp produces one completion beat on ``m_done_*``.
 
 Beats leave in the order in which warps end. A launched warp ends when
 dispatch starts to free it (the beat is queued before its slot and blocks are
-returned), and a dropped warp ends when its header is accepted. When
+returned), and a dropped warp ends when its header is accepted. A warp that
+has executed EXIT ends only once every memory operation it issued has
+completed, so its stores have their write responses before its beat is
+queued. When
 ``m_done_tready`` is low, the beat waits with ``tdata`` stable, and the warps
 behind it wait to be freed or dropped, so no beat is ever lost. A warp that
 has executed EXIT keeps its slot and blocks until its beat has been loaded
@@ -854,15 +862,21 @@ one cycle, the report of the lowest source number below is recorded.
    * - code
      - The fault code.
    * - slot
-     - The warp slot of the faulting instruction. 0 for quota and kill.
+     - The warp slot of the faulting instruction. 0 for quota, kill, save
+       and restore faults.
    * - PC
      - The PC of the faulting instruction. For a quota fault, the kernel PC
-       of the first header. 0 for kill.
+       of the first header. 0 for kill, save and restore faults.
    * - address
-     - The byte address of the faulting access for memory and fetch faults.
-       For a quota fault, bits 31:0 of the first header. For a message
-       fault, the word given in Message ports. For a save or restore fault,
-       the byte address of the image line that failed. Otherwise 0.
+     - The byte address of the faulting access for memory faults. For
+       ``CEU_FAULT_DATA``, ``CEU_FAULT_NO_EXCL`` and ``CEU_FAULT_RETRY``,
+       the 64-byte aligned address of the line. For ``CEU_FAULT_FETCH``,
+       the PC of the faulting instruction. For a register-bounds fault, the
+       number of the first register operand that fails, in the order src0,
+       src1, src2, dst, and for a pair or quad its first register. For a
+       quota fault, bits 31:0 of the first header. For a message fault, the
+       word given in Message ports. For a save or restore fault, the byte
+       address of the image line that failed. Otherwise 0.
 
 .. list-table:: Fault sources, in priority order
    :header-rows: 1
@@ -982,9 +996,11 @@ in three steps.
    ``A + 1`` (its grant pulses in ``A + 2``), as after a ``KILL``, and none
    later. Nothing is discarded. A header of the context that dispatch places
    up to and including cycle ``A`` opens a workgroup that is completed: its
-   remaining packets are accepted and its warps launched. Headers of the
-   context that dispatch decides on from ``A + 1`` are dropped by rule 1 of
-   the workgroup rules.
+   remaining packets are accepted and its warps launched. A header that
+   dispatch would place in cycle ``A`` itself is placed only when the
+   context has a live warp in that cycle, and is dropped otherwise. Headers
+   of the context that dispatch decides on from ``A + 1`` are dropped by
+   rule 1 of the workgroup rules.
 2. Quiesce. Instructions already granted complete, control instructions
    included, loads, atomics and sampler messages write their registers, and
    stores are acknowledged. A BAR in flight registers its arrival, and an
@@ -1056,7 +1072,9 @@ Save image
 ~~~~~~~~~~
 
 The image is a run of 64-byte lines at ``C_SAVE_BASE``, written and read
-with ``aruser`` and ``awuser`` set to the context. It holds a header line
+with ``aruser`` and ``awuser`` set to the context. A restore reads two image
+lines that share a 128-byte region with one region read, and any other line
+with a line read. The image holds a header line
 and then one record per saved warp. Each record is two state lines followed
 by the warp's ``8 * BLOCKS`` registers in register order, one line each,
 with channel ``c`` in bytes ``4c`` to ``4c + 3`` as a unit-stride store of
@@ -1271,7 +1289,9 @@ Exclusive accesses have ``arlock`` or ``awlock`` set and use IDs 12 to 15,
 one for each atomic sequence that can be in flight. Every other transfer
 uses IDs 0 to 11. A new transfer takes the next of these IDs in round-robin
 order, skipping any ID whose tracking is full. Reads and writes are tracked
-separately, so one ID number can be in use on both at once.
+separately, so one ID number can be in use on both at once. Reads and writes
+each have one round-robin pointer, which image transfers and L1 transfers
+share.
 
 Save image traffic is never exclusive, so it always uses IDs 0 to 11, and
 its ``aruser`` and ``awuser`` carry the context being saved or restored. It
@@ -1390,8 +1410,8 @@ Both request streams use the same header.
      - Coordinate ``u``, the register ``src0``.
    * - SAMPLE
      - 3, 4
-     - Coordinate ``v``, the register ``src1``, or ``imm`` in every
-       channel when ``imm_en`` is set. ``tlast`` is set on beat 4.
+     - Coordinate ``v``, the register ``src1``. ``tlast`` is set on beat
+       4.
    * - RTWRITE
      - ``2k+1``, ``2k+2``
      - Component ``k`` (0 to 3), the register ``src0+k``. ``tlast`` is
@@ -1658,8 +1678,8 @@ Where requests meet
    * - SLM zeroing and instructions
      - Zeroing writes one 128-byte row of the window per cycle, from
        ``C_SLM_BASE`` up, and holds every SLM instruction of every context
-       until it is done. Instructions of the context being enabled are held
-       by dispatch and do not reach the SLM.
+       until it is done. The context being enabled has no instruction in
+       flight, because dispatch drops its headers until it reads ENABLED.
    * - Accesses of one channel on the same bytes, global or SLM
      - Every aligned access of one channel (1, 2, 4 or 8 bytes, b64
        included) is single-copy atomic. A load that returns a byte of a

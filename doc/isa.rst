@@ -51,15 +51,18 @@ Encoding
      - Negate the predicate operand when it is read (SEL).
    * - 47
      - imm_en
-     - Replace src1 by ``imm`` in every channel.
+     - Replace src1 by ``imm`` in every channel. The ``neg`` and ``abs``
+       bits of source 1 then apply to ``imm``.
    * - 50:48
      - neg
      - Negate source 0, 1 or 2 (bit 48 is source 0). Floating-point
-       operations only, ignored elsewhere.
+       operations only, ignored elsewhere. Ignored on the integer source of
+       I2F and U2F.
    * - 53:51
      - abs
      - Absolute value of source 0, 1 or 2. Applied before ``neg``.
-       Floating-point operations only, ignored elsewhere.
+       Floating-point operations only, ignored elsewhere. Ignored on the
+       integer source of I2F and U2F.
    * - 55:54
      - reserved
      - Must be zero.
@@ -455,6 +458,8 @@ is stated.
    * - 0x69
      - BAR
      - Wait until every warp of the workgroup has reached a BAR or ended.
+       BAR does not order memory. A warp that shares data through memory
+       with the other warps of its workgroup executes FENCE before BAR.
    * - 0x6A
      - FENCE
      - Wait until every memory operation of the warp has completed.

@@ -18,6 +18,9 @@ Rules 5 to 11 were settled with the models. A write below means a
 store or a global atomic, and a write is *open* on its line from the moment
 the LSU accepts it until its final response: the write response of a store,
 or for an atomic the EXOKAY write response, its fault or its abandonment.
+The rules apply in the order in which the L1 accepts or allocates requests.
+Its read queue can be overtaken, so the data master may present a fill read
+after a write or exclusive read that the L1 accepted later.
 
 1. A load to a line waits while a write is open on that line, and a region
    burst never reads a line that has an open write. This includes an atomic
@@ -47,7 +50,9 @@ or for an atomic the EXOKAY write response, its fault or its abandonment.
 6. A write to a line does not start while a fill of that line has loads
    waiting on it. Loads of every warp count, not only the writer's own. The
    unrequested line of a region burst has no waiting loads, so it does not
-   hold the write back and is marked under rule 2 instead.
+   hold the write back and is marked under rule 2 instead. An atomic's
+   exclusive read may start while a fill of its line has waiting loads. Its
+   exclusive write may not.
 7. An atomic counts as an open write from acceptance, so a later load of the
    line waits for its final response (rule 1) and sees its result.
 8. An invalidation of a context (the APB command, or enabling the context)
