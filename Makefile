@@ -69,6 +69,9 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
 TOP_TESTS += preempt-random-a preempt-random-b preempt-random-c preempt-relocate \
   preempt-relocate-c preempt-image-edit preempt-image-edit-c preempt-rate preempt-rate-c
 
+# Shares with both ALU ports busy, and SLM and SAMPLE rates beside slow global loads
+TOP_TESTS += drr-dual-a drr-dual-b mem-slm-slow-fill mem-slm-slow-fill-c msg-sample-slow-fill
+
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
   stack-limit kill-drain reset drr-alternate slm-window wg-cancel \

@@ -53,7 +53,9 @@ add none), or because they run for minutes under coverage (``occupancy``,
 ``drr-loops``, ``drr-loops-full``, ``drr-latency``, ``drr-empty``,
 ``drr-late``, ``mem-slm-miss-full``, ``msg-sample-miss-full``). The directed ``apb-disable-header``,
 ``apb-kill-fault`` and ``apb-disable-fault`` and the top-level
-``reset-pulse`` have not been run under coverage.
+``reset-pulse`` have not been run under coverage, and neither have
+``drr-dual-a``, ``drr-dual-b``, ``mem-slm-slow-fill``,
+``mem-slm-slow-fill-c`` and ``msg-sample-slow-fill``.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +251,19 @@ under OFF, and at least one cycle for every grant.
        charged to the three of them within 5% of 2:1:1, each share taken
        relative to its own (for weight 2 of 4, between 0.475 and 0.525).
        Context 0's part of each port is printed beside its part alone.
+   * - ``drr-dual-a``, ``drr-dual-b``
+     - Weights 1:1:1:8 (``-a``) and 1:2:4:8 (``-b``), written before any
+       warp is launched. Four warps per context, each in a loop without
+       exit of 64 FFMA and 64 IMAD in turn, independent of each other,
+       under full masks and SCC. The shared run goes first, then each
+       context runs its four warps alone, and every run ends with a kill.
+     - Each context alone is charged at least 90% of the cycles of both
+       ALU ports. In the shared run, the span starts 1,500 cycles after
+       the last launch and lasts 11,500 cycles. Every window of each ALU
+       port, and of both ports counted together, holds every context's
+       share of instructions within 5%. ``C_ISSUED`` of every context,
+       read at both ends of the first and of the last window of the span,
+       gives shares within 5% as well.
 
 The wait bound of ``drr-empty`` is the one that the Microarchitecture
 document gives for the arbiter and that ``ceu_arbiter_chk`` asserts in every
@@ -382,6 +397,33 @@ rate is at least 75% of the rate alone.
    * - ``msg-sample-miss-full``
      - 64 passes of four SAMPLEs per warp, answered by the sampler after 40
        to 80 cycles.
+
+The slow-fill tests hold the same rule at memory latencies of 600 and 300
+cycles, with one and then two warps of context 1, too few to fill the
+load-store port. Context 1 runs a loop without exit, and each of its runs
+ends with a kill. Its rate is counted over 3,000 cycles that start 1,500
+cycles after its last launch, first alone and then beside context 0.
+Context 0 runs eight warps of unit-stride loads of 16 fresh lines a pass,
+each line the only one read of its region, so that its warps ask for twice
+as many regions as there are miss entries. Context 1 starts once 64 reads
+of context 0 are outstanding. In the shared window the reads outstanding may
+not exceed 64 and must reach it, and context 0 must retire loads. After each
+case the model must have checked every word of every load written. Each of
+the four cases passes when the shared rate is at least 75% of the rate
+alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Context 1 runs
+   * - ``mem-slm-slow-fill``, ``mem-slm-slow-fill-c``
+     - Eight SLM stores of its own area and a FENCE, then passes of eight
+       unit-stride SLM loads per warp.
+   * - ``msg-sample-slow-fill``
+     - Passes of four SAMPLEs per warp, answered by the sampler after 20
+       cycles.
 
 Preemption under random traffic
 -------------------------------

@@ -61,6 +61,8 @@ class ceu_tests;
       "preempt-relocate": ceu_tests_preempt::relocate(env);
       "preempt-image-edit": ceu_tests_preempt::image_edit(env);
       "preempt-rate": ceu_tests_preempt::rate(env);
+      "mem-slm-slow-fill", "msg-sample-slow-fill", "drr-dual-a", "drr-dual-b":
+      ceu_tests_share::run(env, name);
       default: ceu_obs::error($sformatf("unknown test %s", name));
     endcase
     env.report(name);
