@@ -1243,12 +1243,19 @@ line takes two beats.
      - 64-byte aligned
      - ``wstrb`` carries the byte enables of the store. A write of the save
        image has every strobe set.
+   * - Exclusive write
+     - 1
+     - 64-byte aligned
+     - The write of a global atomic. It has the ID, address, size and length
+       of its exclusive read, whichever half of the line its strobes touch.
+       ``wstrb`` is set only on the words that the atomic writes.
    * - Half-line write
      - 0
      - 32-byte aligned
-     - Sent instead of a line write when the strobes touch only one 32-byte
-       half of the line (the address is then that half's). A write with no
-       strobe set is sent this way at the lower half.
+     - Sent instead of a line write when the write is not exclusive and its
+       strobes touch only one 32-byte half of the line (the address is then
+       that half's). Such a write with no strobe set is sent at the lower
+       half.
 
 .. list-table:: Data master constant fields
    :header-rows: 1

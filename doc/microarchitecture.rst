@@ -2097,6 +2097,13 @@ Exclusive commands use AXI IDs 12 to 15, one per sequence (``CEU_XSEQS``).
 Other commands use IDs 0 to 11. The AXI master keeps the tags of each ID in
 issue order, because AXI returns the responses of one ID in order.
 
+A plain write whose strobes touch one 32-byte half of the line is sent as
+that half alone, in one beat. An exclusive write is always sent as the whole
+line in two beats, with the strobes of the command, because AXI fails an
+exclusive write whose address, size or length differ from those of the
+exclusive read of its ID. The master takes the form from ``wr_cmd_excl`` and
+the strobes when the write is issued.
+
 The save engine reaches the master through ``ceu_lsu``, on a port of its own
 with the fields of the L1's ports. Its reads may be lines or pairs, and its
 writes are whole lines, sent with every strobe set.

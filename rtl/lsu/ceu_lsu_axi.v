@@ -534,10 +534,14 @@ module ceu_lsu_axi (
   wire wr_issue_excl = wr_l1_issue && wr_front_excl;
   wire [ID_W-1:0] wr_id = wr_issue_excl ? wr_excl_id : wr_plain[ID_W-1:0];
 
-  // Send one beat when the strobes of an L1 write touch one half only. The
+  // Send one beat when the strobes of a plain L1 write touch one half only.
+  // An exclusive write keeps the whole line, because AXI fails an exclusive
+  // write whose address, size or length differ from its exclusive read. The
   // engine writes whole lines.
-  wire lower_only = ~|wr_front_strb[LINE_BYTES-1:STRB_W];
-  wire upper_only = ~|wr_front_strb[STRB_W-1:0] && !lower_only;
+  wire lower_empty = ~|wr_front_strb[STRB_W-1:0];
+  wire upper_empty = ~|wr_front_strb[LINE_BYTES-1:STRB_W];
+  wire lower_only = upper_empty && !wr_front_excl;
+  wire upper_only = lower_empty && !upper_empty && !wr_front_excl;
   wire issue_lower = wr_l1_issue && lower_only;
   wire issue_upper = wr_l1_issue && upper_only;
 
