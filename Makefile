@@ -44,7 +44,7 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-ifetch-stop-a unit-ifetch-stop-b \
   unit-msg-random-a unit-msg-random-b \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
-  unit-lsu-axi-engine-mix unit-lsu-axi-engine-rate \
+  unit-lsu-axi-engine-mix unit-lsu-axi-engine-rate unit-lsu-axi-excl-pair \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
   unit-lsu-front unit-opcoll-lsu unit-opcoll-lsu-save unit-issue-lsu \
   unit-ram unit-ram-macros unit-regfile unit-regfile-save unit-regfile-save-hold $(LSU_UNIT_TESTS) \
@@ -201,12 +201,13 @@ test-unit-lsu-alu: $(BUILD)/vec/.done
 	  $(SIM) $(SIM_FLAGS) -f dv/unit/lsu_alu/tb_ceu_lsu_atom_alu.f --top tb_ceu_lsu_atom_alu \
 	  --seed $(call seed,lsu-alu-mix) +SEED=$(call seed,lsu-alu-mix) +VEC_DIR=$(BUILD)/vec
 
-# The engine tests name their mode, the random ones run with the engine idle
+# The engine and exclusive-pair tests name their mode, the random ones run
+# with the engine idle
 test-unit-lsu-axi-%:
 	@$(RUN) unit-lsu-axi-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_lsu-axi) \
 	  --seed $(call seed,lsu_axi_$(subst -,_,$*)) +SEED=$(call seed,lsu_axi_$(subst -,_,$*)) \
-	  $(if $(filter engine-%,$*),+MODE=$*)
+	  $(if $(filter engine-% excl-pair,$*),+MODE=$*)
 
 test-unit-lsu-slm-%:
 	@$(RUN) unit-lsu-slm-$* $(LOGS) \

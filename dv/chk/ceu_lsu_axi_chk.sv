@@ -53,6 +53,7 @@ module ceu_lsu_axi_chk (
     input logic [    `CEU_MEM_ID_W-1:0] m_axi_mem_awid,
     input logic [  `CEU_AXI_ADDR_W-1:0] m_axi_mem_awaddr,
     input logic [                  7:0] m_axi_mem_awlen,
+    input logic [                  2:0] m_axi_mem_awsize,
     input logic                         m_axi_mem_awlock,
     input logic [  `CEU_AXI_USER_W-1:0] m_axi_mem_awuser,
     input logic                         m_axi_mem_wvalid,
@@ -69,6 +70,7 @@ module ceu_lsu_axi_chk (
     input logic [    `CEU_MEM_ID_W-1:0] m_axi_mem_arid,
     input logic [  `CEU_AXI_ADDR_W-1:0] m_axi_mem_araddr,
     input logic [                  7:0] m_axi_mem_arlen,
+    input logic [                  2:0] m_axi_mem_arsize,
     input logic                         m_axi_mem_arlock,
     input logic [  `CEU_AXI_USER_W-1:0] m_axi_mem_aruser,
     input logic                         m_axi_mem_rvalid,
@@ -441,8 +443,10 @@ module ceu_lsu_axi_chk (
     end
   end
 
-  // Beats of each write command, one when its strobes touch one half only
-  assign wr_single = (wr_cmd_strb[63:32] == 32'd0) || (wr_cmd_strb[31:0] == 32'd0);
+  // Beats of each write command, one when the strobes of a plain write touch
+  // one half only
+  assign wr_single = !wr_cmd_excl &&
+      ((wr_cmd_strb[63:32] == 32'd0) || (wr_cmd_strb[31:0] == 32'd0));
   always_comb begin
     w_head_len  = (w_len_q.size() != 0) ? w_len_q[0] : 0;
     aw_head_len = (aw_len_q.size() != 0) ? aw_len_q[0] : 0;
@@ -601,6 +605,37 @@ module ceu_lsu_axi_chk (
   assert property (@(posedge clk) disable iff (in_reset)
       wr_l1_issue && wr_front_excl |-> wr_id == {2'b11, wr_front_tag[1:0]});
 
+  // Record the last exclusive read of each ID
+  logic excl_rd_known[IDS];
+  logic [`CEU_AXI_ADDR_W-1:0] excl_rd_addr[IDS];
+  logic [2:0] excl_rd_size[IDS];
+  logic [7:0] excl_rd_len[IDS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < IDS; id++) excl_rd_known[id] <= 1'b0;
+    end else if (ar_fire && m_axi_mem_arlock) begin
+      excl_rd_known[m_axi_mem_arid] <= 1'b1;
+      excl_rd_addr[m_axi_mem_arid]  <= m_axi_mem_araddr;
+      excl_rd_size[m_axi_mem_arid]  <= m_axi_mem_arsize;
+      excl_rd_len[m_axi_mem_arid]   <= m_axi_mem_arlen;
+    end
+  end
+
+  // An exclusive write must repeat the address, size and length of the last
+  // exclusive read of its ID, or the slave's monitor fails it (AMBA AXI4,
+  // section A7.2.4)
+  a_excl_write_matches_read :
+  assert property (@(posedge clk) disable iff (in_reset)
+      aw_fire && m_axi_mem_awlock |-> excl_rd_known[m_axi_mem_awid] &&
+      m_axi_mem_awaddr == excl_rd_addr[m_axi_mem_awid] &&
+      m_axi_mem_awsize == excl_rd_size[m_axi_mem_awid] &&
+      m_axi_mem_awlen == excl_rd_len[m_axi_mem_awid])
+  else
+    $error("exclusive write on ID %0d at %08h size %0d len %0d does not match its read",
+           $sampled(m_axi_mem_awid), $sampled(m_axi_mem_awaddr), $sampled(m_axi_mem_awsize),
+           $sampled(m_axi_mem_awlen));
+
   // Tag queues: a command is taken only into a queue with room
   a_rd_queue_room :
   assert property (@(posedge clk) disable iff (in_reset) rd_issue |-> !rd_full[rd_id]);
@@ -672,6 +707,9 @@ module ceu_lsu_axi_chk (
   cover property (@(posedge clk) disable iff (in_reset) w_fire && w_owed <= 0 && !aw_fire);
   c_excl :
   cover property (@(posedge clk) disable iff (in_reset) ar_fire && m_axi_mem_arlock);
+  c_excl_half_strobes :
+  cover property (@(posedge clk) disable iff (in_reset)
+      wr_accept && wr_cmd_excl && (wr_cmd_strb[63:32] == 32'd0 || wr_cmd_strb[31:0] == 32'd0));
 
 endmodule
 
@@ -726,6 +764,7 @@ bind ceu_lsu_axi ceu_lsu_axi_chk u_lsu_axi_chk (
     .m_axi_mem_awid   (m_axi_mem_awid),
     .m_axi_mem_awaddr (m_axi_mem_awaddr),
     .m_axi_mem_awlen  (m_axi_mem_awlen),
+    .m_axi_mem_awsize (m_axi_mem_awsize),
     .m_axi_mem_awlock (m_axi_mem_awlock),
     .m_axi_mem_awuser (m_axi_mem_awuser),
     .m_axi_mem_wvalid (m_axi_mem_wvalid),
@@ -742,6 +781,7 @@ bind ceu_lsu_axi ceu_lsu_axi_chk u_lsu_axi_chk (
     .m_axi_mem_arid   (m_axi_mem_arid),
     .m_axi_mem_araddr (m_axi_mem_araddr),
     .m_axi_mem_arlen  (m_axi_mem_arlen),
+    .m_axi_mem_arsize (m_axi_mem_arsize),
     .m_axi_mem_arlock (m_axi_mem_arlock),
     .m_axi_mem_aruser (m_axi_mem_aruser),
     .m_axi_mem_rvalid (m_axi_mem_rvalid),

@@ -166,13 +166,17 @@ module tb_ceu_lsu_axi;
   int cs_wr_limit = 256;
   // Engine reads: 0 lines only, 1 lines and pairs at random, 2 pairs only
   int cs_pair_mode = 1;
-  bit excl_rd_busy[4];
-  bit excl_wr_busy[4];
+  // Exclusive pairs per sequence: open from the read's take to the write's
+  // response, and ready for the write once the read has completed
+  bit excl_pair_open[4];
+  bit excl_pair_ready[4];
+  logic [31:0] excl_pair_addr[4];
   int busy_count[Ctxs];
   int passed = 0;
   int failed = 0;
   int reads_done = 0;
   int writes_done = 0;
+  int excl_writes_done = 0;
   int rd_tag_next = 0;
   int wr_tag_next = 0;
   int ready_percent = 70;
@@ -432,6 +436,35 @@ module tb_ceu_lsu_axi;
     end
   end
 
+  // Record the bus transfers of the directed cases
+  typedef struct {
+    logic [3:0]  id;
+    logic [31:0] addr;
+    logic [7:0]  len;
+    logic [2:0]  size;
+    bit          lock;
+  } addr_seen_t;
+
+  typedef struct {
+    logic [255:0] data;
+    logic [31:0]  strb;
+    bit           last;
+  } beat_seen_t;
+
+  bit capture = 0;
+  int writes_compared = 0;
+  addr_seen_t ar_seen_q[$];
+  addr_seen_t aw_seen_q[$];
+  beat_seen_t w_seen_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && capture) begin
+      if (arvalid && arready) ar_seen_q.push_back('{arid, araddr, arlen, arsize, arlock});
+      if (awvalid && awready) aw_seen_q.push_back('{awid, awaddr, awlen, awsize, awlock});
+      if (wvalid && wready) w_seen_q.push_back('{wdata, wstrb, wlast});
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Command side checks
   // ---------------------------------------------------------------------
@@ -474,7 +507,7 @@ module tb_ceu_lsu_axi;
           rd_open.delete(tag);
           reads_done++;
           busy_count[cmd.ctx]--;
-          if (cmd.excl) excl_rd_busy[tag%4] = 0;
+          if (cmd.excl) excl_pair_ready[tag%4] = 1;
         end
       end
     end
@@ -549,7 +582,10 @@ module tb_ceu_lsu_axi;
         wr_open.delete(tag);
         writes_done++;
         busy_count[cmd.ctx]--;
-        if (cmd.excl) excl_wr_busy[tag%4] = 0;
+        if (cmd.excl) begin
+          excl_pair_open[tag%4] = 0;
+          excl_writes_done++;
+        end
       end
     end
   end
@@ -564,8 +600,11 @@ module tb_ceu_lsu_axi;
       int tag;
       bit excl = ($urandom_range(0, 9) == 0);
       int seq_index = $urandom_range(0, 3);
-      while (rd_open.size() >= 128 || (excl && excl_rd_busy[seq_index])) @(posedge clk);
+      while (rd_open.size() >= 128) @(posedge clk);
       if (stop_traffic) break;
+
+      // Read plainly while the sequence's pair is open
+      if (excl_pair_open[seq_index]) excl = 0;
       do begin
         tag = rd_tag_next;
         rd_tag_next = (rd_tag_next + 1) % 256;
@@ -591,14 +630,19 @@ module tb_ceu_lsu_axi;
       if (rd_cmd_ready && rst_n) begin
         rd_open[tag] = cmd;
         busy_count[cmd.ctx]++;
-        if (excl) excl_rd_busy[seq_index] = 1;
+        if (excl) begin
+          excl_pair_open[seq_index] = 1;
+          excl_pair_ready[seq_index] = 0;
+          excl_pair_addr[seq_index] = cmd.addr;
+        end
       end
       repeat ($urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : 0) @(posedge clk);
     end
   endtask
 
   // Writes go to lines that no outstanding write touches, so the order in
-  // which the slave applies them does not matter
+  // which the slave applies them does not matter. An exclusive write goes to
+  // the line of its sequence's completed exclusive read, as the L1 sends it.
   task automatic write_traffic(input int count);
     for (int n = 0; n < count && !stop_traffic; n++) begin
       wr_cmd_t cmd;
@@ -606,8 +650,19 @@ module tb_ceu_lsu_axi;
       bit excl = ($urandom_range(0, 9) == 0);
       int seq_index = $urandom_range(0, 3);
       bit clash;
-      while (wr_open.size() >= 64 || (excl && excl_wr_busy[seq_index])) @(posedge clk);
+      while (wr_open.size() >= 64) @(posedge clk);
       if (stop_traffic) break;
+
+      // Take a sequence whose read is done, and write plainly when there is
+      // none or its line is busy
+      for (int step = 0; step < 4; step++) begin
+        if (!excl_pair_ready[seq_index]) seq_index = (seq_index + 1) % 4;
+      end
+      if (excl && excl_pair_ready[seq_index]) begin
+        foreach (wr_open[t]) if (wr_open[t].addr == excl_pair_addr[seq_index]) excl = 0;
+      end else begin
+        excl = 0;
+      end
       do begin
         tag = wr_tag_next;
         wr_tag_next = (wr_tag_next + 1) % 256;
@@ -615,10 +670,10 @@ module tb_ceu_lsu_axi;
           tag
       ) || (excl && (tag % 4 != seq_index)));
       do begin
-        cmd.addr = WriteBase + 64 * $urandom_range(0, 255);
+        cmd.addr = excl ? excl_pair_addr[seq_index] : WriteBase + 64 * $urandom_range(0, 255);
         clash = 0;
         foreach (wr_open[t]) if (wr_open[t].addr == cmd.addr) clash = 1;
-      end while (clash);
+      end while (clash && !excl);
       cmd.tag = 8'(tag);
       for (int k = 0; k < 16; k++) cmd.data[32*k+:32] = $urandom();
       case ($urandom_range(
@@ -645,7 +700,7 @@ module tb_ceu_lsu_axi;
       if (wr_cmd_ready && rst_n) begin
         wr_open[tag] = cmd;
         busy_count[cmd.ctx]++;
-        if (excl) excl_wr_busy[seq_index] = 1;
+        if (excl) excl_pair_ready[seq_index] = 0;
         for (int k = 0; k < 64; k++) if (cmd.strb[k]) expect_memory[cmd.addr+k] = cmd.data[8*k+:8];
       end
       repeat ($urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : 0) @(posedge clk);
@@ -768,8 +823,8 @@ module tb_ceu_lsu_axi;
     expect_memory.delete();
     for (int c = 0; c < Ctxs; c++) busy_count[c] = 0;
     for (int s = 0; s < 4; s++) begin
-      excl_rd_busy[s] = 0;
-      excl_wr_busy[s] = 0;
+      excl_pair_open[s]  = 0;
+      excl_pair_ready[s] = 0;
     end
     rst_n <= 1'b1;
 
@@ -875,8 +930,10 @@ module tb_ceu_lsu_axi;
     wait_idle();
     check_memory();
 
-    $display("tb_ceu_lsu_axi: %0d reads and %0d writes completed", reads_done, writes_done);
+    $display("tb_ceu_lsu_axi: %0d reads and %0d writes completed, %0d of them exclusive writes",
+             reads_done, writes_done, excl_writes_done);
     check(reads_done > 6000 && writes_done > 3000, "too few commands completed");
+    check(excl_writes_done > 50, "too few exclusive writes completed");
     check(cs_reads_done == 0 && cs_writes_done == 0, "engine responses with the engine idle");
   endtask
 
@@ -968,6 +1025,145 @@ module tb_ceu_lsu_axi;
     check(cs_reads_done > 4000 && cs_writes_done > 3000, "too few engine commands completed");
   endtask
 
+  // Offer one L1 command and wait until it is taken
+  task automatic offer_read(input logic [7:0] tag, input logic [31:0] addr, input bit excl);
+    rd_cmd_valid <= 1'b1;
+    rd_cmd_tag   <= tag;
+    rd_cmd_addr  <= addr;
+    rd_cmd_pair  <= 1'b0;
+    rd_cmd_excl  <= excl;
+    rd_cmd_ctx   <= 2'd1;
+    do @(posedge clk); while (!rd_cmd_ready);
+    rd_cmd_valid <= 1'b0;
+    rd_open[tag] = '{tag: tag, addr: addr, pair: 0, excl: excl, ctx: 1, lines_left: 1};
+    busy_count[1]++;
+  endtask
+
+  task automatic offer_write(input logic [7:0] tag, input logic [31:0] addr,
+                             input logic [511:0] data, input logic [63:0] strb, input bit excl);
+    wr_cmd_valid <= 1'b1;
+    wr_cmd_tag   <= tag;
+    wr_cmd_addr  <= addr;
+    wr_cmd_data  <= data;
+    wr_cmd_strb  <= strb;
+    wr_cmd_excl  <= excl;
+    wr_cmd_ctx   <= 2'd1;
+    do @(posedge clk); while (!wr_cmd_ready);
+    wr_cmd_valid <= 1'b0;
+    wr_open[tag] = '{tag: tag, addr: addr, data: data, strb: strb, excl: excl, ctx: 1};
+    busy_count[1]++;
+    for (int k = 0; k < 64; k++) if (strb[k]) expect_memory[addr+k] = data[8*k+:8];
+  endtask
+
+  // Compare one address transfer with its expected fields
+  task automatic check_addr(input string what, input addr_seen_t seen, input addr_seen_t want);
+    check(seen.id == want.id && seen.addr == want.addr && seen.len == want.len &&
+          seen.size == want.size && seen.lock == want.lock, $sformatf(
+          "%s: id %0d addr %08h len %0d size %0d lock %0d, expected id %0d addr %08h len %0d size %0d lock %0d",
+          what, seen.id, seen.addr, seen.len, seen.size, seen.lock, want.id, want.addr, want.len,
+          want.size, want.lock));
+  endtask
+
+  // Check the bursts of one write against the AXI rule and the burst table:
+  // an exclusive write repeats its read, a plain write that touches one half
+  // goes as that half alone, and any other write as the whole line
+  task automatic check_write(input string what, input addr_seen_t want_ar, input bit excl,
+                             input logic [31:0] line, input logic [511:0] data,
+                             input logic [63:0] strb);
+    addr_seen_t want_aw;
+    bit lower_only = (strb[63:32] == 32'd0);
+    bit upper_only = (strb[31:0] == 32'd0) && !lower_only;
+    int first_half = upper_only ? 1 : 0;
+    int beats = (!excl && (lower_only || upper_only)) ? 1 : 2;
+
+    if (excl) begin
+      want_aw = want_ar;
+    end else begin
+      want_aw = '{id: aw_seen_q.size() ? aw_seen_q[0].id : 4'd0, addr: line + 32 * first_half,
+                  len: 8'(beats - 1), size: 3'd5, lock: 1'b0};
+      if (aw_seen_q.size() != 0) check(aw_seen_q[0].id < 12, $sformatf(
+            "%s: plain write on exclusive ID %0d", what, aw_seen_q[0].id));
+    end
+
+    check(aw_seen_q.size() == 1, $sformatf("%s: %0d write bursts", what, aw_seen_q.size()));
+    if (aw_seen_q.size() == 1) writes_compared++;
+    if (aw_seen_q.size() != 0) check_addr({what, ": write address"}, aw_seen_q[0], want_aw);
+    check(w_seen_q.size() == beats, $sformatf("%s: %0d write beats, expected %0d", what,
+                                              w_seen_q.size(), beats));
+    for (int n = 0; n < beats && n < w_seen_q.size(); n++) begin
+      automatic int half = (beats == 1) ? first_half : n;
+      check(w_seen_q[n].strb == strb[32*half+:32] && w_seen_q[n].last == (n == beats - 1) &&
+            (w_seen_q[n].data & strb_mask(w_seen_q[n].strb)) ==
+            (data[256*half+:256] & strb_mask(strb[32*half+:32])), $sformatf(
+            "%s: beat %0d strobes %08h last %0d, expected strobes %08h last %0d", what, n,
+            w_seen_q[n].strb, w_seen_q[n].last, strb[32*half+:32], n == beats - 1));
+    end
+  endtask
+
+  function automatic logic [255:0] strb_mask(input logic [31:0] strb);
+    logic [255:0] mask;
+    for (int k = 0; k < 32; k++) mask[8*k+:8] = {8{strb[k]}};
+    return mask;
+  endfunction
+
+  // One exclusive pair of a global atomic on sequence seq: the read, then
+  // the write once the read has completed
+  task automatic excl_pair(input string what, input int seq, input logic [31:0] line,
+                           input logic [63:0] strb);
+    logic [511:0] data;
+    addr_seen_t want_ar = '{id: 4'(12 + seq), addr: line, len: 8'd1, size: 3'd5, lock: 1'b1};
+    for (int k = 0; k < 16; k++) data[32*k+:32] = $urandom();
+    $display("tb_ceu_lsu_axi: %s", what);
+    ar_seen_q.delete();
+    aw_seen_q.delete();
+    w_seen_q.delete();
+    offer_read(8'h80 | 8'(seq), line, 1'b1);
+    wait_idle();
+    check(ar_seen_q.size() == 1, $sformatf("%s: %0d read bursts", what, ar_seen_q.size()));
+    if (ar_seen_q.size() != 0) check_addr({what, ": read address"}, ar_seen_q[0], want_ar);
+    offer_write(8'h80 | 8'(seq), line, data, strb, 1'b1);
+    wait_idle();
+    check_write(what, want_ar, 1'b1, line, data, strb);
+  endtask
+
+  task automatic plain_write(input string what, input logic [7:0] tag, input logic [31:0] line,
+                             input logic [63:0] strb);
+    logic [511:0] data;
+    for (int k = 0; k < 16; k++) data[32*k+:32] = $urandom();
+    $display("tb_ceu_lsu_axi: %s", what);
+    aw_seen_q.delete();
+    w_seen_q.delete();
+    offer_write(tag, line, data, strb, 1'b0);
+    wait_idle();
+    check_write(what, '{default: '0}, 1'b0, line, data, strb);
+  endtask
+
+  // Exclusive pairs whose writes touch one half of the line, beside plain
+  // writes of the same shapes, under random backpressure
+  task automatic run_excl_pair();
+    capture = 1;
+    excl_pair("exclusive pair, eight words of the lower half", 0, 32'h0070_0000,
+              64'h0000_0000_FFFF_FFFF);
+    excl_pair("exclusive pair, one word of the upper half", 1, 32'h0070_0040,
+              64'h0000_00F0_0000_0000);
+    excl_pair("exclusive pair, one word of the lower half", 2, 32'h0070_0080,
+              64'h0000_0000_0000_00F0);
+    excl_pair("exclusive pair, words in both halves", 3, 32'h0070_00C0,
+              64'hF000_0000_0000_000F);
+    excl_pair("exclusive pair, no strobe", 0, 32'h0070_0100, 64'd0);
+    ready_percent = 25;
+    excl_pair("exclusive pair, upper half, ready 25% of cycles", 2, 32'h0070_0140,
+              64'hFFFF_FFFF_0000_0000);
+    ready_percent = 70;
+    plain_write("plain write, lower half", 8'h01, WriteBase, 64'h0000_0000_0000_00FF);
+    plain_write("plain write, upper half", 8'h02, WriteBase + 32'h40, 64'h0000_000F_0000_0000);
+    plain_write("plain write, both halves", 8'h03, WriteBase + 32'h80, 64'h0000_0001_8000_0000);
+    plain_write("plain write, no strobe", 8'h04, WriteBase + 32'hC0, 64'd0);
+    capture = 0;
+    check_memory();
+    check(writes_compared == 10, $sformatf("%0d of 10 writes compared", writes_compared));
+  endtask
+
   task automatic run_engine_rate();
     latency = MemoryLatency;
     ready_percent = 100;
@@ -996,6 +1192,7 @@ module tb_ceu_lsu_axi;
       "random": run_random();
       "engine-mix": run_engine_mix();
       "engine-rate": run_engine_rate();
+      "excl-pair": run_excl_pair();
       default: $fatal(1, "tb_ceu_lsu_axi: unknown +MODE=%s", mode);
     endcase
 
