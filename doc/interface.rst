@@ -735,9 +735,9 @@ The commands of ``C_CTRL`` act as follows. A command refused with
        in flight so that they are not installed. ``C_CTRL`` bit 4 is set
        until this is done.
    * - DISABLE
-     - HALTED, or ENABLED with no live warp, while no header of the context
-       is decided on, no fault of it is reported and no ENABLE is in
-       progress
+     - HALTED, or ENABLED with no live warp and no completion beat of its
+       warps waiting on ``m_done_*``, while no header of the context is
+       decided on, no fault of it is reported and no ENABLE is in progress
      - The state becomes DISABLED.
    * - PREEMPT
      - ENABLED, while no fault of the context is reported and no ENABLE or
@@ -751,9 +751,12 @@ ENABLE, DISABLE and writes to ``C_SLM_BASE`` and ``C_SLM_LIMIT`` are refused
 in PREEMPTING, PREEMPTED and RESUMING.
 
 A context in DRAINING becomes HALTED in the first cycle in which it has no
-live warp and no I-cache or L1 fill outstanding, and then sets its kill-done
-bit in ``IRQ_STATUS``. Kill-done is set by every drain, whether a fault or a
-``KILL`` started it.
+live warp, no completion beat of its warps waiting on ``m_done_*`` and no
+I-cache or L1 fill outstanding, and then sets its kill-done bit in
+``IRQ_STATUS``. Every beat of the context's warps (OK, FAULTED or KILLED)
+has therefore been taken in an earlier cycle than the one that sets
+kill-done, also while ``m_done_tready`` is held low. Kill-done is set by
+every drain, whether a fault or a ``KILL`` started it.
 
 Quota writes take effect for the next workgroup placed. Weight writes take
 effect in the arbiters one cycle after the write completes. A lowered quota
@@ -996,9 +999,11 @@ in three steps.
 3. Write. Every arrival still waiting at a barrier of the context is
    withdrawn, and the image is written. When every write of the image has
    been acknowledged, each saved warp is freed with a completion beat that
-   has ``CEU_DONE_PREEMPTED`` set, ``C_SAVE_SIZE`` is set, the state becomes
-   PREEMPTED and the preempt-done bit is set. The slots and blocks of the
-   saved warps are held until the last acknowledgement.
+   has ``CEU_DONE_PREEMPTED`` set. Once the last of these beats has been
+   taken, ``C_SAVE_SIZE`` is set, the state becomes PREEMPTED and the
+   preempt-done bit is set. The slots and blocks of the saved warps are
+   held until the last acknowledgement, and the context stays PREEMPTING
+   while ``m_done_tready`` holds one of its beats back.
 
 The resume PC of a warp is the address of its next unissued instruction,
 and for a warp whose barrier arrival was withdrawn, the address of that BAR,
@@ -1048,9 +1053,18 @@ it was freed from. The beat is not final: the warp's dispatch tag stays in
 use until the warp's final beat after a resume, which has the flag clear.
 Each launched warp therefore gives exactly one final beat and, before it,
 one beat with the flag for each time it was saved. When a context is
-killed while PREEMPTED, or while RESUMING before a saved warp has been
-launched again, no further beat comes for that warp, and its tag is free
-once the context's kill-done bit is set.
+killed after a saved warp's PREEMPTED beat was queued (in PREEMPTING after
+the save, in PREEMPTED, or in RESUMING before the warp has been launched
+again), no further beat comes for that warp, and its tag is free once the
+context's kill-done bit is set.
+
+Every completion beat of a context's warps is taken before the context's
+kill-done bit is set, and every PREEMPTED beat of a save is taken before
+the context reads PREEMPTED. A context that reads PREEMPTED therefore has
+no beat waiting, and a ``KILL`` in that state sets kill-done at once.
+Because a beat cannot be withdrawn once it is valid, a front end that
+holds ``m_done_tready`` low delays kill-done and the end of a save until
+it takes the beats.
 
 Save image
 ~~~~~~~~~~
@@ -1185,8 +1199,11 @@ Meeting requests
   stops once its requests in flight are answered, and read data that
   arrive after the stop are discarded. A resume's reservation is released,
   launched warps end KILLED, and placed warps that were not yet launched
-  are freed with no beat. A ``KILL`` in PREEMPTED makes the context HALTED
-  at once, sets its kill-done bit and sends no beat.
+  are freed with no beat. A ``KILL`` in PREEMPTING after the save is done
+  gives no further beat to the warps whose PREEMPTED beats were queued,
+  frees the other saved warps with KILLED beats, and sets kill-done once
+  every beat has been taken. A ``KILL`` in PREEMPTED makes the context
+  HALTED at once, sets its kill-done bit and sends no beat.
 * A write error on a save line is a ``CEU_FAULT_SAVE`` fault of the context
   with the line's address. A read error on the image or a field out of
   range is a ``CEU_FAULT_RESTORE`` fault with the line's address. Warps

@@ -257,6 +257,16 @@ The free reads registered copies of the context states, so it acts on a
 drain or a preemption one cycle after ``ctx_state`` or ``ctx_pstate`` shows
 it. The barriers see a drain in its own cycle.
 
+``ctx_live`` of a context is high while the context holds a slot, from the
+cycle after a header of it fits, and also while the output register holds
+a beat of one of its warps (any status but DROPPED). It is formed from
+registers alone and falls in the later of the cycle of the last
+``free_valid`` pulse and the cycle after the last beat is taken. Because a
+beat cannot be withdrawn once valid, ``ceu_ctrl`` ends a drain or a save
+only while ``ctx_live`` is low, so no beat of a context's warp is presented
+after its kill-done or once it reads PREEMPTED. The header placement reads
+the held slots alone, so a waiting beat does not delay it.
+
 Barriers
 --------
 
@@ -1051,7 +1061,8 @@ Each fault source reports on ``fault_valid`` with a ``CEU_FREP_*`` word.
 PREEMPTING or RESUMING context into the draining state. In that state no
 warp of the context is ready, collected instructions complete, barriers are
 released, and dispatch frees each slot when it is idle. The context reads
-HALTED from the cycle after the first cycle in which it has no live warp, no
+HALTED from the cycle after the first cycle in which ``ctx_live`` is low (no
+live warp and no completion beat of its warps waiting), no
 fill is outstanding (``ifetch_ctx_busy``, ``lsu_ctx_busy`` and
 ``msg_ctx_busy`` are low) and ``cs_ctx_busy`` is low. A fault of a context in
 any other state is recorded if it is the first and sets the fault bit, but
@@ -1826,7 +1837,8 @@ slot is marked saved, and the marked warps are freed as the table in Warp
 table and launch gives. A warp that waits at a barrier still has its BAR
 outstanding in the scoreboard, so its ``sb_idle`` is low, and saved warps
 are freed without it. ``ctx_live`` falls in the cycle of the
-``free_valid`` pulse of the last of them. A saved warp that is not yet
+``free_valid`` pulse of the last of them, or in the cycle after the last
+PREEMPTED beat is taken if that is later. A saved warp that is not yet
 freed when its context leaves PREEMPTING (after a ``KILL``) is freed by the
 drain instead, with status KILLED and the flag clear.
 

@@ -440,6 +440,13 @@ module ceu_ctrl_ctx_chk (
   assert property (@(posedge clk) disable iff (in_reset)
       kill_done == ((draining && drain_empty) || (preempted && cmd_kill)));
 
+  // Kill-done and PREEMPTED come only once no beat of the context waits,
+  // because dispatch keeps ctx_live high while one does
+  a_kill_done_idle :
+  assert property (@(posedge clk) disable iff (in_reset) kill_done |-> !ctx_live);
+  a_preempted_idle :
+  assert property (@(posedge clk) disable iff (in_reset) preempted |-> !ctx_live);
+
   // Preemption
   a_preempt_takes :
   assert property (@(posedge clk) disable iff (in_reset) enabled ##1 preempting |-> $past(

@@ -73,6 +73,7 @@ module ceu_dispatch_chk (
 
     // Preemption
     input logic [`CEU_CONTEXTS*`CEU_PST_W-1:0] ctx_pstate,
+    input logic [           `CEU_CONTEXTS-1:0] ctx_live,
     input logic [           `CEU_CONTEXTS-1:0] cs_save_done,
     input logic [           `CEU_CONTEXTS-1:0] bar_withdraw,
     input logic                                bar_arrive_valid,
@@ -327,6 +328,20 @@ module ceu_dispatch_chk (
   assert property (@(posedge clk) disable iff (in_reset)
       m_done_tvalid && m_done_tdata[`CEU_DONE_PREEMPTED] |->
       m_done_tdata[`CEU_DONE_STATUS] == `CEU_DONE_OK);
+
+  // No beat of a warp after its context's kill-done or PREEMPTED
+  // The context stays live while the beat waits, which holds back kill-done
+  // and PREEMPTED. HALTED and PREEMPTED are read in the cycle after kill-done.
+  wire beat_of_warp = m_done_tvalid && (m_done_tdata[`CEU_DONE_STATUS] != `CEU_DONE_DROPPED);
+  wire [`CEU_CTX_W-1:0] beat_ctx = m_done_tdata[`CEU_DONE_CTX];
+
+  a_beat_keeps_live :
+  assert property (@(posedge clk) disable iff (in_reset) beat_of_warp |-> ctx_live[beat_ctx])
+  else $error("beat of context %0d waits while the context is not live", beat_ctx);
+  a_beat_before_kill_done :
+  assert property (@(posedge clk) disable iff (in_reset)
+      beat_of_warp |-> !(pstate_of(beat_ctx) inside {`CEU_PST_HALTED, `CEU_PST_PREEMPTED}))
+  else $error("beat of context %0d after its kill-done or save", beat_ctx);
 
   // The save finds no warp that has still to be launched or freed after its end
   for (genvar c = 0; c < CTXS; c++) begin : g_save_ctx
@@ -706,6 +721,7 @@ bind ceu_dispatch ceu_dispatch_chk u_dispatch_chk (
     .pend_warps(pend_warps),
     .pend_blocks(pend_blocks),
     .ctx_pstate(ctx_pstate),
+    .ctx_live(ctx_live),
     .cs_save_done(cs_save_done),
     .bar_withdraw(bar_withdraw),
     .bar_arrive_valid(bar_arrive_valid),

@@ -425,6 +425,7 @@ module ceu_dispatch (
   wire                     header_here;
   wire                     done_free;
   wire                     retire_load;
+  wire [         CTXS-1:0] ctx_held;
   wire                     drop_ok;
   wire                     later_drop;
   wire                     first_drop;
@@ -448,7 +449,7 @@ module ceu_dispatch (
   assign first_place  = hdr_enabled && first_fits && (field_blocks <= MAX_BLOCKS);
   assign hdr_drop     = header_here && drop_ok && (wg_open_reg ? later_drop : first_drop);
   assign hdr_fit      = header_here && (wg_open_reg ? !later_drop : first_place);
-  assign hdr_place    = hdr_fit && ctx_live[hdr_ctx];
+  assign hdr_place    = hdr_fit && ctx_held[hdr_ctx];
   assign hdr_take     = hdr_drop || hdr_place;
   assign hdr_fault    = hdr_drop && !wg_open_reg && hdr_enabled;
   assign new_slot     = lowest_set(~slot_busy_reg);
@@ -513,6 +514,7 @@ module ceu_dispatch (
   wire [ SLOT_W-1:0] ret_slot;
   wire [  CTX_W-1:0] ret_ctx;
   wire [ NBLK_W-1:0] ret_blocks;
+  wire [   CTXS-1:0] ctx_beat;
 
   genvar ctx;
   generate
@@ -581,6 +583,7 @@ module ceu_dispatch (
       .m_done_tvalid (m_done_tvalid),
       .m_done_tready (m_done_tready),
       .m_done_tdata  (m_done_tdata),
+      .ctx_beat      (ctx_beat),
       .drop_pulse    (drop_pulse),
       .retire_pulse  (retire_pulse)
   );
@@ -926,10 +929,15 @@ module ceu_dispatch (
       .claim_blocks(claim_blocks),
       .free_slots(unclaimed_slots),
       .free_blocks(unclaimed_blocks),
-      .ctx_live(ctx_live),
+      .ctx_live(ctx_held),
       .ctx_headroom_warps(ctx_headroom_warps),
       .ctx_headroom_blocks(ctx_headroom_blocks)
   );
+
+  // Keep a context live until the beat of its last warp has been taken
+  // A beat cannot be withdrawn once valid, so a drain or a save must not end
+  // while one of the context's beats still waits at the port.
+  assign ctx_live = ctx_held | ctx_beat;
 
   // Show a waiting header, from registers alone, for the DISABLE check
   // Report a context quiet for its save when it has no open workgroup and

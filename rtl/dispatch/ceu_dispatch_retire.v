@@ -36,10 +36,11 @@ module ceu_dispatch_retire (
     output wire [ `CEU_SLOT_W-1:0] free_slot,
 
     // Completion stream
-    output wire                   done_free,
-    output wire                   m_done_tvalid,
-    input  wire                   m_done_tready,
-    output wire [`CEU_DONE_W-1:0] m_done_tdata,
+    output wire                     done_free,
+    output wire                     m_done_tvalid,
+    input  wire                     m_done_tready,
+    output wire [  `CEU_DONE_W-1:0] m_done_tdata,
+    output wire [`CEU_CONTEXTS-1:0] ctx_beat,
 
     // Per-context pulses
     output wire [`CEU_CONTEXTS-1:0] drop_pulse,
@@ -163,9 +164,21 @@ module ceu_dispatch_retire (
   assign m_done_tvalid = done_valid_reg && rst_n;
   assign m_done_tdata  = done_data_reg;
 
+  // Show the context of a warp's beat that waits in the output register
+  integer index;
+  reg [CTXS-1:0] ctx_beat_flags;
+  always @(*) begin
+    for (index = 0; index < CTXS; index = index + 1) begin
+      ctx_beat_flags[index] = done_valid_reg &&
+          (done_data_reg[`CEU_DONE_STATUS] != `CEU_DONE_DROPPED) &&
+          (done_data_reg[`CEU_DONE_CTX] == index[CTX_W-1:0]);
+    end
+  end
+
+  assign ctx_beat = ctx_beat_flags;
+
   // Per-context pulses
   // A saved warp's beat is not final, so it does not count as retired.
-  integer index;
   always @(posedge clk) begin
     if (!rst_n) begin
       drop_pulse_reg   <= {CTXS{1'b0}};

@@ -216,11 +216,12 @@ module tb;
   int restore_writes;
   int free_count[Warps];
   logic [Banks-1:0] rf_stall = '0;
+  bit done_hold = 0;
 
   // Backpressure on the register file and the completion stream
   always @(posedge clk) begin
     rf_wr_ready   <= ~rf_stall & 4'($urandom);
-    m_done_tready <= ($urandom % 4) != 0;
+    m_done_tready <= !done_hold && (($urandom % 4) != 0);
   end
 
   // A warp waiting at a barrier has its BAR outstanding, so it is not idle
@@ -954,6 +955,106 @@ module tb;
     beats.delete();
   endtask
 
+  // Hold the completion stream until the context's slots are free, then
+  // let it go and end the drain or save as the control block does, in the
+  // first cycle in which ctx_live is low
+  task automatic hold_then_end(int c, logic [15:0] tags[$], logic [1:0] status[$],
+                               bit preempted, logic [2:0] final_state);
+    int n = 0;
+    bit live_kept = 1;
+    while (!(m_done_tvalid && m_done_tdata[`CEU_DONE_TAG] == tags[0]) && n < Timeout) begin
+      step();
+      n++;
+    end
+    check(m_done_tvalid && m_done_tdata[`CEU_DONE_TAG] == tags[0],
+          $sformatf("beat of tag %h not presented", tags[0]));
+    n = 0;
+    while (slots_of(c) > tags.size() - 1 && n < Timeout) begin
+      step();
+      n++;
+    end
+    for (int k = 0; k < 20; k++) begin
+      live_kept &= ctx_live[c];
+      step();
+    end
+    check(live_kept, $sformatf("context %0d not live while its beat waits", c));
+    check(m_done_tvalid && beats.size() == 0, "beat taken while the stream was held");
+
+    // Release the stream and end the drain or save once the context is idle
+    done_hold = 0;
+    n = 0;
+    while (ctx_live[c] && n < Timeout) begin
+      step();
+      n++;
+    end
+    check(!ctx_live[c], $sformatf("context %0d still live after its beats were taken", c));
+    foreach (tags[k]) begin
+      check(has_beat(tags[k], status[k], preempted && k == 0), $sformatf(
+            "beat of tag %h not taken before the context went idle", tags[k]));
+    end
+    check(beats.size() == tags.size(), $sformatf(
+          "%0d beats before the context went idle, %0d expected", beats.size(), tags.size()));
+    set_state(c, final_state);
+    step(20);
+    check(beats.size() == tags.size(), "beat of the context after its kill-done or save");
+    beats.delete();
+  endtask
+
+  // A beat that waits at the port keeps its context live, so the control
+  // block sets kill-done or PREEMPTED only after every beat is taken
+  task automatic scenario_beat_waits();
+    int base;
+    int s0;
+    int s1;
+    $display("tb_ceu_dispatch: kill-done and PREEMPTED wait for the context's beats");
+    end_all();
+    set_state(2, `CEU_PST_ENABLED);
+    step();
+
+    // Preempt with the saved warp's beat held
+    base = launches;
+    send_header(2, 1, 1, 2, 16'h2400);
+    wait_launches(base + 1);
+    done_hold = 1;
+    step(2);
+    set_state(2, `CEU_PST_PREEMPTING);
+    step(4);
+    pulse_withdraw(2);
+    pulse_save_done(2);
+    hold_then_end(2, '{16'h2400}, '{`CEU_DONE_OK}, 1, `CEU_PST_PREEMPTED);
+
+    // Kill with the killed warp's beat held
+    set_state(2, `CEU_PST_ENABLED);
+    step();
+    base = launches;
+    send_header(2, 1, 1, 1, 16'h2401);
+    wait_launches(base + 1);
+    done_hold = 1;
+    step(2);
+    set_state(2, `CEU_PST_DRAINING, 1);
+    hold_then_end(2, '{16'h2401}, '{`CEU_DONE_KILLED}, 0, `CEU_PST_HALTED);
+
+    // Fault with an ended warp's beat held and a faulted warp behind it
+    set_state(2, `CEU_PST_ENABLED);
+    step();
+    base = launches;
+    send_header(2, 1, 1, 1, 16'h2402);
+    send_header(2, 1, 1, 1, 16'h2403);
+    wait_launches(base + 2);
+    s0 = find_slot(16'h2402);
+    s1 = find_slot(16'h2403);
+    check(s0 >= 0 && s1 >= 0, "warps of the fault case not launched");
+    done_hold = 1;
+    step(2);
+    end_warp(s0);
+    step(4);
+    set_state(2, `CEU_PST_DRAINING, 0);
+    hold_then_end(2, '{16'h2402, 16'h2403}, '{`CEU_DONE_OK, `CEU_DONE_FAULTED}, 0,
+                  `CEU_PST_HALTED);
+    set_state(2, `CEU_PST_ENABLED);
+    step();
+  endtask
+
   // Reset in the middle of a restore abandons it
   task automatic scenario_reset();
     int s0;
@@ -1061,6 +1162,7 @@ module tb;
     scenario_two_resumes();
     scenario_shared_writers();
     scenario_stalls();
+    scenario_beat_waits();
     scenario_reset();
 
     $display("tb_ceu_dispatch: %0d launches with their registers checked, %0d restored writes",
