@@ -42,7 +42,7 @@ UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-scoreboard-random-a unit-scoreboard-random-b unit-scoreboard-preempt \
   unit-dispatch-preempt-a unit-dispatch-preempt-b \
   unit-ifetch-stop-a unit-ifetch-stop-b \
-  unit-msg-random-a unit-msg-random-b \
+  unit-msg-random-a unit-msg-random-b unit-msg-rtwrite-drain \
   unit-lsu-alu unit-lsu-axi-random-a unit-lsu-axi-random-b \
   unit-lsu-axi-engine-mix unit-lsu-axi-engine-rate \
   unit-lsu-slm-random-a unit-lsu-slm-random-b \
@@ -268,6 +268,12 @@ test-unit-scoreboard-%:
 	@$(RUN) unit-scoreboard-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_scoreboard) \
 	  --seed $(call seed,sb_$(subst -,_,$*)) +seed=sb_$(subst -,_,$*)
+
+# RTWRITEs of a context that stops, directed cases only
+test-unit-msg-rtwrite-drain:
+	@$(RUN) unit-msg-rtwrite-drain $(LOGS) \
+	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_msg) \
+	  --seed $(call seed,msg_rtwrite_drain) +seed=msg_rtwrite_drain +rtwrite_drain
 
 test-unit-msg-%:
 	@$(RUN) unit-msg-$* $(LOGS) \

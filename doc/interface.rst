@@ -1539,8 +1539,10 @@ A fault or ``KILL`` affects the message unit as follows:
   header would be presented is dropped. It retires as dropped
   (``CEU_RET_FAULT`` with ``CEU_FAULT_KILL``) with no packet and no write,
   and frees its tag.
-* An RTWRITE whose context is not ENABLED when the unit takes it retires as
-  dropped and sends no packet.
+* An RTWRITE is never dropped. Every RTWRITE that reaches the message
+  unit was granted before its context stopped issuing (see Drain), so its
+  packet is sent whole on ``m_rt_*`` and it retires without a fault, also
+  when its context is no longer ENABLED.
 * A request whose header has been presented is sent whole.
 * Responses to the context's requests are taken and discarded, as the
   table gives.
@@ -1755,6 +1757,10 @@ Where requests meet
        retired.
    * - SAMPLE and RTWRITE of one warp
      - The order between the two streams is free.
-   * - ``KILL`` or a fault while SAMPLEs of the context are outstanding
-     - Unsent requests are dropped, sent requests are answered and their
-       responses discarded, and kill-done waits for the last response.
+   * - ``KILL`` or a fault while SAMPLEs or RTWRITEs of the context are
+       outstanding
+     - An RTWRITE granted before the context stopped issuing is sent on
+       ``m_rt_*`` and completes, like any instruction older than a precise
+       fault. Unsent SAMPLE requests are dropped, sent ones are answered and
+       their responses discarded. The drain and kill-done wait for the last
+       response and until every RTWRITE of the context has been sent.

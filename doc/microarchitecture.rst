@@ -2271,7 +2271,11 @@ the register file's write steering do not fit in one cycle together. The
 valid register follows frees of the warp's slot, so that a write is
 withdrawn in the cycle after its slot is freed, as the tag table's orphan
 flag would withdraw it.
-RTWRITE retires on ``CEU_RET_MSG`` once its sources are latched. Errors
+RTWRITE retires on ``CEU_RET_MSG`` without a fault once its sources are
+latched. Its packet is sent whatever the state of its context, because
+every RTWRITE that reaches the unit was granted before its context stopped
+issuing, and ``ctx_busy`` covers the packet until its last beat is taken.
+Errors
 report on ``CEU_FSRC_MSG`` with ``CEU_FAULT_MSG``. ``sample_room`` and
 ``rt_room`` are high while the SAMPLE and render-target packet buffers are
 empty, and issue grants a message only into an empty buffer with no other

@@ -114,7 +114,6 @@ module ceu_msg (
   wire [CHANNELS-1:0] exec = stage_bus_reg[`CEU_ISS_EXEC];
   wire [WORD-1:0] imm = instr[`CEU_I_IMM];
   wire is_sample = (instr[`CEU_I_OP] == `CEU_OP_SAMPLE);
-  wire ctx_enabled = (ctx_state[ctx*2+:2] == `CEU_CTX_ENABLED);
 
   // Zero the channels outside the execution mask
   function automatic [VEC_W-1:0] masked;
@@ -216,8 +215,11 @@ module ceu_msg (
       .m_tlast    (m_sampler_req_tlast)
   );
 
-  // Send an RTWRITE at once, unless its context has stopped
-  // An RTWRITE starts as it is loaded, so its sender never holds.
+  // Send every RTWRITE at once
+  // Every RTWRITE that reaches the unit was granted before its context
+  // stopped issuing, so it completes like any older instruction and writes
+  // memory also after a fault or kill. It starts as it is loaded, so its
+  // sender never holds.
   /* verilator lint_off UNUSEDSIGNAL */
   wire rt_holding;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -227,7 +229,7 @@ module ceu_msg (
   ) u_rt_send (
       .clk        (clk),
       .rst_n      (rst_n_reg),
-      .load_valid (rt_accept && ctx_enabled),
+      .load_valid (rt_accept),
       .load_start (1'b1),
       .load_header(rt_header),
       .load_data  (rt_data),
@@ -376,8 +378,7 @@ module ceu_msg (
     rt_ret_bus[`CEU_RET_OP] = instr[`CEU_I_OP];
     rt_ret_bus[`CEU_RET_EXEC] = exec;
     rt_ret_bus[`CEU_RET_DST] = instr[`CEU_I_DST];
-    rt_ret_bus[`CEU_RET_FAULT] = !ctx_enabled;
-    rt_ret_bus[`CEU_RET_CODE] = ctx_enabled ? `CEU_FAULT_NONE : `CEU_FAULT_KILL;
+    rt_ret_bus[`CEU_RET_CODE] = `CEU_FAULT_NONE;
   end
 
   // Retire a dropped SAMPLE

@@ -166,6 +166,8 @@ module tb;
   int stat_cut_writes;
   bit cut_keys[int];
   int stat_rt;
+  int stat_rt_stopped;
+  bit directed_phase;
   int kind_count[5];
   int expect_error_pulses;
   int seen_error_pulses;
@@ -457,7 +459,8 @@ module tb;
         sb_busy[ins.slot][ins.sb_id] = 0;
       end
       if (ret_bus[`CEU_RET_FAULT] && ret_bus[`CEU_RET_CODE] == `CEU_FAULT_KILL && !ins.presented) begin
-        check(!ctx_on(ins.ctx), "SAMPLE dropped while its context runs");
+        // The unit judged the drop on the state before the last edge
+        check(!ctx_was_on(ins.ctx), "SAMPLE dropped while its context runs");
         stat_dropped++;
       end
       if (final_ret) book.delete(key);
@@ -563,13 +566,14 @@ module tb;
           if (ins.sample) begin
             sample_order.push_back(key);
           end else begin
+            // Every RTWRITE taken is sent, also when its context has stopped
             check(ret_valid && !ret_bus[`CEU_RET_PART] && ret_bus[`CEU_RET_SEQ] == ins.seq &&
-                  ret_bus[`CEU_RET_FAULT] == !ctx_was_on(ins.ctx),
+                  !ret_bus[`CEU_RET_FAULT] && ret_bus[`CEU_RET_CODE] == `CEU_FAULT_NONE,
                   "RTWRITE retires with its src_done");
             ret_seen = 1;
             stat_rets++;
-            if (ctx_was_on(ins.ctx)) rt_order.push_back(key);
-            else book.delete(key);
+            if (!ctx_was_on(ins.ctx)) stat_rt_stopped++;
+            rt_order.push_back(key);
           end
         end
       end
@@ -634,6 +638,8 @@ module tb;
   always @(negedge clk) begin
     if (!rst_n) begin
       in_valid = 1'b0;
+    end else if (directed_phase) begin
+      cycle++;
     end else begin
       cycle++;
 
@@ -724,6 +730,89 @@ module tb;
     rst_n = 1'b1;
   endtask
 
+  // Offer one RTWRITE of a given slot and wait until the unit stages it
+  task automatic offer_rtwrite(int slot, output int key);
+    instr_t ins;
+    ins.sample = 0;
+    ins.slot = slot;
+    ins.ctx = slot % Ctxs;
+    ins.seq = seq_next[slot];
+    ins.sb_id = 0;
+    ins.pc = 32'h0000_4000 + 32'(slot) * 16;
+    ins.dst = 8'd8;
+    ins.exec = 16'hA5C3;
+    ins.imm = 32'h0000_0010;
+    ins.imm_en = 0;
+    for (int k = 0; k < 4; k++) ins.phys[k] = '0;
+    for (int k = 0; k < `CEU_LSRC_N; k++)
+      for (int c = 0; c < Channels; c++) ins.src[k][32*c+:32] = $urandom;
+    ins.orphan = 0;
+    ins.presented = 0;
+    ins.accepted = 0;
+    seq_next[slot] = (seq_next[slot] + 1) % 256;
+    key = key_next++;
+    book[key] = ins;
+    pending_key = key;
+    present(key);
+    in_valid = 1'b1;
+    do @(negedge clk); while (!in_taken);
+    in_valid = 1'b0;
+    in_taken = 0;
+  endtask
+
+  // Wait with the render-target stream held, then let the packet go
+  task automatic hold_rt_packet(int ctx, int sent_before);
+    bit busy_kept = 1;
+    repeat (20) begin
+      @(negedge clk);
+      busy_kept &= ctx_busy[ctx];
+    end
+    check(busy_kept, $sformatf("context %0d not busy while its RTWRITE waits", ctx));
+    check(rt_tvalid, "RTWRITE of a stopped context not presented");
+    rt_tready = 1'b1;
+    repeat (20) @(negedge clk);
+    rt_tready = 1'b0;
+    check(stat_rt == sent_before + 1, $sformatf("%0d render-target packets sent, %0d expected",
+                                                stat_rt - sent_before, 1));
+    check(!ctx_busy[ctx], $sformatf("context %0d busy after its RTWRITE was sent", ctx));
+  endtask
+
+  // RTWRITEs taken after their context stopped are sent whole
+  task automatic directed_rtwrite_drain();
+    int key;
+    int sent;
+    $display("tb_ceu_msg: RTWRITE whose context starts to drain while it is staged");
+    directed_phase = 1;
+    rt_tready = 1'b0;
+    req_tready = 1'b0;
+    rf_wr_ready = 1'b1;
+    in_valid = 1'b0;
+    repeat (4) @(negedge clk);
+
+    // Stage an RTWRITE of context 1, then drain the context before it moves on
+    sent = stat_rt;
+    offer_rtwrite(5, key);
+    ctx_state[2*1+:2] = `CEU_CTX_DRAINING;
+    hold_rt_packet(1, sent);
+    ctx_state[2*1+:2] = `CEU_CTX_HALTED;
+    repeat (4) @(negedge clk);
+
+    // An RTWRITE granted in the first cycle of a drain reaches the unit later
+    $display("tb_ceu_msg: RTWRITE that reaches the unit while its context drains");
+    ctx_state[2*2+:2] = `CEU_CTX_DRAINING;
+    sent = stat_rt;
+    offer_rtwrite(6, key);
+    hold_rt_packet(2, sent);
+    ctx_state[2*2+:2] = `CEU_CTX_HALTED;
+    repeat (4) @(negedge clk);
+
+    check(stat_rt_stopped == 2, $sformatf("%0d RTWRITEs taken after their context stopped, 2 expected",
+                                          stat_rt_stopped));
+    check(book.size() == 0, "RTWRITE left without its packet");
+    for (int c = 0; c < Ctxs; c++) ctx_state[2*c+:2] = `CEU_CTX_ENABLED;
+    directed_phase = 0;
+  endtask
+
   string seed_name;
   int unsigned seed_value;
 
@@ -749,9 +838,20 @@ module tb;
     judge_pending = 0;
     draining_phase = 0;
     issue_odds = 3;
+    directed_phase = $test$plusargs("rtwrite_drain");
     for (int c = 0; c < Ctxs; c++) ctx_state[2*c+:2] = `CEU_CTX_ENABLED;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // The directed run ends after its cases
+    if (directed_phase) begin
+      repeat (3) @(negedge clk);
+      directed_rtwrite_drain();
+      $display("tb_ceu_msg: %0d passed, %0d failed", checks - errors, errors);
+      if (errors != 0) $fatal(1, "message unit testbench failed");
+      $display("tb_ceu_msg: PASS");
+      $finish;
+    end
     $display("tb_ceu_msg: out of reset, traffic for %0d cycles", Cycles);
 
     wait (cycle >= Cycles / 2);
@@ -794,8 +894,10 @@ module tb;
     $display("tb_ceu_msg: %0d faults, %0d dropped before sending, %0d killed, %0d orphaned",
              stat_faults, stat_dropped, stat_killed, stat_orphans);
     $display("tb_ceu_msg: %0d writes abandoned by a slot free", stat_cut_writes);
+    $display("tb_ceu_msg: %0d RTWRITEs taken after their context stopped", stat_rt_stopped);
     check(stat_faults > 0 && stat_dropped > 0 && stat_killed > 0 && stat_orphans > 0 &&
-          stat_rt > 0 && kind_count[RspUnknown] > 1, "the stimulus did not reach every outcome");
+          stat_rt > 0 && stat_rt_stopped > 0 && kind_count[RspUnknown] > 1,
+          "the stimulus did not reach every outcome");
     $display("tb_ceu_msg: %0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $fatal(1, "message unit testbench failed");
     $display("tb_ceu_msg: PASS");
