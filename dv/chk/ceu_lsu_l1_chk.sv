@@ -122,17 +122,21 @@ module ceu_lsu_l1_chk #(
   assert property (@(posedge clk) disable iff (in_reset)
       wr_cmd_valid |-> ((wr_cmd_addr[5:0] == 6'd0) && (wr_cmd_excl == wr_cmd_tag[7]) && (wr_cmd_strb != '0)));
 
-  // Outstanding tags, lines of fills, marks and pieces owed per table entry
-  int unsigned        rd_out                                       [ Tags];
+  // Outstanding reads, their lines and marks per tag and line of the
+  // region, writes per tag, and pieces owed per table entry. A miss entry
+  // can read one line of its region while the other line of an earlier
+  // region read is still out under the same tag. A line read carries its
+  // line in tag bit 6, and each line of a region read is told by its half.
+  int unsigned        rd_out                                       [ Tags][2];
   int unsigned        wr_out                                       [ Tags];
-  logic        [25:0] rd_line                                      [ Tags];
-  logic        [ 1:0] rd_ctx                                       [ Tags];
-  logic               rd_pair                                      [ Tags];
-  logic        [ 1:0] rd_mark                                      [ Tags];
+  logic        [25:0] rd_line                                      [ Tags][2];
+  logic        [ 1:0] rd_ctx                                       [ Tags][2];
+  logic               rd_mark                                      [ Tags][2];
   int unsigned        owed                                         [Itabs];
   logic               rsp_ok;
   logic               wrsp_ok;
   logic               piece_ok;
+  logic               rd_free;
   logic               rsp_marked;
   logic               rsp_fill;
 
@@ -144,31 +148,43 @@ module ceu_lsu_l1_chk #(
   wire         [ 6:0] piece_itab = piece_bus[`CEU_LP_ITAB];
   wire         [ 6:0] req_itab = req_bus[`CEU_LR_ITAB];
   wire                rsp_half_index = rd_rsp_tag[6] | rd_rsp_half;
+  wire                rd_half_index = rd_cmd_tag[6];
 
-  assign rsp_ok = rd_out[rd_rsp_tag] != 0;
+  // Lines a read command covers, by half
+  logic        [ 1:0] rd_halves;
+  always_comb begin
+    rd_halves = 2'b00;
+    if (rd_cmd_pair) rd_halves = 2'b11;
+    else rd_halves[rd_half_index] = 1'b1;
+  end
+
+  assign rsp_ok = rd_out[rd_rsp_tag][rsp_half_index] != 0;
   assign wrsp_ok = wr_out[wr_rsp_tag] != 0;
   assign piece_ok = owed[piece_itab] != 0;
+  assign rd_free = (!rd_halves[0] || rd_out[rd_cmd_tag][0] == 0) &&
+                   (!rd_halves[1] || rd_out[rd_cmd_tag][1] == 0);
   assign rsp_fill = !rd_rsp_tag[7];
   assign rsp_marked = rd_mark[rd_rsp_tag][rsp_half_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < Tags; t++) begin
-        rd_out[t]  <= 0;
-        wr_out[t]  <= 0;
-        rd_mark[t] <= 2'b00;
+        wr_out[t] <= 0;
+        for (int h = 0; h < 2; h++) begin
+          rd_out[t][h]  <= 0;
+          rd_mark[t][h] <= 1'b0;
+        end
       end
       for (int i = 0; i < Itabs; i++) owed[i] <= 0;
     end else begin
-      // Mark fills that a write or an invalidation overtakes
+      // Mark fill lines that a write or an invalidation overtakes
       for (int t = 0; t < Tags; t++) begin
-        if ((rd_out[t] != 0) && !t[7]) begin
-          for (int h = 0; h < 2; h++) begin
-            if (wr_take && (wr_cmd_ctx == rd_ctx[t]) && (wr_cmd_addr[31:7] == rd_line[t][25:1]) &&
-                (wr_cmd_addr[6] == h[0]) && (rd_pair[t] || (rd_line[t][0] == h[0]))) begin
+        for (int h = 0; h < 2; h++) begin
+          if ((rd_out[t][h] != 0) && !t[7]) begin
+            if (wr_take && (wr_cmd_ctx == rd_ctx[t][h]) && (wr_cmd_addr[31:6] == rd_line[t][h])) begin
               rd_mark[t][h] <= 1'b1;
             end
-            if (inval_busy[rd_ctx[t]]) begin
+            if (inval_busy[rd_ctx[t][h]]) begin
               rd_mark[t][h] <= 1'b1;
             end
           end
@@ -176,16 +192,18 @@ module ceu_lsu_l1_chk #(
       end
 
       if (rsp_take) begin
-        rd_out[rd_rsp_tag] <= rd_out[rd_rsp_tag] - 1;
-        if (rd_out[rd_rsp_tag] == 1) rd_mark[rd_rsp_tag] <= 2'b00;
-        else rd_mark[rd_rsp_tag][rsp_half_index] <= 1'b0;
+        rd_out[rd_rsp_tag][rsp_half_index]  <= rd_out[rd_rsp_tag][rsp_half_index] - 1;
+        rd_mark[rd_rsp_tag][rsp_half_index] <= 1'b0;
       end
       if (rd_take) begin
-        rd_out[rd_cmd_tag]  <= rd_out[rd_cmd_tag] + (rd_cmd_pair ? 2 : 1);
-        rd_line[rd_cmd_tag] <= rd_cmd_addr[31:6];
-        rd_ctx[rd_cmd_tag]  <= rd_cmd_ctx;
-        rd_pair[rd_cmd_tag] <= rd_cmd_pair;
-        rd_mark[rd_cmd_tag] <= 2'b00;
+        for (int h = 0; h < 2; h++) begin
+          if (rd_halves[h]) begin
+            rd_out[rd_cmd_tag][h]  <= rd_out[rd_cmd_tag][h] + 1;
+            rd_line[rd_cmd_tag][h] <= rd_cmd_pair ? {rd_cmd_addr[31:7], h[0]} : rd_cmd_addr[31:6];
+            rd_ctx[rd_cmd_tag][h]  <= rd_cmd_ctx;
+            rd_mark[rd_cmd_tag][h] <= 1'b0;
+          end
+        end
       end
       if (wr_rsp_valid) wr_out[wr_rsp_tag] <= wr_out[wr_rsp_tag] - 1;
       if (wr_take) wr_out[wr_cmd_tag] <= wr_out[wr_cmd_tag] + 1;
@@ -209,8 +227,13 @@ module ceu_lsu_l1_chk #(
   a_piece_owed :
   assert property (@(posedge clk) disable iff (in_reset) piece_take |-> piece_ok);
 
+  // A read reuses a tag only for a line that the tag does not have out
   a_rd_tag_free :
-  assert property (@(posedge clk) disable iff (in_reset) rd_take |-> (rd_out[rd_cmd_tag] == 0));
+  assert property (@(posedge clk) disable iff (in_reset) rd_take |-> rd_free);
+
+  a_rd_half_tag :
+  assert property (@(posedge clk) disable iff (in_reset)
+      rd_take && !rd_cmd_excl && !rd_cmd_pair |-> (rd_half_index == rd_cmd_addr[6]));
 
   // No fill is installed once a write or an invalidation overtook it; the
   // cache installs a line two cycles after it takes it
@@ -226,7 +249,8 @@ module ceu_lsu_l1_chk #(
     fill_entry_lost  = 1'b0;
     store_entry_lost = 1'b0;
     for (int t = 0; t < Tags; t++) begin
-      if ((rd_out[t] != 0) && !t[7] && !(t[5:0] < Entries && miss_valid[t[5:0]]))
+      if (((rd_out[t][0] != 0) || (rd_out[t][1] != 0)) && !t[7] &&
+          !(t[5:0] < Entries && miss_valid[t[5:0]]))
         fill_entry_lost = 1'b1;
       if ((wr_out[t] != 0) && !t[7] && !(t[6:0] < Writes && write_started[t[6:0]]))
         store_entry_lost = 1'b1;

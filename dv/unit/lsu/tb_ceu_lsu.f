@@ -13,4 +13,11 @@ dv/chk/ceu_lsu_wtab_chk.sv
 dv/chk/ceu_lsu_l1_fifo_chk.sv
 dv/chk/ceu_lsu_gatom_chk.sv
 dv/chk/ceu_lsu_l1_array_chk.sv
+dv/chk/ceu_lsu_agu_chk.sv
+dv/chk/ceu_lsu_coal_chk.sv
+dv/chk/ceu_lsu_l1_chk.sv
+dv/chk/ceu_lsu_slm_chk.sv
+dv/chk/ceu_lsu_slm_atom_chk.sv
+dv/chk/ceu_lsu_ret_chk.sv
+dv/chk/ceu_lsu_axi_chk.sv
 dv/unit/lsu/tb_ceu_lsu.sv
