@@ -1651,10 +1651,16 @@ Where requests meet
        use. The context weights still apply to the load-store port as a
        whole.
    * - SLM instruction of a context that starts draining
-     - An instruction that has not yet made its first access completes with
-       one piece that has ``ERR`` set, code ``CEU_FAULT_KILL`` and every
-       executing channel, and it makes no access. An instruction already in
-       progress finishes normally.
+     - The rule is the same for a ``KILL`` and a fault, and for every warp of
+       the context, the faulting warp's instructions older than the fault
+       included. A store or atomic that reached the load-store port before
+       the drain makes every access. A store completes normally. A load
+       that has not yet made its first access completes with one piece
+       that has ``ERR`` set, code ``CEU_FAULT_KILL`` and every executing
+       channel, and it makes no access. A load in progress finishes its
+       accesses. Pieces of loads and atomics that return after the drain
+       began write no register, and their instructions complete with
+       ``ERR`` and ``CEU_FAULT_KILL``.
    * - SLM zeroing and instructions
      - Zeroing writes one 128-byte row of the window per cycle, from
        ``C_SLM_BASE`` up, and holds every SLM instruction of every context
@@ -1714,14 +1720,18 @@ Where requests meet
      - They do not meet. Lines, miss entries and open writes are kept per
        context.
    * - Kill or fault of a context with L1 work outstanding
-     - Requests not yet accepted complete with ``ERR`` and
-       ``CEU_FAULT_KILL``. A request counts as accepted once it has passed
-       the L1's lookup stage. Accepted stores are still sent and complete
-       normally. An atomic that has not started, or is between its read and
-       write, completes with ``ERR`` and ``CEU_FAULT_KILL`` and writes
-       nothing. Loads that return complete with ``ERR`` and
-       ``CEU_FAULT_KILL``. ``ctx_busy`` stays high until every one of them
-       has sent its piece.
+     - The rule is the same for a ``KILL`` and a fault, and for every warp of
+       the context, the faulting warp's instructions older than the fault
+       included. Every store and global atomic that reached the load-store
+       port before the drain takes effect in memory, under the ordering
+       rules above. A store is written and completes with its write
+       response. An atomic makes its exclusive read and write, with its
+       retries and its error outcomes, and then completes with ``ERR`` and
+       ``CEU_FAULT_KILL`` and writes no register. A load that has not been
+       sent can be dropped, and a load that returns completes with ``ERR``
+       and ``CEU_FAULT_KILL``. ``ctx_busy`` stays high until every one of
+       them has sent its piece, so kill-done waits for the write responses
+       of the stores and the ends of the atomics.
    * - Pieces of one instruction
      - The pieces of the lines of one instruction reach the return unit in
        any order, each exactly once.

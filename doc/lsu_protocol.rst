@@ -34,8 +34,8 @@ or for an atomic the EXOKAY write response, its fault or its abandonment.
    retry. Only OKAY to the write after an EXOKAY read is retried, from the
    read, and after the retry limit of the control block the context faults.
    With a limit of N an atomic makes at most N + 1 exclusive reads. Each
-   sequence in flight has its own AXI ID, and a kill abandons a sequence
-   between its phases. On EXOKAY the L1 copy, if valid, is updated.
+   sequence in flight has its own AXI ID, and a drain of the context does
+   not stop a sequence. On EXOKAY the L1 copy, if valid, is updated.
 4. SLM has 32 banks of 4 bytes. Channels that meet on one bank at different
    words are replayed in later cycles, channels on the same word are merged
    for loads, and atomics on one word are applied in channel order.
@@ -69,12 +69,19 @@ or for an atomic the EXOKAY write response, its fault or its abandonment.
     order. A held write waits in the outstanding write table, not in the
     pipeline, so it never blocks other warps.
 
-A kill or fault drains the context as follows. Requests not yet accepted are
-dropped, an atomic that has not started or is between its phases is
-abandoned, accepted stores (those past the lookup stage) are still sent, and load data that returns is
-discarded. Kill-done is signalled when every AXI transaction of the context
-has completed (fills, writes and exclusive phases), which is stricter than
-waiting for fills alone.
+A kill or fault drains the context as follows. Every store and atomic that
+reached the LSU before the drain still takes effect under the rules above:
+a store is sent and gets its write response, and an atomic makes its
+exclusive read and write with its retries and its error outcomes. An
+atomic's old values are discarded. Loads that have not been sent are
+dropped, and load data that returns is discarded. Kill-done is signalled
+when every AXI transaction of the context has completed (fills, writes and
+exclusive phases), which is stricter than waiting for fills alone.
+
+The models' kill runs check the drain as it was first planned, in which
+requests that the L1 had not yet accepted were dropped and an atomic that
+had not started or was between its phases was abandoned. The directed kill
+cases check the drain as stated above.
 
 Models
 ------
@@ -316,9 +323,13 @@ counterexamples, each of which is a directed case.
        stage uses the mark read a cycle earlier and installs the old line.
      - ``pipe_fill_stage_mark``
 
-The kill cases ``kill_loads_outstanding`` and ``kill_between_phases`` have
-no failing configuration of their own. They cover the drain paths that both
-models check in their kill runs.
+The kill cases ``kill_loads_outstanding``, ``kill_between_phases`` and
+``kill_writes_taken`` have no failing configuration of their own. They check
+the drain paths of loads, of an atomic between its phases, and of a store
+and an atomic taken just before the drain. The case
+``region_line_read_again`` has none either. It reads one line of a region
+again under the same miss entry while the other line of the region's burst
+is still outstanding, which the L1 checker must accept.
 
 Decisions made for the models
 -----------------------------
@@ -421,12 +432,10 @@ choice, it makes the following one.
   pick to the lowest of them. When none is left, the entry of a piece sent
   in that cycle becomes the pick. Which free entry is used has no effect on
   the rules.
-- The write table registers the lookup stage's decision (hold, send, drop
-  or the atomic's write pass) and applies it to the entry one cycle later.
-  In that cycle the entry already reads as the decided state, so the
-  lookup of the next request, a held write's start and a drain see the
-  decision as before. Only a dropped write is offered as a completion piece
-  one cycle later than it would be otherwise.
+- The write table registers the lookup stage's decision (hold, send or the
+  atomic's write pass) and applies it to the entry one cycle later. In that
+  cycle the entry already reads as the decided state, so the lookup of the
+  next request and a held write's start see the decision as before.
 - The SLM's atomic unit applies the channels of an atomic on one word in
   channel order, one per cycle, and each channel takes the result of the
   channel before it as its old value. For an FP32 add it waits instead: a
@@ -434,10 +443,9 @@ choice, it makes the following one.
   result is ready. No forward is built, because the next channel needs the
   whole rounded sum. Up to four words are worked on together, and they
   wait together.
-- During a drain, an OKAY to an exclusive write ends the atomic with
-  ``CEU_FAULT_KILL`` instead of a retry. An EXOKAY still updates the L1 copy,
-  and the piece is ``ERR`` with ``CEU_FAULT_KILL`` because its data is
-  discarded.
+- During a drain an atomic runs as it would otherwise, retries included,
+  and an EXOKAY still updates the L1 copy. Its piece is ``ERR`` with
+  ``CEU_FAULT_KILL`` whatever the outcome, because its data is discarded.
 - Each read response line is registered when it is taken (the response
   register) and is applied one cycle later, in the fill stage. The fill
   stage cycle counts as the fill's completion for rule 10, and the fill
@@ -465,12 +473,12 @@ choice, it makes the following one.
   and no update is applied in an install cycle, so an update never writes
   a way that was just given to another line.
 - The L1 registers ``ctx_state``, so a drain takes effect there one cycle
-  after the state changes. A request decided in that cycle completes as it
+  after the state changes. A load decided in that cycle completes as it
   would have before the drain.
 - The SLM registers which contexts are draining, so a drain takes effect
-  there one cycle after ``ctx_state`` shows it. An SLM instruction whose
-  first access is made in that cycle finishes normally, as one already in
-  progress does.
+  there one cycle after ``ctx_state`` shows it. An SLM load whose first
+  access is made in that cycle finishes its accesses, as one already in
+  progress does. Stores and atomics always make every access.
 - An invalidation request is carried out in the cycle after ``inval_req``,
   so ``inval_busy`` is high for exactly that cycle.
 - Read tags are ``{0, line, entry}`` for a single-line fill,

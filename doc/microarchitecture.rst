@@ -1985,9 +1985,10 @@ of one store write the same byte, the higher channel's byte is written. For
 an atomic, ``DATA0`` and ``DATA1`` hold ``src1`` and ``src2`` per channel,
 not line-aligned. ``FULL`` is set on a load that reads every byte of the
 line, and ``LAST`` on the instruction's last line. ``STRB`` is used by
-stores only. When the context starts draining while an instruction is being
-split, the lines not yet sent are completed by one drop piece and no request
-of that instruction carries ``LAST``.
+stores only. When the context starts draining while a load is being split,
+the lines not yet sent are completed by one drop piece and no request of
+that load carries ``LAST``. Stores and atomics of a draining context are
+split as usual, because they must still reach memory.
 
 In ``CEU_LI_DATA0`` and ``CEU_LI_DATA1`` each channel has its 32-bit word:
 ``DATA0`` holds ``src1`` (the store data, or its low word for b64, or the
@@ -2191,8 +2192,11 @@ fill) or the final value of each channel in ``DATA_LO`` and ``DATA_HI``
 (SLM loads and atomics, already extended). A store's piece carries no data.
 ``ERR`` completes the channels with no register write. With a ``CODE`` other
 than ``CEU_FAULT_KILL`` it also faults the context with that code and
-``ADDR`` (``CEU_FSRC_LSU``). Requests of a draining context that are dropped
+``ADDR`` (``CEU_FSRC_LSU``). Loads of a draining context that are dropped
 before they reach memory are completed with ``ERR`` and ``CEU_FAULT_KILL``.
+Every store and atomic of a draining context makes its accesses, and a
+global atomic's piece then carries ``ERR`` and ``CEU_FAULT_KILL`` whatever
+its outcome.
 The return unit takes pieces from ``ceu_lsu_l1``, ``ceu_lsu_slm`` and
 ``ceu_lsu_coal`` on valid/ready pairs. Inside ``ceu_lsu_l1`` a fill's piece
 is pushed first, then the lookup stage's, then a write completion, but a write
@@ -2209,8 +2213,8 @@ in ``DATA`` and ``DATA_HI``. Every event but the last of an instruction has
 ``CEU_RET_PART`` set, and the last one is its retirement. A store retires when its
 last piece arrives, with no write. Once a piece of a context has come back
 with ``ERR``, or while the context is not ENABLED, later pieces of that
-context write nothing, so a draining context's loads leave its registers
-alone. A dropped instruction retires with
+context write nothing, so a draining context's loads and atomics leave its
+registers alone. A dropped instruction retires with
 ``CEU_RET_FAULT`` and code ``CEU_FAULT_KILL`` or its fault code, and makes
 no further write. At retirement the unit releases the scoreboard entry
 (``CEU_REL_LSU_WB``), decrements the warp's memory counter (``mem_dec``)

@@ -160,7 +160,8 @@ module ceu_lsu_coal_chk (
         req_matches(req_bus, words[req_itab], left[req_itab], dropped[req_itab]);
     drop_ok = open[drop_itab] && drop_mask != '0 && (drop_mask & ~left[drop_itab]) == '0 &&
         drop_bus[`CEU_LP_ERR] && drop_bus[`CEU_LP_CODE] == `CEU_FAULT_KILL &&
-        ctx_state[2*words[drop_itab][`CEU_LI_CTX]+:2] == `CEU_CTX_DRAINING;
+        ctx_state[2*words[drop_itab][`CEU_LI_CTX]+:2] == `CEU_CTX_DRAINING &&
+        words[drop_itab][`CEU_LI_OP] == `CEU_MOP_LD;
   end
 
   // Handshakes hold until taken. A hold starts only in a cycle out of reset,

@@ -133,6 +133,7 @@ module ceu_lsu_l1_chk #(
   logic        [ 1:0] rd_ctx                                       [ Tags][2];
   logic               rd_mark                                      [ Tags][2];
   int unsigned        owed                                         [Itabs];
+  logic        [ 1:0] owed_kind                                    [Itabs];
   logic               rsp_ok;
   logic               wrsp_ok;
   logic               piece_ok;
@@ -214,6 +215,7 @@ module ceu_lsu_l1_chk #(
       if (req_take && !(piece_take && (req_itab == piece_itab))) begin
         owed[req_itab] <= owed[req_itab] + 1;
       end
+      if (req_take) owed_kind[req_itab] <= req_bus[`CEU_LR_KIND];
     end
   end
 
@@ -241,6 +243,13 @@ module ceu_lsu_l1_chk #(
   assert property (@(posedge clk) disable iff (in_reset) $past(
       rsp_take && rsp_fill && rsp_marked, 2
   ) |-> !install_now);
+
+  // A store is never dropped by a drain, so its piece never carries the
+  // kill code
+  a_store_not_killed :
+  assert property (@(posedge clk) disable iff (in_reset)
+      piece_take && (owed_kind[piece_itab] == `CEU_MOP_ST) |->
+      !(piece_bus[`CEU_LP_ERR] && (piece_bus[`CEU_LP_CODE] == `CEU_FAULT_KILL)));
 
   // A fill read keeps its miss entry, and a store keeps its table entry
   logic fill_entry_lost;

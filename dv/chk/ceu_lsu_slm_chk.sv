@@ -150,6 +150,18 @@ module ceu_lsu_slm_chk (
   a_piece_once :
   assert property (@(posedge clk) disable iff (in_reset)
       piece_fire |-> (piece_bus[`CEU_LP_MASK] & piece_seen) == '0);
+  // Only a load of a draining context ends with the kill code here. Stores
+  // and atomics make every access, and the return unit drops their results.
+  logic [1:0] op_of[`CEU_ITAB_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) op_of[in_bus[`CEU_LI_ITAB]] <= in_bus[`CEU_LI_OP];
+  end
+
+  a_kill_loads_only :
+  assert property (@(posedge clk) disable iff (in_reset)
+      piece_fire && piece_bus[`CEU_LP_ERR] |-> op_of[piece_bus[`CEU_LP_ITAB]] == `CEU_MOP_LD);
+
   a_piece_not_raw :
   assert property (@(posedge clk) disable iff (in_reset) piece_valid |-> !piece_bus[`CEU_LP_RAW]);
 

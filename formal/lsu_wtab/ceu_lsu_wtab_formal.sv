@@ -61,7 +61,6 @@ module ceu_lsu_wtab_formal (
 
   localparam logic [2:0] OP_HOLD = 3'd0;
   localparam logic [2:0] OP_SEND = 3'd1;
-  localparam logic [2:0] OP_DROP = 3'd2;
   localparam logic [2:0] OP_XBACK = 3'd3;
   localparam logic [2:0] OP_XSEND = 3'd4;
 
@@ -207,6 +206,7 @@ module ceu_lsu_wtab_formal (
 
   // Transactions outstanding on the memory side
   logic [Writes-1:0] store_out;
+  logic [Writes-1:0] store_sent;
   logic [Seqs-1:0] xrd_out;
   logic [Seqs-1:0] xwr_out;
   logic [Seqs-1:0] calc_out;
@@ -225,6 +225,7 @@ module ceu_lsu_wtab_formal (
   always_comb begin
     assume (!accept_valid || free_valid);
     assume (!cmd_valid || (in_pipe[cmd_index] && cmd_first == first_pass[cmd_index]));
+    assume (!cmd_valid || cmd_op inside {OP_HOLD, OP_SEND, OP_XBACK, OP_XSEND});
     assume (!(cmd_valid && cmd_first && cmd_op == OP_SEND) || !open_this);
     assume (!(cmd_valid && cmd_op == OP_SEND) || !atom_of[cmd_index]);
     assume (!(cmd_valid && (cmd_op == OP_XSEND || cmd_op == OP_XBACK)) ||
@@ -242,6 +243,7 @@ module ceu_lsu_wtab_formal (
       in_pipe <= '0;
       first_pass <= '0;
       store_out <= '0;
+      store_sent <= '0;
       xrd_out <= '0;
       xwr_out <= '0;
       calc_out <= '0;
@@ -259,6 +261,8 @@ module ceu_lsu_wtab_formal (
         first_pass[start_index] <= 1'b0;
       end
       if (cmd_valid && cmd_op == OP_SEND) store_out[cmd_index] <= 1'b1;
+      if (cmd_valid && cmd_op == OP_SEND) store_sent[cmd_index] <= 1'b1;
+      if (accept_valid) store_sent[free_index] <= 1'b0;
       if (wrsp_valid && !wrsp_excl) store_out[wrsp_index] <= 1'b0;
       if (cmd_valid && cmd_op == OP_XSEND) xwr_out[cmd_seq] <= 1'b1;
       if (wrsp_valid && wrsp_excl) xwr_out[wrsp_seq] <= 1'b0;
@@ -324,6 +328,20 @@ module ceu_lsu_wtab_formal (
     end
   end
 
+  // Whatever the context states do, a store ends only once it has been
+  // sent, and an atomic only once its exclusive read has started
+  always_comb begin
+    if (rst_n) begin
+      for (int e = 0; e < Writes; e++) begin
+        assert (!(state[e] == S_DONE && !dut.atom_reg[e]) || store_sent[e]);
+        assert (!(state[e] == S_DONE && dut.atom_reg[e]) || dut.has_seq_reg[e]);
+        assert (!(state[e] == S_SENT && !dut.atom_reg[e]) || store_sent[e]);
+        assert (!(entry_used[e] && !dut.atom_reg[e] &&
+                  (state[e] == S_RES || state[e] == S_HELD || state[e] == S_START)) || !store_sent[e]);
+      end
+    end
+  end
+
   // Invariants that make the properties inductive
   always_comb begin
     if (rst_n) begin
@@ -355,7 +373,7 @@ module ceu_lsu_wtab_formal (
       assert (dut.cmd_held_reg == (dut.cmd_state_reg == S_HELD));
       assert (dut.cmd_xwait_reg == (dut.cmd_state_reg == S_XWAIT));
       assert (dut.cmd_here_reg == '0 || dut.cmd_state_reg == (dut.cmd_op_reg == OP_HOLD ? S_HELD :
-              dut.cmd_op_reg == OP_SEND ? S_SENT : dut.cmd_op_reg == OP_DROP ? S_DONE :
+              dut.cmd_op_reg == OP_SEND ? S_SENT :
               dut.cmd_op_reg == OP_XBACK ? S_XWAIT : S_XWR));
       assert (dut.cmd_here_reg == '0 || dut.cmd_op_reg <= OP_XSEND);
       for (int e = 0; e < Writes; e++) begin

@@ -47,7 +47,9 @@ module ceu_lsu_coal (
 
   wire    [CHANNELS*WORD-1:0] split_addr = split_word_reg[`CEU_LI_ADDR];
   wire    [   `CEU_CTX_W-1:0] split_ctx = split_word_reg[`CEU_LI_CTX];
+  wire                        split_is_load = (split_word_reg[`CEU_LI_OP] == `CEU_MOP_LD);
   wire                        split_draining = (ctx_state[2*split_ctx+:2] == `CEU_CTX_DRAINING);
+  wire                        split_drop = split_is_load & split_draining;
 
   // Find the lowest channel left and every channel on its line
   reg     [       LINE_W-1:0] lead_line;
@@ -70,7 +72,8 @@ module ceu_lsu_coal (
   wire [CHANNELS-1:0] split_rest = split_left_reg & ~members;
   wire split_last = ~|split_rest;
 
-  // A draining context's channels not yet split are completed by one drop piece
+  // Complete a draining context's load channels not yet split by one drop
+  // piece. Stores and atomics go on to the L1, because they must take effect.
   reg drop_valid_reg;
   reg [ITAB_W-1:0] drop_itab_reg;
   reg [CHANNELS-1:0] drop_mask_reg;
@@ -79,8 +82,8 @@ module ceu_lsu_coal (
   reg build_valid_reg;
   wire build_free = ~build_valid_reg | build_move;
   wire drop_free = ~drop_valid_reg | drop_ready;
-  wire split_to_build = split_valid_reg & ~split_draining & build_free;
-  wire split_to_drop = split_valid_reg & split_draining & drop_free;
+  wire split_to_build = split_valid_reg & ~split_drop & build_free;
+  wire split_to_drop = split_valid_reg & split_drop & drop_free;
   wire split_done = (split_to_build & split_last) | split_to_drop;
   wire split_free = ~split_valid_reg | split_done;
 

@@ -97,7 +97,6 @@ module ceu_lsu_l1 #(
   // Write table decisions
   localparam OP_HOLD = 3'd0;
   localparam OP_SEND = 3'd1;
-  localparam OP_DROP = 3'd2;
   localparam OP_XBACK = 3'd3;
   localparam OP_XSEND = 3'd4;
 
@@ -400,29 +399,21 @@ module ceu_lsu_l1 #(
   wire load_done = load_drop || load_hit || miss_link;
   wire look_replay = look_is_load && !load_done;
 
-  // Send, hold or drop a store or atomic
-  wire store_first = look_is_store && !look_table_reg;
-  wire               store_send = look_is_store && store_path && (look_table_reg || (!look_draining && !wtab_open_this));
+  // Send or hold a store or atomic. A drain does not stop them, because
+  // every write accepted from the port must reach memory.
+  wire store_send = look_is_store && store_path && (look_table_reg || !wtab_open_this);
   wire atom_pass = look_is_atom && look_table_reg;
-  wire atom_send = atom_pass && !look_draining && !race && !line_waits && wr_ok && !fill_now;
+  wire atom_send = atom_pass && !race && !line_waits && wr_ok && !fill_now;
 
   reg cmd_valid;
   reg [2:0] cmd_op;
   always @(*) begin
     cmd_valid = look_valid_reg && (look_kind != `CEU_MOP_LD);
     cmd_op = OP_HOLD;
-    if (look_is_store) begin
-      if (store_first && look_draining) begin
-        cmd_op = OP_DROP;
-      end else if (store_send) begin
-        cmd_op = OP_SEND;
-      end
-    end else if (look_is_atom) begin
-      if (look_draining) begin
-        cmd_op = OP_DROP;
-      end else if (atom_pass) begin
-        cmd_op = atom_send ? OP_XSEND : OP_XBACK;
-      end
+    if (store_send) begin
+      cmd_op = OP_SEND;
+    end else if (atom_pass) begin
+      cmd_op = atom_send ? OP_XSEND : OP_XBACK;
     end
   end
 

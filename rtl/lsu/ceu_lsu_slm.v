@@ -410,7 +410,9 @@ module ceu_lsu_slm (
     end
   end
 
-  wire kill_now = !cur_started_reg && draining_reg[cur_ctx_reg];
+  // Drop only a load of a draining context, and only before its first
+  // access. Stores and atomics make every access.
+  wire kill_now = !cur_started_reg && draining_reg[cur_ctx_reg] && (cur_op_reg == `CEU_MOP_LD);
   wire [FIFO_PTR_W:0]   in_flight = {{FIFO_PTR_W{1'b0}}, r_piece_reg} +
       {{FIFO_PTR_W{1'b0}}, d_piece_reg} + fifo_count_reg;
   wire credit = (in_flight < FIFO_DEPTH);

@@ -129,7 +129,6 @@ module ceu_lsu_wtab #(
   // Lookup stage decisions
   localparam OP_HOLD = 3'd0;
   localparam OP_SEND = 3'd1;
-  localparam OP_DROP = 3'd2;
   localparam OP_XBACK = 3'd3;
   localparam OP_XSEND = 3'd4;
 
@@ -220,8 +219,7 @@ module ceu_lsu_wtab #(
 
   // Register the lookup stage's decision and apply it to its entry a cycle
   // later, so that the late decision reaches a few flops instead of every
-  // entry's fields. Meanwhile the entry reads as the decided state, except
-  // that a dropped entry is offered as a piece only once it is applied.
+  // entry's fields. Meanwhile the entry reads as the decided state.
   reg  [WRITES-1:0] cmd_here_reg;
   reg  [       2:0] cmd_op_reg;
   reg  [       3:0] cmd_state_reg;
@@ -241,7 +239,6 @@ module ceu_lsu_wtab #(
     case (cmd_op)
       OP_HOLD:  cmd_state = S_HELD;
       OP_SEND:  cmd_state = S_SENT;
-      OP_DROP:  cmd_state = S_DONE;
       OP_XBACK: cmd_state = S_XWAIT;
       default:  cmd_state = S_XWR;
     endcase
@@ -270,8 +267,6 @@ module ceu_lsu_wtab #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       3:0] state_view[0:WRITES-1];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [WRITES-1:0] held_vec;
-  wire [WRITES-1:0] xwait_vec;
 
   genvar entry;
   generate
@@ -283,8 +278,6 @@ module ceu_lsu_wtab #(
       wire [1:0] way = (cmd_apply[entry] && cmd_sets_way) ? cmd_way_reg : way_reg[entry];
       wire held = cmd_apply[entry] ? cmd_held_reg : (stored == S_HELD);
       wire xwait = cmd_apply[entry] ? cmd_xwait_reg : (stored == S_XWAIT);
-      assign held_vec[entry] = held;
-      assign xwait_vec[entry] = xwait;
       assign state_view[entry] = cmd_apply[entry] ? cmd_state_reg : reserved ? S_RES : stored;
       // A decision never frees its entry, nor leads to a sequence's operation,
       // its L1 update or its piece, so those flags skip the decided state and
@@ -300,10 +293,9 @@ module ceu_lsu_wtab #(
       assign other_vec[entry] = open_vec[entry] && (ctx_reg[entry] == look_ctx) &&
                                 (line_reg[entry] == {look_line[ADDR_W-1:1], ~look_line[0]});
       assign start_vec[entry] = wr_space && !blocked &&
-                                ((held && !atom_reg[entry] && (after_reg[entry] == 0)) ||
-                                 (xwait && !drain_vec[entry]));
+                                ((held && !atom_reg[entry] && (after_reg[entry] == 0)) || xwait);
       assign excl_rd_vec[entry] = held && atom_reg[entry] && (after_reg[entry] == 0) &&
-                              !drain_vec[entry] && (has_seq_reg[entry] || !(&seq_busy_reg));
+                              (has_seq_reg[entry] || !(&seq_busy_reg));
       assign calc_vec[entry] = (state_reg[entry] == S_XCALC) && !calc_reg[entry];
       assign update_vec[entry] = (state_reg[entry] == S_XUPD);
       assign done_vec[entry] = (state_reg[entry] == S_DONE);
@@ -520,10 +512,6 @@ module ceu_lsu_wtab #(
             OP_HOLD, OP_XBACK: begin
               blocked_reg[e] <= cmd_blocked_reg;
             end
-            OP_DROP: begin
-              err_reg[e]  <= 1'b1;
-              code_reg[e] <= `CEU_FAULT_KILL;
-            end
             OP_XSEND: begin
               hit_reg[e] <= cmd_hit_reg;
               way_reg[e] <= cmd_way_reg;
@@ -588,27 +576,17 @@ module ceu_lsu_wtab #(
           tries_reg[e]   <= tries_reg[e] + 9'd1;
         end
 
-        // Abandon atomics of a draining context between phases
-        if (drain_vec[e] && atom_reg[e] && (held_vec[e] || xwait_vec[e]) &&
-            !(do_start && (start_at == e[INDEX_W-1:0]))) begin
-          state_reg[e] <= S_DONE;
-          err_reg[e]   <= 1'b1;
-          code_reg[e]  <= `CEU_FAULT_KILL;
-        end
-
-        // Exclusive read response
+        // Exclusive read response. An atomic of a draining context ends
+        // with CEU_FAULT_KILL whatever its outcome, as a load does.
         if (excl_rsp_valid && (excl_rsp_at == e[INDEX_W-1:0])) begin
-          if (drain_vec[e]) begin
-            state_reg[e] <= S_DONE;
-            err_reg[e]   <= 1'b1;
-            code_reg[e]  <= `CEU_FAULT_KILL;
-          end else if (excl_rsp_resp == `CEU_RESP_EXOKAY) begin
+          if (excl_rsp_resp == `CEU_RESP_EXOKAY) begin
             state_reg[e] <= S_XCALC;
             calc_reg[e]  <= 1'b0;
           end else begin
             state_reg[e] <= S_DONE;
             err_reg[e] <= 1'b1;
-            code_reg[e] <= (excl_rsp_resp == `CEU_RESP_OKAY) ? `CEU_FAULT_NO_EXCL : `CEU_FAULT_DATA;
+            code_reg[e] <= drain_vec[e] ? `CEU_FAULT_KILL :
+                (excl_rsp_resp == `CEU_RESP_OKAY) ? `CEU_FAULT_NO_EXCL : `CEU_FAULT_DATA;
           end
         end
 
@@ -634,17 +612,13 @@ module ceu_lsu_wtab #(
           end else if (wrsp_resp_reg[1]) begin
             state_reg[e] <= S_DONE;
             err_reg[e]   <= 1'b1;
-            code_reg[e]  <= `CEU_FAULT_DATA;
-          end else if (drain_vec[e]) begin
-            state_reg[e] <= S_DONE;
-            err_reg[e]   <= 1'b1;
-            code_reg[e]  <= `CEU_FAULT_KILL;
+            code_reg[e]  <= drain_vec[e] ? `CEU_FAULT_KILL : `CEU_FAULT_DATA;
           end else if (wrsp_retry_ok_reg) begin
             state_reg[e] <= S_HELD;
           end else begin
             state_reg[e] <= S_DONE;
             err_reg[e]   <= 1'b1;
-            code_reg[e]  <= `CEU_FAULT_RETRY;
+            code_reg[e]  <= drain_vec[e] ? `CEU_FAULT_KILL : `CEU_FAULT_RETRY;
           end
         end
 

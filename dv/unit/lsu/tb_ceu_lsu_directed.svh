@@ -134,79 +134,102 @@
     end
   endtask
 
-  // Drain the context of a sixteen-pass SLM store, all channels on one bank,
-  // one cycle later on each trial. The store is either dropped whole before
-  // its first access or finishes normally, so its words are all old or all new.
-  task automatic run_drain_slm();
-    int dropped = 0;
-    int finished = 0;
-    bit hung;
-    note($sformatf("drain-slm: %0d trials, drain 0 to %0d cycles after the store is taken", DrainSweep, DrainSweep - 1));
-    for (int trial = 0; trial < DrainSweep; trial++) begin
-      lsu_op setup = directed_op(`CEU_OP_ST, 1, SlmArea, BankStride, 16'hFFFF);
-      lsu_op store = directed_op(`CEU_OP_ST, 1, SlmArea, BankStride, 16'hFFFF);
-      lsu_op readback = directed_op(`CEU_OP_LD, 1, SlmArea, BankStride, 16'hFFFF);
-      logic [15:0] old_words = '0;
-      logic [15:0] new_words = '0;
-      longint start;
-      for (int c = 0; c < Channels; c++) begin
-        setup.src1[c] = 32'hA000_0000 | (32'(trial) << 8) | 32'(c);
-        store.src1[c] = 32'hB000_0000 | (32'(trial) << 8) | 32'(c);
-      end
+  // Drain the context N cycles after it takes a sixteen-pass SLM store or
+  // atomic, then enable it again without the zeroing that the control block
+  // would make, and read the sixteen words back. A store must write every
+  // word and retire without a fault. An atomic must add to every word, and
+  // it retires either without a fault or with CEU_FAULT_KILL.
+  task automatic drain_trial(bit atomic, int trial, output bit in_flight, output bit killed, output bit hung);
+    lsu_op setup = directed_op(`CEU_OP_ST, 1, SlmArea, BankStride, 16'hFFFF);
+    lsu_op write = directed_op(atomic ? `CEU_OP_ATOM : `CEU_OP_ST, 1, SlmArea, BankStride, 16'hFFFF);
+    lsu_op readback = directed_op(`CEU_OP_LD, 1, SlmArea, BankStride, 16'hFFFF);
+    string kind = atomic ? "atomic" : "store";
+    logic [31:0] want[Channels];
+    logic [15:0] wrong = '0;
+    longint start;
+    in_flight = 0;
+    killed = 0;
+    for (int c = 0; c < Channels; c++) begin
+      setup.src1[c] = 32'hA000_0000 | (32'(trial) << 8) | 32'(c);
+      write.src1[c] = atomic ? (32'h0001_0000 | 32'(c)) : (32'hB000_0000 | (32'(trial) << 8) | 32'(c));
+      want[c] = atomic ? setup.src1[c] + write.src1[c] : write.src1[c];
+    end
+    if (atomic) begin
+      write.func = `CEU_ATOM_ADD;
+      for (int c = 0; c < Channels; c++) write.want_lo[c] = setup.src1[c];
+      write.want_known = 16'hFFFF;
+    end
 
-      // Set the old words
-      run_alone(setup, hung);
-      if (hung) return;
+    // Set the old words
+    run_alone(setup, hung);
+    if (hung) return;
 
-      // Present the store, and drain the context the given cycles after it is taken
-      store.allow_dropped = 1;
-      queue_op(store);
-      start = cycle;
-      while (!store.accepted) begin
-        step_cycle();
-        if (cycle - start > DirectedLimit) begin
-          fail("watchdog: the SLM store was not taken");
-          return;
-        end
+    // Present the write, and drain the context the given cycles after it is taken
+    write.allow_dropped = atomic;
+    forget_retired();
+    queue_op(write);
+    start = cycle;
+    while (!write.accepted) begin
+      step_cycle();
+      if (cycle - start > DirectedLimit) begin
+        fail($sformatf("watchdog: the SLM %s was not taken", kind));
+        hung = 1;
+        return;
       end
-      repeat (trial) step_cycle();
-      if (ctx_q[DirectedCtx] == `CEU_CTX_ENABLED) ctx_q[DirectedCtx] = `CEU_CTX_DRAINING;
-      wait_halted(DirectedCtx, hung);
-      if (hung) return;
+    end
+    repeat (trial) step_cycle();
+    in_flight = !write.retired;
+    if (ctx_q[DirectedCtx] == `CEU_CTX_ENABLED) ctx_q[DirectedCtx] = `CEU_CTX_DRAINING;
+    wait_halted(DirectedCtx, hung);
+    if (hung) return;
 
-      // Hold HALTED for a few cycles, then enable again without zeroing the
-      // window, which the control block would do, to read what the store left
-      repeat (4) step_cycle();
-      ctx_q[DirectedCtx] = `CEU_CTX_ENABLED;
-      run_alone(readback, hung);
-      if (hung) return;
-      if (readback.faulted || readback.written_lo !== 16'hFFFF) begin
-        fail($sformatf("trial %0d: the read-back load wrote channels %h", trial, readback.written_lo));
-        continue;
-      end
-      for (int c = 0; c < Channels; c++) begin
-        logic [31:0] word = rf[readback.dst_pa[10:9]][readback.dst_pa[8:0]][32*c+:32];
-        if (word == setup.src1[c]) old_words[c] = 1'b1;
-        else if (word == store.src1[c]) new_words[c] = 1'b1;
-        else fail($sformatf("trial %0d: SLM word of channel %0d reads %h", trial, c, word));
-      end
-
-      if (store.faulted && store.code == `CEU_FAULT_KILL && old_words == 16'hFFFF) begin
-        dropped++;
-        pass();
-      end else if (!store.faulted && new_words == 16'hFFFF) begin
-        finished++;
-        pass();
-      end else begin
-        fail($sformatf("trial %0d: store retired with fault %0d code %0d, channels %h written and %h not",
-                       trial, store.faulted, store.code, new_words, old_words));
+    // Hold HALTED for a few cycles, then enable again and read the words
+    repeat (4) step_cycle();
+    ctx_q[DirectedCtx] = `CEU_CTX_ENABLED;
+    run_alone(readback, hung);
+    if (hung) return;
+    if (readback.faulted || readback.written_lo !== 16'hFFFF) begin
+      fail($sformatf("%s trial %0d: the read-back load wrote channels %h", kind, trial, readback.written_lo));
+      return;
+    end
+    for (int c = 0; c < Channels; c++) begin
+      logic [31:0] word = rf[readback.dst_pa[10:9]][readback.dst_pa[8:0]][32*c+:32];
+      if (word !== want[c]) begin
+        wrong[c] = 1'b1;
+        fail($sformatf("%s trial %0d: SLM word of channel %0d reads %h, expected %h", kind, trial, c, word, want[c]));
       end
     end
 
-    // The sweep must reach both sides of the first access
-    note($sformatf("drain-slm: %0d stores dropped whole, %0d finished", dropped, finished));
-    if (dropped == 0 || finished == 0) fail("the drain never fell on both sides of the first SLM access");
-    else pass();
+    killed = write.faulted;
+    if (!write.retired) fail($sformatf("%s trial %0d: never retired", kind, trial));
+    else if (write.faulted && !(atomic && write.code == `CEU_FAULT_KILL))
+      fail($sformatf("%s trial %0d: retired with fault code %0d", kind, trial, write.code));
+    else if (wrong == '0) pass();
+  endtask
+
+  task automatic run_drain_slm();
+    bit hung;
+    bit in_flight;
+    bit killed;
+    for (int atomic = 0; atomic < 2; atomic++) begin
+      string kind = atomic ? "atomic" : "store";
+      int drained = 0;
+      int kills = 0;
+      note($sformatf("drain-slm: %0d %s trials, drain 0 to %0d cycles after the unit takes it", DrainSweep, kind,
+                     DrainSweep - 1));
+      for (int trial = 0; trial < DrainSweep; trial++) begin
+        drain_trial(atomic[0], trial, in_flight, killed, hung);
+        if (hung) return;
+        if (in_flight) drained++;
+        if (killed) kills++;
+      end
+
+      // The sweep must start the drain while the instruction is in the unit
+      note($sformatf("drain-slm: %0d %s trials drained with it in flight, %0d retired with CEU_FAULT_KILL", drained,
+                     kind, kills));
+      if (drained == 0) fail($sformatf("no drain started while the SLM %s was in flight", kind));
+      else pass();
+    end
   endtask
 
   task automatic run_directed(string name);

@@ -252,6 +252,13 @@ module tb_ceu_lsu_slm;
   // Addresses crowd a few rows and banks so that channels collide; FP
   // atomics keep to the first two rows of the window, which nothing else
   // writes, so that their sums stay exact
+  // Draw random instructions until one has the given operation and a channel
+  function automatic instr_t random_of(int ctx, logic [1:0] op);
+    instr_t ins;
+    do ins = random_instr(ctx); while (ins.op != op || ins.exec == 16'h0000);
+    return ins;
+  endfunction
+
   function automatic instr_t random_instr(int ctx, bit atomic_add = 0);
     instr_t ins;
     int rows = (limit[ctx] - base[ctx]) / 128;
@@ -373,6 +380,8 @@ module tb_ceu_lsu_slm;
           if (current_killed) begin
             check(current.drain_seen, $sformatf(
                   "kill piece for seq %0d outside a drain", current.seq));
+            check(current.op == `CEU_MOP_LD, $sformatf(
+                  "kill piece for seq %0d, a store or atomic, which must make its accesses", current.seq));
             killed++;
           end else begin
             apply(current);
@@ -509,11 +518,12 @@ module tb_ceu_lsu_slm;
     wait_idle(20000);
     ready_percent = 40;
 
-    // Kill: a draining context's instructions end in one kill piece each,
-    // between atomics of another context on the same banks
+    // Kill: a draining context's loads end in one kill piece each, and its
+    // stores and atomics still apply, between atomics of another context on
+    // the same banks
     $display("tb_ceu_lsu_slm: draining context beside another context's atomics");
     set_state(1, `CEU_CTX_DRAINING);
-    for (int n = 0; n < 60; n++) begin
+    for (int n = 0; n < 100; n++) begin
       send(random_instr((n % 2) ? 1 : 0, (n % 2) == 0));
     end
     wait_idle(20000);
@@ -537,7 +547,8 @@ module tb_ceu_lsu_slm;
     end
     ready_percent = 40;
 
-    // An instruction in progress when its context starts draining finishes
+    // An instruction in progress when its context starts draining finishes.
+    // Of the two behind it, the load is killed and the store applies.
     $display("tb_ceu_lsu_slm: drain during a sixteen-pass atomic");
     begin
       instr_t ins;
@@ -549,17 +560,38 @@ module tb_ceu_lsu_slm;
       send(ins);
       repeat (6) @(posedge clk);
       set_state(1, `CEU_CTX_DRAINING);
-      send(random_instr(1));
-      send(random_instr(1));
+      send(random_of(1, `CEU_MOP_LD));
+      send(random_of(1, `CEU_MOP_ST));
       wait_idle(20000);
-      check(killed == killed_before + 2, $sformatf(
-            "%0d instructions killed behind the one in progress, expected 2", killed - killed_before
+      check(killed == killed_before + 1, $sformatf(
+            "%0d instructions killed behind the one in progress, expected 1", killed - killed_before
             ));
       set_state(1, `CEU_CTX_ENABLED);
     end
 
-    // Kill in mid traffic: an instruction either ends normally or with one
-    // kill piece before its first pass
+    // A load whose first piece has left when its context starts draining
+    // makes every access and ends with no kill piece
+    $display("tb_ceu_lsu_slm: drain during a sixteen-pass load");
+    begin
+      instr_t ins;
+      int killed_before;
+      int pieces_before;
+      ins = random_of(1, `CEU_MOP_LD);
+      ins.size = `CEU_SIZE_B32;
+      ins.exec = 16'hFFFF;
+      for (int c = 0; c < Chans; c++) ins.addr[c] = base[1] + 128 * c + 4 * 5;
+      killed_before = killed;
+      pieces_before = pieces;
+      send(ins);
+      while (pieces == pieces_before) @(posedge clk);
+      set_state(1, `CEU_CTX_DRAINING);
+      wait_idle(20000);
+      check(killed == killed_before, "a load in progress was killed");
+      set_state(1, `CEU_CTX_ENABLED);
+    end
+
+    // Kill in mid traffic: a load either ends normally or with one kill
+    // piece before its first pass, and stores and atomics always apply
     $display("tb_ceu_lsu_slm: drain in mid traffic");
     fork
       traffic(400, 4'b0011);
