@@ -296,12 +296,12 @@ module ceu_mem_selftest;
   endtask
 
   task automatic write_line(logic [3:0] id, logic [31:0] addr, logic [511:0] data,
-                            output logic [1:0] resp);
+                            output logic [1:0] resp, input int beats = 2);
     @(negedge clk);
     bus.awvalid <= 1;
     bus.awid <= id;
     bus.awaddr <= addr;
-    bus.awlen <= 1;
+    bus.awlen <= 8'(beats - 1);
     bus.awsize <= 5;
     bus.awburst <= 2'b01;
     bus.awlock <= (id >= 12);
@@ -309,11 +309,11 @@ module ceu_mem_selftest;
     do @(posedge clk); while (!bus.awready);
     @(negedge clk);
     bus.awvalid <= 0;
-    for (int beat = 0; beat < 2; beat++) begin
+    for (int beat = 0; beat < beats; beat++) begin
       bus.wvalid <= 1;
       bus.wdata  <= data[256*beat+:256];
       bus.wstrb  <= '1;
-      bus.wlast  <= (beat == 1);
+      bus.wlast  <= (beat == beats - 1);
       do @(posedge clk); while (!bus.wready);
       @(negedge clk);
     end
@@ -351,6 +351,21 @@ module ceu_mem_selftest;
     write_line(13, 32'h1000, {16{32'h5555_5555}}, resp);
     ceu_obs::check(resp == `CEU_RESP_OKAY && slave.read_word(32'h1000) == 32'hCAFE_0001,
                    "exclusive write after another write fails and writes nothing");
+
+    // An exclusive write of another length than its read fails and writes nothing
+    slave.mismatch_errors = 0;
+    slave.write_word(32'h1800, 32'h0000_1800);
+    read_line(12, 32'h1800, resp, data);
+    write_line(12, 32'h1800, line, resp, 1);
+    ceu_obs::check(resp == `CEU_RESP_OKAY && slave.read_word(32'h1800) == 32'h0000_1800 &&
+                   slave.exclusive_mismatches == 1,
+                   "exclusive write of one beat after a read of two fails and writes nothing");
+    read_line(12, 32'h1800, resp, data);
+    write_line(12, 32'h1800, line, resp);
+    ceu_obs::check(resp == `CEU_RESP_EXOKAY && slave.read_word(32'h1800) == 32'hCAFE_0001 &&
+                   slave.exclusive_mismatches == 1,
+                   "exclusive write of the read's shape lands after a failed one");
+    slave.mismatch_errors = 1;
 
     // No exclusive support: OKAY, and the exclusive write is a plain one
     region = '{lo: 32'h2000, hi: 32'h203F, kind: CEU_MEM_NO_EXCL, phases: 0, fails: 0};

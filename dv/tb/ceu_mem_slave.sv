@@ -41,6 +41,8 @@ class ceu_mem_txn;
   longint unsigned finished_at;
   bit performed;
   bit landed;
+  // Exclusive write whose address, size or length differs from its ID's exclusive read
+  bit unmatched;
   logic [255:0] data[$];
   logic [31:0] strb[$];
   logic [1:0] resp;
@@ -83,6 +85,11 @@ class ceu_mem_slave;
 
   // Exclusive monitor per 64-byte line: IDs holding a reservation
   bit monitor[logic [31:0]][int];
+  // Last exclusive read accepted on each ID, which its exclusive write must repeat
+  ceu_mem_txn exclusive_read[int];
+  int exclusive_mismatches;
+  // Report each mismatch as an error; only the slave's own self-test counts them instead
+  bit mismatch_errors = 1;
 
   ceu_mem_txn reads[16][$];
   ceu_mem_txn writes[16][$];
@@ -161,6 +168,7 @@ class ceu_mem_slave;
     w_strb = {};
     w_last = {};
     monitor.delete();
+    exclusive_read.delete();
     log = {};
     generation++;
   endfunction
@@ -276,6 +284,7 @@ class ceu_mem_slave;
     if (t.lock && !error) begin
       exclusive_writes++;
       if (no_excl) apply = 1;
+      else if (t.unmatched) apply = 0;
       else begin
         for (logic [31:0] line = first_line; line <= last_line; line += 64)
           if (!(monitor.exists(line) && monitor[line].exists(t.id))) apply = 0;
@@ -322,6 +331,34 @@ class ceu_mem_slave;
     end
     for (int j = to_perform.size() - 1; j >= 0; j--)
       if (to_perform[j].performed) to_perform.delete(j);
+  endfunction
+
+  // AMBA AXI4 A7.2.4: an exclusive write repeats the address, size and length of the preceding
+  // exclusive read of its ID. The monitor fails one that does not, and the design must never
+  // send one.
+  function void check_exclusive(ceu_mem_txn t);
+    ceu_mem_txn read;
+    if (!t.lock) return;
+    if (!t.write) begin
+      exclusive_read[t.id] = t;
+      return;
+    end
+    if (!exclusive_read.exists(t.id)) begin
+      t.unmatched = 1;
+      exclusive_mismatches++;
+      if (mismatch_errors)
+        ceu_obs::error($sformatf("%s: exclusive AW id %0d addr %h len %0d with no exclusive read on its ID",
+                                 name, t.id, t.addr, t.len));
+      return;
+    end
+    read = exclusive_read[t.id];
+    if (read.addr != t.addr || read.size != t.size || read.len != t.len) begin
+      t.unmatched = 1;
+      exclusive_mismatches++;
+      if (mismatch_errors) ceu_obs::error($sformatf(
+                     "%s: exclusive AW id %0d addr %h size %0d len %0d, its exclusive read was addr %h size %0d len %0d",
+                     name, t.id, t.addr, t.size, t.len, read.addr, read.size, read.len));
+    end
   endfunction
 
   function void check_shape(ceu_mem_txn t);
@@ -377,6 +414,7 @@ class ceu_mem_slave;
         t.perform_at = now + latency(0);
         if (t.perform_at < earliest) t.perform_at = earliest;
         check_shape(t);
+        check_exclusive(t);
         reads[t.id].push_back(t);
         to_perform.push_back(t);
         log.push_back(t);
@@ -406,6 +444,7 @@ class ceu_mem_slave;
         t.user = vif.awuser;
         t.accepted_at = now;
         check_shape(t);
+        check_exclusive(t);
         aw_open.push_back(t);
         log.push_back(t);
         if (trace)
