@@ -735,7 +735,8 @@ class ceu_warp_model;
 
   // Take the values the design returned, check their extension, and log every effect
   function void memory_retire(ceu_expect_t e, logic [15:0] written, logic [31:0] data[16],
-                              logic [31:0] data_hi[16], bit dropped, string where);
+                              logic [31:0] data_hi[16], bit dropped, string where,
+                              bit drained = 0);
     int bytes = ceu_mem_ref::size_bytes(e.mem_size);
     logic [31:0] low_mask = (bytes >= 4) ? 32'hFFFF_FFFF : (32'd1 << (8 * bytes)) - 1;
     logic [3:0] lanes = (bytes >= 4) ? 4'hF : ((4'd1 << bytes) - 1);
@@ -752,12 +753,13 @@ class ceu_warp_model;
       case (e.op)
         `CEU_OP_ST: begin
           mem.log_store(warp_id, order, k, lanes << addr[1:0], (e.mem_src1[c] & low_mask) << shift,
-                        dropped);
-          if (bytes == 8) mem.log_store(warp_id, order, k + 4, 4'hF, e.mem_src1_hi[c], dropped);
+                        dropped, drained);
+          if (bytes == 8)
+            mem.log_store(warp_id, order, k + 4, 4'hF, e.mem_src1_hi[c], dropped, drained);
         end
         `CEU_OP_ATOM: begin
           mem.log_atomic(warp_id, order, k, e.mem_func, e.mem_src1[c], e.mem_src2[c], written[c],
-                         data[c], dropped);
+                         data[c], dropped, drained);
           if (written[c]) regs[e.dst][c] = data[c];
           else if (!dropped) mem.errors.push_back($sformatf("%s: atomic returned nothing", at));
         end

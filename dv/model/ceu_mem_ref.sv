@@ -14,7 +14,9 @@
 //   that no other write enters. An atomic channel fits only where its word
 //   equals the value it returned. A step of an instruction that was dropped
 //   or faulted may be left out, so an abandoned atomic leaves its word at the
-//   old value or at the value after the whole atomic.
+//   old value or at the value after the whole atomic. A store or atomic that
+//   a drain ended is required all the same once a younger instruction of its
+//   own warp faults precisely, because older instructions complete.
 // * A load must see a state of the pair that some interleaving passes
 //   through, after every step of its own warp that comes before it in
 //   program order and before every later one. Its bytes are compared as a
@@ -33,6 +35,8 @@ typedef struct {
   longint order;
   bit atomic;
   bit optional;
+  // Left out by a drain, so a later precise fault of its warp can require it
+  bit drained;
   logic [3:0] mask;
   logic [31:0] value;
   logic [3:0] func;
@@ -212,12 +216,13 @@ class ceu_mem_ref;
 
   // Record one channel's effect on one word
   function void log_store(int warp, longint order, longint word_key, logic [3:0] mask,
-                          logic [31:0] value, bit optional);
+                          logic [31:0] value, bit optional, bit drained = 0);
     ceu_mem_write_t w;
     w.warp = warp;
     w.order = order;
     w.atomic = 0;
     w.optional = optional;
+    w.drained = drained;
     w.mask = mask;
     w.value = value;
     w.func = 0;
@@ -231,12 +236,13 @@ class ceu_mem_ref;
 
   function void log_atomic(int warp, longint order, longint word_key, logic [3:0] func,
                            logic [31:0] src1, logic [31:0] src2, bit old_valid, logic [31:0] old,
-                           bit optional);
+                           bit optional, bit drained = 0);
     ceu_mem_write_t w;
     w.warp = warp;
     w.order = order;
     w.atomic = 1;
     w.optional = optional;
+    w.drained = drained;
     w.mask = 4'hF;
     w.value = old_valid ? atomic_op(func, old, src1, src2) : 32'd0;
     w.func = func;
@@ -247,6 +253,19 @@ class ceu_mem_ref;
     w.half = 0;
     writes[word_key].push_back(w);
     atomics_logged++;
+  endfunction
+
+  // A precise fault of a warp: its stores and atomics that a drain ended are older than the
+  // fault, so each must have taken effect
+  function int require_drained(int warp);
+    int required = 0;
+    foreach (writes[k, i])
+    if (writes[k][i].warp == warp && writes[k][i].drained) begin
+      writes[k][i].optional = 0;
+      writes[k][i].drained = 0;
+      required++;
+    end
+    return required;
   endfunction
 
   function void log_read(int warp, longint order, longint word_key, logic [3:0] mask,

@@ -9,6 +9,9 @@ typedef struct {
   logic [31:0] data[4][16];
   logic [31:0] pc;
   int unsigned seq;
+  // Retired as dropped by a drain: the packet may be missing, unless a younger instruction of
+  // the warp faults precisely
+  bit optional;
 } ceu_rt_expect_t;
 
 typedef logic [`CEU_MSG_DATA_W-1:0] ceu_msg_beat_t;
@@ -121,12 +124,31 @@ class ceu_msg_model;
       packet.mask = exec;
       packet.pc = e.pc;
       packet.seq = e.seq;
+      packet.optional = 0;
       for (int j = 0; j < 4; j++)
       for (int c = 0; c < `CEU_CHANNELS; c++)
       packet.data[j][c] = warp.regs[instr[`CEU_I_SRC0]+j][c];
       rt_expected.push_back(packet);
       rt_writes++;
     end
+  endfunction
+
+  // A precise fault of the warp in this slot: its dropped RTWRITEs are older, so they are sent
+  static function int require_rt(int ctx, int slot);
+    int required = 0;
+    foreach (rt_expected[i])
+    if (rt_expected[i].ctx == ctx && rt_expected[i].slot == slot && rt_expected[i].optional) begin
+      rt_expected[i].optional = 0;
+      required++;
+    end
+    return required;
+  endfunction
+
+  // Writes whose packet must still come
+  static function int required_rt();
+    int count = 0;
+    foreach (rt_expected[i]) if (!rt_expected[i].optional) count++;
+    return count;
   endfunction
 
   static function void clear();

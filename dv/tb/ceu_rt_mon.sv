@@ -7,6 +7,8 @@ class ceu_rt_mon;
   static ceu_rt_mon current;
   ceu_rt_packet_t packets[$];
   longint unsigned matched;
+  // Dropped RTWRITEs whose packet did not come
+  longint unsigned skipped;
   bit running;
 
   function new(virtual ceu_stream_if vif, virtual ceu_ctl_if ctl_vif);
@@ -61,17 +63,23 @@ class ceu_rt_mon;
   endfunction
 
   // Pair observed packets with the model's writes. Packets of one warp keep program order;
-  // packets of different warps may leave in any order.
+  // packets of different warps may leave in any order. A dropped write whose packet is
+  // optional is passed over when the packet is another one.
   function void match();
     for (int p = 0; p < packets.size(); p++) begin
       ceu_rt_packet_t got = packets[p];
       int found = -1;
-      foreach (ceu_msg_model::rt_expected[i]) begin
-        if (ceu_msg_model::rt_expected[i].ctx == got.ctx &&
-            ceu_msg_model::rt_expected[i].slot == got.slot) begin
-          found = i;
-          break;
+      for (int i = 0; i < ceu_msg_model::rt_expected.size(); i++) begin
+        ceu_rt_expect_t want = ceu_msg_model::rt_expected[i];
+        if (want.ctx != got.ctx || want.slot != got.slot) continue;
+        if (want.optional && !same(want, got)) begin
+          ceu_msg_model::rt_expected.delete(i);
+          skipped++;
+          i--;
+          continue;
         end
+        found = i;
+        break;
       end
       if (found < 0) continue;
       compare(ceu_msg_model::rt_expected[found], got);
@@ -79,6 +87,14 @@ class ceu_rt_mon;
       packets.delete(p);
       p--;
     end
+  endfunction
+
+  static function bit same(ceu_rt_expect_t want, ceu_rt_packet_t got);
+    if (got.target != want.target || got.mask != want.mask) return 0;
+    for (int j = 0; j < 4; j++)
+    for (int c = 0; c < `CEU_CHANNELS; c++)
+    if (want.mask[c] && got.data[j][c] !== want.data[j][c]) return 0;
+    return 1;
   endfunction
 
   function void compare(ceu_rt_expect_t want, ceu_rt_packet_t got);
@@ -98,6 +114,11 @@ class ceu_rt_mon;
 
   // Every write predicted must have left, and every packet must have been predicted
   function void final_check();
+    for (int i = ceu_msg_model::rt_expected.size() - 1; i >= 0; i--)
+      if (ceu_msg_model::rt_expected[i].optional) begin
+        ceu_msg_model::rt_expected.delete(i);
+        skipped++;
+      end
     ceu_obs::check(packets.size() == 0, $sformatf(
                    "%0d render-target packets that no RTWRITE predicts", packets.size()));
     ceu_obs::check(ceu_msg_model::rt_expected.size() == 0, $sformatf(

@@ -294,7 +294,7 @@ class ceu_sampler_model;
                      at, ev.port, ev.fault, ev.code, ev.dst_wr, `CEU_RET_LSU_ISS, e.fault, e.code));
       if (e.fault) begin
         board.faults++;
-        board.draining[ctx] = 1;
+        board.precise_fault(record);
       end
       return;
     end
@@ -302,11 +302,18 @@ class ceu_sampler_model;
                    "%s: port %0d exec %h, expected port %0d exec %h", at, ev.port, ev.exec,
                    `CEU_RET_MSG, e.exec));
 
-    // Dropped by a drain, or faulted by a spoiled response
+    // Dropped by a drain, or faulted by a spoiled response. A dropped RTWRITE's packet is
+    // optional until a younger fault of its warp requires it.
     if (ev.fault) begin
-      if (!sample) void'(ceu_msg_model::rt_expected.pop_back());
+      if (!sample) ceu_msg_model::rt_expected[$].optional = 1;
       ceu_obs::check(!ev.dst_wr, $sformatf("%s: faulting message instruction writes", at));
       if (ev.code == `CEU_FAULT_KILL && board.draining[ctx]) begin
+        dropped++;
+        return;
+      end
+      if (ev.code == `CEU_FAULT_KILL && !sample) begin
+        board.drop_pending(record, $sformatf("%s: RTWRITE dropped in context %0d, which is not draining",
+                                             at, ctx));
         dropped++;
         return;
       end

@@ -21,6 +21,9 @@ class ceu_warp_record;
   bit abandoned;
   // Block map of the current residence, as dispatch published it at the launch
   logic [7:0] block_map[$];
+  // Memory and message instructions dropped by a drain that the model has not reached yet,
+  // because the precise fault that starts it is younger in the same warp
+  string pending_drops[$];
 endclass
 
 class ceu_scoreboard;
@@ -418,7 +421,7 @@ class ceu_scoreboard;
         ceu_obs::check(ev.next_pc == ev.pc, $sformatf(
                        "%s: faulting instruction next pc %h, expected its own pc", at, ev.next_pc));
       faults++;
-      draining[record.model.ctx] = 1;
+      precise_fault(record);
       return;
     end
     ceu_obs::check(ev.exec == e.exec, $sformatf("%s: exec %h, expected %h", at, ev.exec, e.exec));
@@ -529,7 +532,7 @@ class ceu_scoreboard;
       ceu_obs::check(ev.fault && ev.code == e.code, $sformatf(
                      "%s: fault %0d code %0d, expected code %0d", at, ev.fault, ev.code, e.code));
       faults++;
-      draining[ctx] = 1;
+      precise_fault(record);
       fault_addr[ctx] = e.fault_addr;
       return;
     end
@@ -551,11 +554,18 @@ class ceu_scoreboard;
     if (dropped) begin
       bit allowed;
       mem_drops++;
-      if (ev.code == `CEU_FAULT_KILL)
+      if (ev.code == `CEU_FAULT_KILL) begin
         allowed = draining[ctx] || killed[ctx] || mem_faults_allowed[ctx];
-      else
+        // The fault that starts the drain may be a younger instruction of this warp
+        if (!allowed) begin
+          drop_pending(record, $sformatf("%s: dropped with code %0d in context %0d", at, ev.code,
+                                         ctx));
+          allowed = 1;
+        end
+      end else begin
         allowed = mem_faults_allowed[ctx] && ev.code inside {`CEU_FAULT_DATA, `CEU_FAULT_NO_EXCL,
                                                             `CEU_FAULT_RETRY};
+      end
       ceu_obs::check(allowed, $sformatf("%s: dropped with code %0d in context %0d", at, ev.code,
                                         ctx));
       if (ev.code != `CEU_FAULT_KILL) begin
@@ -582,8 +592,34 @@ class ceu_scoreboard;
       ceu_obs::check(dropped, $sformatf("%s: load or atomic retired without its write", at));
 
     record.model.memory_retire(e, (e.dst_wr && ev.dst_wr) ? ev.wmask : 16'h0, ev.data,
-                               ev.data_hi, dropped, at);
+                               ev.data_hi, dropped, at, dropped && ev.code == `CEU_FAULT_KILL);
     report_memory_errors();
+  endfunction
+
+  // A precise fault drains the context. The stores, atomics and RTWRITEs of the warp that a
+  // drain ended are older than the fault, so they must have taken effect all the same.
+  function void precise_fault(ceu_warp_record record);
+    int required;
+    draining[record.model.ctx] = 1;
+    record.pending_drops = {};
+    required = memref.require_drained(record.model.warp_id);
+    required += ceu_msg_model::require_rt(record.model.ctx, record.slot);
+    if (verbose && required > 0)
+      $display("[%0d] slot %0d faulted with %0d older writes left by the drain", ceu_obs::cycle,
+               record.slot, required);
+  endfunction
+
+  // A drop that only a later fault of the context can explain
+  function void drop_pending(ceu_warp_record record, string text);
+    record.pending_drops.push_back(text);
+  endfunction
+
+  // The warp ended, or the test ends: every drop must by now have its drain
+  function void settle_drops(ceu_warp_record record);
+    int ctx = record.packet.ctx;
+    if (draining[ctx] || killed[ctx] || mem_faults_allowed[ctx]) record.pending_drops = {};
+    foreach (record.pending_drops[i]) ceu_obs::error(record.pending_drops[i]);
+    record.pending_drops = {};
   endfunction
 
   function void report_memory_errors();
@@ -693,6 +729,7 @@ class ceu_scoreboard;
       preempted_beat(beat, record);
       return;
     end
+    if (record.launched) settle_drops(record);
     if (record.done_seen) ceu_obs::error($sformatf("second completion beat for tag %h", tag));
     if (record.saved)
       ceu_obs::error($sformatf("final beat %h for a warp that is saved and not yet placed again",
@@ -744,6 +781,7 @@ class ceu_scoreboard;
     check_users();
     ceu_rfw_check::final_check();
     foreach (by_tag[tag]) begin
+      settle_drops(by_tag[tag]);
       if (by_tag[tag].abandoned) continue;
       if (by_tag[tag].saved) begin
         missing++;

@@ -1445,7 +1445,7 @@ class ceu_tests_mem extends ceu_test_lib;
   endtask
 
   // ------------------------------------------------------------------
-  // mem-kill-atomic: a kill abandons global atomics in both of their phases
+  // mem-kill-atomic: a kill with global atomics in both of their phases
   // ------------------------------------------------------------------
   static task kill_atomic(ceu_env env);
     ceu_prog prog = env.new_program();
@@ -1494,7 +1494,8 @@ class ceu_tests_mem extends ceu_test_lib;
     wait_state(env, 0, `CEU_CTX_HALTED);
     env.settle();
 
-    // An EXOKAY write of a dropped atomic means it landed whole
+    // An atomic that retires after the kill writes no register. An EXOKAY write of one means
+    // it landed whole.
     landed = env.mem.exclusive_ok - (env.scoreboard.mem_retires_ctx[0] - env.scoreboard.mem_drops);
     $display("mem-kill-atomic: %0d atomics retired, %0d dropped by the kill, %0d of those after their write landed",
              env.scoreboard.mem_retires_ctx[0], env.scoreboard.mem_drops, landed);

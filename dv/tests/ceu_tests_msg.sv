@@ -81,7 +81,7 @@ class ceu_tests_msg extends ceu_test_lib;
   // Every request answered, every render-target write seen
   static task msg_final(string test);
     // Let the packets of RTWRITEs that retired before the last warp ended leave the stream
-    for (int wait_cycles = 0; wait_cycles < 4000 && ceu_msg_model::rt_expected.size() != 0;
+    for (int wait_cycles = 0; wait_cycles < 4000 && ceu_msg_model::required_rt() != 0;
          wait_cycles++)
       @(posedge ceu_msg_agents::rt.ctl_vif.clk);
     ceu_msg_agents::rt.final_check();
