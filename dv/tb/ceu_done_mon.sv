@@ -13,7 +13,7 @@ package ceu_done_pkg;
     TAG_RESUMING,
     TAG_SAVED_KILLED,
     TAG_RESUMING_KILLED,
-    // Drain complete: the tag is free, and a beat already queued may still come
+    // Drain complete and the tag free, so no beat may come
     TAG_GONE
   } ceu_tag_state_e;
 
@@ -36,6 +36,18 @@ package ceu_done_pkg;
     static longint unsigned final_beats[4];
     static longint unsigned preempted_beats[4];
     static longint unsigned freed_by_kill[4];
+    // Kill-done of each context as reads show it: the bit is known to have been clear since
+    // the last set, a drain is known to run, kill-done or HALTED was read since the last
+    // ENABLE, from which cycle, and the last beat other than DROPPED
+    static bit done_clear_known[4];
+    static bit drain_open[4];
+    static bit done_set[4];
+    static bit halted_set[4];
+    // An ENABLE is in progress, during which the context still reads HALTED
+    static bit enabling[4];
+    static longint unsigned done_since[4];
+    static longint unsigned last_beat[4];
+    static longint unsigned beats_after_done[4];
     static int breaches;
     static bit verbose;
     // Count breaches without failing the run, for the monitor's own self-test
@@ -62,6 +74,86 @@ package ceu_done_pkg;
       tags.delete();
       foreach (last_preempt[c]) last_preempt[c] = 0;
       foreach (stopping[c]) stopping[c] = 0;
+      foreach (done_set[c]) begin
+        done_clear_known[c] = 1;
+        drain_open[c] = 0;
+        done_set[c] = 0;
+        halted_set[c] = 0;
+        enabling[c] = 0;
+        last_beat[c] = 0;
+      end
+    endfunction
+
+    // ------------------------------------------------------------------
+    // No beat of a context after its kill-done bit until it is enabled again
+    // ------------------------------------------------------------------
+
+    // A read of IRQ_STATUS in access cycle `cycle` shows the bit as it was in the setup cycle.
+    // A set bit counts only when it was seen clear since the last drain ended, because the bit
+    // stays set across an ENABLE until it is cleared.
+    static function void kill_done_bit(int ctx, bit value, longint unsigned cycle);
+      if (!value) begin
+        done_clear_known[ctx] = 1;
+        return;
+      end
+      if (done_clear_known[ctx] && !done_set[ctx]) begin
+        done_set[ctx]   = 1;
+        done_since[ctx] = cycle - 1;
+        if (last_beat[ctx] != 0 && last_beat[ctx] >= cycle - 1)
+          breach($sformatf("beat of context %0d taken in cycle %0d, its kill-done bit set in cycle %0d",
+                           ctx, last_beat[ctx], cycle - 1));
+      end
+      done_clear_known[ctx] = 0;
+    endfunction
+
+    // Write 1 to clear
+    static function void kill_done_cleared(int ctx);
+      done_clear_known[ctx] = 1;
+    endfunction
+
+    static function void halted(int ctx);
+      if (enabling[ctx]) return;
+      halted_set[ctx] = 1;
+      drain_open[ctx] = 1;
+    endfunction
+
+    static function void draining(int ctx);
+      drain_open[ctx] = 1;
+      enabling[ctx] = 0;
+    endfunction
+
+    // A state read or command that shows the ENABLE done
+    static function void running(int ctx);
+      enabling[ctx] = 0;
+    endfunction
+
+    // An ENABLE starts the context again. A drain whose kill-done was never read may have set
+    // the bit after it was last seen clear.
+    static function void enable(int ctx);
+      if (drain_open[ctx] && !done_set[ctx]) done_clear_known[ctx] = 0;
+      drain_open[ctx] = 0;
+      done_set[ctx]   = 0;
+      halted_set[ctx] = 0;
+      enabling[ctx]   = 1;
+    endfunction
+
+    static function bit check_after_done(logic [`CEU_DONE_W-1:0] data, int ctx,
+                                         longint unsigned cycle);
+      if (data[`CEU_DONE_STATUS] == `CEU_DONE_DROPPED) return 0;
+      if (data[`CEU_DONE_STATUS] != `CEU_DONE_OK) drain_open[ctx] = 1;
+      last_beat[ctx] = cycle;
+      if (done_set[ctx]) begin
+        beats_after_done[ctx]++;
+        breach($sformatf("beat %h in cycle %0d, after the kill-done bit of context %0d (set by cycle %0d)",
+                         data, cycle, ctx, done_since[ctx]));
+        return 1;
+      end
+      if (halted_set[ctx]) begin
+        beats_after_done[ctx]++;
+        breach($sformatf("beat %h in cycle %0d, after context %0d read HALTED", data, cycle, ctx));
+        return 1;
+      end
+      return 0;
     endfunction
 
     // Tags in use, of one context or of all
@@ -114,8 +206,10 @@ package ceu_done_pkg;
       logic [1:0] status = data[`CEU_DONE_STATUS];
       bit preempted = data[`CEU_DONE_PREEMPTED];
       ceu_tag_entry_t entry;
+      bit late = 0;
       if (verbose) $display("[%0d] completion monitor: beat %h", cycle, data);
       if (data[`CEU_DONE_RSVD] != 0) breach($sformatf("beat %h has reserved bits set", data));
+      if (ctx < `CEU_CONTEXTS) late = check_after_done(data, ctx, cycle);
       if (!tags.exists(tag)) begin
         breach($sformatf("beat %h for tag %h, which is not in use", data, tag));
         return;
@@ -151,7 +245,9 @@ package ceu_done_pkg;
       // Final beat: the warp must be resident, and a saved warp never ends as dropped
       final_beats[ctx]++;
       case (entry.state)
-        TAG_ISSUED, TAG_RESUMING, TAG_RESUMING_KILLED, TAG_GONE: ;
+        TAG_ISSUED, TAG_RESUMING, TAG_RESUMING_KILLED: ;
+        TAG_GONE:
+        if (!late) breach($sformatf("final beat %h for a restored warp freed by kill-done", data));
         default:
         breach($sformatf("final beat %h for a warp that is %s with no resume", data,
                          state_name(entry.state)));
@@ -196,8 +292,8 @@ package ceu_done_pkg;
       end
     endfunction
 
-    // The context's drain is complete. A saved warp that was not launched again is gone, and a
-    // restored one may still have its final beat in the output register.
+    // The context's drain is complete. A saved warp that was not launched again is gone, and so
+    // is a restored one, whose final beat must have left before kill-done.
     static function void kill_done(int ctx);
       int unsigned gone[$];
       stopping[ctx] = 0;
@@ -220,8 +316,9 @@ package ceu_done_pkg;
       for (int c = 0; c < `CEU_CONTEXTS; c++)
       if (headers[c] > 0 || preempted_beats[c] > 0)
         $display(
-            "completion monitor: context %0d: %0d headers, %0d final beats, %0d PREEMPTED beats, %0d saved warps ended by a kill, %0d tags in use",
-            c, headers[c], final_beats[c], preempted_beats[c], freed_by_kill[c], in_use(c));
+            "completion monitor: context %0d: %0d headers, %0d final beats, %0d PREEMPTED beats, %0d saved warps ended by a kill, %0d tags in use, %0d beats after kill-done",
+            c, headers[c], final_beats[c], preempted_beats[c], freed_by_kill[c], in_use(c),
+            beats_after_done[c]);
     endfunction
   endclass
 
@@ -282,19 +379,44 @@ module ceu_done_mon (
         ctx = offset[7:6];
         if (s_apb_pwrite && offset[11:8] == 4'h1 && offset[5:0] == `CEU_REG_C_CTRL &&
             one_hot(s_apb_pwdata[5:0] & CommandMask) && s_apb_pwdata[31:6] == 0) begin
-          if (s_apb_pwdata[`CEU_CCTRL_PREEMPT]) ceu_done_state::preempt(ctx, cycle);
+          if (s_apb_pwdata[`CEU_CCTRL_PREEMPT]) begin
+            ceu_done_state::preempt(ctx, cycle);
+            ceu_done_state::running(ctx);
+          end
           if (s_apb_pwdata[`CEU_CCTRL_RESUME]) ceu_done_state::resume(ctx, cycle);
-          if (s_apb_pwdata[`CEU_CCTRL_KILL]) ceu_done_state::kill(ctx);
+          if (s_apb_pwdata[`CEU_CCTRL_KILL]) begin
+            ceu_done_state::kill(ctx);
+            ceu_done_state::draining(ctx);
+          end
+          if (s_apb_pwdata[`CEU_CCTRL_ENABLE]) ceu_done_state::enable(ctx);
         end
+        if (s_apb_pwrite && offset == `CEU_REG_IRQ_STATUS)
+          for (int c = 0; c < `CEU_CONTEXTS; c++)
+          if (s_apb_pwdata[4+c]) ceu_done_state::kill_done_cleared(c);
         if (!s_apb_pwrite && offset == `CEU_REG_IRQ_STATUS)
-          for (int c = 0; c < `CEU_CONTEXTS; c++)
-          if (s_apb_prdata[4+c]) ceu_done_state::kill_done(c);
+          for (int c = 0; c < `CEU_CONTEXTS; c++) begin
+            ceu_done_state::kill_done_bit(c, s_apb_prdata[4+c], cycle);
+            if (s_apb_prdata[4+c]) ceu_done_state::kill_done(c);
+          end
         if (!s_apb_pwrite && offset == `CEU_REG_CTX_STATE)
-          for (int c = 0; c < `CEU_CONTEXTS; c++)
-          if (s_apb_prdata[4*c+:3] == `CEU_PST_HALTED) ceu_done_state::kill_done(c);
-        if (!s_apb_pwrite && offset[11:8] == 4'h1 && offset[5:0] == `CEU_REG_C_CTRL &&
-            s_apb_prdata[2:0] == `CEU_PST_HALTED)
-          ceu_done_state::kill_done(ctx);
+          for (int c = 0; c < `CEU_CONTEXTS; c++) begin
+            if (s_apb_prdata[4*c+:3] == `CEU_PST_DRAINING) ceu_done_state::draining(c);
+            if (!(s_apb_prdata[4*c+:3] inside {`CEU_PST_HALTED, `CEU_PST_DISABLED}))
+              ceu_done_state::running(c);
+            if (s_apb_prdata[4*c+:3] == `CEU_PST_HALTED) begin
+              ceu_done_state::kill_done(c);
+              ceu_done_state::halted(c);
+            end
+          end
+        if (!s_apb_pwrite && offset[11:8] == 4'h1 && offset[5:0] == `CEU_REG_C_CTRL) begin
+          if (s_apb_prdata[2:0] == `CEU_PST_DRAINING) ceu_done_state::draining(ctx);
+          if (!(s_apb_prdata[2:0] inside {`CEU_PST_HALTED, `CEU_PST_DISABLED}))
+            ceu_done_state::running(ctx);
+          if (s_apb_prdata[2:0] == `CEU_PST_HALTED) begin
+            ceu_done_state::kill_done(ctx);
+            ceu_done_state::halted(ctx);
+          end
+        end
       end
 
       // Headers of the dispatch stream, with the context of their workgroup

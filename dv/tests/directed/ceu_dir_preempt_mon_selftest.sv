@@ -114,10 +114,13 @@ module ceu_done_mon_selftest;
     end
   endtask
 
-  // Free the saved tags of a context through a kill and a read of its kill-done bit
+  // Free the saved tags of a context through a kill and a read of its kill-done bit, after
+  // clearing the bit so that the read shows a new one, then enable the context again
   task automatic kill_done(int ctx);
     command(ctx, `CEU_CCTRL_KILL);
+    apb(1, `CEU_REG_IRQ_STATUS, 32'h10 << ctx);
     apb(0, `CEU_REG_IRQ_STATUS, 0, 32'h10 << ctx);
+    command(ctx, `CEU_CCTRL_ENABLE);
   endtask
 
   initial begin
@@ -159,11 +162,12 @@ module ceu_done_mon_selftest;
     beat(2, 4, `CEU_DONE_OK, 1);
     command(2, `CEU_CCTRL_KILL);
     apb(0, `CEU_REG_IRQ_STATUS, 0, 32'h0000_0040);
+    command(2, `CEU_CCTRL_ENABLE);
     header(2, 4);
     beat(2, 4, `CEU_DONE_OK, 0);
     expect_breaches(mark, 0, "tag reused after the kill-done of a saved warp");
 
-    // A restored warp whose KILLED beat waits in the output register while kill-done is read
+    // A restored warp's KILLED beat leaves before kill-done, and an unlaunched one is freed
     mark = ceu_done_state::breaches;
     header(3, 19);
     header(3, 20);
@@ -171,11 +175,30 @@ module ceu_done_mon_selftest;
     beat(3, 19, `CEU_DONE_OK, 1);
     beat(3, 20, `CEU_DONE_OK, 1);
     command(3, `CEU_CCTRL_RESUME);
-    kill_done(3);
+    command(3, `CEU_CCTRL_KILL);
     beat(3, 19, `CEU_DONE_KILLED, 0);
+    apb(0, `CEU_REG_IRQ_STATUS, 0, 32'h80);
+    command(3, `CEU_CCTRL_ENABLE);
     header(3, 20);
     beat(3, 20, `CEU_DONE_OK, 0);
-    expect_breaches(mark, 0, "restored warp's beat after kill-done, and reuse of an unlaunched one");
+    expect_breaches(mark, 0, "restored warp's beat before kill-done, and reuse of an unlaunched one");
+
+    // A dropped header's beat may follow kill-done, and a bit left set across an ENABLE is not
+    // a new kill-done
+    mark = ceu_done_state::breaches;
+    header(2, 27);
+    command(2, `CEU_CCTRL_KILL);
+    apb(1, `CEU_REG_IRQ_STATUS, 32'h40);
+    beat(2, 27, `CEU_DONE_KILLED, 0);
+    apb(0, `CEU_REG_IRQ_STATUS, 0, 32'h40);
+    header(2, 28);
+    beat(2, 28, `CEU_DONE_DROPPED, 0);
+    command(2, `CEU_CCTRL_ENABLE);
+    header(2, 29);
+    apb(0, `CEU_REG_IRQ_STATUS, 0, 32'h40);
+    beat(2, 29, `CEU_DONE_OK, 0);
+    apb(1, `CEU_REG_IRQ_STATUS, 32'h40);
+    expect_breaches(mark, 0, "DROPPED beat after kill-done, and a stale kill-done bit");
 
     // A workgroup that the stop completes: its last warp's header follows the PREEMPT
     mark = ceu_done_state::breaches;
@@ -250,6 +273,7 @@ module ceu_done_mon_selftest;
     header(3, 13);
     expect_breaches(mark, 1, "tag reused before kill-done");
     apb(0, `CEU_REG_IRQ_STATUS, 0, 32'h80);
+    command(3, `CEU_CCTRL_ENABLE);
 
     mark = ceu_done_state::breaches;
     header(1, 14, 2);
@@ -270,6 +294,46 @@ module ceu_done_mon_selftest;
     beat(0, 17, `CEU_DONE_OK, 1);
     beat(0, 17, `CEU_DONE_OK, 0);
     expect_breaches(mark, 2, "refused commands change nothing");
+
+    // Beats of a context after its kill-done bit, before an ENABLE
+    mark = ceu_done_state::breaches;
+    header(1, 23);
+    command(1, `CEU_CCTRL_KILL);
+    apb(1, `CEU_REG_IRQ_STATUS, 32'h20);
+    apb(0, `CEU_REG_IRQ_STATUS, 0, 32'h20);
+    beat(1, 23, `CEU_DONE_KILLED, 0);
+    expect_breaches(mark, 1, "KILLED beat after kill-done");
+    command(1, `CEU_CCTRL_ENABLE);
+
+    mark = ceu_done_state::breaches;
+    header(0, 24);
+    command(0, `CEU_CCTRL_PREEMPT);
+    command(0, `CEU_CCTRL_KILL);
+    apb(1, `CEU_REG_IRQ_STATUS, 32'h10);
+    apb(0, `CEU_REG_IRQ_STATUS, 0, 32'h10);
+    beat(0, 24, `CEU_DONE_OK, 1);
+    expect_breaches(mark, 1, "PREEMPTED beat after the kill-done of a stopping context");
+    kill_done(0);
+
+    // The read returns the bit of its setup cycle, so a beat in that cycle is already late
+    mark = ceu_done_state::breaches;
+    header(2, 25);
+    command(2, `CEU_CCTRL_KILL);
+    apb(1, `CEU_REG_IRQ_STATUS, 32'h40);
+    fork
+      beat(2, 25, `CEU_DONE_KILLED, 0);
+      apb(0, `CEU_REG_IRQ_STATUS, 0, 32'h40);
+    join
+    expect_breaches(mark, 1, "beat in the setup cycle of the read that shows kill-done");
+    command(2, `CEU_CCTRL_ENABLE);
+
+    mark = ceu_done_state::breaches;
+    header(3, 26);
+    command(3, `CEU_CCTRL_KILL);
+    apb(0, `CEU_REG_CTX_STATE, 0, 32'(`CEU_PST_HALTED) << 12);
+    beat(3, 26, `CEU_DONE_KILLED, 0);
+    expect_breaches(mark, 1, "KILLED beat after the context read HALTED");
+    command(3, `CEU_CCTRL_ENABLE);
 
     // Reset frees every tag
     mark = ceu_done_state::breaches;
