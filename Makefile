@@ -69,6 +69,11 @@ TOP_TESTS := smoke rand-arith occupancy benchmark corner rand-ctrl drr \
 TOP_TESTS += preempt-random-a preempt-random-b preempt-random-c preempt-relocate \
   preempt-relocate-c preempt-image-edit preempt-image-edit-c preempt-rate preempt-rate-c
 
+# Drains: older writes at a precise fault, beats before kill-done; an exclusive write
+# of half a line
+TOP_TESTS += fault-older-writes fault-older-writes-c kill-done-beats kill-done-beats-c
+TOP_TESTS += atom-half-line atom-half-line-c
+
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
   stack-limit kill-drain reset drr-alternate slm-window wg-cancel \

@@ -466,7 +466,16 @@ of the header's workgroup, and fails the test when:
   context, or any beat after a ``KILL`` of its context in PREEMPTED;
 * a tag of a saved warp whose context was killed is used again before
   kill-done has been read (the kill-done bit of ``IRQ_STATUS``, or HALTED in
-  ``CTX_STATE`` or ``C_CTRL``).
+  ``CTX_STATE`` or ``C_CTRL``);
+* a beat other than DROPPED comes after the context's kill-done bit was
+  read set, or after the context read HALTED, and before an accepted
+  ``ENABLE`` of it.
+
+A read returns the bit of its setup cycle, so a beat taken in that cycle is
+already after kill-done. The kill-done bit stays set across an ``ENABLE``
+until it is cleared, so a set bit counts only when the monitor has seen it
+clear, or cleared it, since the context's last drain. While an ``ENABLE`` is
+in progress the context still reads HALTED, so those reads do not count.
 
 A residence starts at the warp's header or at the ``RESUME`` of its
 context. Reset frees every tag. The monitor sees only the ports, so it
@@ -669,6 +678,52 @@ ran to its OK beats.
        answers after 1,500 to 1,800 cycles.
      - No image line is written while a request waits, the save and the
        resume complete, and every SAMPLE result matches the model.
+
+Drains and exclusive accesses
+-----------------------------
+
+These top-level tests run on both variants (the ``-c`` runs on C). The
+memory slave's exclusive monitor follows AMBA AXI4, section A7.2.4, in every
+test: an exclusive write whose address, size or length differs from the last
+exclusive read of its ID gets OKAY and writes nothing, and the testbench
+reports it as an error, because the design must never send one. An SLM
+access is seen as a write cycle of a RAM inside the SLM, because the faulting
+context's window is zeroed by its next ``ENABLE`` and no other context can
+read it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - Traffic
+     - Passes when
+   * - ``fault-older-writes``
+     - One warp of context 0, full mask: instruction 1, then ``ENDIF`` on
+       an empty stack or ``ICMP`` with condition 7, then ``ST [r3 + 64]``
+       and ``EXIT``. Instruction 1 is a global ST, a global ATOM.ADD (each
+       with both faults), an SLM ST, an SLM ATOM.ADD and, on G, an RTWRITE.
+     - The fault record has the code and the PC of instruction 2, the warp
+       ends FAULTED, instruction 1 takes effect (the store's words or the
+       atomic's sums in memory after an exclusive read and write, an SLM
+       write, or the render-target packet), and the younger store never
+       reaches the data master. The model requires every store, atomic and
+       RTWRITE of the warp that is older than its precise fault.
+   * - ``atom-half-line``
+     - One warp, channel mask ``0x00FF``, ``ATOM.ADD r4, [r1], r2`` on
+       bytes 0 to 31 of line ``0x00700000``, then a store of ``r4``.
+     - Each exclusive write has the address, size and length of its
+       exclusive read, strobes only bytes of channels 0 to 7 and gets
+       EXOKAY, and memory holds the model's sums and returned values.
+   * - ``kill-done-beats``
+     - With ``m_done_tready`` held low: ``PREEMPT`` of a warp spinning on
+       ``JMP`` to itself, then ``KILL`` (PREEMPTING or PREEMPTED, either
+       is accepted); ``KILL`` of the spinning warp in ENABLED; ``KILL`` in
+       ENABLED while an ended warp's OK beat waits. ``m_done_tready`` stays
+       low for 400 more cycles of ``IRQ_STATUS`` reads.
+     - Kill-done is not set while the beat waits, it is set within 2,000
+       cycles of ``m_done_tready`` high, the beat leaves before it, and no
+       beat of the context follows it.
 
 Cover points
 ------------

@@ -128,3 +128,9 @@ class ceu_arb_obs;
     passed_cycles.delete();
   endfunction
 endclass
+
+// Writes into the SLM's RAMs, counted by the bound RAM monitors
+class ceu_slm_obs;
+  static int rams;
+  static longint unsigned writes;
+endclass

@@ -28,6 +28,7 @@ package ceu_tb_pkg;
   `include "ceu_tests_cov.sv"
   `include "ceu_tests_fair.sv"
   `include "ceu_tests_preempt.sv"
+  `include "ceu_tests_drain.sv"
   `include "ceu_tests.sv"
 
 endpackage

@@ -11,6 +11,7 @@ dv/tb/ceu_ret_mon.sv
 dv/tb/ceu_arb_wait_mon.sv
 dv/tb/ceu_rfw_mon.sv
 dv/tb/ceu_reset_chk.sv
+dv/tb/ceu_slm_write_mon.sv
 dv/tb/tb_top.sv
 -f dv/chk/top_chk.f
 -f dv/cov/cov.f

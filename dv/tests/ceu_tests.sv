@@ -61,6 +61,7 @@ class ceu_tests;
       "preempt-relocate": ceu_tests_preempt::relocate(env);
       "preempt-image-edit": ceu_tests_preempt::image_edit(env);
       "preempt-rate": ceu_tests_preempt::rate(env);
+      "fault-older-writes", "atom-half-line", "kill-done-beats": ceu_tests_drain::run(env, name);
       default: ceu_obs::error($sformatf("unknown test %s", name));
     endcase
     env.report(name);
