@@ -71,6 +71,10 @@ TOP_TESTS += preempt-random-a preempt-random-b preempt-random-c preempt-relocate
 
 # Shares with both ALU ports busy, and SLM and SAMPLE rates beside slow global loads
 TOP_TESTS += drr-dual-a drr-dual-b mem-slm-slow-fill mem-slm-slow-fill-c msg-sample-slow-fill
+# Drains: older writes at a precise fault, beats before kill-done; an exclusive write
+# of half a line
+TOP_TESTS += fault-older-writes fault-older-writes-c kill-done-beats kill-done-beats-c
+TOP_TESTS += atom-half-line atom-half-line-c
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \

@@ -63,6 +63,7 @@ class ceu_tests;
       "preempt-rate": ceu_tests_preempt::rate(env);
       "mem-slm-slow-fill", "msg-sample-slow-fill", "drr-dual-a", "drr-dual-b":
       ceu_tests_share::run(env, name);
+      "fault-older-writes", "atom-half-line", "kill-done-beats": ceu_tests_drain::run(env, name);
       default: ceu_obs::error($sformatf("unknown test %s", name));
     endcase
     env.report(name);
