@@ -576,3 +576,81 @@ ordinary operation, limits, errors and mode changes, and the budgets.
      - ``C_SAVE_SIZE`` checked against the formula in every preemption
        test, and ``preempt-rate`` for the other contexts' busy figures
        during a save
+
+Top-level probes
+----------------
+
+These cases were found by running legal programs at the top level of both
+variants against the specification, after the preemption landing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 12 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - ``ST`` (or ``ATOM.ADD``) and then ``ENDIF`` on an empty stack, or an
+       illegal ``ICMP``, in one warp. The precise fault starts the drain,
+       and the load-store unit drops the older store at the coalescer, the
+       L1 lookup or between the atomic's phases, so an older instruction
+       has no effect. RTWRITE is dropped the same way in the message unit.
+     - data corruption
+     - A drain drops only loads. Every store, atomic and RTWRITE that
+       reached its unit before the drain takes effect, for a fault and a
+       ``KILL`` alike, and the drain waits for it.
+     - ``fault-older-writes``, ``fault-older-writes-c``,
+       ``unit-lsu-kill_writes_taken``, ``unit-lsu-kill_between_phases``,
+       ``unit-lsu-drain-slm``, ``unit-msg-rtwrite-drain``
+   * - F2
+     - ``ATOM.ADD`` under mask 0x00FF on one line. The exclusive read is a
+       whole line (ARLEN 1), and the exclusive write takes the half-line
+       form (AWLEN 0), which an AXI exclusive monitor fails, so the atomic
+       retries until ``CEU_FAULT_RETRY``.
+     - hang
+     - An exclusive write always has its read's address, size and length,
+       with strobes on the words it writes. The testbench's memory fails a
+       mismatched pair, and the data master's checker asserts the match.
+     - ``atom-half-line``, ``atom-half-line-c``,
+       ``unit-lsu-axi-excl-pair``, ``a_excl_write_matches_read`` in every
+       test
+   * - F3
+     - One warp of SLM loads beside eight warps of global loads that hold
+       every miss entry, with reads answered after 600 cycles. The share
+       rule holds the SLM warp to the lagging global context's rate, so it
+       keeps 31% to 36% of its rate alone.
+     - target miss
+     - The share rule holds only global heads, so SLM and message
+       instructions are never held behind global ones that wait on memory.
+     - ``mem-slm-slow-fill``, ``mem-slm-slow-fill-c``,
+       ``msg-sample-slow-fill``
+   * - F4
+     - Weights 1:1:1:8, every warp alternating ``FFMA`` and ``IMAD``. A
+       context whose warps wait for the other port for a cycle loses its
+       unspent deficit at the next addition of quanta, so the weight-8
+       context gets 0.60 of each port against 0.727.
+     - target miss
+     - The arbiter waits for a backlogged context with deficit left
+       instead of adding the quanta.
+     - ``drr-dual-a``, ``drr-dual-b``, ``make formal-arbiter``
+   * - F5
+     - ``PREEMPT`` and then ``KILL`` with ``m_done_tready`` low. The context
+       reads PREEMPTED with a PREEMPTED beat waiting, and the ``KILL`` sets
+       kill-done at once, so the beat leaves after kill-done and a front end
+       that reuses the tag gets a stale beat.
+     - data corruption
+     - Dispatch keeps a context live while one of its warps' beats waits at
+       the port, so kill-done, HALTED and PREEMPTED come only after every
+       beat is taken.
+     - ``kill-done-beats``, ``kill-done-beats-c``, the completion monitor
+       in every test, ``unit-dispatch-preempt-a``
+   * - F6
+     - A load adds a line read to a miss entry whose region read still has
+       its other line outstanding. The L1 checker counts reads per tag only
+       and fails ``a_rd_tag_free`` on this legal sequence.
+     - checker fault
+     - The checker counts reads and marks per tag and line.
+     - ``unit-lsu-region_line_read_again``
