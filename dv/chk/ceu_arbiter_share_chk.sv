@@ -238,7 +238,8 @@ module ceu_arbiter_share_chk #(
       grant_valid && head_kind[grant_slot*2+:2] == KindRt |-> $past(rt_room, 2));
 
   // A global instruction is held only by the share rule or while every
-  // global credit is in use
+  // global credit is in use. The share rule never holds an SLM instruction,
+  // which waits only while every SLM credit is in use.
 
   generate
     for (genvar w = 0; w < WARPS; w++) begin : g_warp
@@ -246,6 +247,15 @@ module ceu_arbiter_share_chk #(
       assert property (@(posedge clk) disable iff (in_reset)
           warp_hold[w] |-> share_hold[$past(warp_ctx[w*CTX_W+:CTX_W])] ||
               $past(head_kind[w*2+:2]) != KindGlobal || glb_used >= GLB_CREDITS);
+
+      a_slm_hold_reason :
+      assert property (@(posedge clk) disable iff (in_reset)
+          warp_hold[w] && $past(head_kind[w*2+:2]) == KindSlm |-> slm_used >= SLM_CREDITS);
+
+      c_slm_past_share_hold :
+      cover property (@(posedge clk) disable iff (in_reset)
+          share_hold[$past(warp_ctx[w*CTX_W+:CTX_W])] && $past(head_kind[w*2+:2]) == KindSlm &&
+              !warp_hold[w]);
     end
   endgenerate
 

@@ -233,6 +233,15 @@ module ceu_arbiter_share #(
     end
   end
 
+  // Leave out of the lead a grant decided while the share rule held its
+  // context. The rule holds only global heads, so such a grant is an SLM or
+  // message instruction, and it must not keep the context's global heads
+  // held. The hold register stands in for the grant's kind, which comes
+  // too late for the weighed counts.
+  reg [CTXS-1:0] share_hold_reg;
+  reg [CTXS-1:0] held_decision_reg;
+  wire [CTXS-1:0] counted = grant_ctx_onehot & ~held_decision_reg;
+
   // Count the grants of each context under contention. Take a round off
   // every count once each context taking part has had one, and stop at 0, so
   // that a context cannot save up credit while it is light or idle. Clear
@@ -263,7 +272,7 @@ module ceu_arbiter_share #(
         served_base[c] = round_taken[c] ? served_reg[c] - round[c] : {SERVED_W{1'b0}};
       end
       served_next[c] = served_base[c];
-      if (grant_hit[c]) begin
+      if (counted[c]) begin
         served_next[c] = served_base[c] + {{SERVED_W - 1{1'b0}}, 1'b1};
       end
       if (counts_clear) begin
@@ -308,13 +317,13 @@ module ceu_arbiter_share #(
         if (counts_clear) begin
           product_next[c*CTXS+d] = {LEAD_W{1'b0}};
         end else if (!round_done) begin
-          product_next[c*CTXS+d] = !grant_hit[c] ? product_reg[c*CTXS+d] :
+          product_next[c*CTXS+d] = !counted[c] ? product_reg[c*CTXS+d] :
               kept_wraps ? {LEAD_W{1'b0}} : kept_granted;
         end else if (round_taken[c]) begin
-          product_next[c*CTXS+d] = !grant_hit[c] ? taken_only :
+          product_next[c*CTXS+d] = !counted[c] ? taken_only :
               taken_wraps ? {LEAD_W{1'b0}} : taken_granted;
         end else begin
-          product_next[c*CTXS+d] = grant_hit[c] ? weight_wide : {LEAD_W{1'b0}};
+          product_next[c*CTXS+d] = counted[c] ? weight_wide : {LEAD_W{1'b0}};
         end
       end
     end
@@ -347,8 +356,8 @@ module ceu_arbiter_share #(
     end
   end
 
-  // Hold, under contention, a context that leads a context taking part by
-  // the lead per unit of weight
+  // Hold, under contention, the global heads of a context that leads a
+  // context taking part by the lead per unit of weight
   reg [CTXS-1:0] hold_next;
 
   always @* begin
@@ -374,7 +383,11 @@ module ceu_arbiter_share #(
       weights_active_reg <= {WEIGHTS_W{1'b0}};
       part_reg <= {CTXS{1'b0}};
       contended_reg <= 1'b0;
+      share_hold_reg <= {CTXS{1'b0}};
+      held_decision_reg <= {CTXS{1'b0}};
     end else begin
+      share_hold_reg <= hold_next;
+      held_decision_reg <= share_hold_reg;
       for (c = 0; c < CTXS; c = c + 1) begin
         count_reg[c]  <= count_next[c];
         served_reg[c] <= served_next[c];
@@ -491,7 +504,7 @@ module ceu_arbiter_share #(
   always @* begin
     for (p = 0; p < WARPS; p = p + 1) begin
       kind = head_kind[p*2+:2];
-      warp_hold_next[p] = hold_next[warp_ctx[p*CTX_W+:CTX_W]] ||
+      warp_hold_next[p] = ((kind == KIND_GLB) && hold_next[warp_ctx[p*CTX_W+:CTX_W]]) ||
           ((kind == KIND_GLB) && glb_full_next) || ((kind == KIND_SLM) && slm_full_next) ||
           ((kind == KIND_SAMPLE) && (sample_short_next || sample_full[p])) ||
           ((kind == KIND_RT) && rt_short_next);
