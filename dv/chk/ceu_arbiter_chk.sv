@@ -9,16 +9,20 @@ module ceu_arbiter_chk #(
     parameter int CTX_W = `CEU_CTX_W,
     parameter int QUANTUM_UNIT = 16,
     parameter int DEFICIT_W = 16,
+    parameter int BACKLOG_CYCLES = 16,
+    parameter int WAIT_SHIFT = 1,
     parameter int MAX_CHARGE = 31
 ) (
     input logic                          clk,
     input logic                          rst_n,
     input logic        [      WARPS-1:0] open_req,
+    input logic        [    WARPS*2-1:0] kind,
     input logic        [WARPS*CTX_W-1:0] warp_ctx,
     input logic        [     CTXS*8-1:0] cfg_weight,
     input logic        [       CTXS-1:0] ctx_live,
     input logic                          port_ready,
     input logic                          refill,
+    input logic                          backlog_wait,
     input logic                          grant_valid,
     input logic        [     SLOT_W-1:0] grant_slot,
     input logic        [      CTX_W-1:0] grant_ctx,
@@ -40,8 +44,10 @@ module ceu_arbiter_chk #(
   // are added only in a cycle in which no ready context is positive, and
   // before each such cycle, and before c is granted once positive, the other
   // contexts take at most 2Q(d) grants each, because no deficit exceeds two
-  // quanta and every grant costs at least one. The warp is the least
-  // recently granted of c within WARPS grants of c.
+  // quanta and every grant costs at least one. Between two additions the
+  // port waits for backlogged contexts at most W = T >> WAIT_SHIFT cycles,
+  // where T is the sum of the quanta. The warp is the least recently
+  // granted of c within WARPS grants of c.
   function automatic int quantum(int c);
     int weight = int'(cfg_weight[8*c+:8]);
     return QUANTUM_UNIT * (weight == 0 ? 1 : weight);
@@ -52,7 +58,7 @@ module ceu_arbiter_chk #(
     int quanta;
     for (int d = 0; d < CTXS; d++) if (d != c) others += quantum(d);
     quanta = 1 + (3 * (MAX_CHARGE - 1)) / quantum(c);
-    return WARPS * (3 + (quanta + 1) * (2 * others + 1));
+    return WARPS * (3 + (quanta + 1) * (2 * others + 1 + ((others + quantum(c)) >> WAIT_SHIFT)));
   endfunction
 
   logic [WARPS-1:0] requested_reg;
@@ -81,9 +87,10 @@ module ceu_arbiter_chk #(
       grant_valid |-> grant_ctx == warp_ctx[grant_slot*CTX_W+:CTX_W]);
 
   // The port idles with an open warp only in a cycle that adds the quanta
+  // or that waits for a backlogged context
   a_work_conserving :
   assert property (@(posedge clk) disable iff (in_reset)
-      (|open_req) && port_ready && !refill |=> grant_valid);
+      (|open_req) && port_ready && !refill && !backlog_wait |=> grant_valid);
 
   // An open warp is granted within the bound, and belongs to a live
   // context, as the proof assumes
@@ -129,6 +136,43 @@ module ceu_arbiter_chk #(
       end
     end
   end
+
+  // Count the cycles since each context last had an open warp
+  int unsigned since_open[CTXS];
+  logic message_open;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTXS; c++) begin
+      if (!rst_n) since_open[c] <= BACKLOG_CYCLES + 1;
+      else if (ctx_open[c]) since_open[c] <= 1;
+      else if (since_open[c] <= BACKLOG_CYCLES) since_open[c] <= since_open[c] + 1;
+    end
+  end
+
+  always_comb begin
+    message_open = 1'b0;
+    for (int w = 0; w < WARPS; w++) if (open_req[w] && kind[2*w+:2] != 2'd0) message_open = 1'b1;
+  end
+
+  // Wait only for a context with deficit left that had an open warp in the
+  // last BACKLOG_CYCLES cycles and has none now, and never with an SLM or
+  // message head open
+  logic backlog_reason;
+
+  always_comb begin
+    backlog_reason = 1'b0;
+    for (int c = 0; c < CTXS; c++) begin
+      if (!ctx_open[c] && since_open[c] <= BACKLOG_CYCLES && int'(deficit[c]) > 0)
+        backlog_reason = 1'b1;
+    end
+  end
+
+  a_backlog_reason :
+  assert property (@(posedge clk) disable iff (in_reset)
+      backlog_wait |-> backlog_reason && !message_open && !refill);
+
+  c_backlog_wait :
+  cover property (@(posedge clk) disable iff (in_reset) backlog_wait && open_req != '0);
 
   // Keep each decision's holder and open contexts for its grant pulse. The
   // turn a reset clears is compared one cycle later than the other state, so
@@ -185,16 +229,20 @@ bind ceu_arbiter ceu_arbiter_chk #(
     .CTXS        (CTXS),
     .CTX_W       (CTX_W),
     .QUANTUM_UNIT(QUANTUM_UNIT),
-    .DEFICIT_W   (DEFICIT_W)
+    .DEFICIT_W     (DEFICIT_W),
+    .BACKLOG_CYCLES(BACKLOG_CYCLES),
+    .WAIT_SHIFT    (WAIT_SHIFT)
 ) u_arbiter_chk (
     .clk        (clk),
     .rst_n      (rst_n_reg),
     .open_req   (open_req),
+    .kind       (kind),
     .warp_ctx   (warp_ctx),
     .cfg_weight (cfg_weight),
     .ctx_live   (ctx_live),
     .port_ready (port_ready),
     .refill     (refill),
+    .backlog_wait(backlog_wait),
     .grant_valid(grant_valid),
     .grant_slot (grant_slot),
     .grant_ctx  (grant_ctx),

@@ -6,11 +6,14 @@ module ceu_arbiter_formal #(
     parameter logic [Warps-1:0] WarpCtx = 4'b1100,
     parameter int Weight0 = 2,
     parameter int Weight1 = 1,
-    parameter int MaxCharge = 3
+    parameter int MaxCharge = 3,
+    parameter int Backlog = 3,
+    parameter int WaitShift = 1
 ) (
     input logic             clk,
     input logic [Warps-1:0] req,
     input logic [Warps-1:0] hold,
+    input logic [Warps*2-1:0] kind,
     input logic [      1:0] ctx_live,
     input logic             port_ready,
     input logic [      4:0] charge_cycles
@@ -21,8 +24,9 @@ module ceu_arbiter_formal #(
   localparam int Quantum1 = (Weight1 == 0) ? 1 : Weight1;
   localparam int Quanta0 = 1 + (3 * (MaxCharge - 1)) / Quantum0;
   localparam int Quanta1 = 1 + (3 * (MaxCharge - 1)) / Quantum1;
-  localparam int Bound0 = Warps * (3 + (Quanta0 + 1) * (2 * Quantum1 + 1));
-  localparam int Bound1 = Warps * (3 + (Quanta1 + 1) * (2 * Quantum0 + 1));
+  localparam int WaitBudget = (Quantum0 + Quantum1) >> WaitShift;
+  localparam int Bound0 = Warps * (3 + (Quanta0 + 1) * (2 * Quantum1 + 1 + WaitBudget));
+  localparam int Bound1 = Warps * (3 + (Quanta1 + 1) * (2 * Quantum0 + 1 + WaitBudget));
 
   // Hold the block's reset for two cycles, so that the unit's own reset
   // register is low for one, and check from the cycle after it rises
@@ -46,14 +50,17 @@ module ceu_arbiter_formal #(
       .SLOT_W      (SlotW),
       .CTXS        (2),
       .CTX_W       (1),
-      .QUANTUM_UNIT(1),
-      .DEFICIT_W   (9)
+      .QUANTUM_UNIT  (1),
+      .DEFICIT_W     (9),
+      .BACKLOG_CYCLES(Backlog),
+      .BACKLOG_W     (2),
+      .WAIT_SHIFT    (WaitShift)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .req          (req),
       .hold         (hold),
-      .kind         ('0),
+      .kind         (kind),
       .serial       ('0),
       .warp_ctx     (WarpCtx),
       .cfg_weight   ({8'(Weight1), 8'(Weight0)}),

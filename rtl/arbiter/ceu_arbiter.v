@@ -8,7 +8,10 @@ module ceu_arbiter #(
     parameter CTXS = `CEU_CONTEXTS,
     parameter CTX_W = `CEU_CTX_W,
     parameter QUANTUM_UNIT = 16,
-    parameter DEFICIT_W = 16
+    parameter DEFICIT_W = 16,
+    parameter BACKLOG_CYCLES = 16,
+    parameter BACKLOG_W = 5,
+    parameter WAIT_SHIFT = 1
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -39,6 +42,8 @@ module ceu_arbiter #(
 
   localparam signed [DEFICIT_W-1:0] ONE = 1;
   localparam signed [DEFICIT_W-1:0] ZERO = 0;
+  localparam [1:0] KIND_GLOBAL = 2'd0;
+  localparam [BACKLOG_W-1:0] BACKLOG_START = BACKLOG_CYCLES;
 
   integer                      c;
   integer                      d;
@@ -128,9 +133,11 @@ module ceu_arbiter #(
     end
   end
 
-  // Group the requests by context
+  // Group the requests by context, and find SLM and message heads
   reg [ CTXS-1:0] ctx_req;
-  reg [WARPS-1:0] in_ctx  [0:CTXS-1];
+  reg [WARPS-1:0] in_ctx      [0:CTXS-1];
+  reg             message_req;
+  reg             held_req;
 
   always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
@@ -138,6 +145,38 @@ module ceu_arbiter #(
         in_ctx[c][i] = open_req[i] && (warp_ctx[i*CTX_W+:CTX_W] == c[CTX_W-1:0]);
       end
       ctx_req[c] = |in_ctx[c];
+    end
+    message_req = 1'b0;
+    held_req = 1'b0;
+    for (i = 0; i < WARPS; i = i + 1) begin
+      if (open_req[i] && kind[2*i+:2] != KIND_GLOBAL) begin
+        message_req = 1'b1;
+      end
+      if (req[i] && hold[i]) begin
+        held_req = 1'b1;
+      end
+    end
+  end
+
+  // Count down the backlog of each context from its last open request
+  reg [BACKLOG_W-1:0] backlog_reg[0:CTXS-1];
+  reg [     CTXS-1:0] backlogged;
+
+  always @* begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      backlogged[c] = backlog_reg[c] != {BACKLOG_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < CTXS; c = c + 1) begin
+      if (!rst_n_reg) begin
+        backlog_reg[c] <= {BACKLOG_W{1'b0}};
+      end else if (ctx_req[c]) begin
+        backlog_reg[c] <= BACKLOG_START;
+      end else if (backlogged[c]) begin
+        backlog_reg[c] <= backlog_reg[c] - {{BACKLOG_W - 1{1'b0}}, 1'b1};
+      end
     end
   end
 
@@ -186,7 +225,16 @@ module ceu_arbiter #(
   // context that the quantum makes positive can take the grant. The turn
   // passes on only when its holder has no deficit left, so the other
   // contexts fill the gaps in its readiness and it keeps its share.
+  // A context that requested in the last BACKLOG_CYCLES cycles still has
+  // work for the port. While such a context has deficit left, the quanta
+  // are not added and the port waits for it, for up to the sum of the quanta
+  // shifted right by WAIT_SHIFT cycles between two additions. Otherwise a
+  // context whose warps are briefly at another port loses its share to the
+  // contexts that fill its gaps. A ready SLM or message head ends the wait,
+  // so global loads that wait on memory never hold those up.
   reg any_eligible;
+  reg signed [DEFICIT_W-1:0] wait_left_reg;
+  reg backlog_wait;
   reg refill;
   reg decide;
   reg keep_turn;
@@ -199,8 +247,16 @@ module ceu_arbiter #(
 
   always @* begin
     any_eligible = |(ctx_req & positive);
-    refill = port_ready && !any_eligible && (|ctx_req);
-    candidate = ctx_req & (any_eligible ? positive : refill_positive);
+    backlog_wait = port_ready && (|ctx_req) && !any_eligible && (|(backlogged & positive)) &&
+        !message_req && !held_req && (wait_left_reg > ZERO);
+    refill = port_ready && !any_eligible && !backlog_wait && (|ctx_req);
+    if (any_eligible) begin
+      candidate = ctx_req & positive;
+    end else if (backlog_wait) begin
+      candidate = {CTXS{1'b0}};
+    end else begin
+      candidate = ctx_req & refill_positive;
+    end
     decide = port_ready && (|candidate);
     keep_turn = refill ? refill_positive[turn_reg] : positive[turn_reg];
     chosen = {CTX_W{1'b0}};
@@ -219,6 +275,29 @@ module ceu_arbiter #(
         winner_slot = winner_slot | pick_slot[c];
         winner_kind = winner_kind | pick_kind[c];
       end
+    end
+  end
+
+  // Spend the wait budget of the round, a share of the sum of the quanta
+  // that each addition renews
+  reg signed [DEFICIT_W-1:0] quanta_sum_reg;
+  reg signed [DEFICIT_W-1:0] quanta_sum;
+
+  always @* begin
+    quanta_sum = ZERO;
+    for (c = 0; c < CTXS; c = c + 1) begin
+      quanta_sum = quanta_sum + quantum_reg[c];
+    end
+  end
+
+  always @(posedge clk) begin
+    quanta_sum_reg <= quanta_sum >>> WAIT_SHIFT;
+    if (!rst_n_reg) begin
+      wait_left_reg <= ZERO;
+    end else if (refill) begin
+      wait_left_reg <= quanta_sum_reg;
+    end else if (backlog_wait) begin
+      wait_left_reg <= wait_left_reg - ONE;
     end
   end
 

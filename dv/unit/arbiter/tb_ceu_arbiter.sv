@@ -9,6 +9,7 @@ module tb;
   localparam int Ports = 2;
   localparam int Window = 10000;
   localparam int MaxCharge = 31;
+  localparam int WaitShift = 1;
   localparam real Tolerance = 0.05;
 
   logic clk = 1'b0;
@@ -17,6 +18,7 @@ module tb;
   always #5 clk = ~clk;
 
   logic [Warps-1:0] req[Ports];
+  logic [Warps*2-1:0] kind[Ports];
   logic [Warps*`CEU_CTX_W-1:0] warp_ctx;
   logic [Ctxs*8-1:0] cfg_weight;
   logic [Ctxs-1:0] ctx_live;
@@ -33,7 +35,7 @@ module tb;
         .rst_n        (rst_n),
         .req          (req[p]),
         .hold         ('0),
-        .kind         ('0),
+        .kind         (kind[p]),
         .serial       ('0),
         .warp_ctx     (warp_ctx),
         .cfg_weight   (cfg_weight),
@@ -59,6 +61,7 @@ module tb;
   int wait_max;
   int pending_charge[Ports];
   int charged[Ports][Ctxs];
+  longint charged_all[Ports][Ctxs];
   int history[Ports][Window][Ctxs];
   longint measured;
   real worst_rel[Ports];
@@ -87,7 +90,7 @@ module tb;
     int quanta;
     for (int d = 0; d < Ctxs; d++) if (d != c) others += quantum(d);
     quanta = 1 + (3 * (MaxCharge - 1)) / quantum(c);
-    return Warps * (3 + (quanta + 1) * (2 * others + 1));
+    return Warps * (3 + (quanta + 1) * (2 * others + 1 + ((others + quantum(c)) >> WaitShift)));
   endfunction
 
   // Check one grant against the requests of the decision cycle
@@ -117,6 +120,7 @@ module tb;
   // Sliding window of charged cycles per context
   function automatic void account(int p, int c, int cycles_charged);
     charged[p][c] += cycles_charged;
+    charged_all[p][c] += cycles_charged;
     history[p][int'(measured%Window)][c] += cycles_charged;
   endfunction
 
@@ -150,7 +154,10 @@ module tb;
     for (int p = 0; p < Ports; p++) begin
       worst_rel[p] = 0.0;
       worst_abs[p] = 0.0;
-      for (int c = 0; c < Ctxs; c++) charged[p][c] = 0;
+      for (int c = 0; c < Ctxs; c++) begin
+        charged[p][c] = 0;
+        charged_all[p][c] = 0;
+      end
       for (int i = 0; i < Window; i++) for (int c = 0; c < Ctxs; c++) history[p][i][c] = 0;
     end
   endfunction
@@ -170,7 +177,9 @@ module tb;
   typedef enum int {
     S_SATURATE,
     S_RANDOM,
-    S_TWO_PORT
+    S_TWO_PORT,
+    S_PIPES,
+    S_LSU
   } scenario_t;
 
   // Warp model for the two-port case: next port, cycles until ready
@@ -179,8 +188,19 @@ module tb;
   int busy[Ports];
   int fixed_charge;
 
+  // Pipe model: granted warps wait in a queue of each port for its pipe
+  int queue[Ports][$];
+  int return_gap;
+  int queue_room;
+
+  // Load-store model: global heads of context 0 back after each load's
+  // latency, SLM or SAMPLE heads of context 1 back after a short gap
+  int load_latency;
+  int message_gap;
+  bit message_open;
+
   task automatic run(string name, scenario_t scenario, int cycles_to_run, int weights[Ctxs],
-                     int ports_used, bit check_shares, int warmup);
+                     int ports_used, int check_shares, int warmup);
     int grant_charge[Ports];
     $display("tb_ceu_arbiter: %s: weights %0d:%0d:%0d:%0d, %0d cycles", name, weights[0],
              weights[1], weights[2], weights[3], cycles_to_run);
@@ -196,6 +216,11 @@ module tb;
       @(negedge clk);
       cycle++;
 
+      // An SLM or message head that was open with the port ready is never
+      // left waiting for a backlogged context
+      if (scenario == S_LSU && message_open && !grant_valid[0])
+        fail($sformatf("%s: no grant with an SLM or message head open", name));
+
       // Observe the grants of this cycle
       for (int p = 0; p < ports_used; p++) begin
         charge_valid[p] = 0;
@@ -208,16 +233,34 @@ module tb;
           int g = grant_slot[p];
           check_grant(p);
           // Random requests include instructions that take no pipe cycle
-          if (scenario == S_TWO_PORT) grant_charge[p] = fixed_charge;
+          if (scenario == S_TWO_PORT || scenario == S_PIPES || scenario == S_LSU)
+            grant_charge[p] = fixed_charge;
           else if (scenario == S_RANDOM) grant_charge[p] = $urandom_range(0, 16);
           else grant_charge[p] = $urandom_range(1, 16);
           pending_charge[p] = g;
           if (t >= warmup) account(p, ctx_of(g), grant_charge[p]);
           wait_now[p][g] = 0;
+          if (scenario == S_PIPES) begin
+            next_port[g] = -1;
+            queue[p].push_back(g);
+          end
+          if (scenario == S_LSU) ready_in[g] = (ctx_of(g) == 0) ? load_latency : message_gap;
           if (scenario == S_TWO_PORT) begin
             next_port[g] = 1 - p;
             ready_in[g] = 3;
             busy[p] = fixed_charge - 1;
+          end
+        end
+      end
+
+      // Start the head of each pipe queue, which frees its warp for the other port
+      if (scenario == S_PIPES) begin
+        for (int p = 0; p < ports_used; p++) begin
+          if (busy[p] == 0 && queue[p].size() > 0) begin
+            int h = queue[p].pop_front();
+            next_port[h] = 1 - p;
+            ready_in[h] = return_gap;
+            busy[p] = fixed_charge;
           end
         end
       end
@@ -233,15 +276,22 @@ module tb;
               if (req[p][w] && !just_granted) r[w] = 1;
               else if (!just_granted) r[w] = ($urandom_range(0, 99) < 20);
             end
-            S_TWO_PORT: r[w] = (next_port[w] == p && ready_in[w] == 0);
+            S_TWO_PORT, S_PIPES, S_LSU: r[w] = (next_port[w] == p && ready_in[w] == 0);
           endcase
           if (scenario == S_TWO_PORT && grant_valid[1-p] && grant_slot[1-p] == w) r[w] = 0;
         end
         req[p] = r;
         if (scenario == S_TWO_PORT) port_ready[p] = (busy[p] == 0) && !grant_valid[p];
+        else if (scenario == S_PIPES) port_ready[p] = queue[p].size() < queue_room;
+        else if (scenario == S_LSU) port_ready[p] = !port_ready[p];
         else if (scenario == S_RANDOM) port_ready[p] = ($urandom_range(0, 99) < 85);
         else port_ready[p] = 1;
         req_seen[p]   = port_ready[p] ? r : '0;
+        if (p == 0) begin
+          message_open = 1'b0;
+          for (int w = 0; w < Warps; w++)
+            if (req_seen[p][w] && kind[p][2*w+:2] != 2'd0) message_open = 1'b1;
+        end
         ready_seen[p] = port_ready[p];
         if (busy[p] > 0) busy[p]--;
       end
@@ -269,7 +319,7 @@ module tb;
       // Shares over every window once it is full
       if (t >= warmup) begin
         measured++;
-        if (check_shares && measured >= Window)
+        if (check_shares == 1 && measured >= Window)
           for (int p = 0; p < ports_used; p++) check_window(p, weights);
         slide();
       end
@@ -277,7 +327,27 @@ module tb;
     end
 
     for (int p = 0; p < ports_used; p++) begin
-      if (check_shares) begin
+      longint total = 0;
+      for (int c = 0; c < Ctxs; c++) total += charged_all[p][c];
+      if (total > 0)
+        $display("tb_ceu_arbiter: %s port %0d: shares %.4f %.4f %.4f %.4f, %0d cycles charged", name,
+                 p, real'(charged_all[p][0]) / total, real'(charged_all[p][1]) / total,
+                 real'(charged_all[p][2]) / total, real'(charged_all[p][3]) / total, total);
+
+      // Shares over the whole run, for weights whose smallest share a window cannot resolve
+      if (check_shares == 2) begin
+        int weight_sum = 0;
+        foreach (weights[c]) weight_sum += (weights[c] == 0 ? 1 : weights[c]);
+        for (int c = 0; c < Ctxs; c++) begin
+          real want = real'(weights[c] == 0 ? 1 : weights[c]) / real'(weight_sum);
+          real got = (total == 0) ? 0.0 : real'(charged_all[p][c]) / real'(total);
+          real rel = (got > want) ? (got - want) / want : (want - got) / want;
+          if (rel > Tolerance)
+            fail($sformatf("%s port %0d: context %0d share %.4f against %.4f over the run", name, p,
+                           c, got, want));
+        end
+      end
+      if (check_shares == 1) begin
         $display(
             "tb_ceu_arbiter: %s port %0d: %0d windows, worst share error %.2f%% relative, %.2f%% absolute",
             name, p, windows_checked / ports_used, 100.0 * worst_rel[p], 100.0 * worst_abs[p]);
@@ -304,6 +374,43 @@ module tb;
     for (int p = 0; p < Ports; p++) charge_valid[p] = 0;
   endtask
 
+  task automatic run_pipes(string name, int weights[Ctxs], int check_shares);
+    for (int w = 0; w < Warps; w++) begin
+      next_port[w] = w % 2;
+      ready_in[w]  = 0;
+    end
+    for (int p = 0; p < Ports; p++) queue[p] = {};
+    fixed_charge = 4;
+    run(name, S_PIPES, (check_shares == 2) ? 200000 : 60000, weights, 2, check_shares, 4000);
+  endtask
+
+  // Count the grants of context 1 alone and beside context 0 of weight 4
+  task automatic run_lsu(string name, logic [1:0] message_kind);
+    int weights[Ctxs] = '{4, 1, 1, 1};
+    int alone;
+    int beside;
+    load_latency = 40;
+    message_gap = 3;
+    fixed_charge = 1;
+    for (int w = 0; w < Warps; w++) kind[0][2*w+:2] = (ctx_of(w) == 1) ? message_kind : 2'd0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int w = 0; w < Warps; w++) begin
+        ready_in[w]  = 0;
+        next_port[w] = (ctx_of(w) == 1 && w % 4 == 0) || (pass == 1 && ctx_of(w) == 0) ? 0 : -1;
+      end
+      run($sformatf("%s_%s", name, pass == 0 ? "alone" : "beside"), S_LSU, 20000, weights, 1, 0,
+          2000);
+      if (pass == 0) alone = charged_all[0][1];
+      else beside = charged_all[0][1];
+    end
+    kind[0] = '0;
+    $display("tb_ceu_arbiter: %s: context 1 granted %0d alone and %0d beside context 0 (%.1f%%)",
+             name, alone, beside, 100.0 * beside / alone);
+    if (beside < 0.75 * alone)
+      fail($sformatf("%s: context 1 kept %0d of %0d grants beside context 0", name, beside, alone));
+    grants_checked++;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -320,6 +427,7 @@ module tb;
 
     for (int p = 0; p < Ports; p++) begin
       req[p] = '0;
+      kind[p] = '0;
       port_ready[p] = 0;
       charge_valid[p] = 0;
       charge_cycles[p] = '0;
@@ -371,6 +479,28 @@ module tb;
     fixed_charge = 4;
     weights = '{4, 2, 1, 1};
     run("two_ports_fma_iadd", S_TWO_PORT, 60000, weights, 2, 1, 4000);
+
+    // Two ports behind pipe queues, each warp alternating between them. A
+    // context's warps are often all at the other port, and its share must
+    // not go to the contexts that fill those gaps.
+    return_gap = 2;
+    queue_room = 2;
+    run_pipes("pipes_1118", '{1, 1, 1, 8}, 1);
+    run_pipes("pipes_8111", '{8, 1, 1, 1}, 1);
+    run_pipes("pipes_1248", '{1, 2, 4, 8}, 1);
+    run_pipes("pipes_4211", '{4, 2, 1, 1}, 1);
+    // Random weights whose sum keeps a quantum of the smallest under 5% of
+    // its share of a window
+    run_pipes("pipes_random", '{$urandom_range(1, 4), $urandom_range(1, 4), $urandom_range(1, 4),
+                                $urandom_range(1, 4)}, 1);
+
+    // A weight-1 share of 255:1:1:1 is about 39 cycles of a window, which a
+    // quantum of 16 cannot split within 5%, so it is checked over the run
+    run_pipes("pipes_255111", '{255, 1, 1, 1}, 2);
+
+    // SLM and SAMPLE heads beside global heads that wait on memory
+    run_lsu("lsu_slm", 2'd1);
+    run_lsu("lsu_sample", 2'd2);
 
     $display("tb_ceu_arbiter: %0d passed, %0d failed", grants_checked + windows_total, errors);
     if (errors == 0) $display("tb_ceu_arbiter: PASS");
