@@ -37,10 +37,10 @@ Properties
        stays between ``-3(K-1)`` and two of its quanta, where ``K`` is the
        largest charge.
      - ``ceu_arbiter`` at 4 warps in 2 contexts of 2 warps, weights 2:1,
-       ``QUANTUM_UNIT`` 1, charges 0 to 3
+       ``QUANTUM_UNIT`` 1, charges 0 to 3, a backlog of 3 cycles
      - PDR, unbounded
      - The granted warp is never aged, so its context picks the same warp
-       forever. PDR finds the other warp over its wait bound at step 89.
+       forever. PDR finds the other warp over its wait bound at step 116.
      - ``a_wait_bound``, ``a_deficit_range``
    * - A context that the share rule holds on the load-store port is held
        for at most 20 consecutive cycles.
@@ -117,15 +117,21 @@ Sizes and reductions
 The arbiter takes its sizes from parameters. Its proof runs at 4 warps and
 2 contexts, where PDR converges. The concurrent assertion keeps the bound
 derived for full size, which Microarchitecture, section Arbiter, states.
-The requests and the holds of the load-store port are free inputs, and a
-warp counts as waiting only while it requests and is not held, so the bound
-covers only the wait at the arbiter. A charge of 0 stands for an instruction
-with no enabled channel and for a control instruction, which cost one
-cycle. The bound at the proved size is 72 cycles for a context of weight 2
-and 172 for one of weight 1.
+The requests, the holds and the head kinds of the load-store port are free
+inputs, and a warp counts as waiting only while it requests and is not
+held, so the bound covers only the wait at the arbiter, the wait for a
+backlogged context included. The backlog is cut from 16 cycles to 3, and
+the wait budget of a round is ``floor(T / 2)`` as at full size, here 1
+cycle. A charge of 0 stands for an instruction with no enabled channel and
+for a control instruction, which cost one cycle. The bound at the proved
+size is 92 cycles for a context of weight 2 and 204 for one of weight 1.
 
 The share unit takes its sizes from parameters, and its proof runs at the
-smallest size at which the contexts still compete for the pool. Each of the
+smallest size at which the contexts still compete for the pool. Every head
+of the harness is global, so the proof says nothing about SLM and message
+heads, which the share rule never holds. The share checker asserts in
+simulation that an SLM head is held only while every SLM credit is in use
+(``a_slm_hold_reason``). Each of the
 two contexts can have three instructions in flight, so together they fill
 the pool of 4 and start contention. While both are active, the context of
 weight 2 takes part from two instructions in flight and the one of weight 1
@@ -353,7 +359,12 @@ machine of eight cores under a load of about 6 to 12. The process time is
 the CPU time that SymbiYosys reports for the proof, and the wall time is
 the one ``make`` recorded. The whole target took 315 s. The share proof was
 run again alone after its lemmas were added, on two cores of a machine
-under a load of about 8 (``make formal-share``).
+under a load of about 8 (``make formal-share``). The arbiter and share
+proofs were run again alone (``make formal-arbiter``, ``make
+formal-share``) after the arbiter's wait for a backlogged context and the
+share rule's limit to global instructions were added, on the same shared
+machine with other runs beside them, and the figures of both rows come from
+those runs.
 
 .. list-table::
    :header-rows: 1
@@ -368,12 +379,12 @@ under a load of about 8 (``make formal-share``).
      - 20 s
    * - ``formal-arbiter``
      - complete proof (PDR)
-     - 56 s
-     - 57 s
+     - 203 s
+     - 206 s
    * - ``formal-share``
      - BMC to depth 50 passed, complete proof (PDR)
-     - 12 s and 41 s
-     - 54 s
+     - 25 s and 83 s
+     - 221 s
    * - ``formal-lsu-miss``
      - complete proof (induction, depth 1)
      - 131 s

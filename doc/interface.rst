@@ -1648,8 +1648,13 @@ Where requests meet
        own queue, in the order of their checks. SLM and message
        instructions of every context pass them, so the SLM and the
        sampler are never held up by an L1 whose miss entries are all in
-       use. The context weights still apply to the load-store port as a
-       whole.
+       use. The context weights apply to every instruction of the
+       load-store port by deficit round robin. While the miss entries are
+       all in use, only the global instructions of a context that leads a
+       busy context which lags are held back, and its SLM and message
+       instructions still issue, so global instructions that wait on
+       memory never slow the SLM or message instructions of another
+       context.
    * - SLM instruction of a context that starts draining
      - An instruction that has not yet made its first access completes with
        one piece that has ``ERR`` set, code ``CEU_FAULT_KILL`` and every

@@ -472,6 +472,22 @@ waiting for its operands) is filled by the other contexts without ending its
 turn, and the holder keeps its share. A context with no live warp has a
 deficit of 0.
 
+A context still has work for the port for ``BACKLOG_CYCLES`` (16) cycles
+after it last had a ready warp. When no ready context has deficit left but
+such a context has, the quanta are not added and the port grants nothing
+until that context is ready again, its backlog runs out, it has no
+deficit left or the wait of the round is spent. Without this wait, a context whose warps are briefly all at
+the other ALU port (or waiting for their next head) would lose its share to
+the contexts that fill the gap, because the quanta would be added while it
+still had deficit. The port waits at most ``T / 2`` cycles (rounded down)
+between two additions of the quanta, where ``T`` is the sum of the quanta,
+so a context that is ready only now and then cannot idle the port for long.
+The port never waits while it has a ready SLM or message head, or while a
+warp that requests is held on the load-store port, so global loads that
+wait on memory never slow the SLM, the sampler or the render target, and
+the share rule alone governs a port whose pace is set by memory. A
+``BACKLOG_CYCLES`` of 0 turns the wait off.
+
 A context has deficit left when its deficit is positive after the charges
 that land in the decision cycle (see the table below) and, in a cycle that
 adds the quanta, after its quantum. Charges still on their way are not
@@ -513,7 +529,8 @@ given in the Test Plan, section Arbitration fairness.
      - ``charge_cycles - 1`` more, in the cycle after ``charge_valid``, so
        every grant costs ``max(1, charge_cycles)``. An instruction with no
        enabled channel and a control instruction cost one cycle.
-   * - No ready context positive
+   * - No ready context positive, and no context with work for the port
+       positive or the wait spent
      - ``+16 * weight`` for every context, capped at ``32 * weight``
    * - Context without live warps
      - set to 0
@@ -526,34 +543,40 @@ decision. The age order of that warp is updated in the same cycle, one
 cycle after the decision, which leaves the order among the other warps as
 it was. Weight writes reach the arbiters one cycle after the write.
 
-The port idles with a ready warp only in a cycle that adds the quanta and in
+The port idles with a ready warp only in a cycle that waits for a context
+with work for the port, as above, or in a cycle that adds the quanta and in
 which every ready context is still at least its quantum in debt. A
 deficit stays between ``-3 * (K - 1)`` and two quanta, where ``K`` is the
 largest charge, because a context is granted only with a positive deficit
 and at most three of its charges can still be on their way. A ready warp
 of context ``c`` is granted within
 
-``WARPS * (3 + (R(c) + 1) * (2 * (T - Q(c)) + 1))``
+``WARPS * (3 + (R(c) + 1) * (2 * (T - Q(c)) + 1 + floor(T / 2)))``
 
 cycles with ``port_ready`` high, where ``Q(c)`` is its quantum, ``T`` the sum
 of the quanta and ``R(c) = 1 + floor(3 * (K - 1) / Q(c))`` the number of
 quanta that it may need to be positive again. The other contexts take at
 most ``2 * (T - Q(c))`` grants before each quantum is added and before the
 positive context is granted, because no deficit exceeds two quanta and
-every grant costs at least one cycle. With ``K = 31`` and the weights 4:2:1:1
-this is 25,248 cycles for a context of weight 1 and 6,240 for the context
-of weight 4. The proof and the checker use this bound (see Formal Proofs).
+every grant costs at least one cycle, and the port waits at most
+``floor(T / 2)`` cycles between two additions. With ``K = 31`` and the
+weights 4:2:1:1 this is 32,416 cycles for a context of weight 1 and 9,312
+for the context of weight 4. The proof and the checker use this bound (see
+Formal Proofs).
 
-The LSU port is work-conserving like the others, and ``ceu_arbiter_share``
-removes a warp from ``req`` only by one of the holds below. Every other ready
-warp is granted as on the ALU ports.
+On the LSU port ``ceu_arbiter_share`` removes a warp from ``req`` only by
+one of the holds below. Every other ready warp is granted as on the ALU
+ports.
 
 On the LSU port the deficits alone cannot hold the weights when the memory
 path is the bottleneck. A load holds its warp's scoreboard entry until its
 data returns, so a context then issues only as fast as its own loads
 complete, and every context can have a ready warp in the same proportion.
-The share rule therefore limits the contexts that are ahead of a busy
-context which lags, and it applies only while the load-store unit is full.
+The share rule therefore limits the global instructions of the contexts
+that are ahead of a busy context which lags, and it applies only while the
+load-store unit is full. It never holds an SLM or message instruction,
+because those do not use the miss entries, and a context held by the rule
+keeps issuing them.
 
 .. list-table:: Share rule terms
    :header-rows: 1
@@ -582,17 +605,18 @@ context which lags, and it applies only while the load-store unit is full.
        half its quota, and stops when they fall below a quarter of it or it
        is no longer active.
    * - Served
-     - The context's grants counted during contention. When every context
-       taking part has been served 16 per unit of weight, that many are
-       taken off every count, and a count stops at 0. Every count is cleared
+     - The context's grants counted during contention, leaving out an SLM
+       or message grant decided while the rule held the context. When every
+       context taking part has been served 16 per unit of weight, that many
+       are taken off every count, and a count stops at 0. Every count is cleared
        while there is no contention or no context takes part, and in the
        cycle in which the unit's registered copy of a weight changes, one
        cycle after the weight reaches ``cfg_weight``. A count wraps at its
        14 bits.
 
-A context ``c`` is held while there is contention and some other context
-``d`` that takes part has ``served[c] * weight[d] >= (served[d] + weight[d])
-* weight[c]``, that is, while ``c`` leads ``d`` by one grant per unit of
+The global heads of a context ``c`` are held while there is contention
+and some other context ``d`` that takes part has
+``served[c] * weight[d] >= (served[d] + weight[d]) * weight[c]``, that is, while ``c`` leads ``d`` by one grant per unit of
 weight. The hold is registered and follows a grant from the third cycle after
 its ``grant_valid`` pulse. A context that is the only one taking part is
 never held, and a context below a quarter of its quota never holds another,
@@ -645,9 +669,9 @@ A warp held by the share rule waits for one of three events: contention
 ends, every context that its context leads stops taking part, or those
 contexts are granted enough to catch up. A context that takes part has
 instructions in flight, so it either retires them and stops taking part, or
-is granted and catches up, and the held context gets no grant meanwhile, so
-its lead cannot grow by more than the grants decided before the hold took
-effect. The hold therefore ends within a bound set by the retirement time of
+is granted and catches up, and the held context gets no counted grant
+meanwhile, so its lead cannot grow by more than the grants decided before
+the hold took effect. The hold therefore ends within a bound set by the retirement time of
 the other contexts' instructions.
 
 The share proof (``make formal-share``) checks this bound at reduced size:
