@@ -407,7 +407,18 @@ module ceu_lsu_wtab #(
   wire [INDEX_W-1:0] excl_rsp_at = seq_entry_reg[excl_rsp_seq];
   wire wrsp_excl = wrsp_tag[`CEU_AXI_TAG_W-1];
   wire [INDEX_W-1:0] wrsp_at = wrsp_excl ? seq_entry_reg[wrsp_tag[1:0]] : wrsp_tag[INDEX_W-1:0];
-  wire wrsp_retry_ok = (tries_reg[wrsp_at] <= {1'b0, cfg_retry_limit});
+
+  // Compare every entry's tries with the limit ahead of the response, so that
+  // the late response tag selects one bit instead of a count to compare
+  wire [WRITES-1:0] retry_ok_vec;
+
+  generate
+    for (entry = 0; entry < WRITES; entry = entry + 1) begin : g_retry_ok
+      assign retry_ok_vec[entry] = (tries_reg[entry] <= {1'b0, cfg_retry_limit});
+    end
+  endgenerate
+
+  wire wrsp_retry_ok = retry_ok_vec[wrsp_at];
   wire [INDEX_W-1:0] calc_done_at = seq_entry_reg[calc_done_seq];
 
   // Register each write response with its entry and retry check before it is
