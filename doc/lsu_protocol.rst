@@ -83,11 +83,6 @@ dropped, and load data that returns is discarded. Kill-done is signalled
 when every AXI transaction of the context has completed (fills, writes and
 exclusive phases), which is stricter than waiting for fills alone.
 
-The models' kill runs check the drain as it was first planned, in which
-requests that the L1 had not yet accepted were dropped and an atomic that
-had not started or was between its phases was abandoned. The directed kill
-cases check the drain as stated above.
-
 Models
 ------
 
@@ -132,10 +127,23 @@ SLVERR on exclusive reads, or with SLVERR on exclusive writes.
        replays form cycles
 
 Programs that differ only by swapping the two lines or the two warps are
-checked once. Each model runs twice, once with an APB kill that can fall at any point and
-once with another agent rewriting a line followed by an invalidation. In the
-second run the rewrite falls while a miss entry is in use, because an
-invalidation with no fill in flight cannot leave a stale line.
+checked once. Each model runs twice, once with an APB kill that can fall at
+any point and once with another agent rewriting a line followed by an
+invalidation. In the second run the rewrite falls while a miss entry is in
+use, because an invalidation with no fill in flight cannot leave a stale
+line. In both runs an atomic's error outcome faults the context and starts
+the same drain as a kill.
+
+The drain in the models follows the rule above. A request counts as
+having reached the LSU once the L1 accepts it (the message model's lookup,
+or the pipeline model's entry into the tag stage). A store or atomic that
+is replayed before its first pass completes stays accepted and enters the
+tag stage again during the drain. When the drain begins, requests that the
+L1 has not accepted are skipped, and a load in the tag or lookup stage is
+dropped. Every accepted store is sent, and every accepted atomic runs its
+exclusive sequence with its retries and error outcomes. Loads whose fill
+returns during the drain are dropped. No request is accepted once the drain
+has begun.
 
 The properties checked are these.
 
@@ -160,14 +168,22 @@ The properties checked are these.
    * - An exclusive write succeeds only when no write came between its read
        and itself.
      - exclusive write succeeded over another write
-   * - A finished write updated memory exactly once, and an abandoned atomic
-       not at all.
+   * - A finished write updated memory exactly once, and an atomic that
+       ended in a fault or was never accepted did not update it.
      - finished write updated memory other than once, abandoned atomic
        updated memory, operation updated memory twice
+   * - A store or atomic that the L1 accepted is never dropped, and only
+       one that it had not accepted when the drain began is skipped.
+     - store or atomic dropped after it was accepted
+   * - Only an atomic ends in a fault, and with a slave that has a monitor
+       only after a failed exclusive write beyond the retry limit.
+     - write faulted with no error outcome
    * - An atomic ends within the retry limit.
      - atomic did not end within the retry limit
-   * - Kill-done comes only with no transaction outstanding.
-     - kill done with a transaction outstanding
+   * - Kill-done comes only with no transaction outstanding and every
+       accepted store and atomic ended.
+     - kill done with a transaction outstanding, kill done before an
+       accepted write ended
    * - A response arrives only for a request that the LSU has outstanding.
      - fill response for no outstanding read, write response for no
        outstanding store, and the like
@@ -186,6 +202,12 @@ What the models leave out:
   invalidation.
 - Error responses to plain loads and stores, which take the drain path that
   the kill run already covers.
+- Requests in the L1's input buffer when a drain begins. The L1 accepts them
+  during the drain, but the models accept no request after it has begun, so
+  a store or atomic that enters the L1 during a drain is not checked here.
+- Register writes. A drained atomic completes with ``ERR`` and
+  ``CEU_FAULT_KILL`` and discards its old value, and only its effect on
+  memory is checked.
 - More than one context, so isolation between contexts is not checked here.
 - Data widths, byte masks and the coalescer. A line holds one word, and an
   atomic's arithmetic is reduced to writing a new value.
@@ -213,14 +235,14 @@ fails the target. The targets ``msg`` and ``pipe`` run one model, and
 ``counterexamples`` runs every configuration with one rule removed. Each of
 those must fail with its expected message, and the target fails if a
 configuration finds no error or a different one. Set ``THREADS`` to change
-the checker threads (2 by default). The whole target took about 13 minutes
-on a loaded machine, most of it compiling the 28 generated checkers.
+the checker threads (2 by default). The whole target took about 15 minutes
+on a loaded machine, about half of it compiling the 29 generated checkers.
 
 Results
 -------
 
-Measured with rumur 2025.02.02 and two checker threads on a shared machine
-under load:
+Measured by ``make model`` with rumur 2025.02.02 and two checker threads on
+a shared machine under load:
 
 .. list-table::
    :header-rows: 1
@@ -230,29 +252,64 @@ under load:
      - Rules fired
      - Time
    * - lsu_msg, kill
-     - 1,951,636
-     - 4,653,863
-     - 33 s
+     - 1,907,968
+     - 4,625,300
+     - 37 s
    * - lsu_msg, rewrite and invalidate
      - 6,529,452
      - 17,070,343
-     - 129 s
+     - 132 s
    * - lsu_pipe, kill
-     - 245,838
-     - 1,115,641
-     - 38 s
+     - 335,435
+     - 1,458,316
+     - 27 s
    * - lsu_pipe, rewrite and invalidate
-     - 1,066,325
-     - 4,354,397
-     - 225 s
+     - 1,200,669
+     - 4,860,660
+     - 85 s
 
-Every run found no error. The pipeline rows were measured again with the
-fill stage (``make -C model pipe``), and ``make -C model
-pipe-counterexamples`` was run again, where each of its 15 configurations,
-the fill stage's included, gave its expected counterexample. The message
-model was not run again, because the fill stage is below the level of its
-steps. With each rule removed, the models gave these
-counterexamples, each of which is a directed case.
+Every run found no error, and each of the 25 configurations of
+``counterexamples`` gave its expected counterexample in the same run.
+
+The drain checks were each shown to fail by breaking the drain in a copy of
+a model. These copies are not part of ``make model``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Break
+     - Model
+     - Error found
+   * - The drain drops a held store or atomic, or skips a held store
+     - both
+     - store or atomic dropped after it was accepted
+   * - The drain drops a store or atomic in the tag or lookup stage
+     - pipeline
+     - store or atomic dropped after it was accepted
+   * - An atomic does not retry during a drain, or is ended by an exclusive
+       read response during a drain
+     - both
+     - write faulted with no error outcome
+   * - Kill-done ignores held writes (message model) or replayed writes
+       (pipeline model)
+     - both
+     - kill done before an accepted write ended
+   * - An OKAY exclusive read goes on to the write, and an OKAY write ends
+       the atomic in a fault
+     - both
+     - abandoned atomic updated memory
+   * - A held atomic does not start during a drain
+     - both
+     - deadlock, or the liveness property in the pipeline model
+   * - A replayed store or atomic does not enter the tag stage during a drain
+     - pipeline
+     - the liveness property
+
+Removing held writes from kill-done found no error in the pipeline model.
+There a held write either starts in the cycle it is held or waits for a
+transaction, a fill or an atomic that kill-done already waits for. With each
+rule removed, the models gave these counterexamples, each of which is a
+directed case.
 
 .. list-table::
    :header-rows: 1

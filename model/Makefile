@@ -96,7 +96,7 @@ pipe-counterexamples:
 	$(call expect_fail,pipe_fill_stage_mark,$(PIPE),$(call set,FILL_STAGE_MARK,false),off,L1 line differs from memory)
 	$(call expect_fail,pipe_r5_burst,$(PIPE),$(call set,REVIEWED_R5_BURST,false),off,L1 line differs from memory)
 	$(call expect_fail,pipe_r5_atomic,$(PIPE),$(call set,REVIEWED_R5_ATOMIC,false),off,L1 line differs from memory)
-	$(call expect_fail,pipe_r4_no_monitor,$(PIPE),$(call set,REVIEWED_R4,false) $(call set,SLAVE_FORCE,2),off,abandoned atomic updated memory)
+	$(call expect_fail,pipe_r4_no_monitor,$(PIPE),$(call set,REVIEWED_R4,false) $(call set,SLAVE_FORCE,2),off,L1 line differs from memory)
 	$(call expect_fail,pipe_r4_read_error,$(PIPE),$(call set,REVIEWED_R4,false) $(call set,SLAVE_FORCE,3),off,atomic did not end within the retry limit)
 	$(call expect_fail,pipe_r4_write_error,$(PIPE),$(call set,REVIEWED_R4,false) $(call set,SLAVE_FORCE,4),off,atomic did not end within the retry limit)
 	$(call expect_fail,pipe_r4_no_limit,$(PIPE),$(call set,ENFORCE_LIMIT,false) $(call set,SLAVE_FORCE,1),off,atomic did not end within the retry limit)

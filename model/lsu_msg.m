@@ -35,7 +35,7 @@ type
   try_t : 0..MAXTRY;
 
   kind_t : enum { K_NONE, K_LD, K_ST, K_AT };
-  opst_t : enum { O_WAIT, O_FILL, O_HELD, O_SENT, O_EXRD, O_EXWR, O_DONE, O_DROP };
+  opst_t : enum { O_WAIT, O_FILL, O_HELD, O_SENT, O_EXRD, O_EXWR, O_DONE, O_DROP, O_SKIP, O_FAULT };
   resp_t : enum { R_OKAY, R_EXOKAY, R_SLVERR };
   txn_t : enum { T_IDLE, T_ISSUED, T_PERFORMED };
   slave_t : enum { S_MONITOR, S_NOMONITOR, S_RDERROR, S_WRERROR };
@@ -210,6 +210,12 @@ begin
   return false;
 end;
 
+-- Ended without writing memory
+function unwritten(s : opst_t) : boolean;
+begin
+  return s = O_DROP | s = O_SKIP | s = O_FAULT;
+end;
+
 function pos_of(v : val_t) : pos_t;
 begin
   if v = 0 then
@@ -234,7 +240,7 @@ begin
     end;
   end;
   for j : idx_t do
-    if j < i & is_write(prog[w][j].kind) & prog[w][j].line = l & prog[w][j].st != O_DROP then
+    if j < i & is_write(prog[w][j].kind) & prog[w][j].line = l & !unwritten(prog[w][j].st) then
       if v != writer(w, j) then
         if !performed(v) | !performed(writer(w, j)) then
           error "load missed an earlier write of its warp";
@@ -335,10 +341,7 @@ begin
     for w : warp_t do
       for i : idx_t do
         if prog[w][i].kind != K_NONE & prog[w][i].st = O_WAIT then
-          close_op(w, i, O_DROP);
-        end;
-        if prog[w][i].kind = K_AT & prog[w][i].st = O_HELD then
-          close_op(w, i, O_DROP);
+          close_op(w, i, O_SKIP);
         end;
       end;
     end;
@@ -347,7 +350,7 @@ end;
 
 procedure fault_op(w : warp_t; i : idx_t);
 begin
-  close_op(w, i, O_DROP);
+  close_op(w, i, O_FAULT);
   drain();
 end;
 
@@ -552,7 +555,7 @@ ruleset w : warp_t do
 
   ruleset i : idx_t do
     rule "held store or atomic starts"
-      prog[w][i].st = O_HELD & (ctx = C_RUN | prog[w][i].kind = K_ST)
+      prog[w][i].st = O_HELD
       & (!FIX_B | !older_write_open(w, i))
       & (!FIX_A | !line_has_waiters(prog[w][i].line))
       & (prog[w][i].kind = K_AT -> !atomic_active())
@@ -697,7 +700,7 @@ ruleset w : warp_t; i : idx_t do
         send_exread(w, i);
       elsif r = R_SLVERR then
         fault_op(w, i);
-      elsif ctx = C_RUN & (!ENFORCE_LIMIT | prog[w][i].tries <= RETRY_LIMIT) then
+      elsif !ENFORCE_LIMIT | prog[w][i].tries <= RETRY_LIMIT then
         send_exread(w, i);
       else
         fault_op(w, i);
@@ -719,9 +722,7 @@ ruleset w : warp_t; i : idx_t do
     l := prog[w][i].line;
     free_ax(opid(w, i));
     assert prog[w][i].st = O_EXRD "exclusive read response for no sequence";
-    if ctx != C_RUN then
-      close_op(w, i, O_DROP);
-    elsif REVIEWED_R4 & r != R_EXOKAY then
+    if REVIEWED_R4 & r != R_EXOKAY then
       fault_op(w, i);
     elsif r = R_SLVERR then
       -- Rule before the review: no data to compute on, so retry
@@ -830,7 +831,7 @@ begin
   end;
   for w : warp_t do
     for i : idx_t do
-      if prog[w][i].st != O_DONE & prog[w][i].st != O_DROP then
+      if prog[w][i].st != O_DONE & !unwritten(prog[w][i].st) then
         return false;
       end;
     end;
@@ -858,8 +859,27 @@ invariant "finished write updated memory other than once"
 
 invariant "abandoned atomic updated memory"
   forall w : warp_t do forall i : idx_t do
-    (prog[w][i].kind = K_AT & prog[w][i].st = O_DROP) -> prog[w][i].nperf = 0
+    (prog[w][i].kind = K_AT & unwritten(prog[w][i].st)) -> prog[w][i].nperf = 0
   end end;
+
+invariant "store or atomic dropped after it was accepted"
+  forall w : warp_t do forall i : idx_t do
+    is_write(prog[w][i].kind)
+    -> (prog[w][i].st != O_DROP & (prog[w][i].st = O_SKIP -> i >= pc[w]))
+  end end;
+
+invariant "write faulted with no error outcome"
+  forall w : warp_t do forall i : idx_t do
+    prog[w][i].st = O_FAULT
+    -> (prog[w][i].kind = K_AT & (slave != S_MONITOR | prog[w][i].tries > RETRY_LIMIT))
+  end end;
+
+invariant "kill done before an accepted write ended"
+  ctx = C_HALT ->
+    forall w : warp_t do forall i : idx_t do
+      is_write(prog[w][i].kind)
+      -> (prog[w][i].st = O_DONE | prog[w][i].st = O_FAULT | prog[w][i].st = O_SKIP)
+    end end;
 
 invariant "miss entry leaked"
   forall e : entry_t do

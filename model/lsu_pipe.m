@@ -40,7 +40,8 @@ type
   try_t : 0..MAXTRY;
 
   kind_t : enum { K_NONE, K_LD, K_ST, K_AT };
-  opst_t : enum { O_WAIT, O_PIPE, O_TPIPE, O_FILL, O_HELD, O_SENT, O_EXRD, O_EXPEND, O_EXWR, O_DONE, O_DROP };
+  opst_t : enum { O_WAIT, O_REPLAY, O_PIPE, O_TPIPE, O_FILL, O_HELD, O_SENT, O_EXRD, O_EXPEND,
+                  O_EXWR, O_DONE, O_DROP, O_SKIP, O_FAULT };
   resp_t : enum { R_OKAY, R_EXOKAY, R_SLVERR };
   txn_t : enum { T_IDLE, T_ISSUED, T_PERFORMED, T_PORT };
   slave_t : enum { S_MONITOR, S_NOMONITOR, S_RDERROR, S_WRERROR };
@@ -250,6 +251,12 @@ begin
   return false;
 end;
 
+-- Ended without writing memory
+function unwritten(s : opst_t) : boolean;
+begin
+  return s = O_DROP | s = O_SKIP | s = O_FAULT;
+end;
+
 function pos_of(v : val_t) : pos_t;
 begin
   if v = 0 then
@@ -274,7 +281,7 @@ begin
     end;
   end;
   for j : idx_t do
-    if j < i & is_write(prog[w][j].kind) & prog[w][j].line = l & prog[w][j].st != O_DROP then
+    if j < i & is_write(prog[w][j].kind) & prog[w][j].line = l & !unwritten(prog[w][j].st) then
       if v != writer(w, j) then
         if !performed(v) | !performed(writer(w, j)) then
           error "load missed an earlier write of its warp";
@@ -384,12 +391,9 @@ begin
       for i : idx_t do
         alias o : prog[w][i] do
           if o.kind != K_NONE & o.st = O_WAIT then
-            close_op(w, i, O_DROP);
+            close_op(w, i, O_SKIP);
           end;
-          if o.kind = K_AT & (o.st = O_HELD | o.st = O_EXPEND) then
-            close_op(w, i, O_DROP);
-          end;
-          if o.st = O_PIPE | (o.kind = K_AT & o.st = O_TPIPE) then
+          if o.kind = K_LD & o.st = O_PIPE then
             close_op(w, i, O_DROP);
           end;
         end;
@@ -410,7 +414,7 @@ end;
 
 procedure fault_op(w : warp_t; i : idx_t);
 begin
-  close_op(w, i, O_DROP);
+  close_op(w, i, O_FAULT);
   drain();
 end;
 
@@ -444,7 +448,7 @@ end;
 -- A held write may start
 function write_ready(w : warp_t; i : idx_t) : boolean;
 begin
-  return prog[w][i].st = O_HELD & (ctx = C_RUN | prog[w][i].kind = K_ST)
+  return prog[w][i].st = O_HELD
     & (!FIX_B | !older_write_open(w, i))
     & (!FIX_A | !line_has_waiters(prog[w][i].line))
     & (prog[w][i].kind = K_AT -> !atomic_active());
@@ -540,6 +544,18 @@ end;
 -- One clock cycle of the tag and miss-entry pipeline
 ----------------------------------------------------------------------
 
+-- Send a request back to its warp's queue. A store or atomic stays
+-- accepted, because a drain must still carry it out.
+procedure requeue(w : warp_t; i : idx_t);
+begin
+  if prog[w][i].kind = K_LD then
+    prog[w][i].st := O_WAIT;
+  else
+    prog[w][i].st := O_REPLAY;
+  end;
+  undefine prog[w][i].after_inv;
+end;
+
 procedure replay(w : warp_t; i : idx_t; table : boolean);
 begin
   if table then
@@ -548,13 +564,11 @@ begin
       prog[w][i].st := O_EXPEND;
     end;
   else
-    prog[w][i].st := O_WAIT;
-    undefine prog[w][i].after_inv;
+    requeue(w, i);
     -- Squash the warp's younger request so that it cannot pass this one
     if PIPE_SQUASH & tstage.valid then
       if !tstage.table & tstage.w = w then
-        prog[w][tstage.i].st := O_WAIT;
-        undefine prog[w][tstage.i].after_inv;
+        requeue(w, tstage.i);
         clear_stage(tstage);
       end;
     end;
@@ -765,9 +779,7 @@ begin
     end;
     free_ax(opid(w, i));
     assert prog[w][i].st = O_EXRD "exclusive read response for no sequence";
-    if ctx != C_RUN then
-      close_op(w, i, O_DROP);
-    elsif REVIEWED_R4 & r != R_EXOKAY then
+    if REVIEWED_R4 & r != R_EXOKAY then
       fault_op(w, i);
     elsif r = R_SLVERR then
       send_exread(w, i);
@@ -813,7 +825,7 @@ begin
         send_exread(w, i);
       elsif r = R_SLVERR then
         fault_op(w, i);
-      elsif ctx = C_RUN & (!ENFORCE_LIMIT | prog[w][i].tries <= RETRY_LIMIT) then
+      elsif !ENFORCE_LIMIT | prog[w][i].tries <= RETRY_LIMIT then
         send_exread(w, i);
       else
         fault_op(w, i);
@@ -869,7 +881,7 @@ begin
     send_exread(fw, fi);
     found := false;
   end;
-  if !found & ctx = C_RUN then
+  if !found then
     for ww : warp_t do
       for ii : idx_t do
         if !found & prog[ww][ii].st = O_EXPEND then
@@ -886,17 +898,20 @@ begin
     tstage.w := fw;
     tstage.i := fi;
     tstage.table := true;
-  elsif pick < WARPS & ctx = C_RUN then
-    -- Enter the warp's oldest request not yet accepted
+  elsif pick < WARPS then
+    -- Enter the warp's oldest waiting request, or while draining only a
+    -- replayed store or atomic
     done := false;
     for ii : idx_t do
-      if !done & prog[pick][ii].st = O_WAIT then
+      if !done & (prog[pick][ii].st = O_WAIT | prog[pick][ii].st = O_REPLAY) then
         done := true;
-        prog[pick][ii].st := O_PIPE;
-        tstage.valid := true;
-        tstage.w := pick;
-        tstage.i := ii;
-        tstage.table := false;
+        if ctx = C_RUN | prog[pick][ii].st = O_REPLAY then
+          prog[pick][ii].st := O_PIPE;
+          tstage.valid := true;
+          tstage.w := pick;
+          tstage.i := ii;
+          tstage.table := false;
+        end;
       end;
     end;
   end;
@@ -1044,6 +1059,7 @@ rule "kill done"
   & !(exists e : entry_t do me[e].valid end)
   & !(exists w : warp_t do exists i : idx_t do
         prog[w][i].st = O_HELD | prog[w][i].st = O_SENT | prog[w][i].st = O_PIPE | prog[w][i].st = O_TPIPE
+        | prog[w][i].st = O_REPLAY
         | prog[w][i].st = O_EXRD | prog[w][i].st = O_EXPEND | prog[w][i].st = O_EXWR end end)
 ==>
 begin
@@ -1081,7 +1097,7 @@ begin
   end;
   for w : warp_t do
     for i : idx_t do
-      if prog[w][i].st != O_DONE & prog[w][i].st != O_DROP then
+      if prog[w][i].st != O_DONE & !unwritten(prog[w][i].st) then
         return false;
       end;
     end;
@@ -1109,8 +1125,26 @@ invariant "finished write updated memory other than once"
 
 invariant "abandoned atomic updated memory"
   forall w : warp_t do forall i : idx_t do
-    (prog[w][i].kind = K_AT & prog[w][i].st = O_DROP) -> prog[w][i].nperf = 0
+    (prog[w][i].kind = K_AT & unwritten(prog[w][i].st)) -> prog[w][i].nperf = 0
   end end;
+
+invariant "store or atomic dropped after it was accepted"
+  forall w : warp_t do forall i : idx_t do
+    is_write(prog[w][i].kind) -> prog[w][i].st != O_DROP
+  end end;
+
+invariant "write faulted with no error outcome"
+  forall w : warp_t do forall i : idx_t do
+    prog[w][i].st = O_FAULT
+    -> (prog[w][i].kind = K_AT & (slave != S_MONITOR | prog[w][i].tries > RETRY_LIMIT))
+  end end;
+
+invariant "kill done before an accepted write ended"
+  ctx = C_HALT ->
+    forall w : warp_t do forall i : idx_t do
+      is_write(prog[w][i].kind)
+      -> (prog[w][i].st = O_DONE | prog[w][i].st = O_FAULT | prog[w][i].st = O_SKIP)
+    end end;
 
 invariant "load waits on a miss entry that has no read for it"
   forall w : warp_t do forall i : idx_t do
@@ -1120,7 +1154,9 @@ invariant "load waits on a miss entry that has no read for it"
 
 invariant "warp requests out of program order"
   forall w : warp_t do
-    (prog[w][1].st != O_WAIT & prog[w][1].kind != K_NONE) -> prog[w][0].st != O_WAIT
+    (prog[w][1].kind != K_NONE & prog[w][1].st != O_WAIT & prog[w][1].st != O_REPLAY
+     & prog[w][1].st != O_SKIP & prog[w][1].st != O_DROP)
+    -> (prog[w][0].st != O_WAIT & prog[w][0].st != O_REPLAY)
   end;
 
 liveness "every operation and transaction ends"
