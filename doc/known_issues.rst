@@ -25,11 +25,12 @@ Checks that fail
        port and 54.7% of the integer port (``dv/tests/run.sh drr-loops +SOLO``), so
        no arbiter can give it half of the FPU port. The 4:2:1:1 target is
        stated for saturating contexts, and this test is not such a case.
-       Every 10,000-cycle window is outside 5% (worst 32.82% off on the FPU
-       port and 26.85% on the integer port, ``make test-drr-loops``).
-       Context 0 has a ready warp with the port ready in 11.3% (FPU) and
-       15.0% (INT) of the cycles and is never passed over for another
-       context then. The arbiter checker asserts that the holder of the turn
+       Most 10,000-cycle windows of the FPU port are outside 5% (worst
+       8.88% off), while the integer port stays within it (worst 2.09%,
+       ``make test-drr-loops``). The arbiter waits up to half a round for a
+       context with deficit left whose warps are briefly not ready, which
+       brought both figures down from 32.82% and 26.85%, but a context that
+       is not ready for longer than that wait still loses its turn. The arbiter checker asserts that the holder of the turn
        is granted whenever it has a ready warp and deficit left.
        ``drr-loops-full`` runs the same shape with contexts that saturate
        both ports and passes, and ``drr-latency`` shows that the other
@@ -307,7 +308,8 @@ Weaknesses
        reach 30.40 bytes per cycle (``mem-bandwidth``).
 
    * - Turn of a context below its share
-     - Read from ``ceu_arbiter``, not measured by a test: a context that
+     - Read from ``ceu_arbiter`` before the wait for a backlogged context
+       was added, and not read again since: a context that
        cannot fill its share keeps the turn only while its deficit stays
        positive, so a burst of its own grants that spends its two quanta
        before the next addition passes the turn on. A holder whose last warp
@@ -322,16 +324,6 @@ Weaknesses
        port alone, against the 90% that the test requires, so a change that
        adds a cycle to a redirect or a loop can make the test fail its
        saturation check rather than its fairness check.
-
-   * - Share rule and slow memory
-     - The share rule applies whenever 64 load-store instructions are in
-       flight, and it cannot tell a memory path that queues from one that is
-       only slow. With a long latency and no queueing, a context that takes
-       part but lags in grants because its own warps wait on their loads
-       still holds the contexts ahead of it to its rate, and the port can
-       then idle while they have ready warps. ``drr-lsu`` relies on this
-       behaviour, and ``mem-share-light`` is not affected because its light
-       context never reaches half its quota and so never takes part.
 
    * - Share rule and global credits
      - A global instruction waits at issue while the eight credits of the
@@ -349,9 +341,11 @@ Weaknesses
        cycle, while it still had deficit left. The registered scoreboard
        ready made such gaps more frequent. Over 100,000 FPU cycles the
        weight-1 contexts received about 5% more quanta than their weights
-       give. With the amended arbiters ``drr`` passes at 2.56% (FPU) and 1.76%
-       (integer), and ``drr-lsu`` at 3.36%, where it was 2.80% before this
-       version. The cause of the ``drr-lsu`` change was not traced.
+       give. With the arbiter's wait for a backlogged context ``drr`` passes
+       at 3.03% (FPU) and 1.85% (integer), and ``drr-lsu`` at 4.17%, where
+       it was 3.36% before the wait. On the load-store port the wait also
+       applies between global heads, which explains the ``drr-lsu`` change
+       by reasoning, but it was not traced.
 
    * - RTWRITE and sampler responses
      - An RTWRITE can wait in the message unit's input stage, and so hold
@@ -656,3 +650,66 @@ Weaknesses
        register is low and for one cycle after it rises (``in_reset``), so
        the first cycle after a reset is not checked by the unit checkers. The
        port reset checker still judges every port in that cycle.
+
+   * - Arbiter wait idles a port
+     - A port waits, up to half the sum of the quanta per round, for a
+       context with deficit left whose warps were ready within the last 16
+       cycles, also while other contexts have ready warps. A ready SLM or
+       message head ends the wait on the load-store port. With the wait
+       ``mem-slm-miss-full`` keeps 91.0% of its rate alone (97.9% before),
+       and ``benchmark`` still measures 85.2% FPU busy. A unit model of
+       queued pipes lost up to 1.6% of grants at 4:2:1:1, and no top-level
+       loss was measured.
+
+   * - Share rule proof and SLM heads
+     - ``make formal-share`` proves the share rule for global heads only.
+       That SLM and message heads are never held is checked in simulation
+       (``a_slm_hold_reason`` and the slow-fill tests), and that a grant
+       made while a context is held is never global was argued from the
+       scoreboard's timing, not proved.
+
+   * - Drain length with atomics
+     - A drain now waits for every store and atomic of the context that
+       reached the load-store unit. An atomic keeps its retries, so a drain
+       can take up to the retry limit plus one exclusive round trips per
+       atomic. It ends with ``CEU_FAULT_KILL`` whatever its outcome, while a
+       store keeps its own outcome, so a write error during a drain still
+       reports a data fault.
+
+   * - Writes of other warps at a drain
+     - The reference model requires the older stores, atomics and RTWRITEs
+       of a warp that faults precisely, but accepts either outcome for the
+       writes of the context's other warps and for writes in flight at a
+       ``KILL``, so a lost write there would not fail a top-level test. The
+       LSU cases ``kill_writes_taken`` and ``kill_between_phases`` and
+       ``unit-lsu-drain-slm`` check that such writes are made. The SLM cases
+       of ``fault-older-writes`` count SLM write cycles, not their data.
+
+   * - Exclusive pairs at the data master
+     - The data master sends an exclusive write with the address, size and
+       length of its read because the L1 always sends an exclusive pair for
+       one line. The master does not enforce this itself. The checker's
+       ``a_excl_write_matches_read`` and the testbench memory's exclusive
+       monitor check it in every test, and no proof covers it.
+
+   * - RTWRITE after a stop
+     - The message unit sends every RTWRITE it takes, because issue grants
+       none after its context stops issuing, beyond the one grant that a
+       ``KILL`` allows. The unit does not check this itself.
+
+   * - Completion monitor and HALTED
+     - The completion monitor takes a read of HALTED, as well as the
+       kill-done bit, as the end of a drain. A design that read HALTED a
+       cycle before setting kill-done would make it report a false breach.
+
+   * - Idle miss entries at 300 cycles
+     - In the slow-fill tests context 0's reads outstanding average 54.9 to
+       55.4 of 64 at a read latency of 300 cycles, against 59.7 to 60.0 at
+       600, though loads always wait. By reasoning a miss entry waits about
+       40 cycles between its fill and the next miss. This was not traced.
+
+   * - New checks not tried on a planted fault
+     - The write table proof's new assertions (a store ends only after it is
+       sent, an atomic only after its exclusive read) and the checkers'
+       ``a_store_not_killed`` and ``a_slm_hold_reason`` hold in every run
+       made, but were not shown to fire on a planted fault.
