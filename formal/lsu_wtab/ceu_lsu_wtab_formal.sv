@@ -372,10 +372,12 @@ module ceu_lsu_wtab_formal (
       assert (dut.cmd_started_reg == (dut.cmd_state_reg >= S_START && dut.cmd_state_reg <= S_XUPD));
       assert (dut.cmd_held_reg == (dut.cmd_state_reg == S_HELD));
       assert (dut.cmd_xwait_reg == (dut.cmd_state_reg == S_XWAIT));
-      assert (dut.cmd_here_reg == '0 || dut.cmd_state_reg == (dut.cmd_op_reg == OP_HOLD ? S_HELD :
-              dut.cmd_op_reg == OP_SEND ? S_SENT :
-              dut.cmd_op_reg == OP_XBACK ? S_XWAIT : S_XWR));
-      assert (dut.cmd_here_reg == '0 || dut.cmd_op_reg <= OP_XSEND);
+      assert (dut.cmd_here_reg == '0 || dut.cmd_state_reg == S_HELD ||
+              dut.cmd_state_reg == S_SENT || dut.cmd_state_reg == S_XWAIT ||
+              dut.cmd_state_reg == S_XWR);
+      assert (dut.cmd_here_reg == '0 || dut.cmd_sets_blocked_reg == (dut.cmd_state_reg == S_HELD ||
+              dut.cmd_state_reg == S_XWAIT));
+      assert (dut.cmd_here_reg == '0 || dut.cmd_sets_way_reg == (dut.cmd_state_reg == S_XWR));
       for (int e = 0; e < Writes; e++) begin
         assert (!dut.cmd_here_reg[e] || ((dut.state_reg[e] == S_RES || dut.state_reg[e] == S_START ||
                                           dut.state_reg[e] == S_XPASS) &&

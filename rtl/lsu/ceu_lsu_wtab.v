@@ -221,7 +221,8 @@ module ceu_lsu_wtab #(
   // later, so that the late decision reaches a few flops instead of every
   // entry's fields. Meanwhile the entry reads as the decided state.
   reg  [WRITES-1:0] cmd_here_reg;
-  reg  [       2:0] cmd_op_reg;
+  reg               cmd_sets_blocked_reg;
+  reg               cmd_sets_way_reg;
   reg  [       3:0] cmd_state_reg;
   reg               cmd_open_reg;
   reg               cmd_started_reg;
@@ -232,8 +233,8 @@ module ceu_lsu_wtab #(
   reg  [       1:0] cmd_way_reg;
   reg  [       3:0] cmd_state;
   wire [WRITES-1:0] cmd_apply = cmd_here_reg;
-  wire              cmd_sets_blocked = (cmd_op_reg == OP_HOLD) || (cmd_op_reg == OP_XBACK);
-  wire              cmd_sets_way = (cmd_op_reg == OP_XSEND);
+  wire              cmd_sets_blocked = cmd_sets_blocked_reg;
+  wire              cmd_sets_way = cmd_sets_way_reg;
 
   always @(*) begin
     case (cmd_op)
@@ -251,7 +252,10 @@ module ceu_lsu_wtab #(
       cmd_here_reg <= (cmd_valid && (cmd_op <= OP_XSEND)) ?
           ({{(WRITES - 1) {1'b0}}, 1'b1} << cmd_index) : {WRITES{1'b0}};
     end
-    cmd_op_reg      <= cmd_op;
+    // Decode the decision ahead of its register, because these flags fan
+    // out to every entry's start check
+    cmd_sets_blocked_reg <= (cmd_op == OP_HOLD) || (cmd_op == OP_XBACK);
+    cmd_sets_way_reg     <= (cmd_op == OP_XSEND);
     cmd_state_reg   <= cmd_state;
     cmd_open_reg    <= (cmd_state >= S_HELD) && (cmd_state <= S_XUPD);
     cmd_started_reg <= (cmd_state >= S_START) && (cmd_state <= S_XUPD);
@@ -408,17 +412,18 @@ module ceu_lsu_wtab #(
   wire wrsp_excl = wrsp_tag[`CEU_AXI_TAG_W-1];
   wire [INDEX_W-1:0] wrsp_at = wrsp_excl ? seq_entry_reg[wrsp_tag[1:0]] : wrsp_tag[INDEX_W-1:0];
 
-  // Compare every entry's tries with the limit ahead of the response, so that
-  // the late response tag selects one bit instead of a count to compare
-  wire [WRITES-1:0] retry_ok_vec;
+  // Compare each sequence's tries with the limit ahead of the response, so
+  // that the late response tag selects one bit. Only an atomic reads the
+  // result, and its write response is exclusive and names its sequence.
+  wire [SEQS-1:0] retry_ok_seq;
 
   generate
-    for (entry = 0; entry < WRITES; entry = entry + 1) begin : g_retry_ok
-      assign retry_ok_vec[entry] = (tries_reg[entry] <= {1'b0, cfg_retry_limit});
+    for (entry = 0; entry < SEQS; entry = entry + 1) begin : g_retry_ok
+      assign retry_ok_seq[entry] = (tries_reg[seq_entry_reg[entry]] <= {1'b0, cfg_retry_limit});
     end
   endgenerate
 
-  wire wrsp_retry_ok = retry_ok_vec[wrsp_at];
+  wire wrsp_retry_ok = retry_ok_seq[wrsp_tag[1:0]];
   wire [INDEX_W-1:0] calc_done_at = seq_entry_reg[calc_done_seq];
 
   // Register each write response with its entry and retry check before it is
@@ -519,17 +524,13 @@ module ceu_lsu_wtab #(
         // because every other event of this cycle already sees its state
         if (cmd_apply[e]) begin
           state_reg[e] <= cmd_state_reg;
-          case (cmd_op_reg)
-            OP_HOLD, OP_XBACK: begin
-              blocked_reg[e] <= cmd_blocked_reg;
-            end
-            OP_XSEND: begin
-              hit_reg[e] <= cmd_hit_reg;
-              way_reg[e] <= cmd_way_reg;
-            end
-            default: begin
-            end
-          endcase
+          if (cmd_sets_blocked) begin
+            blocked_reg[e] <= cmd_blocked_reg;
+          end
+          if (cmd_sets_way) begin
+            hit_reg[e] <= cmd_hit_reg;
+            way_reg[e] <= cmd_way_reg;
+          end
         end
 
         // Enter the reservation of the cycle before
