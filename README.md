@@ -117,16 +117,19 @@ it. The requirements' targets are in the second column.
 | Pipe occupancy under BCC, every mask | one cycle per non-empty quad | exact | `occupancy` |
 | FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 85.2% | `benchmark` |
 | Integer pipe busy, same run | at least 85% | 94.9% | `benchmark` |
-| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 2.56% (FPU), 1.76% (INT) | `drr` |
-| Same, divergent loops with IF/ELSE under random 50% guards, each context filling at least 90% of both ALU ports alone, cycles charged | within 5% of weight share | worst 2.86% (FPU), 1.86% (INT); alone 92.1% to 92.6% (FPU), 94.9% to 95.3% (INT) | `drr-loops-full` |
-| Same, short loops with IF/ELSE under random 50% guards, cycles charged | within 5% of weight share | not met: worst 32.82% (FPU), 26.85% (INT); context 0 alone fills 32.7% (FPU) and 54.7% (INT), so it does not saturate, see the known issues | `drr-loops` |
-| Contexts 1 to 3 at 2:1:1 beside a weight-4 context running the loops of `drr-loops` | within 5% of 2:1:1 | worst 1.48% (FPU), 1.08% (INT); context 0 never passed over with a ready warp | `drr-latency` |
-| Same, one context idle for the first 15,000 cycles, windows from its first grant | within 5% of weight share | worst 2.51% (FPU), 1.76% (INT) | `drr-late` |
-| Weight-1 context against instructions with no enabled channel under BCC | wait within the arbiter's bound | 116 cycles with the port ready | `drr-empty` |
-| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 3.36% | `drr-lsu` |
+| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 3.03% (FPU), 1.85% (INT) | `drr` |
+| Same at weights 1:1:1:8 and 1:2:4:8, every warp alternating FFMA and IMAD, each port and both together | within 5% of weight share | worst 1.44% (1:1:1:8), 2.04% (1:2:4:8); each context alone fills both ports | `drr-dual-a`, `drr-dual-b` |
+| Same, divergent loops with IF/ELSE under random 50% guards, each context filling at least 90% of both ALU ports alone, cycles charged | within 5% of weight share | worst 3.48% (FPU), 2.73% (INT); alone 92.1% to 92.6% (FPU), 94.9% to 95.3% (INT) | `drr-loops-full` |
+| Same, short loops with IF/ELSE under random 50% guards, cycles charged | within 5% of weight share | not met on the FPU port: worst 8.88% (FPU), 2.09% (INT); context 0 alone fills 32.7% (FPU) and 54.7% (INT), so it does not saturate, see the known issues | `drr-loops` |
+| Contexts 1 to 3 at 2:1:1 beside a weight-4 context running the loops of `drr-loops` | within 5% of 2:1:1 | worst 1.84% (FPU), 1.82% (INT); context 0 never passed over with a ready warp on either ALU port | `drr-latency` |
+| Same, one context idle for the first 15,000 cycles, windows from its first grant | within 5% of weight share | worst 2.90% (FPU), 2.40% (INT) | `drr-late` |
+| Weight-1 context against instructions with no enabled channel under BCC | wait within the arbiter's bound | 118 cycles with the port ready (bound 27,936) | `drr-empty` |
+| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 4.17% | `drr-lsu` |
 | Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.57 bytes per cycle | `mem-bandwidth` |
-| SLM loads of one context while another holds every miss entry | at least 75% of the rate alone | 97.9% | `mem-slm-miss-full` |
-| SAMPLEs in the same case (G) | at least 75% of the rate alone | 98.5% | `msg-sample-miss-full` |
+| SLM loads of one context while another holds every miss entry | at least 75% of the rate alone | 91.0% | `mem-slm-miss-full` |
+| Same with reads answered after 600 and 300 cycles, one and two SLM warps | at least 75% of the rate alone | worst 89.9% | `mem-slm-slow-fill`, `mem-slm-slow-fill-c` |
+| SAMPLEs in the same case (G) | at least 75% of the rate alone | 98.8% | `msg-sample-miss-full` |
+| SAMPLEs with reads answered after 600 and 300 cycles (G) | at least 75% of the rate alone | worst 99.0% | `msg-sample-slow-fill` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 26 cycles for 32 registers (bound 28), 82 for 256 (bound 84) | `launch-time` |
 | Image save at 170-cycle latency, data master otherwise idle, 99,392 bytes of 8 warps | at least 24 bytes per cycle | 32.00 bytes per cycle between 20% and 80% of its beats, 30.33 from the first write to the last response; 3,516 cycles from PREEMPT to PREEMPTED | `preempt-rate` |
 | Image restore, same image | at least 24 bytes per cycle | 28.57 bytes per cycle between 20% and 80% of its beats, 26.16 from the first read to the last data; 3,898 cycles from RESUME to ENABLED | `preempt-rate` |
