@@ -128,12 +128,12 @@ Targets not yet met or measured
        part targets, outside ``make pnr``), so it is laid out whole.
 
    * - ``ceu_lsu_l1`` margin by the layout estimate
-     - ``make synth-ceu_lsu_l1`` meets 3.0 ns with 179 ps to spare with ideal
-       clocks and 62 ps by the layout estimate, against 100 ps aimed at for
-       both. Runs of nearly the same logic gave between 56 ps and 301 ps with
-       ideal clocks. The worst path with ideal clocks runs from the miss
-       table's lookup into the replay queue, which is also the worst path of
-       both stitched tops (51 ps).
+     - ``make synth-ceu_lsu_l1`` meets 3.0 ns with 254 ps to spare with ideal
+       clocks and 88 ps by the layout estimate, against 100 ps aimed at for
+       both. Runs of nearly the same logic have given between 2 ps and
+       88 ps by the estimate. The worst paths by the estimate end at output
+       ports (``ctx_busy`` from the lookup stage's token, ``piece_valid``
+       from the piece queue), whose budget leaves half the period.
 
    * - ``ceu_lsu`` in one run
      - ``make synth-ceu_lsu`` synthesizes the whole load-store unit in one
