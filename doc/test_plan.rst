@@ -902,11 +902,12 @@ document. Each bin is one event of the rule.
    * - ``cg_lsu_l1_order.drain_load_dropped``
      - A load of a draining context is dropped at lookup
      - ``cov-kill-slm``
-   * - ``cg_lsu_l1_order.drain_store_dropped``
-     - A store of a draining context is dropped on its first pass
+   * - ``cg_lsu_l1_order.drain_store_sent``
+     - A store of a draining context is sent at lookup
      - ``cov-kill-stores``
-   * - ``cg_lsu_l1_order.drain_atomic_dropped``
-     - An atomic of a draining context is dropped at lookup
+   * - ``cg_lsu_l1_order.drain_atomic_taken``
+     - An atomic of a draining context reaches lookup and goes on to the
+       write table
      - ``cov-kill-writes``
    * - ``cg_lsu_write_order.r5_write_behind_write``
      - A write is held behind an open write of its line

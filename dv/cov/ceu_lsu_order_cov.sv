@@ -26,7 +26,6 @@ module ceu_lsu_l1_cov (
     input logic                     miss_free_valid,
     input logic                     write_sent,
     input logic                     store_send,
-    input logic                     store_first,
     input logic                     atom_send,
     input logic                     load_drop,
     input logic                     fill_now,
@@ -77,8 +76,8 @@ module ceu_lsu_l1_cov (
     r11_behind_replay: coverpoint tag_behind {bins seen = {1};}
     r11_no_miss_entry: coverpoint load_miss && !miss_match && !miss_free_valid {bins seen = {1};}
     drain_load_dropped: coverpoint load_drop {bins seen = {1};}
-    drain_store_dropped: coverpoint store_first && look_draining {bins seen = {1};}
-    drain_atomic_dropped: coverpoint look_is_atom && look_draining {bins seen = {1};}
+    drain_store_sent: coverpoint store_send && look_draining {bins seen = {1};}
+    drain_atomic_taken: coverpoint look_is_atom && look_draining {bins seen = {1};}
   endgroup
 
   cg_lsu_l1_order order_cg = new();
@@ -241,7 +240,6 @@ bind ceu_lsu_l1 ceu_lsu_l1_cov u_l1_cov (
     .miss_free_valid(miss_free_valid),
     .write_sent     (write_sent),
     .store_send     (store_send),
-    .store_first    (store_first),
     .atom_send      (atom_send),
     .load_drop      (load_drop),
     .fill_now       (fill_now),
