@@ -1239,19 +1239,25 @@ class ceu_tests_mem extends ceu_test_lib;
   // mem-slm-miss-full: SLM loads beside global loads that hold every miss entry
   // ------------------------------------------------------------------
 
-  // Loads of one word from each of 16 regions, `unroll` to a pass, with channel c of load i at
-  // r0 + 2048 * i + 128 * c. Each line read is the only one of its region, so every
-  // instruction needs 16 miss entries, and each entry in use has exactly one read outstanding.
-  static function ceu_prog gather_loop(ceu_env env, int unroll, int iterations);
+  // Loads of `unroll` words a pass, load i at r0 + stride * i, with r0 stepped past every load
+  // of the pass
+  static function ceu_prog strided_loop(ceu_env env, int unroll, int iterations, int stride);
     ceu_prog prog = env.new_program();
     int loop_at;
     logic [31:0] body;
     open_counted_loop(prog, loop_at, body);
     for (int i = 0; i < unroll; i++)
-    void'(prog.add(ceu_prog::ld(8 + i, 0, 2048 * i, `CEU_SIZE_B32)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, 2048 * unroll)));
+    void'(prog.add(ceu_prog::ld(8 + i, 0, stride * i, `CEU_SIZE_B32)));
+    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, stride * unroll)));
     close_counted_loop(env, prog, loop_at, body, iterations);
     return prog;
+  endfunction
+
+  // Loads of one word from each of 16 regions, `unroll` to a pass, with channel c of load i at
+  // r0 + 2048 * i + 128 * c. Each line read is the only one of its region, so every
+  // instruction needs 16 miss entries, and each entry in use has exactly one read outstanding.
+  static function ceu_prog gather_loop(ceu_env env, int unroll, int iterations);
+    return strided_loop(env, unroll, iterations, 2048);
   endfunction
 
   // Warps of the gather loop, each on a 64 KiB area of its own

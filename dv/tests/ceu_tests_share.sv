@@ -55,15 +55,7 @@ class ceu_tests_share extends ceu_test_lib;
   // Load i reads r0 + 1024 * i, and r0 steps past every line of the pass. The warps start
   // 128 bytes apart, so that their lines spread over the sets of the L1.
   static function ceu_prog fresh_line_loop(ceu_env env, int unroll, int passes);
-    ceu_prog prog = env.new_program();
-    int loop_at;
-    logic [31:0] body;
-    open_counted_loop(prog, loop_at, body);
-    for (int i = 0; i < unroll; i++)
-    void'(prog.add(ceu_prog::ld(8 + i, 0, 1024 * i, `CEU_SIZE_B32)));
-    void'(prog.add(ceu_prog::alu_imm(`CEU_OP_IADD, 0, 0, 1024 * unroll)));
-    close_counted_loop(env, prog, loop_at, body, passes);
-    return prog;
+    return ceu_tests_mem::strided_loop(env, unroll, passes, 1024);
   endfunction
 
   static task send_fresh_lines(ceu_env env, ceu_prog prog, int warps, logic [31:0] base,
