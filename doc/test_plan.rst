@@ -915,9 +915,10 @@ document. Each bin is one event of the rule.
    * - ``cg_lsu_write_order.r6_write_held_by_fill``
      - A write is held by a fill with waiting loads
      - ``mem-review-1``, ``cov-kill-writes``
-   * - ``cg_lsu_write_order.drain_write_dropped``
-     - The write table drops a write of a draining context
-     - ``cov-kill-writes``, ``cov-kill-stores``
+   * - ``cg_lsu_write_order.drain_atomic_carried``
+     - An atomic stays in the write table, to be carried out, while its
+       context drains
+     - ``cov-kill-writes``
    * - ``cg_lsu_write_order.r3_exclusive_read``
      - Bins ``exokay``, ``okay_no_monitor``, ``slverr``, ``decerr``: the
        response to an atomic's exclusive read
@@ -935,8 +936,11 @@ document. Each bin is one event of the rule.
        ``atomic_bank_replay`` (enabled channels meet on one bank at
        different words), ``load_same_word_merge`` and ``atomic_same_word``
      - ``cov-slm-conflict``, ``mem-isolation``, ``mem-kill-slm``
-   * - ``cg_lsu_slm_order.drain_slm_dropped``
-     - An SLM instruction of a draining context is dropped
+   * - ``cg_lsu_slm_order.drain_slm_load_dropped``
+     - An SLM load of a draining context is dropped before its first access
+     - ``mem-kill-slm``
+   * - ``cg_lsu_slm_order.drain_slm_write_carried``
+     - An SLM store or atomic of a draining context makes its access
      - ``cov-kill-slm``
 
 Faults, kill, responses and reset

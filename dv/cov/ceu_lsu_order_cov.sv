@@ -107,7 +107,6 @@ module ceu_lsu_wtab_cov #(
 );
 
   localparam logic [2:0] OpHold = 3'd0;
-  localparam logic [2:0] OpDrop = 3'd2;
   localparam logic [2:0] OpBack = 3'd3;
 
   // Open stores and atomics of each context, for the kill coverage
@@ -123,6 +122,12 @@ module ceu_lsu_wtab_cov #(
   end
 
   wire excl_write_okay = wrsp_valid && wrsp_excl && wrsp_resp == `CEU_RESP_OKAY;
+
+  // Contexts that drain with an atomic still in the table
+  logic [`CEU_CONTEXTS-1:0] draining;
+  always_comb
+    for (int c = 0; c < `CEU_CONTEXTS; c++)
+    draining[c] = ctx_state[2*c+:2] == `CEU_CTX_DRAINING;
 
   covergroup cg_lsu_write_order @(posedge clk iff rst_n);
     r5_write_behind_write: coverpoint cmd_valid && cmd_op == OpHold && cmd_first && open_this &&
@@ -148,7 +153,7 @@ module ceu_lsu_wtab_cov #(
     r3_retry: coverpoint retry_ok iff (excl_write_okay) {
       bins retried = {1}; bins limit_reached = {0};
     }
-    drain_write_dropped: coverpoint cmd_valid && cmd_op == OpDrop {bins seen = {1};}
+    drain_atomic_carried: coverpoint |(atom_open & draining) {bins seen = {1};}
   endgroup
 
   cg_lsu_write_order order_cg = new();
@@ -164,7 +169,9 @@ module ceu_lsu_slm_cov (
     input logic [`CEU_CHANNELS*`CEU_CHANNELS-1:0] in_conflict,
     input logic [`CEU_CHANNELS*`CEU_CHANNELS-1:0] in_same_bank,
     input logic                                   kill_now,
-    input logic                                   issue
+    input logic                                   issue,
+    input logic [                             1:0] cur_op,
+    input logic                                   cur_draining
 );
 
   localparam int Channels = `CEU_CHANNELS;
@@ -209,7 +216,10 @@ module ceu_lsu_slm_cov (
       bins atomic_same_word = {{`CEU_MOP_ATOM, 1'b0, 1'b1}, {`CEU_MOP_ATOM, 1'b1, 1'b1}};
       bins atomic_bank_replay = {{`CEU_MOP_ATOM, 1'b1, 1'b0}, {`CEU_MOP_ATOM, 1'b1, 1'b1}};
     }
-    drain_slm_dropped: coverpoint issue && kill_now {bins seen = {1};}
+    drain_slm_load_dropped: coverpoint issue && kill_now {bins seen = {1};}
+    drain_slm_write_carried: coverpoint issue && cur_draining && cur_op != `CEU_MOP_LD {
+      bins seen = {1};
+    }
   endgroup
 
   cg_lsu_slm_order order_cg = new();
@@ -286,5 +296,7 @@ bind ceu_lsu_slm ceu_lsu_slm_cov u_slm_cov (
     .in_conflict (in_conflict),
     .in_same_bank(in_same_bank),
     .kill_now    (kill_now),
-    .issue       (issue)
+    .issue       (issue),
+    .cur_op      (cur_op_reg),
+    .cur_draining(draining_reg[cur_ctx_reg])
 );
