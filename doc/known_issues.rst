@@ -58,8 +58,8 @@ Checks that fail
        specification.
 
    * - ``coverage-bins``
-     - Cover points of preemption whose bins no test of the coverage run
-       reaches: a reset in the middle of a save and of a restore (the two
+     - Cover points whose bins no test of the coverage run reaches. Of
+       preemption: a reset in the middle of a save and of a restore (the two
        tests above fail and are left out of the run), a ``KILL`` after the
        first launch of a restore, an INVAL in RESUMING and a shader access
        to a save area (no test exists). ``preempt-random-a`` is left out of
@@ -67,9 +67,16 @@ Checks that fail
        checker's ``a_withdraw_clears`` (a withdrawal leaves no recorded
        arrival of its context), while it passes in the simulator of ``make
        test``. The cause was not found. ``preempt-p2`` is left out because it
-       runs past the coverage build's limit of 900 seconds a test. The last
-       coverage run hit 252 of 257 bins, in 50 cover points, and left
-       exactly the five bins named here empty. No bin was removed.
+       runs past the coverage build's limit of 900 seconds a test. An SLM
+       load dropped by a drain before its first access
+       (``drain_slm_load_dropped``) is reached by no test of the run either:
+       ``cov-kill-slm`` reached the old drop with its SLM atomics, which a
+       drain now carries out, and ``unit-lsu-drain-slm`` drops such loads in
+       the load-store unit's own testbench, which the run leaves out. The
+       cover points of the old drop were replaced by those of the drain's
+       new outcomes, and no other bin was removed. The last coverage run
+       (``make coverage``) hit 252 of 258 bins, in 51 cover points, and
+       left exactly the six bins named here empty.
 
 Targets not yet met or measured
 -------------------------------
@@ -137,9 +144,9 @@ Targets not yet met or measured
 
    * - ``ceu_lsu`` in one run
      - ``make synth-ceu_lsu`` synthesizes the whole load-store unit in one
-       run (441,319 cells). It meets the layout estimate with 21 ps to spare
-       and misses by 7 ps with ideal clocks, inside the L1's arrays, from the
-       install line register into the valid bits. The stitched tops take
+       run (442,401 cells). It meets the layout estimate with 63 ps to spare
+       and misses by 97 ps with ideal clocks, inside the L1, from the lookup
+       stage's token register into the replay queue. The stitched tops take
        the L1 from its own run, where that path meets.
 
    * - Paths between the L1's parts
@@ -265,16 +272,16 @@ Weaknesses
        synthesis tool's wire estimate rather than extracted wires.
 
    * - Margin of the stitched tops
-     - Both stitched tops meet 3.0 ns with 51 ps to spare with ideal clocks
-       (``make synth``), on the L1's replay queue. That slack is taken after
-       the estimate run's buffering. Timed exactly as stitched, with nets of
-       fan-out above 200 unbuffered, both show -384 ps. The estimate run
+     - Both stitched tops meet 3.0 ns with 89 ps to spare with ideal clocks
+       (``make synth``), in the load-store share rule's counters. That slack
+       is taken after the estimate run's buffering. Timed exactly as
+       stitched, with nets of fan-out above 200 unbuffered, both show
+       -302 ps, on the share rule's weight products. The estimate run
        synthesizes the stitched netlist again with its cells kept, so the
        netlist it times drops about 5% of the written netlist's cells, those
        that no output reads. The flat synthesis of the tops (``make
        synth-flat-ceu_g_top``, ``make synth-flat-ceu_c_top``) was not run
-       on the final RTL. On the RTL at the start of this version it gave
-       -83 ps (G) and -138 ps (C).
+       on this version.
 
    * - Units that miss on their own ports
      - In their own runs ``ceu_decode`` (-210 ps), ``ceu_wb`` (-259 ps) and
@@ -658,8 +665,11 @@ Weaknesses
        message head ends the wait on the load-store port. With the wait
        ``mem-slm-miss-full`` keeps 91.0% of its rate alone (97.9% before),
        and ``benchmark`` still measures 85.2% FPU busy. A unit model of
-       queued pipes lost up to 1.6% of grants at 4:2:1:1, and no top-level
-       loss was measured.
+       queued pipes lost up to 1.6% of grants at 4:2:1:1. In
+       ``preempt-rate`` the ALU busy of the two contexts that run during a
+       save fell from 66.8% (FPU) and 96.7% (integer) to 56.0% and 81.5%,
+       while the busy of all three before the save stayed at 45.3% and
+       98.5%. The wait is the likely cause, and this was not traced.
 
    * - Share rule proof and SLM heads
      - ``make formal-share`` proves the share rule for global heads only.

@@ -78,19 +78,18 @@ the coverage run, and closes with one `N passed, N failed` line. Under
 `make test` the tests that share a testbench run in batches that build it
 once each, instead of once a test. `.ci/run` installs what these need and
 calls it as `make -jN -k ci`, with one job per core unless `CI_JOBS` sets
-the count. The last `.ci/run`, with eight jobs on an eight-core machine
-that was also running layouts, took 2,219 s and counted 296 passed and 3
-failed, on a tree one step before this version: `rand-ctrl-randinit` and
-`reset-randinit` failed on the save engine's checkers, which this version
-starts only after a reset (both tests and the save engine's proof were
-rerun and pass), and the coverage run failed on `preempt-p2`'s time limit
-in the coverage build, which this version leaves out of that run. Its
-longest steps were the coverage run (1,544 s, 900 s of them `preempt-p2`),
-the mutant proofs (882 s) and the miss-table proof (487 s). No `.ci/run`
-was made on this version itself. Its coverage run was made again on this
-version (`make coverage-run` with six jobs) and passed its tests in 662 s
-with the figures below, and the CI time on two cores was not measured
-again.
+the count. The last `.ci/run`, with four jobs on an eight-core machine
+that was also running layouts and synthesis, took 3,334 s and counted 311
+passed and 3 failed, on a tree a few commits before this version. Mutant
+M53 survived, because `mem-random-1` no longer reaches the case that
+catches it, so its row now names `mem-random-2`, against which the mutant
+runner kills it. The coverage build failed on a cover point that bound a
+signal of the L1's old drain drop, and the cover points of the drain were
+brought up to date. The coverage run was made again on this version
+(`make coverage`) with the figures below. The commits after that `.ci/run`
+change no RTL, the tests whose code they change were run again and pass,
+and no full `.ci/run` was made on this version itself. The CI time on two
+cores was not measured.
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
@@ -131,19 +130,19 @@ it. The requirements' targets are in the second column.
 | SAMPLEs in the same case (G) | at least 75% of the rate alone | 98.8% | `msg-sample-miss-full` |
 | SAMPLEs with reads answered after 600 and 300 cycles (G) | at least 75% of the rate alone | worst 99.0% | `msg-sample-slow-fill` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 26 cycles for 32 registers (bound 28), 82 for 256 (bound 84) | `launch-time` |
-| Image save at 170-cycle latency, data master otherwise idle, 99,392 bytes of 8 warps | at least 24 bytes per cycle | 32.00 bytes per cycle between 20% and 80% of its beats, 30.33 from the first write to the last response; 3,516 cycles from PREEMPT to PREEMPTED | `preempt-rate` |
-| Image restore, same image | at least 24 bytes per cycle | 28.57 bytes per cycle between 20% and 80% of its beats, 26.16 from the first read to the last data; 3,898 cycles from RESUME to ENABLED | `preempt-rate` |
-| ALU busy of the other two contexts during that save | reported | FPU 66.8%, INT 96.7% (46.0% and 99.8% of all three before it) | `preempt-rate` |
-| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.1% (6,903 of 6,965) | `make coverage` |
-| RTL branches run, same runs | at least 90% | 98.5% (3,143 of 3,190) | `make coverage` |
-| Bins of the test plan's cover points | every bin hit | not met: 252 of 257, in 50 cover points; five bins of preemption are empty, see the known issues | `make coverage` |
+| Image save at 170-cycle latency, data master otherwise idle, 99,392 bytes of 8 warps | at least 24 bytes per cycle | 32.00 bytes per cycle between 20% and 80% of its beats, 30.33 from the first write to the last response; 3,508 cycles from PREEMPT to PREEMPTED | `preempt-rate` |
+| Image restore, same image | at least 24 bytes per cycle | 28.84 bytes per cycle between 20% and 80% of its beats, 26.78 from the first read to the last data; 3,754 cycles from RESUME to ENABLED | `preempt-rate` |
+| ALU busy of the other two contexts during that save | reported | FPU 56.0%, INT 81.5% (45.3% and 98.5% of all three before it) | `preempt-rate` |
+| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.2% (6,928 of 6,986) | `make coverage` |
+| RTL branches run, same runs | at least 90% | 98.3% (3,144 of 3,197) | `make coverage` |
+| Bins of the test plan's cover points | every bin hit | not met: 252 of 258, in 51 cover points; five bins of preemption and the SLM load dropped by a drain are empty, see the known issues | `make coverage` |
 | FP32, FP16x2 and FP64 results, bit-exact against generated vectors | bit-exact | no mismatch: 165,947 checks on G, 213,636 on C (FP64 included) | `unit-fpu-g`, `unit-fpu-c` |
 | SFU results against NumPy float64 | within the specification's ulp bounds | 120,000 sampled, worst 0.742 of the bound (RCP) | `unit-sfu` |
 | Swizzle crossbar and its inverse, every 16-bit mask | bijection with exact inverse, proved | proved | `make formal-compact` |
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts with charges of 0 to 3 cycles, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 74 rows: 64 killed, 8 proved equivalent, 2 waived (M58 and M72, equivalent by reasoning) | `make mutants`, `make formal-mutants` |
-| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | met by each of the 24 blocks but `ceu_ctxsave`, which does not route (1,381 router violations); every routed netlist is proved equal to its RTL; the tops are not laid out whole | `make pnr` |
-| Clock in synthesis of the tops, stitched from their units, ideal clocks and by the layout estimate | 333 MHz (3.0 ns) | met: 51 ps to spare with ideal clocks and 151 ps (G) and 266 ps (C) by the estimate | `make synth` |
+| Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | met by each of the 24 blocks but `ceu_ctxsave`, which does not route (1,381 router violations); every routed netlist is proved equal to its RTL; the tops are not laid out whole | `make pnr` (its steps, see below) |
+| Clock in synthesis of the tops, stitched from their units, ideal clocks and by the layout estimate | 333 MHz (3.0 ns) | met: 89 ps to spare with ideal clocks and 206 ps (G) and 293 ps (C) by the estimate | `make synth` |
 
 ## Synthesis and layout
 
@@ -162,21 +161,21 @@ instantiates with parameters of its own is printed as `INFO`, because its
 top's line decides for it. `make synth-flat-ceu_g_top` and `make
 synth-flat-ceu_c_top` synthesize a top in one run instead.
 
-`make synth` on this version passed, in about half an hour on a machine
-that other runs loaded to about four times its cores:
+`make synth` on this version passed, in about fifty minutes on a machine
+that other runs loaded to about three times its cores:
 
 | Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
 | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 1,059,489 | 216,593 | 306 | 151 ps to spare | 51 ps | `make synth` (`synth-ceu_g_top`) |
-| `ceu_c_top` | 1,035,316 | 206,953 | 306 | 266 ps to spare | 51 ps | `make synth` (`synth-ceu_c_top`) |
+| `ceu_g_top` | 1,060,780 | 216,783 | 306 | 206 ps to spare | 89 ps | `make synth` (`synth-ceu_g_top`) |
+| `ceu_c_top` | 1,036,616 | 207,143 | 306 | 293 ps to spare | 89 ps | `make synth` (`synth-ceu_c_top`) |
 
-The worst path of both tops runs inside the L1, from the miss table's
-lookup region into the replay queue. The slacks with ideal clocks are those
+The worst path of both tops with ideal clocks runs inside the load-store
+share unit, into its part counters. The slacks with ideal clocks are those
 of the estimate run, which synthesizes the stitched netlist again with its
 cells kept and leaves buffer trees to layout as every unit run does; about
 5% of the cells, behind unit outputs that nothing reads, are dropped there.
 Timed exactly as stitched, with nets of fan-out above 200 left unbuffered,
-both tops show -384 ps, which the summary reports but does not judge. The
+both tops show -302 ps, which the summary reports but does not judge. The
 synthesis tool estimates every wire from the area of the whole top, so a
 unit's own paths are slower there than in its own run: the share unit's
 weighed counts met the clock with 259 ps in `make synth-ceu_arbiter_share`
@@ -212,19 +211,26 @@ control output after reset. It passes only if every block and both tops pass. Yo
 run one step alone with `make pnr-BLOCK`, `make equiv-BLOCK` or `make
 gate-sim`.
 
-`make pnr` on this version's RTL, with three blocks at a time on a machine
-that other runs loaded, laid out every block and proved every routed
-netlist equal to its RTL. It fails as a whole, because `ceu_ctxsave` does
-not route, as the known issues say. The gate-level test passes on the stitched netlist of each top (149 checks each, `gate-sim-g` and `gate-sim-c`).
+The layout of this version was a new run of the steps of `make pnr`, not
+an ECO, on a machine that other runs loaded: `make pnr-BLOCK` for every
+block (the eleven blocks whose RTL this version does not change were laid
+out first), then `make equiv-BLOCK` for every block against this version's
+RTL, and `make gate-sim` on the tops of `make synth`. Every block but
+`ceu_ctxsave` routes and meets timing at both corners, every routed netlist
+is proved equal to its RTL, and the gate-level test passes on the stitched
+netlist of each top (149 checks each, `gate-sim-g` and `gate-sim-c`).
+`make pnr` therefore fails as a whole only because `ceu_ctxsave` does not
+route, as the known issues say. No ECO or metal-change script exists in the
+tree.
 
 | Block | Cells after synthesis | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_dispatch` | 49,042 | 0 | 0 | 264 ps | 68 ps | 891 ps | 20 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
+| `ceu_dispatch` | 48,449 | 0 | 0 | 174 ps | 68 ps | 843 ps | 20 ps | proved | `make pnr-ceu_dispatch`, `make equiv-ceu_dispatch` |
 | `ceu_ifetch` | 33,179 | 0 | 0 | 666 ps | 56 ps | 1,081 ps | 8 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
 | `ceu_decode` | 19,338 | 0 | 0 | 371 ps | 62 ps | 923 ps | 18 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
 | `ceu_scoreboard` | 21,873 | 0 | 0 | 460 ps | 60 ps | 954 ps | 23 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
-| `ceu_arbiter` | 2,609 | 0 | 0 | 592 ps | 26 ps | 1,013 ps | 19 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
-| `ceu_arbiter_share` | 7,477 | 0 | 0 | 252 ps | 45 ps | 870 ps | 20 ps | proved | `make pnr-ceu_arbiter_share`, `make equiv-ceu_arbiter_share` |
+| `ceu_arbiter` | 2,940 | 0 | 0 | 522 ps | 38 ps | 978 ps | 20 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
+| `ceu_arbiter_share` | 7,520 | 0 | 0 | 270 ps | 60 ps | 882 ps | 20 ps | proved | `make pnr-ceu_arbiter_share`, `make equiv-ceu_arbiter_share` |
 | `ceu_issue` | 9,726 | 0 | 0 | 306 ps | 62 ps | 869 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
 | `ceu_opcoll` | 159,591 | 0 | 0 | 139 ps | 63 ps | 789 ps | 20 ps | proved | `make pnr-ceu_opcoll`, `make equiv-ceu_opcoll` |
 | `ceu_regfile` | 29,122 | 0 | 0 | 262 ps | 67 ps | 797 ps | 2 ps | proved | `make pnr-ceu_regfile`, `make equiv-ceu_regfile` |
@@ -232,16 +238,16 @@ not route, as the known issues say. The gate-level test passes on the stitched n
 | `ceu_ipu` | 33,698 | 0 | 0 | 888 ps | 59 ps | 1,143 ps | 19 ps | proved | `make pnr-ceu_ipu`, `make equiv-ceu_ipu` |
 | `ceu_sfu` | 11,326 | 0 | 0 | 669 ps | 65 ps | 1,061 ps | 18 ps | proved | `make pnr-ceu_sfu`, `make equiv-ceu_sfu` |
 | `ceu_ctrl` | 9,619 | 0 | 0 | 515 ps | 79 ps | 981 ps | 28 ps | proved | `make pnr-ceu_ctrl`, `make equiv-ceu_ctrl` |
-| `ceu_msg` | 45,113 | 0 | 0 | 548 ps | 63 ps | 990 ps | 20 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
+| `ceu_msg` | 45,128 | 0 | 0 | 593 ps | 61 ps | 981 ps | 18 ps | proved | `make pnr-ceu_msg`, `make equiv-ceu_msg` |
 | `ceu_lsu_agu` | 66,410 | 0 | 0 | 165 ps | 43 ps | 840 ps | 7 ps | proved | `make pnr-ceu_lsu_agu`, `make equiv-ceu_lsu_agu` |
-| `ceu_lsu_coal` | 27,721 | 0 | 0 | 668 ps | 66 ps | 1,068 ps | 19 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
-| `ceu_lsu_axi` | 45,094 | 0 | 0 | 247 ps | 67 ps | 875 ps | 19 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
-| `ceu_lsu_slm` | 101,256 | 0 | 0 | 228 ps | 66 ps | 834 ps | 19 ps | proved | `make pnr-ceu_lsu_slm`, `make equiv-ceu_lsu_slm` |
+| `ceu_lsu_coal` | 27,660 | 0 | 0 | 662 ps | 61 ps | 1,065 ps | 20 ps | proved | `make pnr-ceu_lsu_coal`, `make equiv-ceu_lsu_coal` |
+| `ceu_lsu_axi` | 45,113 | 0 | 0 | 431 ps | 65 ps | 941 ps | 19 ps | proved | `make pnr-ceu_lsu_axi`, `make equiv-ceu_lsu_axi` |
+| `ceu_lsu_slm` | 101,671 | 0 | 0 | 458 ps | 66 ps | 936 ps | 13 ps | proved | `make pnr-ceu_lsu_slm`, `make equiv-ceu_lsu_slm` |
 | `ceu_lsu_ret` | 38,353 | 0 | 0 | 217 ps | 34 ps | 839 ps | 20 ps | proved | `make pnr-ceu_lsu_ret`, `make equiv-ceu_lsu_ret` |
 | `ceu_fpu_g` | 53,329 | 0 | 0 | 751 ps | 60 ps | 1,100 ps | 17 ps | proved | `make pnr-ceu_fpu_g`, `make equiv-ceu_fpu_g` |
 | `ceu_fpu_c` | 74,198 | 0 | 0 | 777 ps | 55 ps | 1,107 ps | 17 ps | proved | `make pnr-ceu_fpu_c`, `make equiv-ceu_fpu_c` |
 | `ceu_simt` | 32,121 | 0 | 0 | 664 ps | 62 ps | 1,049 ps | 19 ps | proved | `make pnr-ceu_simt`, `make equiv-ceu_simt` |
-| `ceu_lsu_l1` | 173,669 | 0 | 0 | 134 ps | 63 ps | 805 ps | 13 ps | proved | `make pnr-ceu_lsu_l1`, `make equiv-ceu_lsu_l1` |
+| `ceu_lsu_l1` | 173,815 | 0 | 0 | 300 ps | 57 ps | 837 ps | 14 ps | proved | `make pnr-ceu_lsu_l1`, `make equiv-ceu_lsu_l1` |
 | `ceu_ctxsave` | 48,638 | not read | 1,381 | not timed | not timed | not timed | not timed | proved | `make pnr-ceu_ctxsave`, `make equiv-ceu_ctxsave` |
 
 The L1 stands in `make pnr` with its 70 macros: 32 for the data array, 26
