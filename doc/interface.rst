@@ -1086,8 +1086,9 @@ Save image
 ~~~~~~~~~~
 
 The image is a run of 64-byte lines at ``C_SAVE_BASE``, written and read
-with ``aruser`` and ``awuser`` set to the context. A restore reads two image
-lines that share a 128-byte region with one region read, and any other line
+with ``aruser`` and ``awuser`` set to the context. A restore reads the
+header line alone with a line read. It then reads two record lines that
+share a 128-byte region with one region read, and any other record line
 with a line read. The image holds a header line
 and then one record per saved warp. Each record is two state lines followed
 by the warp's ``8 * BLOCKS`` registers in register order, one line each,
