@@ -11,6 +11,7 @@ module ceu_arbiter_chk #(
     parameter int DEFICIT_W = 16,
     parameter int BACKLOG_CYCLES = 16,
     parameter int WAIT_SHIFT = 1,
+    parameter int QUEUE_CYCLES = 8,
     parameter int MAX_CHARGE = 31
 ) (
     input logic                          clk,
@@ -21,7 +22,12 @@ module ceu_arbiter_chk #(
     input logic        [     CTXS*8-1:0] cfg_weight,
     input logic        [       CTXS-1:0] ctx_live,
     input logic                          port_ready,
+    input logic                          feed_valid,
+    input logic                          feed_ready,
+    input logic                          charge_valid,
+    input logic        [            4:0] charge_cycles,
     input logic                          refill,
+    input logic                          borrow,
     input logic                          backlog_wait,
     input logic                          grant_valid,
     input logic        [     SLOT_W-1:0] grant_slot,
@@ -38,13 +44,16 @@ module ceu_arbiter_chk #(
   always @(posedge clk) rst_n_prev <= rst_n;
 
   // Wait bound of an open warp of context c, in cycles with port_ready high.
-  // After a grant of c, its last charges land within three cycles (K is the
-  // largest charge), which leaves c at most 3(K-1) in debt, so it needs at
-  // most R(c) = 1 + floor(3(K-1)/Q(c)) quanta to be positive again. Quanta
-  // are added only in a cycle in which no ready context is positive, and
-  // before each such cycle, and before c is granted once positive, the other
-  // contexts take at most 2Q(d) grants each, because no deficit exceeds two
-  // quanta and every grant costs at least one. Between two additions the
+  // A context is granted only while it is less than its quantum Q(c) in
+  // debt, after the quanta of the decision. Its last charges land within
+  // three cycles (K is the largest charge), which leaves c at most
+  // Q(c) + 3(K-1) in debt, so it needs at most R(c) = 1 + floor(3(K-1)/Q(c))
+  // quanta to be less than Q(c) in debt again. Quanta are added only in a
+  // cycle in which no ready context is positive, and before each such cycle,
+  // and before c is granted once less than Q(c) in debt, the other contexts
+  // take at most 3Q(d) grants each: at most 2Q(d) from two quanta down to
+  // none and at most Q(d) borrowed, because every grant costs at least one
+  // and nothing but the quanta raises a deficit. Between two additions the
   // port waits for backlogged contexts at most W = T >> WAIT_SHIFT cycles,
   // where T is the sum of the quanta. The warp is the least recently
   // granted of c within WARPS grants of c.
@@ -58,7 +67,7 @@ module ceu_arbiter_chk #(
     int quanta;
     for (int d = 0; d < CTXS; d++) if (d != c) others += quantum(d);
     quanta = 1 + (3 * (MAX_CHARGE - 1)) / quantum(c);
-    return WARPS * (3 + (quanta + 1) * (2 * others + 1 + ((others + quantum(c)) >> WAIT_SHIFT)));
+    return WARPS * (3 + (quanta + 1) * (3 * others + 1 + ((others + quantum(c)) >> WAIT_SHIFT)));
   endfunction
 
   logic [WARPS-1:0] requested_reg;
@@ -87,7 +96,7 @@ module ceu_arbiter_chk #(
       grant_valid |-> grant_ctx == warp_ctx[grant_slot*CTX_W+:CTX_W]);
 
   // The port idles with an open warp only in a cycle that adds the quanta
-  // or that waits for a backlogged context
+  // and leaves every open context at least its quantum in debt
   a_work_conserving :
   assert property (@(posedge clk) disable iff (in_reset)
       (|open_req) && port_ready && !refill && !backlog_wait |=> grant_valid);
@@ -107,18 +116,19 @@ module ceu_arbiter_chk #(
     end
   endgenerate
 
-  // A deficit never falls below the three charges still to land and never
-  // rises above two quanta of the largest weight. A context with no live
-  // warp has none. The formal proof holds each deficit to two of its own
-  // quanta, with its weight fixed.
+  // A deficit never falls below a quantum and the three charges still to
+  // land, and never rises above two quanta, both of the largest weight. A
+  // context with no live warp has no deficit left. The formal proof holds
+  // each deficit to its own quanta, with its weight fixed.
   generate
     for (genvar c = 0; c < CTXS; c++) begin : g_ctx
       a_deficit_range :
       assert property (@(posedge clk) disable iff (in_reset)
-          int'(deficit[c]) >= -3 * (MAX_CHARGE - 1) && int'(deficit[c]) <= 2 * 255 * QUANTUM_UNIT);
+          int'(deficit[c]) >= -(255 * QUANTUM_UNIT + 3 * (MAX_CHARGE - 1)) &&
+          int'(deficit[c]) <= 2 * 255 * QUANTUM_UNIT);
 
       a_deficit_dead :
-      assert property (@(posedge clk) disable iff (in_reset) !$past(ctx_live[c]) |-> deficit[c] == 0);
+      assert property (@(posedge clk) disable iff (in_reset) !$past(ctx_live[c]) |-> deficit[c] <= 0);
     end
   endgenerate
 
@@ -141,6 +151,11 @@ module ceu_arbiter_chk #(
   int unsigned since_open[CTXS];
   logic message_open;
 
+  always_comb begin
+    message_open = 1'b0;
+    for (int w = 0; w < WARPS; w++) if (open_req[w] && kind[2*w+:2] != 2'd0) message_open = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < CTXS; c++) begin
       if (!rst_n) since_open[c] <= BACKLOG_CYCLES + 1;
@@ -149,14 +164,8 @@ module ceu_arbiter_chk #(
     end
   end
 
-  always_comb begin
-    message_open = 1'b0;
-    for (int w = 0; w < WARPS; w++) if (open_req[w] && kind[2*w+:2] != 2'd0) message_open = 1'b1;
-  end
-
-  // Wait only for a context with deficit left that had an open warp in the
-  // last BACKLOG_CYCLES cycles and has none now, and never with an SLM or
-  // message head open
+  // Wait or lend only for a context with deficit left that had an open warp
+  // in the last BACKLOG_CYCLES cycles and has none now
   logic backlog_reason;
 
   always_comb begin
@@ -167,12 +176,41 @@ module ceu_arbiter_chk #(
     end
   end
 
-  a_backlog_reason :
+  a_borrow_reason :
   assert property (@(posedge clk) disable iff (in_reset)
-      backlog_wait |-> backlog_reason && !message_open && !refill);
+      borrow |-> backlog_reason && !refill && !backlog_wait && (|open_req));
 
-  c_backlog_wait :
-  cover property (@(posedge clk) disable iff (in_reset) backlog_wait && open_req != '0);
+  // Count the pipe cycles charged and not yet taken, cleared after 15 cycles
+  // in which the pipe took nothing, and wait only while the pipe was fed in
+  // the cycle before with at least QUEUE_CYCLES of them
+  int unsigned queued;
+  int unsigned untaken;
+  logic        fed_before;
+
+  always_ff @(posedge clk) begin
+    int unsigned left;
+    if (!rst_n) begin
+      queued     <= 0;
+      untaken    <= 0;
+      fed_before <= 1'b0;
+    end else begin
+      left = (untaken == 15) ? 0 : queued;
+      if (feed_valid && feed_ready && left != 0) left = left - 1;
+      queued     <= left + (charge_valid ? int'(charge_cycles) : 0);
+      untaken    <= (feed_valid && feed_ready || untaken == 15) ? 0 : untaken + 1;
+      fed_before <= feed_valid;
+    end
+  end
+
+  a_wait_fed :
+  assert property (@(posedge clk) disable iff (in_reset)
+      backlog_wait |-> backlog_reason && fed_before && queued >= QUEUE_CYCLES && !message_open);
+
+  c_wait :
+  cover property (@(posedge clk) disable iff (in_reset) backlog_wait);
+
+  c_borrow :
+  cover property (@(posedge clk) disable iff (in_reset) borrow);
 
   // Keep each decision's holder and open contexts for its grant pulse. The
   // turn a reset clears is compared one cycle later than the other state, so
@@ -203,6 +241,45 @@ module ceu_arbiter_chk #(
     for (int c = 0; c < CTXS; c++) deficit_left[c] = int'(deficit[c]) > 0;
   end
 
+  // The quanta of a decision come from the weights two cycles before its
+  // grant pulse, so the checks that read them skip the cycles after a
+  // weight change
+  logic [CTXS*8-1:0] weight_prev;
+  logic [CTXS*8-1:0] weight_prev2;
+  logic              refill_decision_reg;
+  wire               weights_settled = cfg_weight == weight_prev && weight_prev == weight_prev2;
+
+  always_ff @(posedge clk) begin
+    weight_prev  <= cfg_weight;
+    weight_prev2 <= weight_prev;
+    refill_decision_reg <= rst_n && refill;
+  end
+
+  // Grant only a context that is less than its quantum in debt, and a
+  // context with deficit left whenever an open context had some
+  a_grant_credit :
+  assert property (@(posedge clk) disable iff (in_reset || !weights_settled)
+      grant_valid |-> int'(deficit[grant_ctx]) > -quantum(int'(grant_ctx)));
+
+  a_positive_first :
+  assert property (@(posedge clk) disable iff (turn_in_reset)
+      grant_valid && (open_decision_reg & deficit_left) != '0 |-> deficit_left[grant_ctx]);
+
+  // Idle in a cycle that adds the quanta only when each open context is
+  // still at least its quantum in debt after them
+  logic idle_in_debt;
+
+  always_comb begin
+    idle_in_debt = 1'b1;
+    for (int c = 0; c < CTXS; c++) begin
+      if (open_decision_reg[c] && int'(deficit[c]) > -quantum(c)) idle_in_debt = 1'b0;
+    end
+  end
+
+  a_refill_idle :
+  assert property (@(posedge clk) disable iff (turn_in_reset || !weights_settled)
+      refill_decision_reg && open_decision_reg != '0 && !grant_valid |-> idle_in_debt);
+
   // Grant the holder of the turn, ahead of every other context, whenever it
   // has an open warp and deficit left with the port ready
   a_holder_granted :
@@ -231,7 +308,8 @@ bind ceu_arbiter ceu_arbiter_chk #(
     .QUANTUM_UNIT(QUANTUM_UNIT),
     .DEFICIT_W     (DEFICIT_W),
     .BACKLOG_CYCLES(BACKLOG_CYCLES),
-    .WAIT_SHIFT    (WAIT_SHIFT)
+    .WAIT_SHIFT    (WAIT_SHIFT),
+    .QUEUE_CYCLES  (QUEUE_CYCLES)
 ) u_arbiter_chk (
     .clk        (clk),
     .rst_n      (rst_n_reg),
@@ -241,7 +319,12 @@ bind ceu_arbiter ceu_arbiter_chk #(
     .cfg_weight (cfg_weight),
     .ctx_live   (ctx_live),
     .port_ready (port_ready),
+    .feed_valid (feed_valid),
+    .feed_ready (feed_ready),
+    .charge_valid(charge_valid),
+    .charge_cycles(charge_cycles),
     .refill     (refill),
+    .borrow     (borrow),
     .backlog_wait(backlog_wait),
     .grant_valid(grant_valid),
     .grant_slot (grant_slot),

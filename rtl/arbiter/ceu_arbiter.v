@@ -11,7 +11,11 @@ module ceu_arbiter #(
     parameter DEFICIT_W = 16,
     parameter BACKLOG_CYCLES = 16,
     parameter BACKLOG_W = 5,
-    parameter WAIT_SHIFT = 1
+    parameter WAIT_SHIFT = 1,
+    parameter QUEUE_CYCLES = 8,
+    parameter QUEUE_W = 8,
+    parameter STALE_CYCLES = 15,
+    parameter STALE_W = 4
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -23,6 +27,8 @@ module ceu_arbiter #(
     input  wire [     CTXS*8-1:0] cfg_weight,
     input  wire [       CTXS-1:0] ctx_live,
     input  wire                   port_ready,
+    input  wire                   feed_valid,
+    input  wire                   feed_ready,
     output reg                    grant_valid,
     output reg  [     SLOT_W-1:0] grant_slot,
     output reg  [      CTX_W-1:0] grant_ctx,
@@ -105,6 +111,8 @@ module ceu_arbiter #(
   reg signed [DEFICIT_W-1:0] quanta_cap;
   reg        [     CTXS-1:0] positive;
   reg        [     CTXS-1:0] refill_positive;
+  reg        [     CTXS-1:0] credit;
+  reg        [     CTXS-1:0] refill_credit;
 
   always @* begin
     correction = (charge_cycles_reg == 5'd0) ? ZERO :
@@ -119,6 +127,8 @@ module ceu_arbiter #(
       refilled[c] = (base[c] > quantum_reg[c]) ? quanta_cap : base[c] + quantum_reg[c];
       positive[c] = base[c] > ZERO;
       refill_positive[c] = refilled[c] > ZERO;
+      credit[c] = base[c] + quantum_reg[c] > ZERO;
+      refill_credit[c] = base[c] + quanta_cap > ZERO;
     end
   end
 
@@ -157,6 +167,46 @@ module ceu_arbiter #(
       end
     end
   end
+
+  // Count the pipe cycles granted and not yet taken by the pipe
+  // An instruction with no enabled channel is charged one cycle but never
+  // reaches the pipe, so the count is cleared after STALE_CYCLES cycles in
+  // which the pipe took nothing. A port without a pipe ties feed_valid low
+  // and never counts as fed.
+  reg [QUEUE_W-1:0] queued_reg;
+  reg [QUEUE_W-1:0] queued_next;
+  reg [QUEUE_W-1:0] queued_add;
+  reg [STALE_W-1:0] stale_reg;
+  reg               feeding_reg;
+  wire              pipe_took = feed_valid && feed_ready;
+  wire              stale = stale_reg == STALE_CYCLES;
+
+  always @* begin
+    queued_add = charge_valid ? {{QUEUE_W - 5{1'b0}}, charge_cycles} : {QUEUE_W{1'b0}};
+    queued_next = stale ? {QUEUE_W{1'b0}} : queued_reg;
+    if (pipe_took && queued_next != {QUEUE_W{1'b0}}) begin
+      queued_next = queued_next - {{QUEUE_W - 1{1'b0}}, 1'b1};
+    end
+    if (queued_next <= {QUEUE_W{1'b1}} - queued_add) begin
+      queued_next = queued_next + queued_add;
+    end else begin
+      queued_next = {QUEUE_W{1'b1}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n_reg) begin
+      queued_reg  <= {QUEUE_W{1'b0}};
+      stale_reg   <= {STALE_W{1'b0}};
+      feeding_reg <= 1'b0;
+    end else begin
+      queued_reg  <= queued_next;
+      stale_reg   <= (pipe_took || stale) ? {STALE_W{1'b0}} : stale_reg + {{STALE_W - 1{1'b0}}, 1'b1};
+      feeding_reg <= feed_valid;
+    end
+  end
+
+  wire pipe_fed = feeding_reg && (queued_reg >= QUEUE_CYCLES);
 
   // Count down the backlog of each context from its last open request
   reg [BACKLOG_W-1:0] backlog_reg[0:CTXS-1];
@@ -222,19 +272,25 @@ module ceu_arbiter #(
 
   // Grant in round-robin order a ready context with deficit left. When no
   // ready context has any, every context adds its quantum, and a ready
-  // context that the quantum makes positive can take the grant. The turn
-  // passes on only when its holder has no deficit left, so the other
-  // contexts fill the gaps in its readiness and it keeps its share.
+  // context that the quantum makes positive can take the grant, the holder
+  // first, or else a ready context that it leaves less than a quantum in
+  // debt. The turn passes on only when its holder has no deficit left, so
+  // the other contexts fill the gaps in its readiness and it keeps its
+  // share.
   // A context that requested in the last BACKLOG_CYCLES cycles still has
-  // work for the port. While such a context has deficit left, the quanta
-  // are not added and the port waits for it, for up to the sum of the quanta
-  // shifted right by WAIT_SHIFT cycles between two additions. Otherwise a
-  // context whose warps are briefly at another port loses its share to the
-  // contexts that fill its gaps. A ready SLM or message head ends the wait,
-  // so global loads that wait on memory never hold those up.
+  // work for the port, and while such a context has deficit left the quanta
+  // are not added. Without this, a context whose warps are briefly all at
+  // the other ALU port would lose its share to the contexts that fill the
+  // gap. The port waits for it while its pipe has at least QUEUE_CYCLES
+  // cycles of work queued, for up to the sum of the quanta shifted right by
+  // WAIT_SHIFT cycles between two additions, and never with a ready SLM or
+  // message head or a held request. Otherwise a ready context that is less
+  // than its quantum in debt borrows the cycle, in round-robin order, and
+  // repays it from its next quantum, so the pipe is not left idle.
   reg any_eligible;
   reg signed [DEFICIT_W-1:0] wait_left_reg;
   reg backlog_wait;
+  reg borrow;
   reg refill;
   reg decide;
   reg keep_turn;
@@ -248,14 +304,20 @@ module ceu_arbiter #(
   always @* begin
     any_eligible = |(ctx_req & positive);
     backlog_wait = port_ready && (|ctx_req) && !any_eligible && (|(backlogged & positive)) &&
-        !message_req && !held_req && (wait_left_reg > ZERO);
-    refill = port_ready && !any_eligible && !backlog_wait && (|ctx_req);
+        !message_req && !held_req && (wait_left_reg > ZERO) && pipe_fed;
+    borrow = port_ready && !any_eligible && !backlog_wait && (|(backlogged & positive)) &&
+        (|(ctx_req & credit));
+    refill = port_ready && !any_eligible && !borrow && !backlog_wait && (|ctx_req);
     if (any_eligible) begin
       candidate = ctx_req & positive;
     end else if (backlog_wait) begin
       candidate = {CTXS{1'b0}};
-    end else begin
+    end else if (borrow) begin
+      candidate = ctx_req & credit;
+    end else if (|(ctx_req & refill_positive)) begin
       candidate = ctx_req & refill_positive;
+    end else begin
+      candidate = ctx_req & refill_credit;
     end
     decide = port_ready && (|candidate);
     keep_turn = refill ? refill_positive[turn_reg] : positive[turn_reg];
@@ -304,11 +366,12 @@ module ceu_arbiter #(
   // Update the deficits
   // A grant is charged one cycle in the cycle after it is made and the rest
   // when the issue stage reports its cycles, so a grant costs at least one
-  // cycle. A context with no live warp keeps no deficit.
+  // cycle. A context with no live warp keeps no deficit left, and keeps its
+  // debt, so that a context whose warps come and go repays what it borrowed.
   always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
       deficit_next[c] = refill ? refilled[c] : base[c];
-      if (!ctx_live[c]) begin
+      if (!ctx_live[c] && deficit_next[c] > ZERO) begin
         deficit_next[c] = ZERO;
       end
     end
