@@ -24,6 +24,8 @@ module ceu_arbiter_chk #(
     input logic                          port_ready,
     input logic                          feed_valid,
     input logic                          feed_ready,
+    input logic                          skip_valid,
+    input logic        [            4:0] skip_cycles,
     input logic                          charge_valid,
     input logic        [            4:0] charge_cycles,
     input logic                          refill,
@@ -180,9 +182,10 @@ module ceu_arbiter_chk #(
   assert property (@(posedge clk) disable iff (in_reset)
       borrow |-> backlog_reason && !refill && !backlog_wait && (|open_req));
 
-  // Count the pipe cycles charged and not yet taken, cleared after 15 cycles
-  // in which the pipe took nothing, and wait only while the pipe was fed in
-  // the cycle before with at least QUEUE_CYCLES of them
+  // Count the pipe cycles charged and neither taken by the pipe nor given
+  // back by an instruction that retired at issue, cleared after 15 cycles in
+  // which the pipe took nothing, and wait only while the pipe was fed in the
+  // cycle before with at least QUEUE_CYCLES of them
   int unsigned queued;
   int unsigned untaken;
   logic        fed_before;
@@ -194,9 +197,10 @@ module ceu_arbiter_chk #(
       untaken    <= 0;
       fed_before <= 1'b0;
     end else begin
-      left = (untaken == 15) ? 0 : queued;
-      if (feed_valid && feed_ready && left != 0) left = left - 1;
-      queued     <= left + (charge_valid ? int'(charge_cycles) : 0);
+      int taken;
+      left  = ((untaken == 15) ? 0 : queued) + (charge_valid ? int'(charge_cycles) : 0);
+      taken = (feed_valid && feed_ready ? 1 : 0) + (skip_valid ? int'(skip_cycles) : 0);
+      queued <= (left > taken) ? left - taken : 0;
       untaken    <= (feed_valid && feed_ready || untaken == 15) ? 0 : untaken + 1;
       fed_before <= feed_valid;
     end
@@ -321,6 +325,8 @@ bind ceu_arbiter ceu_arbiter_chk #(
     .port_ready (port_ready),
     .feed_valid (feed_valid),
     .feed_ready (feed_ready),
+    .skip_valid (skip_valid),
+    .skip_cycles(skip_cycles),
     .charge_valid(charge_valid),
     .charge_cycles(charge_cycles),
     .refill     (refill),

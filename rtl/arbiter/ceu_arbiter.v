@@ -29,6 +29,8 @@ module ceu_arbiter #(
     input  wire                   port_ready,
     input  wire                   feed_valid,
     input  wire                   feed_ready,
+    input  wire                   skip_valid,
+    input  wire [            4:0] skip_cycles,
     output reg                    grant_valid,
     output reg  [     SLOT_W-1:0] grant_slot,
     output reg  [      CTX_W-1:0] grant_ctx,
@@ -169,28 +171,35 @@ module ceu_arbiter #(
   end
 
   // Count the pipe cycles granted and not yet taken by the pipe
-  // An instruction with no enabled channel is charged one cycle but never
-  // reaches the pipe, so the count is cleared after STALE_CYCLES cycles in
-  // which the pipe took nothing. A port without a pipe ties feed_valid low
-  // and never counts as fed.
+  // An instruction that leaves the issue stage without reaching the pipe (no
+  // enabled channel) takes its charge back with skip_valid. A bounds fault
+  // reports no cycles there, so the count is also cleared after
+  // STALE_CYCLES cycles in which the pipe took nothing. A port without a
+  // pipe ties feed_valid low and never counts as fed.
   reg [QUEUE_W-1:0] queued_reg;
+  reg [  QUEUE_W:0] queued_sum;
+  reg [  QUEUE_W:0] queued_taken;
   reg [QUEUE_W-1:0] queued_next;
-  reg [QUEUE_W-1:0] queued_add;
   reg [STALE_W-1:0] stale_reg;
   reg               feeding_reg;
   wire              pipe_took = feed_valid && feed_ready;
   wire              stale = stale_reg == STALE_CYCLES;
 
   always @* begin
-    queued_add = charge_valid ? {{QUEUE_W - 5{1'b0}}, charge_cycles} : {QUEUE_W{1'b0}};
-    queued_next = stale ? {QUEUE_W{1'b0}} : queued_reg;
-    if (pipe_took && queued_next != {QUEUE_W{1'b0}}) begin
-      queued_next = queued_next - {{QUEUE_W - 1{1'b0}}, 1'b1};
+    queued_sum = {1'b0, stale ? {QUEUE_W{1'b0}} : queued_reg};
+    if (charge_valid) begin
+      queued_sum = queued_sum + {{QUEUE_W - 4{1'b0}}, charge_cycles};
     end
-    if (queued_next <= {QUEUE_W{1'b1}} - queued_add) begin
-      queued_next = queued_next + queued_add;
-    end else begin
+    queued_taken = {{QUEUE_W{1'b0}}, pipe_took};
+    if (skip_valid) begin
+      queued_taken = queued_taken + {{QUEUE_W - 4{1'b0}}, skip_cycles};
+    end
+    if (queued_sum <= queued_taken) begin
+      queued_next = {QUEUE_W{1'b0}};
+    end else if (queued_sum - queued_taken > {1'b0, {QUEUE_W{1'b1}}}) begin
       queued_next = {QUEUE_W{1'b1}};
+    end else begin
+      queued_next = queued_sum[QUEUE_W-1:0] - queued_taken[QUEUE_W-1:0];
     end
   end
 

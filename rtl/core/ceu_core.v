@@ -663,6 +663,11 @@ module ceu_core #(
   );
 
   // Arbiters
+  // An ALU instruction that retires at issue never reaches the pipe, so its
+  // charge is taken back from the port's count of queued pipe cycles
+  wire [`CEU_RET_W-1:0] fpu_iss_word = ret_bus[`CEU_RET_FPU_ISS*`CEU_RET_W+:`CEU_RET_W];
+  wire [`CEU_RET_W-1:0] int_iss_word = ret_bus[`CEU_RET_INT_ISS*`CEU_RET_W+:`CEU_RET_W];
+
   ceu_arbiter u_arb_fpu (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -676,6 +681,8 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_FPU]),
       .feed_valid   (fpu_feed_valid),
       .feed_ready   (fpu_feed_ready),
+      .skip_valid   (ret_valid[`CEU_RET_FPU_ISS]),
+      .skip_cycles  (fpu_iss_word[`CEU_RET_CHARGE]),
       .grant_valid  (grant_valid[`CEU_PORT_FPU]),
       .grant_slot   (grant_slot[`CEU_PORT_FPU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .grant_ctx    (grant_ctx[`CEU_PORT_FPU*`CEU_CTX_W+:`CEU_CTX_W]),
@@ -699,6 +706,8 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_INT]),
       .feed_valid   (int_feed_valid),
       .feed_ready   (int_feed_ready),
+      .skip_valid   (ret_valid[`CEU_RET_INT_ISS]),
+      .skip_cycles  (int_iss_word[`CEU_RET_CHARGE]),
       .grant_valid  (grant_valid[`CEU_PORT_INT]),
       .grant_slot   (grant_slot[`CEU_PORT_INT*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .grant_ctx    (grant_ctx[`CEU_PORT_INT*`CEU_CTX_W+:`CEU_CTX_W]),
@@ -781,6 +790,8 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_LSU]),
       .feed_valid   (1'b0),
       .feed_ready   (1'b0),
+      .skip_valid   (1'b0),
+      .skip_cycles  (5'd0),
       .grant_valid  (grant_valid[`CEU_PORT_LSU]),
       .grant_slot   (grant_slot[`CEU_PORT_LSU*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .grant_ctx    (grant_ctx[`CEU_PORT_LSU*`CEU_CTX_W+:`CEU_CTX_W]),
@@ -805,6 +816,8 @@ module ceu_core #(
       .port_ready   (port_ready[`CEU_PORT_CTRL]),
       .feed_valid   (1'b0),
       .feed_ready   (1'b0),
+      .skip_valid   (1'b0),
+      .skip_cycles  (5'd0),
       .grant_valid  (grant_valid[`CEU_PORT_CTRL]),
       .grant_slot   (grant_slot[`CEU_PORT_CTRL*`CEU_SLOT_W+:`CEU_SLOT_W]),
       .grant_ctx    (grant_ctx[`CEU_PORT_CTRL*`CEU_CTX_W+:`CEU_CTX_W]),
