@@ -50,7 +50,6 @@ module ceu_arbiter #(
 
   localparam signed [DEFICIT_W-1:0] ONE = 1;
   localparam signed [DEFICIT_W-1:0] ZERO = 0;
-  localparam [1:0] KIND_GLOBAL = 2'd0;
   localparam [BACKLOG_W-1:0] BACKLOG_START = BACKLOG_CYCLES;
 
   integer                      c;
@@ -145,11 +144,9 @@ module ceu_arbiter #(
     end
   end
 
-  // Group the requests by context, and find SLM and message heads
+  // Group the requests by context
   reg [ CTXS-1:0] ctx_req;
-  reg [WARPS-1:0] in_ctx      [0:CTXS-1];
-  reg             message_req;
-  reg             held_req;
+  reg [WARPS-1:0] in_ctx [0:CTXS-1];
 
   always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
@@ -157,16 +154,6 @@ module ceu_arbiter #(
         in_ctx[c][i] = open_req[i] && (warp_ctx[i*CTX_W+:CTX_W] == c[CTX_W-1:0]);
       end
       ctx_req[c] = |in_ctx[c];
-    end
-    message_req = 1'b0;
-    held_req = 1'b0;
-    for (i = 0; i < WARPS; i = i + 1) begin
-      if (open_req[i] && kind[2*i+:2] != KIND_GLOBAL) begin
-        message_req = 1'b1;
-      end
-      if (req[i] && hold[i]) begin
-        held_req = 1'b1;
-      end
     end
   end
 
@@ -292,10 +279,9 @@ module ceu_arbiter #(
   // the other ALU port would lose its share to the contexts that fill the
   // gap. The port waits for it while its pipe has at least QUEUE_CYCLES
   // cycles of work queued, for up to the sum of the quanta shifted right by
-  // WAIT_SHIFT cycles between two additions, and never with a ready SLM or
-  // message head or a held request. Otherwise a ready context that is less
-  // than its quantum in debt borrows the cycle, in round-robin order, and
-  // repays it from its next quantum, so the pipe is not left idle.
+  // WAIT_SHIFT cycles between two additions. Otherwise a ready context that
+  // is less than its quantum in debt borrows the cycle, in round-robin order,
+  // and repays it from its next quantum, so the pipe is not left idle.
   reg any_eligible;
   reg signed [DEFICIT_W-1:0] wait_left_reg;
   reg backlog_wait;
@@ -313,7 +299,7 @@ module ceu_arbiter #(
   always @* begin
     any_eligible = |(ctx_req & positive);
     backlog_wait = port_ready && (|ctx_req) && !any_eligible && (|(backlogged & positive)) &&
-        !message_req && !held_req && (wait_left_reg > ZERO) && pipe_fed;
+        (wait_left_reg > ZERO) && pipe_fed;
     borrow = port_ready && !any_eligible && !backlog_wait && (|(backlogged & positive)) &&
         (|(ctx_req & credit));
     refill = port_ready && !any_eligible && !borrow && !backlog_wait && (|ctx_req);
