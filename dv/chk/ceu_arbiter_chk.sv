@@ -336,5 +336,5 @@ bind ceu_arbiter ceu_arbiter_chk #(
     .grant_slot (grant_slot),
     .grant_ctx  (grant_ctx),
     .turn       (turn_reg),
-    .deficit    (deficit_reg)
+    .deficit    (deficit)
 );

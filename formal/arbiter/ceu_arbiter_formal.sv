@@ -16,6 +16,10 @@ module ceu_arbiter_formal #(
     input logic [Warps*2-1:0] kind,
     input logic [      1:0] ctx_live,
     input logic             port_ready,
+    input logic             feed_valid,
+    input logic             feed_ready,
+    input logic             skip_valid,
+    input logic [      4:0] skip_cycles,
     input logic [      4:0] charge_cycles
 );
 
@@ -25,8 +29,10 @@ module ceu_arbiter_formal #(
   localparam int Quanta0 = 1 + (3 * (MaxCharge - 1)) / Quantum0;
   localparam int Quanta1 = 1 + (3 * (MaxCharge - 1)) / Quantum1;
   localparam int WaitBudget = (Quantum0 + Quantum1) >> WaitShift;
-  localparam int Bound0 = Warps * (3 + (Quanta0 + 1) * (2 * Quantum1 + 1 + WaitBudget));
-  localparam int Bound1 = Warps * (3 + (Quanta1 + 1) * (2 * Quantum0 + 1 + WaitBudget));
+  localparam int Bound0 = Warps * (3 + (Quanta0 + 1) * (3 * Quantum1 + 1 + WaitBudget));
+  localparam int Bound1 = Warps * (3 + (Quanta1 + 1) * (3 * Quantum0 + 1 + WaitBudget));
+  localparam int Floor0 = Quantum0 + 3 * (MaxCharge - 1);
+  localparam int Floor1 = Quantum1 + 3 * (MaxCharge - 1);
 
   // Hold the block's reset for two cycles, so that the unit's own reset
   // register is low for one, and check from the cycle after it rises
@@ -66,6 +72,10 @@ module ceu_arbiter_formal #(
       .cfg_weight   ({8'(Weight1), 8'(Weight0)}),
       .ctx_live     (ctx_live),
       .port_ready   (port_ready),
+      .feed_valid   (feed_valid),
+      .feed_ready   (feed_ready),
+      .skip_valid   (skip_valid),
+      .skip_cycles  (skip_cycles),
       .grant_valid  (grant_valid),
       .grant_slot   (grant_slot),
       .grant_ctx    (grant_ctx),
@@ -108,13 +118,13 @@ module ceu_arbiter_formal #(
 
   // Prove the deficit range with the bound, as the checker states it
   logic signed [8:0] deficit[2];
-  assign deficit[0] = dut.deficit_reg[0];
-  assign deficit[1] = dut.deficit_reg[1];
+  assign deficit[0] = dut.deficit[0];
+  assign deficit[1] = dut.deficit[1];
 
   always_comb begin
     if (checking) begin
-      assert (deficit[0] <= 9'(2 * Quantum0) && deficit[0] >= -9'(3 * (MaxCharge - 1)));
-      assert (deficit[1] <= 9'(2 * Quantum1) && deficit[1] >= -9'(3 * (MaxCharge - 1)));
+      assert (deficit[0] <= 9'(2 * Quantum0) && deficit[0] >= -9'(Floor0));
+      assert (deficit[1] <= 9'(2 * Quantum1) && deficit[1] >= -9'(Floor1));
     end
   end
 

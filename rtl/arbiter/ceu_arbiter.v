@@ -58,8 +58,12 @@ module ceu_arbiter #(
   integer                      j;
 
   // Deficit state
-  reg signed [  DEFICIT_W-1:0] deficit_reg         [0:CTXS-1];
-  reg signed [  DEFICIT_W-1:0] deficit_next        [0:CTXS-1];
+  reg signed [  DEFICIT_W-1:0] deficit             [0:CTXS-1];
+  reg signed [  DEFICIT_W-1:0] settled_reg         [0:CTXS-1];
+  reg signed [  DEFICIT_W-1:0] settled_next        [0:CTXS-1];
+  reg signed [  DEFICIT_W-1:0] topped_reg          [0:CTXS-1];
+  reg signed [  DEFICIT_W-1:0] topped_next         [0:CTXS-1];
+  reg                          topped_sel_reg;
   reg signed [  DEFICIT_W-1:0] quantum_reg         [0:CTXS-1];
   reg        [      CTX_W-1:0] turn_reg;
   reg        [      CTX_W-1:0] charge_ctx_reg;
@@ -123,7 +127,7 @@ module ceu_arbiter #(
       if (charge_late_reg && charge_late_ctx_reg == c[CTX_W-1:0]) begin
         settle = settle + correction;
       end
-      base[c] = deficit_reg[c] - settle;
+      base[c] = deficit[c] - settle;
       quanta_cap = quantum_reg[c] <<< 1;
       refilled[c] = (base[c] > quantum_reg[c]) ? quanta_cap : base[c] + quantum_reg[c];
       positive[c] = base[c] > ZERO;
@@ -363,12 +367,19 @@ module ceu_arbiter #(
   // when the issue stage reports its cycles, so a grant costs at least one
   // cycle. A context with no live warp keeps no deficit left, and keeps its
   // debt, so that a context whose warps come and go repays what it borrowed.
+  // The decision to add the quanta comes late, from the requests, so both
+  // outcomes are registered and it selects between them in the next cycle.
   always @* begin
     for (c = 0; c < CTXS; c = c + 1) begin
-      deficit_next[c] = refill ? refilled[c] : base[c];
-      if (!ctx_live[c] && deficit_next[c] > ZERO) begin
-        deficit_next[c] = ZERO;
+      settled_next[c] = base[c];
+      topped_next[c]  = refilled[c];
+      if (!ctx_live[c] && settled_next[c] > ZERO) begin
+        settled_next[c] = ZERO;
       end
+      if (!ctx_live[c] && topped_next[c] > ZERO) begin
+        topped_next[c] = ZERO;
+      end
+      deficit[c] = topped_sel_reg ? topped_reg[c] : settled_reg[c];
     end
   end
 
@@ -392,8 +403,10 @@ module ceu_arbiter #(
   always @(posedge clk) begin
     if (!rst_n_reg) begin
       for (c = 0; c < CTXS; c = c + 1) begin
-        deficit_reg[c] <= ZERO;
+        settled_reg[c] <= ZERO;
+        topped_reg[c]  <= ZERO;
       end
+      topped_sel_reg <= 1'b0;
       turn_reg <= {CTX_W{1'b0}};
       for (i = 0; i < WARPS; i = i + 1) begin
         for (j = 0; j < WARPS; j = j + 1) begin
@@ -405,8 +418,10 @@ module ceu_arbiter #(
       charged_reg <= {CTXS{1'b0}};
     end else begin
       for (c = 0; c < CTXS; c = c + 1) begin
-        deficit_reg[c] <= deficit_next[c];
+        settled_reg[c] <= settled_next[c];
+        topped_reg[c]  <= topped_next[c];
       end
+      topped_sel_reg <= refill;
       if (decide && !keep_turn) begin
         turn_reg <= chosen;
       end
