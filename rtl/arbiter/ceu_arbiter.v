@@ -116,7 +116,6 @@ module ceu_arbiter #(
   reg signed [DEFICIT_W-1:0] quanta_cap;
   reg        [     CTXS-1:0] positive;
   reg        [     CTXS-1:0] refill_positive;
-  reg        [     CTXS-1:0] credit;
   reg        [     CTXS-1:0] refill_credit;
 
   always @* begin
@@ -132,7 +131,6 @@ module ceu_arbiter #(
       refilled[c] = (base[c] > quantum_reg[c]) ? quanta_cap : base[c] + quantum_reg[c];
       positive[c] = base[c] > ZERO;
       refill_positive[c] = refilled[c] > ZERO;
-      credit[c] = base[c] + quantum_reg[c] > ZERO;
       refill_credit[c] = base[c] + quanta_cap > ZERO;
     end
   end
@@ -287,7 +285,9 @@ module ceu_arbiter #(
   // is less than its quantum in debt borrows the cycle, in round-robin order,
   // and repays it from its next quantum, so the pipe is not left idle.
   reg any_eligible;
+  reg any_refill_positive;
   reg signed [DEFICIT_W-1:0] wait_left_reg;
+  reg wait_open;
   reg backlog_wait;
   reg borrow;
   reg refill;
@@ -301,19 +301,21 @@ module ceu_arbiter #(
   reg [1:0] winner_kind;
 
   always @* begin
+    // A ready context that is not positive is less than its quantum in debt
+    // exactly when its quantum would make it positive, so a cycle that
+    // borrows and one that adds the quanta choose from the same contexts
     any_eligible = |(ctx_req & positive);
-    backlog_wait = port_ready && (|ctx_req) && !any_eligible && (|(backlogged & positive)) &&
-        (wait_left_reg > ZERO) && pipe_fed;
-    borrow = port_ready && !any_eligible && !backlog_wait && (|(backlogged & positive)) &&
-        (|(ctx_req & credit));
+    any_refill_positive = |(ctx_req & refill_positive);
+    wait_open = (|(backlogged & positive)) && (wait_left_reg > ZERO) && pipe_fed;
+    backlog_wait = port_ready && (|ctx_req) && !any_eligible && wait_open;
+    borrow = port_ready && !any_eligible && !wait_open && (|(backlogged & positive)) &&
+        any_refill_positive;
     refill = port_ready && !any_eligible && !borrow && !backlog_wait && (|ctx_req);
     if (any_eligible) begin
       candidate = ctx_req & positive;
-    end else if (backlog_wait) begin
+    end else if (wait_open) begin
       candidate = {CTXS{1'b0}};
-    end else if (borrow) begin
-      candidate = ctx_req & credit;
-    end else if (|(ctx_req & refill_positive)) begin
+    end else if (any_refill_positive) begin
       candidate = ctx_req & refill_positive;
     end else begin
       candidate = ctx_req & refill_credit;
