@@ -71,10 +71,13 @@ TOP_TESTS += preempt-random-a preempt-random-b preempt-random-c preempt-relocate
 
 # Shares with both ALU ports busy, and SLM and SAMPLE rates beside slow global loads
 TOP_TESTS += drr-dual-a drr-dual-b mem-slm-slow-fill mem-slm-slow-fill-c msg-sample-slow-fill
+TOP_TESTS += benchmark-ctx-a benchmark-ctx-b benchmark-ctx-a-c benchmark-ctx-b-c
 # Drains: older writes at a precise fault, beats before kill-done; an exclusive write
 # of half a line
 TOP_TESTS += fault-older-writes fault-older-writes-c kill-done-beats kill-done-beats-c
 TOP_TESTS += atom-half-line atom-half-line-c
+# The FPU cycles that a latency-bound context of weight 4 leaves to the others
+TOP_TESTS += drr-leftover
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
@@ -386,11 +389,11 @@ test-reset-mid:
 test-reset-mid-c:
 	@$(SIM_ENV) $(RUN) reset-mid-c $(LOGS) dv/tests/run.sh --variant c --seed-name reset-mid-c reset
 
-$(addprefix test-,$(filter-out mem-random-% reset-mid-c,$(filter %-c,$(TOP_TESTS)))): test-%-c:
+$(addprefix test-,$(filter-out mem-random-% benchmark-ctx-% reset-mid-c,$(filter %-c,$(TOP_TESTS)))): test-%-c:
 	@$(SIM_ENV) $(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c $*
 
-# Give the C runs of the random memory tests seeds of their own
-$(addprefix test-,$(filter mem-random-%-c,$(TOP_TESTS))): test-%-c:
+# Give the C runs of the random memory and split benchmark tests seeds of their own
+$(addprefix test-,$(filter mem-random-%-c benchmark-ctx-%-c,$(TOP_TESTS))): test-%-c:
 	@$(SIM_ENV) $(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c --seed-name $*-c $*
 
 $(addprefix test-,$(CASE_TESTS)): test-case-%:

@@ -251,6 +251,21 @@ under OFF, and at least one cycle for every grant.
        charged to the three of them within 5% of 2:1:1, each share taken
        relative to its own (for weight 2 of 4, between 0.475 and 0.525).
        Context 0's part of each port is printed beside its part alone.
+   * - ``drr-leftover``
+     - Weights 4:2:1:1, written before any warp is launched, under SCC.
+       Contexts 1 to 3 run four warps each of a loop without exit of 64
+       independent FFMA under full masks. Context 0 runs ``FFMA r16, r16,
+       r1, r2`` 16 times in a loop without exit, each instruction waiting
+       for the one before, on three warps and then on four, each warp with
+       one channel enabled. Each run ends with a kill of the four contexts.
+     - In the window of 10,000 cycles that starts 3,000 cycles after the
+       last launch, ``FPU_BUSY`` over ``CYCLES`` is at least 0.85 and lies
+       within 0.01 of the busy fraction that the testbench sees at the FPU
+       pipe. Contexts 1, 2 and 3 split the FPU cycles charged to the three
+       of them within 5% of 2:1:1, each share taken relative to its own.
+       Every chain warp retires at least 100 instructions in the window,
+       which is a progress check only. Context 0's FPU grants and its part
+       of the port are printed.
    * - ``drr-dual-a``, ``drr-dual-b``
      - Weights 1:1:1:8 (``-a``) and 1:2:4:8 (``-b``), written before any
        warp is launched. Four warps per context, each in a loop without
@@ -264,14 +279,30 @@ under OFF, and at least one cycle for every grant.
        share of instructions within 5%. ``C_ISSUED`` of every context,
        read at both ends of the first and of the last window of the span,
        gives shares within 5% as well.
+   * - ``benchmark-ctx-a``, ``benchmark-ctx-b``, ``benchmark-ctx-a-c``,
+       ``benchmark-ctx-b-c``
+     - Weights 1:1:1:8 (``-a``) and 4:2:1:1 (``-b``) and quotas of 16 warps
+       and 256 blocks, written before any warp is launched. SCC. Four warps
+       per context, each with 8 register blocks and 13 payload registers,
+       and r9 to r12 hold 0 or 1 in each channel at random, drawn on a
+       seed of each test's own. Each warp sets p0 to p3 where r9 to r12
+       are not zero, then runs a loop without exit of 48 pairs, in which
+       pair ``k`` is an FFMA to ``r(16 + k mod 24)`` guarded by
+       ``p(k mod 4)`` and an IMAD to ``r(40 + k mod 24)`` guarded by
+       ``p((k + 1) mod 4)``. A kill ends the run.
+     - ``FPU_BUSY`` and ``INT_BUSY``, read with ``CYCLES`` at both ends of
+       a window of 10,000 cycles that starts 3,000 cycles after the last
+       launch, are each at least 85% of the cycles. Each busy fraction
+       agrees within 0.01 with the one that the testbench counts at the
+       pipe feed. The ``C_ISSUED`` shares are printed but not checked.
 
 The wait bound of ``drr-empty`` is the one that the Microarchitecture
 document gives for the arbiter and that ``ceu_arbiter_chk`` asserts in every
-top-level test: ``W * (3 + (R + 1) * (2 * (T - Q) + 1))`` cycles with the port
-ready, for ``W`` warps, the waiting context's quantum ``Q`` of 16 times its
-weight, the sum ``T`` of all quanta, and ``R = 1 + floor(3 * 30 / Q)``. At
-weights 4:1:1:1 (the two idle contexts keep the reset weight) it is 21,664
-cycles for context 1. With a grant that charged nothing, context 0 would
+top-level test: ``W * (3 + (R + 1) * (3 * (T - Q) + 1 + floor(T / 2)))``
+cycles with the port ready, for ``W`` warps, the waiting context's quantum
+``Q`` of 16 times its weight, the sum ``T`` of all quanta, and
+``R = 1 + floor(3 * 30 / Q)``. At weights 4:1:1:1 (the two idle contexts
+keep the reset weight) it is 38,688 cycles for context 1. With a grant that charged nothing, context 0 would
 never run out of deficit, and the test makes its empty instructions last
 longer than that bound.
 

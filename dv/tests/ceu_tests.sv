@@ -18,6 +18,7 @@ class ceu_tests;
       "drr-late": ceu_tests_fair::drr_late(env);
       "drr-loops-full": ceu_tests_fair::drr_loops_full(env);
       "drr-latency": ceu_tests_fair::drr_latency(env);
+      "drr-leftover": ceu_tests_leftover::drr_leftover(env);
       "case": ceu_tests_system::program_case(env);
       "faults": ceu_tests_system::faults(env);
       "reset": ceu_tests_system::reset_test(env);
@@ -63,6 +64,7 @@ class ceu_tests;
       "preempt-rate": ceu_tests_preempt::rate(env);
       "mem-slm-slow-fill", "msg-sample-slow-fill", "drr-dual-a", "drr-dual-b":
       ceu_tests_share::run(env, name);
+      "benchmark-ctx-a", "benchmark-ctx-b": ceu_tests_busy::run(env, name);
       "fault-older-writes", "atom-half-line", "kill-done-beats": ceu_tests_drain::run(env, name);
       default: ceu_obs::error($sformatf("unknown test %s", name));
     endcase

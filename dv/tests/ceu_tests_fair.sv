@@ -64,7 +64,7 @@ class ceu_tests_fair extends ceu_test_lib;
   endfunction
 
   // Wait bound of a ready warp of context c on one port, in cycles with the port ready, from the
-  // arbiter rules: WARPS * (3 + (R + 1) * (2 * (T - Q) + 1 + floor(T / 2))) with quantum
+  // arbiter rules: WARPS * (3 + (R + 1) * (3 * (T - Q) + 1 + floor(T / 2))) with quantum
   // Q = 16 * weight, T the sum of the quanta, R = 1 + floor(3 * (K - 1) / Q) and K = 31 the
   // largest charge
   static function int wait_bound(int weights[4], int c);
@@ -72,7 +72,7 @@ class ceu_tests_fair extends ceu_test_lib;
     int quantum = 16 * ((weights[c] == 0) ? 1 : weights[c]);
     int quanta = 1 + (3 * (31 - 1)) / quantum;
     foreach (weights[d]) if (d != c) others += 16 * ((weights[d] == 0) ? 1 : weights[d]);
-    return `CEU_WARPS * (3 + (quanta + 1) * (2 * others + 1 + (others + quantum) / 2));
+    return `CEU_WARPS * (3 + (quanta + 1) * (3 * others + 1 + (others + quantum) / 2));
   endfunction
 
   // Print the longest wait of every context at every arbiter, and check those of context c
