@@ -23,14 +23,24 @@ module tb;
   logic [Ctxs*8-1:0] cfg_weight;
   logic [Ctxs-1:0] ctx_live;
   logic port_ready[Ports];
+  logic feed_valid[Ports];
+  logic feed_ready[Ports];
   logic grant_valid[Ports];
   logic [`CEU_SLOT_W-1:0] grant_slot[Ports];
   logic [`CEU_CTX_W-1:0] grant_ctx[Ports];
   logic charge_valid[Ports];
   logic [4:0] charge_cycles[Ports];
 
+  // The pipe model holds only two instructions ahead of each pipe, which
+  // never add up to the 8 queued cycles that the core's ALU ports wait on.
+  // The port of the model therefore waits whenever its pipe ran in the cycle
+  // before.
+  localparam int PipeQueueCycles = 0;
+
   for (genvar p = 0; p < Ports; p++) begin : g_port
-    ceu_arbiter u_arb (
+    ceu_arbiter #(
+        .QUEUE_CYCLES(PipeQueueCycles)
+    ) u_arb (
         .clk          (clk),
         .rst_n        (rst_n),
         .req          (req[p]),
@@ -41,6 +51,10 @@ module tb;
         .cfg_weight   (cfg_weight),
         .ctx_live     (ctx_live),
         .port_ready   (port_ready[p]),
+        .feed_valid   (feed_valid[p]),
+        .feed_ready   (feed_ready[p]),
+        .skip_valid   (1'b0),
+        .skip_cycles  (5'd0),
         .grant_valid  (grant_valid[p]),
         .grant_slot   (grant_slot[p]),
         .grant_ctx    (grant_ctx[p]),
@@ -69,6 +83,7 @@ module tb;
   int windows_checked;
   int windows_total;
   int grants_checked;
+  int idle_open[Ports];
 
   function automatic void fail(string msg);
     errors++;
@@ -90,7 +105,7 @@ module tb;
     int quanta;
     for (int d = 0; d < Ctxs; d++) if (d != c) others += quantum(d);
     quanta = 1 + (3 * (MaxCharge - 1)) / quantum(c);
-    return Warps * (3 + (quanta + 1) * (2 * others + 1 + ((others + quantum(c)) >> WaitShift)));
+    return Warps * (3 + (quanta + 1) * (3 * others + 1 + ((others + quantum(c)) >> WaitShift)));
   endfunction
 
   // Check one grant against the requests of the decision cycle
@@ -190,6 +205,7 @@ module tb;
 
   // Pipe model: granted warps wait in a queue of each port for its pipe
   int queue[Ports][$];
+  longint queued_at[Ports][$];
   int return_gap;
   int queue_room;
 
@@ -209,6 +225,7 @@ module tb;
     wait_max = 0;
     for (int p = 0; p < Ports; p++) begin
       busy[p] = 0;
+      idle_open[p] = 0;
       for (int w = 0; w < Warps; w++) wait_now[p][w] = 0;
     end
 
@@ -216,10 +233,17 @@ module tb;
       @(negedge clk);
       cycle++;
 
-      // An SLM or message head that was open with the port ready is never
-      // left waiting for a backlogged context
+      // Never leave an SLM or message head waiting
+      // The port waits for a backlogged context only while its pipe is fed,
+      // and this port has no pipe. A cycle that adds the quanta idles only
+      // when every open context is still at least a quantum in debt after
+      // them, and with one cycle charged per grant no context falls that far.
       if (scenario == S_LSU && message_open && !grant_valid[0])
         fail($sformatf("%s: no grant with an SLM or message head open", name));
+
+      // Count the decisions that left the port idle with a warp open
+      for (int p = 0; p < ports_used; p++)
+        if (t > 0 && ready_seen[p] && req_seen[p] != '0 && !grant_valid[p]) idle_open[p]++;
 
       // Observe the grants of this cycle
       for (int p = 0; p < ports_used; p++) begin
@@ -243,6 +267,7 @@ module tb;
           if (scenario == S_PIPES) begin
             next_port[g] = -1;
             queue[p].push_back(g);
+            queued_at[p].push_back(cycle);
           end
           if (scenario == S_LSU) ready_in[g] = (ctx_of(g) == 0) ? load_latency : message_gap;
           if (scenario == S_TWO_PORT) begin
@@ -254,15 +279,27 @@ module tb;
       end
 
       // Start the head of each pipe queue, which frees its warp for the other port
+      // A warp enters its pipe two cycles after its grant at the earliest, as
+      // behind the operand collector, so that the pipe never takes a cycle
+      // before the arbiter has counted its charge.
       if (scenario == S_PIPES) begin
         for (int p = 0; p < ports_used; p++) begin
-          if (busy[p] == 0 && queue[p].size() > 0) begin
+          if (busy[p] == 0 && queue[p].size() > 0 && cycle >= queued_at[p][0] + 2) begin
             int h = queue[p].pop_front();
+            void'(queued_at[p].pop_front());
             next_port[h] = 1 - p;
             ready_in[h] = return_gap;
             busy[p] = fixed_charge;
           end
         end
+      end
+
+      // Feed the pipe one cycle of work each cycle it is busy
+      // Only the pipe model drives the feed handshake. The other scenarios
+      // tie it low, like the load-store port, because they model no pipe.
+      for (int p = 0; p < Ports; p++) begin
+        feed_valid[p] = (scenario == S_PIPES) && busy[p] > 0;
+        feed_ready[p] = (scenario == S_PIPES);
       end
 
       // Present the requests for the next decision
@@ -357,11 +394,16 @@ module tb;
       end
     end
     $display("tb_ceu_arbiter: %s: longest wait %0d cycles", name, wait_max);
+    for (int p = 0; p < ports_used; p++)
+      $display("tb_ceu_arbiter: %s port %0d: %0d decisions idle with a warp open", name, p,
+               idle_open[p]);
 
     // Let the last charges land
     for (int p = 0; p < Ports; p++) begin
       req[p] = '0;
       port_ready[p] = 0;
+      feed_valid[p] = 0;
+      feed_ready[p] = 0;
     end
     repeat (4) begin
       @(negedge clk);
@@ -379,7 +421,10 @@ module tb;
       next_port[w] = w % 2;
       ready_in[w]  = 0;
     end
-    for (int p = 0; p < Ports; p++) queue[p] = {};
+    for (int p = 0; p < Ports; p++) begin
+      queue[p] = {};
+      queued_at[p] = {};
+    end
     fixed_charge = 4;
     run(name, S_PIPES, (check_shares == 2) ? 200000 : 60000, weights, 2, check_shares, 4000);
   endtask
@@ -429,6 +474,8 @@ module tb;
       req[p] = '0;
       kind[p] = '0;
       port_ready[p] = 0;
+      feed_valid[p] = 0;
+      feed_ready[p] = 0;
       charge_valid[p] = 0;
       charge_cycles[p] = '0;
       pending_charge[p] = -1;
