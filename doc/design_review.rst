@@ -633,8 +633,9 @@ variants against the specification, after the preemption landing.
        unspent deficit at the next addition of quanta, so the weight-8
        context gets 0.60 of each port against 0.727.
      - target miss
-     - The arbiter waits for a backlogged context with deficit left
-       instead of adding the quanta.
+     - While a backlogged context has deficit left the arbiter does not
+       add the quanta. It waits for that context while its pipe has work
+       queued, or lends the cycle to a ready context (see F7).
      - ``drr-dual-a``, ``drr-dual-b``, ``make formal-arbiter``
    * - F5
      - ``PREEMPT`` and then ``KILL`` with ``m_done_tready`` low. The context
@@ -654,3 +655,18 @@ variants against the specification, after the preemption landing.
      - checker fault
      - The checker counts reads and marks per tag and line.
      - ``unit-lsu-region_line_read_again``
+   * - F7
+     - Four contexts at 1:1:1:8, four warps each of FFMA and IMAD pairs
+       under random 50% guards. The wait of F4 comes in most rounds on both
+       ALU ports while other contexts have ready warps, and both pipes are
+       busy 80.6% of the cycles against 85%. Beside three saturating
+       contexts, a context of weight 4 whose warps run dependent FFMA
+       chains leaves the FPU pipe idle, at 88.4% busy.
+     - target miss
+     - The port waits only while its pipe took work in the cycle before
+       and has at least 8 charged cycles queued. Otherwise a ready context
+       less than its quantum in debt borrows the cycle and repays it from
+       its next quantum. The load-store and control ports never wait.
+     - ``benchmark-ctx-a``, ``benchmark-ctx-b``, ``benchmark-ctx-a-c``,
+       ``benchmark-ctx-b-c``, ``drr-leftover``, ``drr-dual-a``,
+       ``drr-dual-b``, ``make formal-arbiter``

@@ -465,7 +465,10 @@ cycle with a one-cycle ``grant_valid`` pulse, with the slot and the context
 of the warp (``grant_slot``, ``grant_ctx``). The issue stage reports the
 pipe cycles of every granted instruction one cycle after the grant
 (``charge_valid``, ``charge_cycles``), and the arbiter charges them to the
-context of the granted warp.
+context of the granted warp. On the ALU ports the arbiter also sees the
+handshake at which the pipe takes each cycle of work from the operand
+collectors (``feed_valid``, ``feed_ready``), and the retire event of an
+instruction that leaves the issue stage without reaching the pipe.
 
 Contexts are served by deficit round robin. Each context has a deficit and a
 quantum of ``16 * weight`` cycles (a weight of 0 is taken as 1). One context
@@ -473,30 +476,48 @@ holds the turn. In every cycle with ``port_ready`` high the port takes the
 contexts in round-robin order starting from the holder, and grants the first
 ready context that has deficit left. The holder is therefore granted in
 every such cycle in which it has a ready warp and deficit left. When no
-ready context has deficit left, every context adds its quantum in that
-cycle, up to two quanta, and a ready context that the quantum makes positive
+ready context has deficit left, and no context with work for the port
+still has some (see below), every context adds its quantum in that cycle,
+up to two quanta, and a ready context that the quantum makes positive
 can take the grant, the holder first. The turn passes to the context that a
 decision grants only when the holder has no deficit left after that
 decision, so a gap in the holder's readiness (a branch, a refetch, a warp
 waiting for its operands) is filled by the other contexts without ending its
-turn, and the holder keeps its share. A context with no live warp has a
-deficit of 0.
+turn, and the holder keeps its share. A context with no live warp has no
+deficit left.
 
 A context still has work for the port for ``BACKLOG_CYCLES`` (16) cycles
 after it last had a ready warp. When no ready context has deficit left but
-such a context has, the quanta are not added and the port grants nothing
-until that context is ready again, its backlog runs out, it has no
-deficit left or the wait of the round is spent. Without this wait, a context whose warps are briefly all at
-the other ALU port (or waiting for their next head) would lose its share to
-the contexts that fill the gap, because the quanta would be added while it
-still had deficit. The port waits at most ``T / 2`` cycles (rounded down)
-between two additions of the quanta, where ``T`` is the sum of the quanta,
-so a context that is ready only now and then cannot idle the port for long.
-The port never waits while it has a ready SLM or message head, or while a
-warp that requests is held on the load-store port, so global loads that
-wait on memory never slow the SLM, the sampler or the render target, and
-the share rule alone governs a port whose pace is set by memory. A
-``BACKLOG_CYCLES`` of 0 turns the wait off.
+such a context has, the quanta are not added. Otherwise a context whose
+warps are briefly all at the other ALU port (or waiting for their next
+head) would lose its share to the contexts that fill the gap, because the
+quanta would be added while it still had deficit. In such a cycle the port
+either waits for that context or lends the cycle to another one.
+
+The port waits, granting nothing, only while its pipe has work queued. The
+arbiter counts the pipe cycles charged to its grants and not yet taken by
+the pipe (``feed_valid`` and ``feed_ready`` both high). An ALU instruction
+that retires at issue (no enabled channel, or a bounds fault) never reaches
+the pipe, and the issue stage's retire event gives its charge back
+(``skip_valid``, ``skip_cycles``). A bounds fault gives back no cycles, so
+the count is also cleared after 15 cycles in which the pipe took nothing.
+The port waits when the pipe took a cycle of work in the cycle before and at
+least ``QUEUE_CYCLES`` (8) cycles are still queued, so the pipe goes on
+running from the operand collectors while the backlogged context's warps
+come back. The port also waits at most ``T / 2`` cycles (rounded down)
+between two additions of the quanta, where ``T`` is the sum of the quanta.
+The load-store and control ports have no pipe feed of their own
+(``feed_valid`` tied low), so they never wait, and global loads that wait on
+memory never hold up an SLM or message head there.
+
+When the port does not wait, a ready context that is less than its quantum
+in debt borrows the cycle. It is granted in round-robin order from the
+holder, its deficit goes below zero by the cycles charged, and it repays
+them out of its next quantum. A context whose debt reaches its quantum
+borrows no more, and when no ready context can borrow the quanta are added.
+The pipe is therefore left idle for a backlogged context only while it
+still has queued work, and a context's debt never exceeds its quantum and
+the charges still on their way.
 
 A context has deficit left when its deficit is positive after the charges
 that land in the decision cycle (see the table below) and, in a cycle that
@@ -506,12 +527,14 @@ warp is one in ``req`` that is not in ``hold`` and that the arbiter does not
 ignore in that cycle, which it does for the warp granted by the previous
 decision and for a warp marked in ``serial`` after a grant of the same
 destination. While ``port_ready`` is low no decision is made and the turn
-stays, but the deficits still take the charges that land. The deficit of a
-context is cleared in the cycle after ``ctx_live`` falls, so a holder whose
-last warp has retired loses the turn at the next decision that does not add
-the quanta. A decision that adds them keeps the turn with such a holder,
-because its quantum is counted before the deficit is cleared, but it grants
-the first ready context after the holder all the same.
+stays, but the deficits still take the charges that land. A positive
+deficit of a context is cleared in the cycle after ``ctx_live`` falls, and a
+debt is kept, so a context whose warps come and go still repays what it
+borrowed. A holder whose last warp has retired therefore loses the turn at
+the next decision that does not add the quanta. A decision that adds them
+keeps the turn with such a holder if its quantum makes it positive, because
+the quantum is counted before the deficit is cleared, but it grants the
+first ready context after the holder all the same.
 
 A context that cannot fill its weight share of a port (a few warps of short
 divergent loops, for example) is granted less than its quantum between two
@@ -519,7 +542,8 @@ additions of the quanta, so its deficit climbs to two quanta. Once it holds
 the turn it keeps it, and it is granted in every cycle in which it has a
 ready warp and ``port_ready`` is high. The other contexts share the cycles
 that it leaves in proportion to their weights, because each of them that
-stays ready spends one quantum between two additions. Such a context loses
+stays ready spends one quantum between two additions, and repays from the
+next what it borrows beyond it. Such a context loses
 the turn only if a burst of its own grants uses up its deficit before the
 next addition, and until the turn first reaches it, it is served in
 round-robin order like the others. The weight-share target therefore
@@ -539,11 +563,14 @@ given in the Test Plan, section Arbitration fairness.
      - ``charge_cycles - 1`` more, in the cycle after ``charge_valid``, so
        every grant costs ``max(1, charge_cycles)``. An instruction with no
        enabled channel and a control instruction cost one cycle.
-   * - No ready context positive, and no context with work for the port
-       positive or the wait spent
+   * - Grant of a ready context that is not positive (a borrowed cycle)
+     - 1 cycle and the charge as above. Allowed only while the deficit is
+       above minus one quantum.
+   * - No ready context positive, no wait, and either no context with work
+       for the port positive or no ready context above minus one quantum
      - ``+16 * weight`` for every context, capped at ``32 * weight``
    * - Context without live warps
-     - set to 0
+     - set to 0 if positive. A debt is kept and repaid by the next quanta.
 
 Within the context the ready warp that was granted least recently on this
 port wins. The grant pulses in the cycle after the decision on ``req`` and
@@ -555,24 +582,27 @@ it was. Weight writes reach the arbiters one cycle after the write.
 
 The port idles with a ready warp only in a cycle that waits for a context
 with work for the port, as above, or in a cycle that adds the quanta and in
-which every ready context is still at least its quantum in debt. A
-deficit stays between ``-3 * (K - 1)`` and two quanta, where ``K`` is the
-largest charge, because a context is granted only with a positive deficit
-and at most three of its charges can still be on their way. A ready warp
-of context ``c`` is granted within
+which every ready context is still at least its quantum in debt after them.
+A cycle that adds the quanta grants a ready context that the quantum makes
+positive, the holder first, or else one that it leaves less than its quantum
+in debt. A deficit stays between ``-(Q + 3 * (K - 1))`` and ``2 * Q`` for
+the context's quantum ``Q``, where ``K`` is the largest charge, because a
+context is granted only while it is less than its quantum in debt and at
+most three of its charges can still be on their way. A ready warp of
+context ``c`` is granted within
 
-``WARPS * (3 + (R(c) + 1) * (2 * (T - Q(c)) + 1 + floor(T / 2)))``
+``WARPS * (3 + (R(c) + 1) * (3 * (T - Q(c)) + 1 + floor(T / 2)))``
 
 cycles with ``port_ready`` high, where ``Q(c)`` is its quantum, ``T`` the sum
 of the quanta and ``R(c) = 1 + floor(3 * (K - 1) / Q(c))`` the number of
-quanta that it may need to be positive again. The other contexts take at
-most ``2 * (T - Q(c))`` grants before each quantum is added and before the
-positive context is granted, because no deficit exceeds two quanta and
-every grant costs at least one cycle, and the port waits at most
-``floor(T / 2)`` cycles between two additions. With ``K = 31`` and the
-weights 4:2:1:1 this is 32,416 cycles for a context of weight 1 and 9,312
-for the context of weight 4. The proof and the checker use this bound (see
-Formal Proofs).
+quanta that it may need to be less than its quantum in debt again. The other
+contexts take at most ``3 * (T - Q(c))`` grants before each quantum is added
+and before ``c`` is granted once it can be, because no deficit exceeds two
+quanta, a context borrows at most one quantum, and every grant costs at
+least one cycle. The port waits at most ``floor(T / 2)`` cycles between two
+additions. With ``K = 31`` and the weights 4:2:1:1 this is 44,960 cycles for
+a context of weight 1 and 12,384 for the context of weight 4. The proof and
+the checker use this bound (see Formal Proofs).
 
 On the LSU port ``ceu_arbiter_share`` removes a warp from ``req`` only by
 one of the holds below. Every other ready warp is granted as on the ALU
