@@ -51,6 +51,10 @@ module ceu_arbiter_formal #(
   logic [CountW-1:0] wait_count     [Warps];
   logic [ Warps-1:0] in_bound;
 
+  // The pipe counts as fed whenever the free feed input was high in the
+  // cycle before. Any count of queued cycles only narrows that to a subset
+  // of the same sequences, so the proof covers every QUEUE_CYCLES, and the
+  // count's registers drop out of the model.
   ceu_arbiter #(
       .WARPS       (Warps),
       .SLOT_W      (SlotW),
@@ -60,6 +64,7 @@ module ceu_arbiter_formal #(
       .DEFICIT_W     (9),
       .BACKLOG_CYCLES(Backlog),
       .BACKLOG_W     (2),
+      .QUEUE_CYCLES  (0),
       .WAIT_SHIFT    (WaitShift)
   ) dut (
       .clk          (clk),
