@@ -34,13 +34,14 @@ Properties
      - ``ceu_compact_chk``, ``ceu_compact_inv_chk``
    * - A warp that requests, and is not held, while the port is ready is
        granted within the wait bound of its context. With it, each deficit
-       stays between ``-3(K-1)`` and two of its quanta, where ``K`` is the
-       largest charge.
+       stays between ``-(Q + 3(K-1))`` and ``2Q`` for its quantum ``Q``,
+       where ``K`` is the largest charge.
      - ``ceu_arbiter`` at 4 warps in 2 contexts of 2 warps, weights 2:1,
-       ``QUANTUM_UNIT`` 1, charges 0 to 3, a backlog of 3 cycles
+       ``QUANTUM_UNIT`` 1, charges 0 to 3, a backlog of 3 cycles, free pipe
+       feed and retire-at-issue inputs
      - PDR, unbounded
      - The granted warp is never aged, so its context picks the same warp
-       forever. PDR finds the other warp over its wait bound at step 116.
+       forever. PDR finds the other warp over its wait bound at step 206.
      - ``a_wait_bound``, ``a_deficit_range``
    * - A context that the share rule holds on the load-store port is held
        for at most 20 consecutive cycles.
@@ -120,11 +121,15 @@ derived for full size, which Microarchitecture, section Arbiter, states.
 The requests, the holds and the head kinds of the load-store port are free
 inputs, and a warp counts as waiting only while it requests and is not
 held, so the bound covers only the wait at the arbiter, the wait for a
-backlogged context included. The backlog is cut from 16 cycles to 3, and
-the wait budget of a round is ``floor(T / 2)`` as at full size, here 1
-cycle. A charge of 0 stands for an instruction with no enabled channel and
+backlogged context and the cycles lent to other contexts included. The
+pipe feed and the retire-at-issue event are free inputs, and the harness
+sets ``QUEUE_CYCLES`` to 0, so the pipe counts as fed whenever the feed
+input was high in the cycle before. Any count of queued cycles only narrows
+that to a subset of the same sequences, so the proof covers every setting,
+and the wait is limited by its budget alone. The backlog is cut from 16 cycles to 3, and the wait budget of a
+round is ``floor(T / 2)`` as at full size, here 1 cycle. A charge of 0 stands for an instruction with no enabled channel and
 for a control instruction, which cost one cycle. The bound at the proved
-size is 92 cycles for a context of weight 2 and 204 for one of weight 1.
+size is 112 cycles for a context of weight 2 and 268 for one of weight 1.
 
 The share unit takes its sizes from parameters, and its proof runs at the
 smallest size at which the contexts still compete for the pool. Every head
@@ -359,12 +364,11 @@ machine of eight cores under a load of about 6 to 12. The process time is
 the CPU time that SymbiYosys reports for the proof, and the wall time is
 the one ``make`` recorded. The whole target took 315 s. The share proof was
 run again alone after its lemmas were added, on two cores of a machine
-under a load of about 8 (``make formal-share``). The arbiter and share
-proofs were run again alone (``make formal-arbiter``, ``make
-formal-share``) after the arbiter's wait for a backlogged context and the
-share rule's limit to global instructions were added, on the same shared
-machine with other runs beside them, and the figures of both rows come from
-those runs.
+under a load of about 8 (``make formal-share``). The share proof was run
+again alone (``make formal-share``) after the share rule's limit to global
+instructions was added, and the arbiter proof (``make formal-arbiter``) on
+this version's arbiter and harness, under a load of about 12, and the
+figures of both rows come from those runs.
 
 .. list-table::
    :header-rows: 1
@@ -379,8 +383,8 @@ those runs.
      - 20 s
    * - ``formal-arbiter``
      - complete proof (PDR)
-     - 203 s
-     - 206 s
+     - 387 s
+     - 390 s
    * - ``formal-share``
      - BMC to depth 50 passed, complete proof (PDR)
      - 25 s and 83 s
@@ -414,9 +418,11 @@ cores under a load of about 25 to 30, of which PDR took 331 s of process
 time.
 
 ``make formal-faults`` caught each planted fault at the step named in the
-table of properties, in 88 s in all. The save-stream fault was run on its
-own (``make formal-fault-ctxsave``) and was caught at step 8 in 5 to 27 s,
-depending on the load. Two more faults were run once by hand and are not
+table of properties, in 88 s in all, before the arbiter's repair. The
+arbiter's fault was run again on its own on this version (``make
+formal-fault-arbiter``) and was caught at step 206 in 88 s. The save-stream
+fault was run on its own (``make formal-fault-ctxsave``) and was caught at
+step 8 in 5 to 27 s, depending on the load. Two more faults were run once by hand and are not
 part of ``make formal-faults``. One gives the second state line the number
 of the first, and BMC to depth 14 found the invariant that puts every line
 in exactly one place failing at step 10. The other never drops a queued job

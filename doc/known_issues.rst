@@ -25,13 +25,16 @@ Checks that fail
        port and 54.7% of the integer port (``dv/tests/run.sh drr-loops +SOLO``), so
        no arbiter can give it half of the FPU port. The 4:2:1:1 target is
        stated for saturating contexts, and this test is not such a case.
-       Most 10,000-cycle windows of the FPU port are outside 5% (worst
-       8.88% off), while the integer port stays within it (worst 2.09%,
-       ``make test-drr-loops``). The arbiter waits up to half a round for a
-       context with deficit left whose warps are briefly not ready, which
-       brought both figures down from 32.82% and 26.85%, but a context that
-       is not ready for longer than that wait still loses its turn. The arbiter checker asserts that the holder of the turn
-       is granted whenever it has a ready warp and deficit left.
+       Every 10,000-cycle window of both ALU ports is outside 5% (worst
+       23.24% off on the FPU port and 16.28% on the integer port,
+       ``make test-drr-loops``). The arbiter keeps the quanta back for a
+       context with deficit left whose warps are briefly not ready, but it
+       waits for that context only while its pipe has at least 8 cycles of
+       work queued, and otherwise lends the cycle to a ready context. The
+       earlier arbiter waited also with the pipe running dry, and measured
+       8.88% and 2.09% here, at the cost of about 15 points of pipe busy in
+       ``benchmark-ctx-a``. The arbiter checker asserts that the holder of
+       the turn is granted whenever it has a ready warp and deficit left.
        ``drr-loops-full`` runs the same shape with contexts that saturate
        both ports and passes, and ``drr-latency`` shows that the other
        contexts split what context 0 leaves by their weights.
@@ -56,6 +59,26 @@ Checks that fail
        window spans only about six load round trips, so the figure is
        coarse, and the margin is the test's own, not one of the
        specification.
+
+   * - ``unit-arbiter-weights-b``
+     - The arbiter's testbench models two pipes, each behind a queue of two
+       instructions, and a warp that is ready again two cycles after its
+       instruction starts in the pipe. At weights 255:1:1:1
+       (``pipes_255111``, shares over the whole run) the weight-255 context
+       takes 0.988 of each port on the seed of ``unit-arbiter-weights-a``,
+       but on this test's seed it settles at 0.766, with the pipes busy in
+       94.5% of the cycles. Under this model a warp of that context is held
+       back by every instruction queued ahead of it, so the cycles lent to
+       the weight-1 contexts delay its return and the quanta are added while
+       it still has deficit left. The earlier arbiter passed, because it
+       idled the port until the context came back. The model's arbiter
+       waits whenever its pipe ran in the cycle before (``QUEUE_CYCLES`` 0),
+       because two queued instructions never hold the 8 cycles of the
+       shipped setting. With 8 it also fails ``pipes_1118`` and
+       ``pipes_8111``, where the weight-8 context settles at two thirds of
+       each port. In the core a warp is ready again once its operands are
+       read, and ``drr-dual-a`` and ``drr-dual-b`` hold their shares. The
+       two settled states of ``pipes_255111`` were not traced further.
 
    * - ``coverage-bins``
      - Cover points whose bins no test of the coverage run reaches. Of
@@ -315,16 +338,16 @@ Weaknesses
        reach 30.40 bytes per cycle (``mem-bandwidth``).
 
    * - Turn of a context below its share
-     - Read from ``ceu_arbiter`` before the wait for a backlogged context
-       was added, and not read again since: a context that
-       cannot fill its share keeps the turn only while its deficit stays
-       positive, so a burst of its own grants that spends its two quanta
-       before the next addition passes the turn on. A holder whose last warp
-       has retired keeps the turn through a decision that adds the quanta,
-       because the refilled deficit is counted before it is cleared. That
-       holder is never granted, and the turn passes at the next decision
-       that adds none. ``drr-latency`` saw no cycle in which context 0 was
-       passed over with a ready warp on either ALU port.
+     - Read from ``ceu_arbiter`` as it stands: a context that cannot fill
+       its share keeps the turn only while its deficit stays positive, so a
+       burst of its own grants that spends its two quanta before the next
+       addition passes the turn on. A holder whose last warp has retired
+       keeps the turn through a decision that adds the quanta if its quantum
+       makes it positive, because the quantum is counted before a positive
+       deficit is cleared. That holder is never granted, and the turn passes
+       at the next decision that adds none. ``drr-latency`` saw no cycle in
+       which context 0 was passed over with a ready warp on either ALU
+       port.
 
    * - Saturation margin of ``drr-loops-full``
      - Each context of ``drr-loops-full`` fills 92.1% to 92.6% of the FPU
@@ -348,11 +371,11 @@ Weaknesses
        cycle, while it still had deficit left. The registered scoreboard
        ready made such gaps more frequent. Over 100,000 FPU cycles the
        weight-1 contexts received about 5% more quanta than their weights
-       give. With the arbiter's wait for a backlogged context ``drr`` passes
-       at 3.03% (FPU) and 1.85% (integer), and ``drr-lsu`` at 4.17%, where
-       it was 3.36% before the wait. On the load-store port the wait also
-       applies between global heads, which explains the ``drr-lsu`` change
-       by reasoning, but it was not traced.
+       give. With the quanta kept back for a backlogged context, and cycles
+       lent instead of added quanta, ``drr`` passes at 2.51% (FPU) and 1.76%
+       (integer), and ``drr-lsu`` at 3.08%. The load-store port never waits
+       for a backlogged context, because it has no pipe feed, and only
+       lends.
 
    * - RTWRITE and sampler responses
      - An RTWRITE can wait in the message unit's input stage, and so hold
@@ -435,11 +458,12 @@ Weaknesses
 
    * - Arbiter wait bound
      - Proved by PDR only at reduced size (four warps, two contexts, weights
-       2:1, charges 0 to 3, so zero-cycle instructions are allowed;
+       2:1, charges 0 to 3, so zero-cycle instructions are allowed, and the
+       pipe counted as fed by the free feed input alone;
        ``make formal-arbiter``). The bound derived for full size, which the
        arbiter checker asserts in every top-level test, is sound but loose:
-       25,248 cycles for a weight-1 context at 4:2:1:1. ``drr-empty``
-       measures 121 cycles.
+       44,960 cycles for a weight-1 context at 4:2:1:1. ``drr-empty``
+       measures 116 cycles against its bound of 38,688.
 
    * - Assumptions of the load-store proofs
      - The miss-table, return-unit and write-table proofs assume the
@@ -658,18 +682,26 @@ Weaknesses
        the first cycle after a reset is not checked by the unit checkers. The
        port reset checker still judges every port in that cycle.
 
-   * - Arbiter wait idles a port
-     - A port waits, up to half the sum of the quanta per round, for a
-       context with deficit left whose warps were ready within the last 16
-       cycles, also while other contexts have ready warps. A ready SLM or
-       message head ends the wait on the load-store port. With the wait
-       ``mem-slm-miss-full`` keeps 91.0% of its rate alone (97.9% before),
-       and ``benchmark`` still measures 85.2% FPU busy. A unit model of
-       queued pipes lost up to 1.6% of grants at 4:2:1:1. In
-       ``preempt-rate`` the ALU busy of the two contexts that run during a
-       save fell from 66.8% (FPU) and 96.7% (integer) to 56.0% and 81.5%,
-       while the busy of all three before the save stayed at 45.3% and
-       98.5%. The wait is the likely cause, and this was not traced.
+   * - Queued cycles that the arbiter waits on
+     - A port waits for a backlogged context only while its pipe took work
+       in the cycle before and has at least ``QUEUE_CYCLES`` (8) charged
+       cycles queued. The value was chosen from runs of ``drr-dual-a``,
+       ``drr-dual-b`` and the ``benchmark-ctx`` tests at 4, 5, 6, 8, 12 and
+       16 (12 and 16 with an earlier form of the count), so those tests were
+       tuned on. At 16 the weight-8 context of ``drr-dual-a`` took 59% of the
+       instructions against 72.7%, and at 4 and 5 ``benchmark-ctx-a-c`` kept
+       only 85.8% and 87.9% of the cycles busy. A port whose queue holds
+       fewer than 8 cycles when it is ready never waits, and a saturating
+       context whose warps alternate between the ALU ports can then lose its
+       share, as the arbiter's testbench shows (``unit-arbiter-weights-b``).
+       A bounds fault gives back none of its charged cycles, so the count
+       stays high by them until the pipe takes nothing for 15 cycles. A probe
+       with one in four FFMA and IMAD guarded off in every channel of the
+       weight-8 context kept the pipes 92.7% busy at 1:1:1:8, and before
+       the issue stage gave back the charges of such instructions, 80.5%.
+       Without such instructions, the same warps split 1:1:1:8 kept the
+       pipes 3.6 to 4.5 points less busy than in one context on two seeds
+       of a probe, mostly after waits of the FPU port.
 
    * - Share rule proof and SLM heads
      - ``make formal-share`` proves the share rule for global heads only.
@@ -722,4 +754,9 @@ Weaknesses
      - The write table proof's new assertions (a store ends only after it is
        sent, an atomic only after its exclusive read) and the checkers'
        ``a_store_not_killed`` and ``a_slm_hold_reason`` hold in every run
-       made, but were not shown to fire on a planted fault.
+       made, but were not shown to fire on a planted fault. Neither were the
+       arbiter checker's ``a_refill_idle`` and ``a_borrow_reason``. Of its
+       other new checks, ``a_wait_fed`` fired in ``benchmark-ctx-a`` on a
+       copy of the RTL whose port counted as fed whatever its queue, and
+       ``a_positive_first`` and ``a_grant_credit`` fired in ``drr`` on a
+       copy that let every ready context compete while one was positive.

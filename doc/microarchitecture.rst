@@ -1688,6 +1688,7 @@ with ``rs_reg_ready`` low three cycles in every sixteen.
    * - Bytes per cycle from ``rec_start`` to ``rec_done``
      - 28.7
      - At least 24
+
 Save engine
 ~~~~~~~~~~~
 

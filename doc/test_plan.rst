@@ -55,7 +55,8 @@ add none), or because they run for minutes under coverage (``occupancy``,
 ``apb-kill-fault`` and ``apb-disable-fault`` and the top-level
 ``reset-pulse`` have not been run under coverage, and neither have
 ``drr-dual-a``, ``drr-dual-b``, ``mem-slm-slow-fill``,
-``mem-slm-slow-fill-c`` and ``msg-sample-slow-fill``.
+``mem-slm-slow-fill-c``, ``msg-sample-slow-fill``, the ``benchmark-ctx``
+tests and ``drr-leftover``.
 
 .. list-table::
    :header-rows: 1

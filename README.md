@@ -79,17 +79,14 @@ the coverage run, and closes with one `N passed, N failed` line. Under
 once each, instead of once a test. `.ci/run` installs what these need and
 calls it as `make -jN -k ci`, with one job per core unless `CI_JOBS` sets
 the count. The last `.ci/run`, with four jobs on an eight-core machine
-that was also running layouts and synthesis, took 3,334 s and counted 311
-passed and 3 failed, on a tree a few commits before this version. Mutant
-M53 survived, because `mem-random-1` no longer reaches the case that
-catches it, so its row now names `mem-random-2`, against which the mutant
-runner kills it. The coverage build failed on a cover point that bound a
-signal of the L1's old drain drop, and the cover points of the drain were
-brought up to date. The coverage run was made again on this version
-(`make coverage`) with the figures below. The commits after that `.ci/run`
-change no RTL, the tests whose code they change were run again and pass,
-and no full `.ci/run` was made on this version itself. The CI time on two
-cores was not measured.
+that was also running layouts, synthesis and proofs, took 4,941 s and
+counted 317 passed and 1 failed, two commits before this version. The
+failure was `formal-arbiter`, whose proof ran past the 1,800 s limit of a
+check at that load. Its harness now lets the free pipe feed alone decide
+whether the arbiter's pipe counts as fed (see Formal Proofs), and `make
+formal-arbiter` then passed in 390 s. The commit after it changes only
+documents, and no full `.ci/run` was made on this version itself. The CI
+time on two cores was not measured.
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
@@ -116,25 +113,27 @@ it. The requirements' targets are in the second column.
 | Pipe occupancy under BCC, every mask | one cycle per non-empty quad | exact | `occupancy` |
 | FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 85.2% | `benchmark` |
 | Integer pipe busy, same run | at least 85% | 94.9% | `benchmark` |
-| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 3.03% (FPU), 1.85% (INT) | `drr` |
-| Same at weights 1:1:1:8 and 1:2:4:8, every warp alternating FFMA and IMAD, each port and both together | within 5% of weight share | worst 1.44% (1:1:1:8), 2.04% (1:2:4:8); each context alone fills both ports | `drr-dual-a`, `drr-dual-b` |
-| Same, divergent loops with IF/ELSE under random 50% guards, each context filling at least 90% of both ALU ports alone, cycles charged | within 5% of weight share | worst 3.48% (FPU), 2.73% (INT); alone 92.1% to 92.6% (FPU), 94.9% to 95.3% (INT) | `drr-loops-full` |
-| Same, short loops with IF/ELSE under random 50% guards, cycles charged | within 5% of weight share | not met on the FPU port: worst 8.88% (FPU), 2.09% (INT); context 0 alone fills 32.7% (FPU) and 54.7% (INT), so it does not saturate, see the known issues | `drr-loops` |
-| Contexts 1 to 3 at 2:1:1 beside a weight-4 context running the loops of `drr-loops` | within 5% of 2:1:1 | worst 1.84% (FPU), 1.82% (INT); context 0 never passed over with a ready warp on either ALU port | `drr-latency` |
-| Same, one context idle for the first 15,000 cycles, windows from its first grant | within 5% of weight share | worst 2.90% (FPU), 2.40% (INT) | `drr-late` |
-| Weight-1 context against instructions with no enabled channel under BCC | wait within the arbiter's bound | 118 cycles with the port ready (bound 27,936) | `drr-empty` |
-| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 4.17% | `drr-lsu` |
+| FPU and integer pipe busy, 16 warps of guarded FFMA and IMAD pairs, random 50% predicates, four per context at 1:1:1:8 and at 4:2:1:1, SCC | at least 85% | G: 95.2% and 95.1% (1:1:1:8), 95.2% and 95.2% (4:2:1:1); C: 94.1% and 94.1% (1:1:1:8), 94.1% and 94.1% (4:2:1:1) | `benchmark-ctx-a`, `benchmark-ctx-b`, `benchmark-ctx-a-c`, `benchmark-ctx-b-c` |
+| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 2.51% (FPU), 1.76% (INT) | `drr` |
+| Same at weights 1:1:1:8 and 1:2:4:8, every warp alternating FFMA and IMAD, each port and both together | within 5% of weight share | worst 1.44% (1:1:1:8), 2.60% (1:2:4:8); each context alone fills both ports | `drr-dual-a`, `drr-dual-b` |
+| Same, divergent loops with IF/ELSE under random 50% guards, each context filling at least 90% of both ALU ports alone, cycles charged | within 5% of weight share | worst 3.09% (FPU), 1.93% (INT); alone 92.1% to 92.6% (FPU), 94.9% to 95.3% (INT) | `drr-loops-full` |
+| Same, short loops with IF/ELSE under random 50% guards, cycles charged | within 5% of weight share | not met: worst 23.24% (FPU), 16.28% (INT); context 0 alone fills 32.7% (FPU) and 54.7% (INT), so it does not saturate, see the known issues | `drr-loops` |
+| Contexts 1 to 3 at 2:1:1 beside a weight-4 context running the loops of `drr-loops` | within 5% of 2:1:1 | worst 1.90% (FPU), 1.42% (INT); context 0 never passed over with a ready warp on either ALU port | `drr-latency` |
+| FPU pipe busy and the split of contexts 1 to 3 (2:1:1, four warps of independent FFMA each) beside a weight-4 context of three or four warps of dependent FFMA chains | at least 85% busy; split within 5% of 2:1:1 | 100.0% and 96.9% busy; split within 0.33% and 0.28% | `drr-leftover` |
+| Same, one context idle for the first 15,000 cycles, windows from its first grant | within 5% of weight share | worst 2.72% (FPU), 1.76% (INT) | `drr-late` |
+| Weight-1 context against instructions with no enabled channel under BCC | wait within the arbiter's bound | 116 cycles with the port ready (bound 38,688) | `drr-empty` |
+| Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 3.08% | `drr-lsu` |
 | Unit-stride load bandwidth at 170-cycle latency | at least 24 bytes per cycle | 30.57 bytes per cycle | `mem-bandwidth` |
-| SLM loads of one context while another holds every miss entry | at least 75% of the rate alone | 91.0% | `mem-slm-miss-full` |
-| Same with reads answered after 600 and 300 cycles, one and two SLM warps | at least 75% of the rate alone | worst 89.9% | `mem-slm-slow-fill`, `mem-slm-slow-fill-c` |
-| SAMPLEs in the same case (G) | at least 75% of the rate alone | 98.8% | `msg-sample-miss-full` |
+| SLM loads of one context while another holds every miss entry | at least 75% of the rate alone | 102.1% | `mem-slm-miss-full` |
+| Same with reads answered after 600 and 300 cycles, one and two SLM warps | at least 75% of the rate alone | worst 93.4% | `mem-slm-slow-fill`, `mem-slm-slow-fill-c` |
+| SAMPLEs in the same case (G) | at least 75% of the rate alone | 98.5% | `msg-sample-miss-full` |
 | SAMPLEs with reads answered after 600 and 300 cycles (G) | at least 75% of the rate alone | worst 99.0% | `msg-sample-slow-fill` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 26 cycles for 32 registers (bound 28), 82 for 256 (bound 84) | `launch-time` |
 | Image save at 170-cycle latency, data master otherwise idle, 99,392 bytes of 8 warps | at least 24 bytes per cycle | 32.00 bytes per cycle between 20% and 80% of its beats, 30.33 from the first write to the last response; 3,508 cycles from PREEMPT to PREEMPTED | `preempt-rate` |
 | Image restore, same image | at least 24 bytes per cycle | 28.84 bytes per cycle between 20% and 80% of its beats, 26.78 from the first read to the last data; 3,754 cycles from RESUME to ENABLED | `preempt-rate` |
-| ALU busy of the other two contexts during that save | reported | FPU 56.0%, INT 81.5% (45.3% and 98.5% of all three before it) | `preempt-rate` |
-| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.2% (6,928 of 6,986) | `make coverage` |
-| RTL branches run, same runs | at least 90% | 98.3% (3,144 of 3,197) | `make coverage` |
+| ALU busy of the other two contexts during that save | reported | FPU 66.5%, INT 96.3% (46.0% and 99.7% of all three before it) | `preempt-rate` |
+| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.1% (6,954 of 7,014) | `make coverage` |
+| RTL branches run, same runs | at least 90% | 98.3% (3,150 of 3,203) | `make coverage` |
 | Bins of the test plan's cover points | every bin hit | not met: 252 of 258, in 51 cover points; five bins of preemption and the SLM load dropped by a drain are empty, see the known issues | `make coverage` |
 | FP32, FP16x2 and FP64 results, bit-exact against generated vectors | bit-exact | no mismatch: 165,947 checks on G, 213,636 on C (FP64 included) | `unit-fpu-g`, `unit-fpu-c` |
 | SFU results against NumPy float64 | within the specification's ulp bounds | 120,000 sampled, worst 0.742 of the bound (RCP) | `unit-sfu` |
@@ -142,7 +141,7 @@ it. The requirements' targets are in the second column.
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts with charges of 0 to 3 cycles, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 74 rows: 64 killed, 8 proved equivalent, 2 waived (M58 and M72, equivalent by reasoning) | `make mutants`, `make formal-mutants` |
 | Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | met by each of the 24 blocks but `ceu_ctxsave`, which does not route (1,381 router violations); every routed netlist is proved equal to its RTL; the tops are not laid out whole | `make pnr` (its steps, see below) |
-| Clock in synthesis of the tops, stitched from their units, ideal clocks and by the layout estimate | 333 MHz (3.0 ns) | met: 89 ps to spare with ideal clocks and 206 ps (G) and 293 ps (C) by the estimate | `make synth` |
+| Clock in synthesis of the tops, stitched from their units, ideal clocks and by the layout estimate | 333 MHz (3.0 ns) | met: 101 ps (G) and 90 ps (C) to spare with ideal clocks and 205 ps (G) and 257 ps (C) by the estimate | `make synth` |
 
 ## Synthesis and layout
 
@@ -161,16 +160,17 @@ instantiates with parameters of its own is printed as `INFO`, because its
 top's line decides for it. `make synth-flat-ceu_g_top` and `make
 synth-flat-ceu_c_top` synthesize a top in one run instead.
 
-`make synth` on this version passed, in about fifty minutes on a machine
-that other runs loaded to about three times its cores:
+`make synth` (run as `make -j2 synth`) on this version passed, in about 35
+minutes on a machine that other runs loaded to about twice its cores:
 
 | Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
 | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 1,060,780 | 216,783 | 306 | 206 ps to spare | 89 ps | `make synth` (`synth-ceu_g_top`) |
-| `ceu_c_top` | 1,036,616 | 207,143 | 306 | 293 ps to spare | 89 ps | `make synth` (`synth-ceu_c_top`) |
+| `ceu_g_top` | 1,062,200 | 217,095 | 306 | 205 ps to spare | 101 ps | `make synth` (`synth-ceu_g_top`) |
+| `ceu_c_top` | 1,037,965 | 207,455 | 306 | 257 ps to spare | 90 ps | `make synth` (`synth-ceu_c_top`) |
 
-The worst path of both tops with ideal clocks runs inside the load-store
-share unit, into its part counters. The slacks with ideal clocks are those
+With ideal clocks the worst path of the G top runs inside an FP32 lane of
+the FPU, into its FMA's late magnitude pick, and that of the C top inside
+the load-store share unit, into its part counters. The slacks with ideal clocks are those
 of the estimate run, which synthesizes the stitched netlist again with its
 cells kept and leaves buffer trees to layout as every unit run does; about
 5% of the cells, behind unit outputs that nothing reads, are dropped there.
@@ -211,11 +211,14 @@ control output after reset. It passes only if every block and both tops pass. Yo
 run one step alone with `make pnr-BLOCK`, `make equiv-BLOCK` or `make
 gate-sim`.
 
-The layout of this version was a new run of the steps of `make pnr`, not
-an ECO, on a machine that other runs loaded: `make pnr-BLOCK` for every
-block (the eleven blocks whose RTL this version does not change were laid
-out first), then `make equiv-BLOCK` for every block against this version's
-RTL, and `make gate-sim` on the tops of `make synth`. Every block but
+The layout of this version was a new run of `make -j3 pnr`, not an ECO,
+on a machine that other runs loaded. It laid out every block from the RTL
+before the last four changes to the warp arbiter and its wiring in the
+core, which change no other block, and `make pnr-ceu_arbiter` then laid
+out the arbiter again from this version's RTL before the run reached its
+equivalence proofs. So every
+routed netlist was proved against this version's RTL, and the tops of the
+gate-level tests were synthesized from it. Every block but
 `ceu_ctxsave` routes and meets timing at both corners, every routed netlist
 is proved equal to its RTL, and the gate-level test passes on the stitched
 netlist of each top (149 checks each, `gate-sim-g` and `gate-sim-c`).
@@ -229,7 +232,7 @@ tree.
 | `ceu_ifetch` | 33,179 | 0 | 0 | 666 ps | 56 ps | 1,081 ps | 8 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
 | `ceu_decode` | 19,338 | 0 | 0 | 371 ps | 62 ps | 923 ps | 18 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
 | `ceu_scoreboard` | 21,873 | 0 | 0 | 460 ps | 60 ps | 954 ps | 23 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
-| `ceu_arbiter` | 2,940 | 0 | 0 | 522 ps | 38 ps | 978 ps | 20 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
+| `ceu_arbiter` | 3,269 | 0 | 0 | 510 ps | 43 ps | 976 ps | 17 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
 | `ceu_arbiter_share` | 7,520 | 0 | 0 | 270 ps | 60 ps | 882 ps | 20 ps | proved | `make pnr-ceu_arbiter_share`, `make equiv-ceu_arbiter_share` |
 | `ceu_issue` | 9,726 | 0 | 0 | 306 ps | 62 ps | 869 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
 | `ceu_opcoll` | 159,591 | 0 | 0 | 139 ps | 63 ps | 789 ps | 20 ps | proved | `make pnr-ceu_opcoll`, `make equiv-ceu_opcoll` |
@@ -297,4 +300,7 @@ What release 1.1 still lacks:
 
 The known issues (`doc/known_issues.rst`) give each with its figures, and
 list `drr-loops`, whose weight-4 context cannot fill its weight share of a
-port even alone, the CI time on two cores, and the weaknesses found so far.
+port even alone, `unit-arbiter-weights-b`, in which the arbiter's unit
+model of shallow pipes leaves a weight-255 context at 0.766 of each port on
+one of its two seeds, the CI time on two cores, and the weaknesses found so
+far.
