@@ -213,10 +213,10 @@ gate-sim`.
 
 The layout of this version was a new run of `make -j3 pnr`, not an ECO,
 on a machine that other runs loaded. It laid out every block from the RTL
-before the last four changes to the warp arbiter and its wiring in the
-core, which change no other block, and `make pnr-ceu_arbiter` then laid
-out the arbiter again from this version's RTL before the run reached its
-equivalence proofs. So every
+before the last change to the warp arbiter, which changes no other block,
+and `make pnr-ceu_arbiter` then laid out the arbiter again from this
+version's RTL before the run reached its equivalence proofs, and once more
+after it, with the same figures. So every
 routed netlist was proved against this version's RTL, and the tops of the
 gate-level tests were synthesized from it. Every block but
 `ceu_ctxsave` routes and meets timing at both corners, every routed netlist
