@@ -750,6 +750,18 @@ Weaknesses
        600, though loads always wait. By reasoning a miss entry waits about
        40 cycles between its fill and the next miss. This was not traced.
 
+   * - Layout summary and equivalence of unknowns
+     - ``build/pnr/summary.txt`` only gains lines, so a ``make pnr-BLOCK``
+       run beside ``make pnr`` adds a second line for its block, and the
+       final check of ``make pnr`` accepts any passing line of a block. When
+       a block's flow stops, as ``ceu_ctxsave``'s does, the summary holds
+       neither its router count nor its unrouted nets, which must be read
+       from its route log. The equivalence runs treat unknown values of the
+       reference netlist as free, which the checker reported for the
+       identifier queue heads of ``ceu_lsu_axi`` and for constant or index
+       unknowns in ``ceu_msg``, ``ceu_ctxsave``, ``ceu_lsu_l1`` and
+       ``ceu_lsu_slm``, so those proofs are weaker at those points.
+
    * - New checks not tried on a planted fault
      - The write table proof's new assertions (a store ends only after it is
        sent, an atomic only after its exclusive read) and the checkers'

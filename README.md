@@ -80,7 +80,7 @@ once each, instead of once a test. `.ci/run` installs what these need and
 calls it as `make -jN -k ci`, with one job per core unless `CI_JOBS` sets
 the count. The last `.ci/run`, with four jobs on an eight-core machine
 that was also running layouts, synthesis and proofs, took 4,941 s and
-counted 317 passed and 1 failed, three commits before this version. The
+counted 317 passed and 1 failed, four commits before this version. The
 failure was `formal-arbiter`, whose proof ran past the 1,800 s limit of a
 check at that load. Its harness now lets the free pipe feed alone decide
 whether the arbiter's pipe counts as fed (see Formal Proofs), and `make
