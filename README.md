@@ -80,11 +80,12 @@ once each, instead of once a test. `.ci/run` installs what these need and
 calls it as `make -jN -k ci`, with one job per core unless `CI_JOBS` sets
 the count. The last `.ci/run`, with four jobs on an eight-core machine
 that was also running layouts, synthesis and proofs, took 4,941 s and
-counted 317 passed and 1 failed, four commits before this version. The
-failure was `formal-arbiter`, whose proof ran past the 1,800 s limit of a
-check at that load. Its harness now lets the free pipe feed alone decide
-whether the arbiter's pipe counts as fed (see Formal Proofs), and `make
-formal-arbiter` then passed in 390 s. The commits after it change only
+counted 317 passed and 1 failed, on this version but for the change to
+the arbiter's proof harness that followed. The failure was
+`formal-arbiter`, whose proof ran past the 1,800 s limit of a check at that
+load. Its harness now lets the free pipe feed alone decide whether the
+arbiter's pipe counts as fed (see Formal Proofs), and `make formal-arbiter`
+then passed in 390 s. The other commits after that run change only
 documents, and no full `.ci/run` was made on this version itself. The CI
 time on two cores was not measured.
 
