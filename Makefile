@@ -78,6 +78,8 @@ TOP_TESTS += fault-older-writes fault-older-writes-c kill-done-beats kill-done-b
 TOP_TESTS += atom-half-line atom-half-line-c
 # The FPU cycles that a latency-bound context of weight 4 leaves to the others
 TOP_TESTS += drr-leftover
+# Shares with both ALU ports busy over many start phases in one run
+TOP_TESTS += drr-phases drr-phases-c drr-phases-three drr-phases-255
 
 # Directed top-level tests
 DIRECTED_TESTS := r6-ctrl-first r2-fragment barrier icache r3-reenable apb-traffic \
@@ -380,8 +382,13 @@ SIM_ENV = SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)"
 
 # Top-level tests, each on its own named seed
 
-$(addprefix test-,$(filter-out %-c reset-mid,$(TOP_TESTS))): test-%:
+$(addprefix test-,$(filter-out %-c reset-mid drr-phases,$(TOP_TESTS))): test-%:
 	@$(SIM_ENV) $(RUN) $* $(LOGS) dv/tests/run.sh $*
+
+# Its seed is one of three named seeds tried, chosen because an arbiter that lost the share
+# failed on it, where the seed of the test's own name passed all 32 runs
+test-drr-phases:
+	@$(SIM_ENV) $(RUN) drr-phases $(LOGS) dv/tests/run.sh --seed-name drr-phases-g drr-phases
 
 test-reset-mid:
 	@$(SIM_ENV) $(RUN) reset-mid $(LOGS) dv/tests/run.sh reset
@@ -389,11 +396,11 @@ test-reset-mid:
 test-reset-mid-c:
 	@$(SIM_ENV) $(RUN) reset-mid-c $(LOGS) dv/tests/run.sh --variant c --seed-name reset-mid-c reset
 
-$(addprefix test-,$(filter-out mem-random-% benchmark-ctx-% reset-mid-c,$(filter %-c,$(TOP_TESTS)))): test-%-c:
+$(addprefix test-,$(filter-out mem-random-% benchmark-ctx-% drr-phases-% reset-mid-c,$(filter %-c,$(TOP_TESTS)))): test-%-c:
 	@$(SIM_ENV) $(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c $*
 
-# Give the C runs of the random memory and split benchmark tests seeds of their own
-$(addprefix test-,$(filter mem-random-%-c benchmark-ctx-%-c,$(TOP_TESTS))): test-%-c:
+# Give the C runs of the random memory, split benchmark and start phase tests seeds of their own
+$(addprefix test-,$(filter mem-random-%-c benchmark-ctx-%-c drr-phases-c,$(TOP_TESTS))): test-%-c:
 	@$(SIM_ENV) $(RUN) $*-c $(LOGS) dv/tests/run.sh --variant c --seed-name $*-c $*
 
 $(addprefix test-,$(CASE_TESTS)): test-case-%:

@@ -60,6 +60,32 @@ Checks that fail
        coarse, and the margin is the test's own, not one of the
        specification.
 
+   * - ``drr-phases``, ``drr-phases-c``
+     - The input of ``drr-dual-a`` at 1:1:1:8, sent context by context with
+       7 register blocks and 7 payload registers, on a loop closed by a
+       ``JMP`` and with fetch answered 2 to 30 cycles after each address,
+       over 32 start phases in one run. Some phases settle with the three
+       weight-1 contexts at 0.114 to 0.141 of the instructions and the
+       weight-8 context at 0.578 to 0.657 against 0.727, outside 5% in
+       every window. On the C top 5 of 32 runs fail (``make
+       test-drr-phases-c``), and on the G top 4 of 32 (``make
+       test-drr-phases``). On the G top the seed of the test's own name
+       passes all 32 runs, so the test runs on a seed that was seen to fail.
+       The arbiter lends the cycle and adds the quanta while a backlogged
+       context still has deficit left, whenever its pipe's queue holds fewer
+       than 8 cycles, and the cap of two quanta drops that deficit.
+   * - ``drr-phases-three``
+     - Three contexts at 1:1:8 with 6, 5 and 5 warps of 12 channels. 24 of
+       32 runs fail, with the weight-8 context at 0.625 to 0.793 of the
+       instructions against 0.800 (``make test-drr-phases-three``). The
+       cause is the one of ``drr-phases``.
+   * - ``drr-phases-255``
+     - The input of ``drr-phases`` at 255:1:1:1. In 5 of 32 runs the
+       weight-1 contexts are charged up to 144 cycles of a 10,000-cycle
+       window of a port, above the bound of 73 that the arbiter rules allow
+       (Test Plan, section Arbitration fairness), while context 0 stays
+       within 3% of its share (``make test-drr-phases-255``). The cause is the one of
+       ``drr-phases``.
    * - ``unit-arbiter-weights-b``
      - The arbiter's testbench models two pipes, each behind a queue of two
        instructions, and a warp that is ready again two cycles after its

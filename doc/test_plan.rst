@@ -56,7 +56,7 @@ add none), or because they run for minutes under coverage (``occupancy``,
 ``reset-pulse`` have not been run under coverage, and neither have
 ``drr-dual-a``, ``drr-dual-b``, ``mem-slm-slow-fill``,
 ``mem-slm-slow-fill-c``, ``msg-sample-slow-fill``, the ``benchmark-ctx``
-tests and ``drr-leftover``.
+tests, ``drr-leftover`` and the ``drr-phases`` tests.
 
 .. list-table::
    :header-rows: 1
@@ -280,6 +280,38 @@ under OFF, and at least one cycle for every grant.
        share of instructions within 5%. ``C_ISSUED`` of every context,
        read at both ends of the first and of the last window of the span,
        gives shares within 5% as well.
+   * - ``drr-phases``, ``drr-phases-c``
+     - Weights 1:1:1:8 and quotas of 16 warps and 256 blocks, written
+       before any warp is launched. SCC. Four warps per context, one warp
+       per workgroup, sent context by context with all 16 channels, 7
+       register blocks and 7 payload registers of random values. Each warp
+       runs a loop of 128 instructions closed by a ``JMP``, in which
+       instruction ``k`` is ``IMAD r(32 + k mod 16), r4, r5, r6`` for odd
+       ``k`` and ``FFMA r(16 + k mod 16), r1, r2, r3`` for even ``k``.
+       Instruction fetch answers each address 2 to 30 cycles later at
+       random, out of order between IDs. One simulation makes 32 shared
+       runs, each on a fresh copy of the program (so the cache starts cold
+       and the fetch latencies line the warps up anew) and each ended by a
+       kill. Then each context runs its warps alone. ``-c`` runs on the C
+       top with a seed of its own.
+     - In every shared run, over the span that starts 1,500 cycles after
+       the last launch and lasts 11,500 cycles, every window of each ALU
+       port and of both ports together holds every context's share of
+       instructions within 5%, and so do the ``C_ISSUED`` readings taken as
+       in ``drr-dual-a``. Each context alone is charged at least 90% of the
+       cycles of both ALU ports. One line per run gives its worst window.
+   * - ``drr-phases-three``
+     - As ``drr-phases``, with contexts 0, 1 and 2 only, weighted 1:1:8 and
+       running 6, 5 and 5 warps, each with 12 channels enabled at random, so
+       that every instruction takes three pipe cycles.
+     - As ``drr-phases``, with the shares taken among the three contexts.
+   * - ``drr-phases-255``
+     - As ``drr-phases``, at weights 255:1:1:1.
+     - Each context alone is charged at least 90% of the cycles of both
+       ALU ports. In every window of each ALU port and of both together,
+       context 0 holds its share of cycles charged within 5%, and each
+       weight-1 context is held to the quantum bound given below. The
+       5% figures of every context are printed but not checked.
    * - ``benchmark-ctx-a``, ``benchmark-ctx-b``, ``benchmark-ctx-a-c``,
        ``benchmark-ctx-b-c``
      - Weights 1:1:1:8 (``-a``) and 4:2:1:1 (``-b``) and quotas of 16 warps
@@ -296,6 +328,20 @@ under OFF, and at least one cycle for every grant.
        launch, are each at least 85% of the cycles. Each busy fraction
        agrees within 0.01 with the one that the testbench counts at the
        pipe feed. The ``C_ISSUED`` shares are printed but not checked.
+
+At 255:1:1:1 a weight-1 context is owed 1/258 of a port, about 39 cycles of a
+window of 10,000, while the arbiter hands it out in quanta of 16 cycles, one
+per round of ``T`` = 4,128 cycles. A 5% band is therefore finer than the
+arbiter rules can hold, and ``drr-phases-255`` checks a bound that follows
+from them. A port that is charged ``S`` cycles in a window adds the quanta
+``floor(S / T)`` or ``ceil(S / T)`` times there. The cap of two quanta lets a
+context bring one more quantum into the window or leave one behind, and three
+charges of ``K`` cycles can still be on their way. Each weight-1 context must
+therefore be charged between ``(floor(S / T) - 1) * 16 - 3 * (K - 1)`` and
+``(ceil(S / T) + 1) * 16 + 3 * (K - 1)`` cycles of each window of a port (7 to
+73 for a port charged in every cycle, with ``K`` = 4), and the sum of the two
+ports' bounds on both together. Context 0 takes what the others leave, so the
+5% band of the requirement holds for it.
 
 The wait bound of ``drr-empty`` is the one that the Microarchitecture
 document gives for the arbiter and that ``ceu_arbiter_chk`` asserts in every

@@ -29,6 +29,7 @@ package ceu_tb_pkg;
   `include "ceu_tests_fair.sv"
   `include "ceu_tests_preempt.sv"
   `include "ceu_tests_share.sv"
+  `include "ceu_tests_phases.sv"
   `include "ceu_tests_busy.sv"
   `include "ceu_tests_leftover.sv"
   `include "ceu_tests_drain.sv"

@@ -64,6 +64,7 @@ class ceu_tests;
       "preempt-rate": ceu_tests_preempt::rate(env);
       "mem-slm-slow-fill", "msg-sample-slow-fill", "drr-dual-a", "drr-dual-b":
       ceu_tests_share::run(env, name);
+      "drr-phases", "drr-phases-three", "drr-phases-255": ceu_tests_phases::run(env, name);
       "benchmark-ctx-a", "benchmark-ctx-b": ceu_tests_busy::run(env, name);
       "fault-older-writes", "atom-half-line", "kill-done-beats": ceu_tests_drain::run(env, name);
       default: ceu_obs::error($sformatf("unknown test %s", name));

@@ -287,18 +287,29 @@ class ceu_tests_share extends ceu_test_lib;
     end
   endtask
 
-  // Every context's share of `counts` must lie within 5% of its weight share, relative to it
+  // Every context of `group` must hold a share of the group's `counts` within 5% of its weight
+  // share, relative to it
   static function int share_deviations(int weights[4], longint unsigned counts[4],
-                                       output real worst, output int worst_ctx);
-    longint unsigned total = counts[0] + counts[1] + counts[2] + counts[3];
-    int weight_sum = weights[0] + weights[1] + weights[2] + weights[3];
+                                       output real worst, output int worst_ctx,
+                                       input bit [3:0] group = 4'b1111);
+    longint unsigned total = 0;
+    int weight_sum = 0;
     int outside = 0;
+    foreach (counts[c])
+    if (group[c]) begin
+      total += counts[c];
+      weight_sum += weights[c];
+    end
     worst = 0.0;
     worst_ctx = 0;
     foreach (counts[c]) begin
-      real want = real'(weights[c]) / real'(weight_sum);
-      real share = (total == 0) ? 0.0 : real'(counts[c]) / real'(total);
-      real deviation = (share > want ? share - want : want - share) / want;
+      real want;
+      real share;
+      real deviation;
+      if (!group[c]) continue;
+      want = real'(weights[c]) / real'(weight_sum);
+      share = (total == 0) ? 0.0 : real'(counts[c]) / real'(total);
+      deviation = (share > want ? share - want : want - share) / want;
       if (deviation > 0.05) outside++;
       if (deviation > worst) begin
         worst = deviation;
@@ -308,9 +319,15 @@ class ceu_tests_share extends ceu_test_lib;
     return outside;
   endfunction
 
-  // Check both ALU ports together over every window, one starting at each cycle
+  // Worst window of the last check of both ports, and the instructions per context of its span
+  static real both_worst;
+  static longint unsigned both_totals[4];
+
+  // Check both ALU ports together over every window, one starting at each cycle, for the
+  // contexts of `group`
   static function void check_both_ports(ceu_retire_t history[$], longint unsigned first,
-                                        longint unsigned last, int weights[4], string label);
+                                        longint unsigned last, int weights[4], string label,
+                                        bit [3:0] group = 4'b1111);
     int span = int'(last - first);
     int counts[4][];
     longint unsigned sums[4] = '{0, 0, 0, 0};
@@ -321,6 +338,8 @@ class ceu_tests_share extends ceu_test_lib;
     int failing = 0;
     ceu_obs::check(span >= share_window, $sformatf("%s: span of %0d cycles, shorter than %0d",
                                                    label, span, share_window));
+    both_worst = 0.0;
+    both_totals = '{0, 0, 0, 0};
     if (span < share_window) return;
     foreach (counts[c]) counts[c] = new[span];
     foreach (counts[c, i]) counts[c][i] = 0;
@@ -339,7 +358,7 @@ class ceu_tests_share extends ceu_test_lib;
     for (int start = 0; start + share_window <= span; start++) begin
       real deviation;
       int ctx;
-      if (share_deviations(weights, sums, deviation, ctx) > 0) failing++;
+      if (share_deviations(weights, sums, deviation, ctx, group) > 0) failing++;
       if (deviation > worst) begin
         worst = deviation;
         worst_start = start;
@@ -348,6 +367,8 @@ class ceu_tests_share extends ceu_test_lib;
       if (start + share_window < span)
         foreach (sums[c]) sums[c] += counts[c][start+share_window] - counts[c][start];
     end
+    both_worst = worst;
+    both_totals = totals;
     $display(
         "%s: FPU and INT ports, %0d windows of %0d cycles, worst at cycle %0d: context %0d %.2f%% off its weight share, %0d windows outside 5%%",
         label, span - share_window + 1, share_window, first + worst_start, worst_ctx,
@@ -359,7 +380,7 @@ class ceu_tests_share extends ceu_test_lib;
 
   // C_ISSUED over two windows of the span: from its start and ending at its end
   static function void check_issued(longint unsigned counts[4][4], longint unsigned cycles[4][4],
-                                    int weights[4], string label);
+                                    int weights[4], string label, bit [3:0] group = 4'b1111);
     int windows[2][2] = '{'{0, 2}, '{1, 3}};
     foreach (windows[w]) begin
       longint unsigned issued[4];
@@ -369,63 +390,59 @@ class ceu_tests_share extends ceu_test_lib;
       int from = windows[w][0];
       int to = windows[w][1];
       foreach (issued[c]) issued[c] = counts[to][c] - counts[from][c];
-      outside = share_deviations(weights, issued, deviation, ctx);
+      outside = share_deviations(weights, issued, deviation, ctx, group);
       $display(
           "%s: C_ISSUED from cycle %0d to %0d (%0d cycles for each context): %0d %0d %0d %0d, worst context %0d %.2f%% off its weight share",
           label, cycles[from][0], cycles[to][0], cycles[to][0] - cycles[from][0], issued[0],
           issued[1], issued[2], issued[3], ctx, 100.0 * deviation);
       foreach (issued[c])
-      ceu_obs::check(cycles[to][c] - cycles[from][c] == share_window, $sformatf(
-                     "%s: C_ISSUED of context %0d read %0d cycles apart, expected %0d", label, c,
-                     cycles[to][c] - cycles[from][c], share_window));
+      if (group[c])
+        ceu_obs::check(cycles[to][c] - cycles[from][c] == share_window, $sformatf(
+                       "%s: C_ISSUED of context %0d read %0d cycles apart, expected %0d", label, c,
+                       cycles[to][c] - cycles[from][c], share_window));
       ceu_obs::check(outside == 0, $sformatf(
                      "%s: C_ISSUED shares of %0d contexts outside 5%% of the weight share, worst %.2f%% off",
                      label, outside, 100.0 * deviation));
     end
   endfunction
 
-  static task dual_ports(ceu_env env, string test, int weights[4]);
-    ceu_prog prog = endless_alu(env, 64);
-    ceu_warp_packet warps[$];
+  // Send the warps, keep their retirements over the span that starts `share_warmup` cycles after
+  // the last launch, and read C_ISSUED at the ends of its first and last window. No warp may
+  // end inside the span.
+  static task shared_span(ceu_env env, ceu_warp_packet warps[$], string label,
+                          output longint unsigned first, output longint unsigned last,
+                          output longint unsigned counts[4][4],
+                          output longint unsigned cycles[4][4]);
     longint unsigned launched_at;
-    longint unsigned first;
-    longint unsigned last;
     longint unsigned ended;
-    longint unsigned counts[4][4];
-    longint unsigned cycles[4][4];
-    int offsets[4];
-    $display("%s: weights %0d:%0d:%0d:%0d, four warps a context, 64 FFMA and 64 IMAD in turn", test,
-             weights[0], weights[1], weights[2], weights[3]);
-    setup(env, 4, weights);
-    set_mode(env, `CEU_MODE_SCC);
-    for (int w = 0; w < 16; w++) warps.push_back(arith_packet(env, w % 4, prog.base, 16'hFFFF, 4, 8));
-
-    // Run the four together, and read C_ISSUED at the ends of two windows
-    launch(env, warps, test, launched_at);
+    int offsets[4] = '{0, share_span - share_window, share_window, share_span};
+    launch(env, warps, label, launched_at);
     ended = env.scoreboard.done_beats;
     first = launched_at + share_warmup;
     last = first + share_span;
-    offsets = '{0, share_span - share_window, share_window, share_span};
     sample_issued(env, first, offsets, counts, cycles);
     while (ceu_obs::cycle < last + 200) @(posedge env.ctl_vif.clk);
     env.scoreboard.keep_history = 0;
     ceu_obs::check(env.scoreboard.done_beats == ended, $sformatf(
-                   "%s: a warp ended inside the span", test));
-    $display("[%0d] %s: shares checked from cycle %0d to %0d", ceu_obs::cycle, test, first, last);
-    ceu_tests_system::check_fairness(env.scoreboard.history, first, last, weights, share_window,
-                                     3'b011, test);
-    check_both_ports(env.scoreboard.history, first, last, weights, test);
-    check_issued(counts, cycles, weights, test);
-    kill_and_enable(env, 4'b1111, weights, test);
+                   "%s: a warp ended inside the span", label));
+    $display("[%0d] %s: shares checked from cycle %0d to %0d", ceu_obs::cycle, label, first, last);
+  endtask
 
-    // Each context alone must keep both ALU ports busy
+  // Run the warps of each context alone on the program at `pc`, and require them to keep both
+  // ALU ports busy
+  static task check_alone(ceu_env env, string test, ceu_warp_packet warps[$], logic [31:0] pc,
+                          int weights[4]);
     for (int c = 0; c < 4; c++) begin
       ceu_warp_packet packets[$];
+      longint unsigned launched_at;
+      longint unsigned first;
+      longint unsigned last;
       longint unsigned charged[2];
       real fill[2];
       foreach (warps[w])
       if (warps[w].ctx == c)
-        packets.push_back(ceu_tests_fair::same_warp(env, warps[w], prog.base));
+        packets.push_back(ceu_tests_fair::same_warp(env, warps[w], pc));
+      if (packets.size() == 0) continue;
       launch(env, packets, $sformatf("%s alone", test), launched_at);
       first = launched_at + share_warmup;
       last = first + rate_window;
@@ -441,6 +458,31 @@ class ceu_tests_share extends ceu_test_lib;
                      100.0 * fill[port], port ? "INT" : "FPU", 100.0 * least_fill));
       kill_and_enable(env, 4'(1 << c), weights, test);
     end
+  endtask
+
+  static task dual_ports(ceu_env env, string test, int weights[4]);
+    ceu_prog prog = endless_alu(env, 64);
+    ceu_warp_packet warps[$];
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned counts[4][4];
+    longint unsigned cycles[4][4];
+    $display("%s: weights %0d:%0d:%0d:%0d, four warps a context, 64 FFMA and 64 IMAD in turn", test,
+             weights[0], weights[1], weights[2], weights[3]);
+    setup(env, 4, weights);
+    set_mode(env, `CEU_MODE_SCC);
+    for (int w = 0; w < 16; w++) warps.push_back(arith_packet(env, w % 4, prog.base, 16'hFFFF, 4, 8));
+
+    // Run the four together, and read C_ISSUED at the ends of two windows
+    shared_span(env, warps, test, first, last, counts, cycles);
+    ceu_tests_system::check_fairness(env.scoreboard.history, first, last, weights, share_window,
+                                     3'b011, test);
+    check_both_ports(env.scoreboard.history, first, last, weights, test);
+    check_issued(counts, cycles, weights, test);
+    kill_and_enable(env, 4'b1111, weights, test);
+
+    // Each context alone must keep both ALU ports busy
+    check_alone(env, test, warps, prog.base, weights);
   endtask
 
   static task run(ceu_env env, string name);

@@ -409,20 +409,25 @@ class ceu_tests_system extends ceu_test_lib;
     return (cycles < 1) ? 1 : cycles;
   endfunction
 
+  // Worst window of each port in the last check of fairness
+  static real fairness_worst[3];
+
   // Check every window of `window` cycles, one starting at each cycle, on each port that issues
   // and that the test saturates. A context's share must lie within 5% of its weight share,
   // relative to that share. A share counts instructions, or with `by_cycles` the pipe cycles
-  // charged to them under `mode`. With `check` clear the worst window is only reported.
+  // charged to them under `mode`. With `check` clear the worst window is only reported. Only
+  // the contexts of `group` are counted.
   static function void check_fairness(ceu_retire_t history[$], longint unsigned first,
                                       longint unsigned last, int weights[4], int window,
                                       bit [2:0] saturated = 3'b111, string label = "drr",
                                       bit by_cycles = 0, logic [1:0] mode = `CEU_MODE_SCC,
-                                      bit check = 1);
+                                      bit check = 1, bit [3:0] group = 4'b1111);
     string names[3] = '{"FPU", "INT", "LSU"};
     string unit = by_cycles ? "cycles charged" : "issued";
     int span = int'(last - first);
     int weight_sum = 0;
-    foreach (weights[c]) weight_sum += weights[c];
+    foreach (weights[c]) if (group[c]) weight_sum += weights[c];
+    fairness_worst = '{0.0, 0.0, 0.0};
     ceu_obs::check(span >= window, $sformatf(
                    "%s: saturation lasted %0d cycles, shorter than one window of %0d", label, span,
                    window));
@@ -441,7 +446,8 @@ class ceu_tests_system extends ceu_test_lib;
       foreach (counts[c, i]) counts[c][i] = 0;
       foreach (history[i]) begin
         ceu_retire_t ev = history[i];
-        if (issue_port(ev.port) != port || ev.cycle < first || ev.cycle >= last) continue;
+        if (issue_port(ev.port) != port || !group[ev.ctx]) continue;
+        if (ev.cycle < first || ev.cycle >= last) continue;
         counts[ev.ctx][ev.cycle-first] += by_cycles ? charged_cycles(ev, mode) : 1;
         grants++;
       end
@@ -462,9 +468,13 @@ class ceu_tests_system extends ceu_test_lib;
         int total = sums[0] + sums[1] + sums[2] + sums[3];
         bit bad = 0;
         foreach (sums[c]) begin
-          real want = real'(weights[c]) / real'(weight_sum);
-          real share = (total == 0) ? 0.0 : real'(sums[c]) / real'(total);
-          real deviation = (share > want ? share - want : want - share) / want;
+          real want;
+          real share;
+          real deviation;
+          if (!group[c]) continue;
+          want = real'(weights[c]) / real'(weight_sum);
+          share = (total == 0) ? 0.0 : real'(sums[c]) / real'(total);
+          deviation = (share > want ? share - want : want - share) / want;
           if (deviation > 0.05) bad = 1;
           if (deviation > worst) begin
             worst = deviation;
@@ -477,6 +487,7 @@ class ceu_tests_system extends ceu_test_lib;
         if (start + window < span)
           foreach (sums[c]) sums[c] += counts[c][start+window] - counts[c][start];
       end
+      fairness_worst[port] = worst;
       $display(
           "%s: %s port, %s, %0d windows of %0d cycles, worst at cycle %0d: context %0d share %.4f against %.4f (%.2f%% off), %0d windows outside 5%%%s",
           label, names[port], unit, span - window + 1, window, first + worst_start, worst_ctx,
