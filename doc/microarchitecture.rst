@@ -499,8 +499,13 @@ arbiter counts the pipe cycles charged to its grants and not yet taken by
 the pipe (``feed_valid`` and ``feed_ready`` both high). An ALU instruction
 that retires at issue (no enabled channel, or a bounds fault) never reaches
 the pipe, and the issue stage's retire event gives its charge back
-(``skip_valid``, ``skip_cycles``). A bounds fault gives back no cycles, so
-the count is also cleared after 15 cycles in which the pipe took nothing.
+(``skip_valid``, ``skip_cycles``). A bounds fault gives back no cycles, so a
+retire that gives back none arms a clear of the count, which then happens
+after 15 cycles in which the pipe took nothing, unless the count reaches
+zero first. Without such a retire the count is never cleared, because the
+collectors can wait longer than that for their operands with work queued
+(while the register file takes the writes of a dispatch), and a count
+cleared then would stay short for as long as the pipe stays busy.
 The port waits when the pipe took a cycle of work in the cycle before and at
 least ``QUEUE_CYCLES`` (8) cycles are still queued, so the pipe goes on
 running from the operand collectors while the backlogged context's warps
@@ -514,10 +519,15 @@ When the port does not wait, a ready context that is less than its quantum
 in debt borrows the cycle. It is granted in round-robin order from the
 holder, its deficit goes below zero by the cycles charged, and it repays
 them out of its next quantum. A context whose debt reaches its quantum
-borrows no more, and when no ready context can borrow the quanta are added.
-The pipe is therefore left idle for a backlogged context only while it
-still has queued work, and a context's debt never exceeds its quantum and
-the charges still on their way.
+borrows no more. When no ready context can borrow, the port holds the
+quanta back and waits while its pipe took a cycle of work in the cycle
+before and still has any charged cycle queued, because adding the quanta
+then would drop the deficit that the lending left unspent. Once the pipe
+has nothing queued, or the wait budget is spent, the quanta are added.
+Waits and holds draw on the same budget. The pipe is therefore left idle
+for a backlogged context only while it still has queued work, and a
+context's debt never exceeds its quantum and the charges still on their
+way.
 
 A context has deficit left when its deficit is positive after the charges
 that land in the decision cycle (see the table below) and, in a cycle that

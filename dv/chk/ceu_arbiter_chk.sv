@@ -183,32 +183,43 @@ module ceu_arbiter_chk #(
       borrow |-> backlog_reason && !refill && !backlog_wait && (|open_req));
 
   // Count the pipe cycles charged and neither taken by the pipe nor given
-  // back by an instruction that retired at issue, cleared after 15 cycles in
-  // which the pipe took nothing, and wait only while the pipe was fed in the
-  // cycle before with at least QUEUE_CYCLES of them
+  // back by an instruction that retired at issue, and wait only while the
+  // pipe was fed in the cycle before with at least QUEUE_CYCLES of them, or
+  // with any of them when no open context can borrow (checked at the
+  // decision's pulse below). A retire that gives back no cycles arms a clear
+  // of the count after 15 cycles in which the pipe took nothing, until the
+  // count is cleared or reaches zero.
   int unsigned queued;
   int unsigned untaken;
+  logic        armed;
   logic        fed_before;
 
   always_ff @(posedge clk) begin
     int unsigned left;
+    int unsigned next_queued;
     if (!rst_n) begin
       queued     <= 0;
       untaken    <= 0;
+      armed      <= 1'b0;
       fed_before <= 1'b0;
     end else begin
       int taken;
-      left  = ((untaken == 15) ? 0 : queued) + (charge_valid ? int'(charge_cycles) : 0);
+      logic clear;
+      clear = armed && untaken == 15;
+      left  = (clear ? 0 : queued) + (charge_valid ? int'(charge_cycles) : 0);
       taken = (feed_valid && feed_ready ? 1 : 0) + (skip_valid ? int'(skip_cycles) : 0);
-      queued <= (left > taken) ? left - taken : 0;
+      next_queued = (left > taken) ? left - taken : 0;
+      queued <= next_queued;
       untaken    <= (feed_valid && feed_ready || untaken == 15) ? 0 : untaken + 1;
+      if (skip_valid && skip_cycles == 0) armed <= 1'b1;
+      else if (clear || next_queued == 0) armed <= 1'b0;
       fed_before <= feed_valid;
     end
   end
 
   a_wait_fed :
   assert property (@(posedge clk) disable iff (in_reset)
-      backlog_wait |-> backlog_reason && fed_before && queued >= QUEUE_CYCLES && !message_open);
+      backlog_wait |-> backlog_reason && fed_before && queued >= 1 && !message_open);
 
   c_wait :
   cover property (@(posedge clk) disable iff (in_reset) backlog_wait);
@@ -301,6 +312,22 @@ module ceu_arbiter_chk #(
   cover property (@(posedge clk) disable iff (turn_in_reset)
       holder_decision_reg && deficit_left[turn_prev] &&
       (open_decision_reg & deficit_left & ~(CTXS'(1) << turn_prev)) != '0);
+
+
+  // Wait with fewer than QUEUE_CYCLES cycles queued only when every open
+  // context is at least a quantum in debt
+  logic hold_decision_reg;
+
+  always_ff @(posedge clk) begin
+    hold_decision_reg <= rst_n && backlog_wait && queued < QUEUE_CYCLES;
+  end
+
+  a_hold_debt :
+  assert property (@(posedge clk) disable iff (turn_in_reset || !weights_settled)
+      hold_decision_reg |-> !grant_valid && idle_in_debt);
+
+  c_hold :
+  cover property (@(posedge clk) disable iff (in_reset) backlog_wait && queued < QUEUE_CYCLES);
 
 endmodule
 

@@ -52,9 +52,10 @@ module ceu_arbiter_formal #(
   logic [ Warps-1:0] in_bound;
 
   // The pipe counts as fed whenever the free feed input was high in the
-  // cycle before. Any count of queued cycles only narrows that to a subset
-  // of the same sequences, so the proof covers every QUEUE_CYCLES, and the
-  // count's registers drop out of the model.
+  // cycle before. The arbiter waits or holds only in such cycles, and the
+  // count of queued cycles only picks which of them, so every sequence of
+  // decisions under any QUEUE_CYCLES and any count is one of these, and the
+  // proof covers them all.
   ceu_arbiter #(
       .WARPS       (Warps),
       .SLOT_W      (SlotW),

@@ -162,17 +162,23 @@ module ceu_arbiter #(
   // Count the pipe cycles granted and not yet taken by the pipe
   // An instruction that leaves the issue stage without reaching the pipe (no
   // enabled channel) takes its charge back with skip_valid. A bounds fault
-  // reports no cycles there, so the count is also cleared after
-  // STALE_CYCLES cycles in which the pipe took nothing. A port without a
-  // pipe ties feed_valid low and never counts as fed.
+  // reports no cycles there, so such a retire arms a clear of the count after
+  // STALE_CYCLES cycles in which the pipe took nothing. The clear is armed
+  // only then, because the collectors can wait longer than that for their
+  // operands with work queued (register writes of a dispatch), and a count
+  // cleared under a pipe that then stays busy would stay short for good. A
+  // port without a pipe ties feed_valid low and never counts as fed.
   reg [QUEUE_W-1:0] queued_reg;
   reg [  QUEUE_W:0] queued_sum;
   reg [  QUEUE_W:0] queued_taken;
   reg [QUEUE_W-1:0] queued_next;
   reg [STALE_W-1:0] stale_reg;
+  reg               stale_armed_reg;
   reg               feeding_reg;
   wire              pipe_took = feed_valid && feed_ready;
-  wire              stale = stale_reg == STALE_CYCLES;
+  wire              stale_run = stale_reg == STALE_CYCLES;
+  wire              stale = stale_run && stale_armed_reg;
+  wire              lost_charge = skip_valid && (skip_cycles == 5'd0);
 
   always @* begin
     queued_sum = {1'b0, stale ? {QUEUE_W{1'b0}} : queued_reg};
@@ -194,12 +200,19 @@ module ceu_arbiter #(
 
   always @(posedge clk) begin
     if (!rst_n_reg) begin
-      queued_reg  <= {QUEUE_W{1'b0}};
-      stale_reg   <= {STALE_W{1'b0}};
-      feeding_reg <= 1'b0;
+      queued_reg      <= {QUEUE_W{1'b0}};
+      stale_reg       <= {STALE_W{1'b0}};
+      stale_armed_reg <= 1'b0;
+      feeding_reg     <= 1'b0;
     end else begin
-      queued_reg  <= queued_next;
-      stale_reg   <= (pipe_took || stale) ? {STALE_W{1'b0}} : stale_reg + {{STALE_W - 1{1'b0}}, 1'b1};
+      queued_reg <= queued_next;
+      stale_reg <= (pipe_took || stale_run) ? {STALE_W{1'b0}} :
+          stale_reg + {{STALE_W - 1{1'b0}}, 1'b1};
+      if (lost_charge) begin
+        stale_armed_reg <= 1'b1;
+      end else if (stale || queued_next == {QUEUE_W{1'b0}}) begin
+        stale_armed_reg <= 1'b0;
+      end
       feeding_reg <= feed_valid;
     end
   end
@@ -280,14 +293,20 @@ module ceu_arbiter #(
   // are not added. Without this, a context whose warps are briefly all at
   // the other ALU port would lose its share to the contexts that fill the
   // gap. The port waits for it while its pipe has at least QUEUE_CYCLES
-  // cycles of work queued, for up to the sum of the quanta shifted right by
-  // WAIT_SHIFT cycles between two additions. Otherwise a ready context that
-  // is less than its quantum in debt borrows the cycle, in round-robin order,
-  // and repays it from its next quantum, so the pipe is not left idle.
+  // cycles of work queued. Otherwise a ready context that is less than its
+  // quantum in debt borrows the cycle, in round-robin order, and repays it
+  // from its next quantum, so the pipe is not left idle. When no ready
+  // context can borrow, the port holds the quanta back and waits while its
+  // pipe still has any work queued, because adding them then would drop the
+  // deficit that the lending left unspent. Waits and holds together take at
+  // most the sum of the quanta shifted right by WAIT_SHIFT cycles between
+  // two additions.
   reg any_eligible;
   reg any_refill_positive;
+  reg backlog_left;
   reg signed [DEFICIT_W-1:0] wait_left_reg;
   reg wait_open;
+  reg hold_open;
   reg backlog_wait;
   reg borrow;
   reg refill;
@@ -301,15 +320,20 @@ module ceu_arbiter #(
   reg [1:0] winner_kind;
 
   always @* begin
+    // Find the open rules from registers, ahead of the requests
+    backlog_left = |(backlogged & positive);
+    wait_open = backlog_left && (wait_left_reg > ZERO) && pipe_fed;
+    hold_open = backlog_left && (wait_left_reg > ZERO) && feeding_reg &&
+        (queued_reg != {QUEUE_W{1'b0}});
+
     // A ready context that is not positive is less than its quantum in debt
     // exactly when its quantum would make it positive, so a cycle that
     // borrows and one that adds the quanta choose from the same contexts
     any_eligible = |(ctx_req & positive);
     any_refill_positive = |(ctx_req & refill_positive);
-    wait_open = (|(backlogged & positive)) && (wait_left_reg > ZERO) && pipe_fed;
-    backlog_wait = port_ready && (|ctx_req) && !any_eligible && wait_open;
-    borrow = port_ready && !any_eligible && !wait_open && (|(backlogged & positive)) &&
-        any_refill_positive;
+    backlog_wait = port_ready && (|ctx_req) && !any_eligible &&
+        (wait_open || (hold_open && !any_refill_positive));
+    borrow = port_ready && !any_eligible && !wait_open && backlog_left && any_refill_positive;
     refill = port_ready && !any_eligible && !borrow && !backlog_wait && (|ctx_req);
     if (any_eligible) begin
       candidate = ctx_req & positive;
@@ -317,6 +341,8 @@ module ceu_arbiter #(
       candidate = {CTXS{1'b0}};
     end else if (any_refill_positive) begin
       candidate = ctx_req & refill_positive;
+    end else if (hold_open) begin
+      candidate = {CTXS{1'b0}};
     end else begin
       candidate = ctx_req & refill_credit;
     end
