@@ -39,6 +39,7 @@ CTXSAVE_RESTORE_TESTS := $(addprefix unit-ctxsave-restore-,random rate checks er
 UNIT_TESTS := unit-fpu-g unit-fpu-c unit-compact unit-ipu unit-sfu \
   unit-simt-random-a unit-simt-random-b unit-simt-nested-c unit-simt-save-restore \
   unit-arbiter-weights-a unit-arbiter-weights-b \
+  $(addprefix unit-arbiter-,phases-a phases-b phases-three phases-255 busy-a busy-b) \
   unit-scoreboard-random-a unit-scoreboard-random-b unit-scoreboard-preempt \
   unit-dispatch-preempt-a unit-dispatch-preempt-b \
   unit-ifetch-stop-a unit-ifetch-stop-b \
@@ -270,7 +271,7 @@ test-unit-simt-%:
 test-unit-arbiter-%:
 	@$(RUN) unit-arbiter-$* $(LOGS) \
 	  $(SIM) $(SIM_FLAGS) $(SIM_ARGS_arbiter) \
-	  --seed $(call seed,arb_$(subst -,_,$*)) +seed=arb_$(subst -,_,$*)
+	  --seed $(call seed,arb_$(subst -,_,$*)) +seed=arb_$(subst -,_,$*) +test=$(subst -,_,$*)
 
 test-unit-ifetch-%:
 	@$(RUN) unit-ifetch-$* $(LOGS) \

@@ -670,3 +670,21 @@ variants against the specification, after the preemption landing.
      - ``benchmark-ctx-a``, ``benchmark-ctx-b``, ``benchmark-ctx-a-c``,
        ``benchmark-ctx-b-c``, ``drr-leftover``, ``drr-dual-a``,
        ``drr-dual-b``, ``make formal-arbiter``
+   * - F8
+     - The input of ``drr-dual-a`` sent context by context, with fetch
+       answered 2 to 30 cycles after each address, over 32 start phases.
+       While dispatch writes the warps' registers the FPU collectors wait
+       more than 15 cycles for their operands with seven instructions
+       queued, the count of queued cycles is cleared, and it then stays short
+       while the pipe stays busy. The port never counts as fed, lends the
+       cycle and adds the quanta while the weight-8 context has deficit
+       left, and that context gets 0.636 of the instructions against 0.727
+       in some phases.
+     - target miss
+     - The count is cleared after 15 cycles without a pipe take only after
+       a retire that gave back no cycles. When no ready context can borrow,
+       the port holds the quanta back and waits while its pipe still has
+       any work queued.
+     - ``drr-phases``, ``drr-phases-c``, ``drr-phases-three``,
+       ``drr-phases-255``, ``unit-arbiter-phases-a``, ``-b``, ``-three``,
+       ``-255``, ``unit-arbiter-busy-a``, ``-b``, ``make formal-arbiter``

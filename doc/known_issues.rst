@@ -26,7 +26,7 @@ Checks that fail
        no arbiter can give it half of the FPU port. The 4:2:1:1 target is
        stated for saturating contexts, and this test is not such a case.
        Every 10,000-cycle window of both ALU ports is outside 5% (worst
-       23.24% off on the FPU port and 16.28% on the integer port,
+       21.34% off on the FPU port and 15.11% on the integer port,
        ``make test-drr-loops``). The arbiter keeps the quanta back for a
        context with deficit left whose warps are briefly not ready, but it
        waits for that context only while its pipe has at least 8 cycles of
@@ -60,51 +60,37 @@ Checks that fail
        coarse, and the margin is the test's own, not one of the
        specification.
 
-   * - ``drr-phases``, ``drr-phases-c``
-     - The input of ``drr-dual-a`` at 1:1:1:8, sent context by context with
-       7 register blocks and 7 payload registers, on a loop closed by a
-       ``JMP`` and with fetch answered 2 to 30 cycles after each address,
-       over 32 start phases in one run. Some phases settle with the three
-       weight-1 contexts at 0.114 to 0.141 of the instructions and the
-       weight-8 context at 0.578 to 0.657 against 0.727, outside 5% in
-       every window. On the C top 5 of 32 runs fail (``make
-       test-drr-phases-c``), and on the G top 4 of 32 (``make
-       test-drr-phases``). On the G top the seed of the test's own name
-       passes all 32 runs, so the test runs on a seed that was seen to fail.
-       The arbiter lends the cycle and adds the quanta while a backlogged
-       context still has deficit left, whenever its pipe's queue holds fewer
-       than 8 cycles, and the cap of two quanta drops that deficit.
-   * - ``drr-phases-three``
-     - Three contexts at 1:1:8 with 6, 5 and 5 warps of 12 channels. 24 of
-       32 runs fail, with the weight-8 context at 0.625 to 0.793 of the
-       instructions against 0.800 (``make test-drr-phases-three``). The
-       cause is the one of ``drr-phases``.
-   * - ``drr-phases-255``
-     - The input of ``drr-phases`` at 255:1:1:1. In 5 of 32 runs the
-       weight-1 contexts are charged up to 144 cycles of a 10,000-cycle
-       window of a port, above the bound of 73 that the arbiter rules allow
-       (Test Plan, section Arbitration fairness), while context 0 stays
-       within 3% of its share (``make test-drr-phases-255``). The cause is the one of
-       ``drr-phases``.
    * - ``unit-arbiter-weights-b``
      - The arbiter's testbench models two pipes, each behind a queue of two
        instructions, and a warp that is ready again two cycles after its
-       instruction starts in the pipe. At weights 255:1:1:1
-       (``pipes_255111``, shares over the whole run) the weight-255 context
-       takes 0.988 of each port on the seed of ``unit-arbiter-weights-a``,
-       but on this test's seed it settles at 0.766, with the pipes busy in
-       94.5% of the cycles. Under this model a warp of that context is held
-       back by every instruction queued ahead of it, so the cycles lent to
-       the weight-1 contexts delay its return and the quanta are added while
-       it still has deficit left. The earlier arbiter passed, because it
-       idled the port until the context came back. The model's arbiter
-       waits whenever its pipe ran in the cycle before (``QUEUE_CYCLES`` 0),
-       because two queued instructions never hold the 8 cycles of the
-       shipped setting. With 8 it also fails ``pipes_1118`` and
-       ``pipes_8111``, where the weight-8 context settles at two thirds of
-       each port. In the core a warp is ready again once its operands are
-       read, and ``drr-dual-a`` and ``drr-dual-b`` hold their shares. The
-       two settled states of ``pipes_255111`` were not traced further.
+       instruction starts in the pipe, and it runs the arbiter with
+       ``QUEUE_CYCLES`` 0. At weights 255:1:1:1 (``pipes_255111``, shares
+       over the whole run) the weight-255 context takes 0.988 of each port
+       on the seed of ``unit-arbiter-weights-a``, but on this test's seed
+       it settles at 0.766, with the pipes busy in 94.5% of the cycles. The
+       pipes of the model run dry now and then, and the port then lends the
+       cycle, and adds the quanta once no ready context can borrow, while
+       that context still has deficit left. Under this model the lent
+       instructions queue ahead of the context's own and hold back its
+       warps, so it stays less ready. A probe that held the quanta back
+       also with the pipe dry gave 0.988 here, but kept ``benchmark-ctx-a``
+       only 81.2% busy (84.4% on the C top), below the 85% target, so it
+       was not kept. In the core a warp is ready again once its sources are
+       latched, and the ``drr-phases`` tests and the collector model of the
+       same testbench (``unit-arbiter-phases-255``, also at fixed latencies
+       of 5 and 6 cycles) hold the shares at 255:1:1:1.
+
+   * - ``unit-arbiter-phases-b``
+     - The arbiter's testbench runs 200 start phases of four saturating
+       contexts at weights 1:2:4:8 in its collector model, each warp with
+       its own latency of 2 to 6 cycles. In phase 133, 40 of the 1,501
+       windows of the integer port and 24 of both ports together are
+       outside 5%, with the weight-2 context at 0.1408 of the integer port
+       (5.60% off 0.1333, ``make test-unit-arbiter-phases-b``). Its share
+       over the whole span of that phase is 0.1336, and every other phase
+       stays within 4.00%. With the same
+       latency for every warp (2, 3, 4, 5 or 6 cycles) all 200 phases pass.
+       The cause was not traced.
 
    * - ``coverage-bins``
      - Cover points whose bins no test of the coverage run reaches. Of
@@ -709,26 +695,24 @@ Weaknesses
        port reset checker still judges every port in that cycle.
 
    * - Queued cycles that the arbiter waits on
-     - A port waits for a backlogged context only while its pipe took work
-       in the cycle before and has at least ``QUEUE_CYCLES`` (8) charged
-       cycles queued. The value was chosen from runs of ``drr-dual-a``,
-       ``drr-dual-b`` and the ``benchmark-ctx`` tests at 4, 5, 6, 8, 12 and
-       16 (12 and 16 with an earlier form of the count), so those tests were
-       tuned on. At 16 the weight-8 context of ``drr-dual-a`` took 59% of the
-       instructions against 72.7%, and at 4 and 5 ``benchmark-ctx-a-c`` kept
-       only 85.8% and 87.9% of the cycles busy. A port whose queue holds
-       fewer than 8 cycles when it is ready never waits, and a saturating
-       context whose warps alternate between the ALU ports can then lose its
-       share, as the arbiter's testbench shows (``unit-arbiter-weights-b``).
-       A bounds fault gives back none of its charged cycles, so the count
-       stays high by them until the pipe takes nothing for 15 cycles. A probe
-       with one in four FFMA and IMAD guarded off in every channel of the
-       weight-8 context kept the pipes 92.7% busy at 1:1:1:8, and before
-       the issue stage gave back the charges of such instructions, 80.5%.
-       Without such instructions, the same warps split 1:1:1:8 kept the
-       pipes 3.6 to 4.5 points less busy than in one context on two seeds
-       of a probe, mostly after waits of the FPU port.
-
+     - A port waits for a backlogged context while its pipe took work in the
+       cycle before and has at least ``QUEUE_CYCLES`` (8) charged cycles
+       queued, and, once no ready context can borrow, while it has any. The
+       value 8 was chosen from runs of ``drr-dual-a``, ``drr-dual-b`` and
+       the ``benchmark-ctx`` tests at 4, 5, 6, 8, 12 and 16, with a count
+       that a stall of the collectors could clear with work still queued,
+       so those tests were tuned on, and the value was not chosen again for
+       the count as it is now. After a retire that gives back no cycles (a
+       bounds fault, or an instruction with no enabled channel under BCC,
+       which is charged none) a stall of 15 cycles still clears the count.
+       If work was queued then, the count stays short and the port waits
+       less until the count next reaches zero. A bounds fault gives back
+       none of its charged cycles, so until such a clear the count is high
+       by them and the port can wait for work that is not there, within its
+       wait budget. The waits cost pipe busy at 1:1:1:8: ``benchmark-ctx-a``
+       keeps both pipes 91.0% busy (91.6% on the C top), and
+       ``benchmark-ctx-b`` at 4:2:1:1 93.5% (95.8%), against the 85%
+       target.
    * - Share rule proof and SLM heads
      - ``make formal-share`` proves the share rule for global heads only.
        That SLM and message heads are never held is checked in simulation

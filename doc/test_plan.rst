@@ -293,7 +293,10 @@ under OFF, and at least one cycle for every grant.
        runs, each on a fresh copy of the program (so the cache starts cold
        and the fetch latencies line the warps up anew) and each ended by a
        kill. Then each context runs its warps alone. ``-c`` runs on the C
-       top with a seed of its own.
+       top with a seed of its own. The G run uses the seed
+       ``drr-phases-g``, one of three named seeds tried, chosen because an
+       arbiter that lost the weight-8 context's share failed 4 of its 32
+       runs, where the seed of the test's own name passed all 32.
      - In every shared run, over the span that starts 1,500 cycles after
        the last launch and lasts 11,500 cycles, every window of each ALU
        port and of both ports together holds every context's share of
@@ -378,6 +381,87 @@ which tells you whether a context that falls short of its share was not
 ready or was passed over. With ``+SOLO``, ``drr-loops`` runs context 0 alone
 and prints the share of each port that its four warps fill, which tells you
 whether the program lets a context use its weight share at all.
+
+Arbiter unit testbench
+~~~~~~~~~~~~~~~~~~~~~~
+
+The arbiter's unit testbench (``dv/unit/arbiter``) runs two models of the ALU
+ports. The pipe model of ``unit-arbiter-weights-a`` and ``-b`` holds two
+granted instructions ahead of each pipe and makes a warp ready again two
+cycles after its instruction starts in the pipe. Its arbiters wait whenever
+their pipe ran in the cycle before (``QUEUE_CYCLES`` 0).
+
+The collector model follows the core and drives a second pair of arbiters
+with ``QUEUE_CYCLES`` at 8. Each ALU port has four collector units, and
+``port_ready`` is high while one is free. A granted instruction holds its
+collector unit until its last pipe cycle has been fed. Its sources are
+latched a fixed number of cycles after the grant, its warp is ready again
+for the other port in that cycle, and the pipe then takes the oldest
+latched instruction one cycle a cycle on ``feed_valid`` with ``feed_ready``
+high. Every warp alternates between the FPU and integer ports. The charge is
+reported one cycle after the grant.
+
+Each share test of the collector model runs 200 phases in one simulation,
+and each busy test 100. A phase
+stops every warp, lets the collectors drain, and then either resets the
+arbiters or leaves them idle for 0 to 63 cycles, at random. Each warp then
+draws its latency from 2 to 6 cycles, its first port, and a start 0 to 31
+cycles later. Shares are taken over the cycles charged in an 11,500-cycle
+span that starts 1,500 cycles after the phase starts, over every window of
+10,000 cycles in it (1,501 windows), for each port and for both together.
+Busy is the fraction of the cycles of the span in which the pipe took a
+cycle of work. Before its phases, a share test runs each context alone and
+fails when its warps are charged less than 90% of either port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 32
+
+   * - Test
+     - Traffic
+     - Passes when
+   * - ``unit-arbiter-phases-a``, ``unit-arbiter-phases-b``
+     - Weights 1:1:1:8 (``-a``) and 1:2:4:8 (``-b``), four warps per
+       context, every instruction 4 cycles.
+     - In every phase, every window of each port and of both holds every
+       context's share within 5% of its weight share.
+   * - ``unit-arbiter-phases-three``
+     - Weights 1:1:8 on contexts 0 to 2 with 6, 5 and 5 warps, every
+       instruction 3 cycles. Context 3 has no warp.
+     - As above, with the shares taken over the three live contexts.
+   * - ``unit-arbiter-phases-255``
+     - Weights 255:1:1:1, four warps per context, every instruction 4
+       cycles.
+     - In every window the weight-255 context holds its share within 5%
+       on each port and on both. Each weight-1 context is charged within
+       41 cycles of its weight share of the window on each port (82 on
+       both).
+   * - ``unit-arbiter-busy-a``, ``unit-arbiter-busy-b``
+     - Weights 1:1:1:8 (``-a``) and 4:2:1:1 (``-b``), four warps per
+       context, each instruction ``max(1, ceil(n/4))`` cycles for the
+       number ``n`` of set bits of a random 16-bit mask. 12 phases under a
+       round-robin stand-in over the warps run first, then 100 under the
+       arbiters. The span of a phase is 10,000 cycles.
+     - Both pipes are busy in at least 85% of the span of every phase,
+       under the stand-in and under the arbiters.
+
+A weight-1 share of 255:1:1:1 is about 39 cycles of a window, fewer than
+three quanta of 16, so 5% of it is below one instruction and no deficit
+round robin with that quantum can meet it. The band of 41 cycles is made of
+one quantum for the rounds that a window cuts at its two ends and the debt
+that the deficit rules allow a context, one quantum and three charges of 4
+cycles still on their way. The band does not bound a weight-1 context from
+below, because it is larger than the share itself, so only the wait bound
+checks that these contexts are served.
+
+The stand-in shows that the collector model can reach the busy target at
+all, and a busy test fails when the stand-in misses it. A phase that fails
+is printed with the number of windows outside, the worst context and its
+shares over the span. You can change the model with plusargs:
+``+PHASES=N`` sets the number of phases, ``+READY_MIN=N`` and
+``+READY_MAX=N`` the range of the latency (a fixed latency when they are
+equal), and ``+STANDIN`` runs a share test under the stand-in, which
+ignores the weights, so that you can see the share checks fail.
 
 Commands that meet a header or a fault
 --------------------------------------

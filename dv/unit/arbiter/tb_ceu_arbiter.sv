@@ -37,30 +37,80 @@ module tb;
   // before.
   localparam int PipeQueueCycles = 0;
 
+  // The collector model runs its own arbiters at the core's setting of 8
+  // queued cycles. Only the arbiters of the model in use see any traffic, and
+  // under the round-robin stand-in neither set does.
+  localparam int CoreQueueCycles = 8;
+
+  bit core_model;
+  bit standin;
+  logic bench_grant_valid[Ports];
+  logic [`CEU_SLOT_W-1:0] bench_grant_slot[Ports];
+  logic [`CEU_CTX_W-1:0] bench_grant_ctx[Ports];
+  logic core_grant_valid[Ports];
+  logic [`CEU_SLOT_W-1:0] core_grant_slot[Ports];
+  logic [`CEU_CTX_W-1:0] core_grant_ctx[Ports];
+  logic standin_grant_valid[Ports];
+  logic [`CEU_SLOT_W-1:0] standin_grant_slot[Ports];
+
   for (genvar p = 0; p < Ports; p++) begin : g_port
+    wire bench_on = !core_model && !standin;
+    wire core_on = core_model && !standin;
+
     ceu_arbiter #(
         .QUEUE_CYCLES(PipeQueueCycles)
     ) u_arb (
         .clk          (clk),
         .rst_n        (rst_n),
-        .req          (req[p]),
+        .req          (bench_on ? req[p] : '0),
         .hold         ('0),
-        .kind         (kind[p]),
+        .kind         (bench_on ? kind[p] : '0),
         .serial       ('0),
         .warp_ctx     (warp_ctx),
         .cfg_weight   (cfg_weight),
         .ctx_live     (ctx_live),
-        .port_ready   (port_ready[p]),
-        .feed_valid   (feed_valid[p]),
-        .feed_ready   (feed_ready[p]),
+        .port_ready   (bench_on && port_ready[p]),
+        .feed_valid   (bench_on && feed_valid[p]),
+        .feed_ready   (bench_on && feed_ready[p]),
         .skip_valid   (1'b0),
         .skip_cycles  (5'd0),
-        .grant_valid  (grant_valid[p]),
-        .grant_slot   (grant_slot[p]),
-        .grant_ctx    (grant_ctx[p]),
-        .charge_valid (charge_valid[p]),
+        .grant_valid  (bench_grant_valid[p]),
+        .grant_slot   (bench_grant_slot[p]),
+        .grant_ctx    (bench_grant_ctx[p]),
+        .charge_valid (bench_on && charge_valid[p]),
         .charge_cycles(charge_cycles[p])
     );
+
+    ceu_arbiter #(
+        .QUEUE_CYCLES(CoreQueueCycles)
+    ) u_arb_core (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .req          (core_on ? req[p] : '0),
+        .hold         ('0),
+        .kind         ('0),
+        .serial       ('0),
+        .warp_ctx     (warp_ctx),
+        .cfg_weight   (cfg_weight),
+        .ctx_live     (ctx_live),
+        .port_ready   (core_on && port_ready[p]),
+        .feed_valid   (core_on && feed_valid[p]),
+        .feed_ready   (core_on && feed_ready[p]),
+        .skip_valid   (1'b0),
+        .skip_cycles  (5'd0),
+        .grant_valid  (core_grant_valid[p]),
+        .grant_slot   (core_grant_slot[p]),
+        .grant_ctx    (core_grant_ctx[p]),
+        .charge_valid (core_on && charge_valid[p]),
+        .charge_cycles(charge_cycles[p])
+    );
+
+    assign grant_valid[p] = standin ? standin_grant_valid[p] :
+        core_model ? core_grant_valid[p] : bench_grant_valid[p];
+    assign grant_slot[p] = standin ? standin_grant_slot[p] :
+        core_model ? core_grant_slot[p] : bench_grant_slot[p];
+    assign grant_ctx[p] = standin ? warp_ctx[standin_grant_slot[p]*`CEU_CTX_W+:`CEU_CTX_W] :
+        core_model ? core_grant_ctx[p] : bench_grant_ctx[p];
   end
 
   // ---------------------------------------------------------------------------
@@ -457,38 +507,469 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Collector model
+  // ---------------------------------------------------------------------------
+  // Each ALU port has four collector units. A granted instruction takes one
+  // until its last pipe cycle has been fed, its warp is ready again for the
+  // other port once its sources are latched, and the pipe takes the oldest
+  // latched instruction one cycle a cycle.
+  localparam int Collectors = 4;
+  localparam int Views = Ports + 1;
+  localparam int PhaseWarmup = 1500;
+  localparam int StartSpread = 31;
+  localparam int GapMax = 63;
+  localparam real SoloBusy = 0.90;
+  localparam real BusyTarget = 0.85;
+  localparam int WeightOneBand = 2 * 16 + 3 * (4 - 1);
+
+  int collector_warp[Ports][$];
+  int collector_cycles[Ports][$];
+  longint collector_latched[Ports][$];
+  int pipe_left[Ports];
+  int latency[Warps];
+  int core_charge[Ports];
+  int ready_min;
+  int ready_max;
+  int charge_mode;
+  int standin_last[Ports];
+  int live_weight[Ctxs];
+  int band_cycles[Views][Ctxs];
+  bit measuring;
+  bit stopping;
+  int span_index;
+  int view_charged[Views][Ctxs];
+  longint span_charged[Views][Ctxs];
+  int view_history[Views][Window][Ctxs];
+  longint fed[Ports];
+  int bad_windows[Views];
+  real phase_worst[Views];
+  real phase_worst_share[Views];
+  real phase_worst_want[Views];
+  int phase_worst_ctx[Views];
+  real band_worst[Views];
+  int band_worst_ctx[Views];
+  int phase_windows;
+
+  string view_name[Views] = '{"fpu", "int", "both"};
+
+  // SCC cycles of a random mask with every channel enabled at 50%
+  function automatic int scc_cycles();
+    int active = $countones(16'($urandom()));
+    return (active + 3) / 4 == 0 ? 1 : (active + 3) / 4;
+  endfunction
+
+  function automatic int collectors_busy(int p);
+    return collector_warp[p].size() + (pipe_left[p] > 0 ? 1 : 0);
+  endfunction
+
+  function automatic bit model_empty();
+    for (int p = 0; p < Ports; p++)
+      if (collectors_busy(p) != 0 || pending_charge[p] >= 0 || grant_valid[p]) return 0;
+    return 1;
+  endfunction
+
+  function automatic void clear_span();
+    span_index = 0;
+    phase_windows = 0;
+    for (int v = 0; v < Views; v++) begin
+      bad_windows[v] = 0;
+      phase_worst[v] = 0.0;
+      phase_worst_ctx[v] = -1;
+      band_worst[v] = 0.0;
+      band_worst_ctx[v] = -1;
+      for (int c = 0; c < Ctxs; c++) begin
+        view_charged[v][c] = 0;
+        span_charged[v][c] = 0;
+        for (int i = 0; i < Window; i++) view_history[v][i][c] = 0;
+      end
+    end
+    for (int p = 0; p < Ports; p++) fed[p] = 0;
+  endfunction
+
+  function automatic void account_view(int p, int c, int cycles_charged);
+    int slot = span_index % Window;
+    foreach (view_charged[v]) begin
+      if (v == p || v == Ports) begin
+        view_charged[v][c] += cycles_charged;
+        span_charged[v][c] += cycles_charged;
+        view_history[v][slot][c] += cycles_charged;
+      end
+    end
+  endfunction
+
+  // Check one window of one view against the weight shares
+  // A context with a band of cycles is checked against it instead of 5% of
+  // its share (see the 255:1:1:1 test).
+  function automatic void check_view(int v);
+    int total = 0;
+    int weight_sum = 0;
+    bit bad = 0;
+    for (int c = 0; c < Ctxs; c++) begin
+      total += view_charged[v][c];
+      weight_sum += live_weight[c];
+    end
+    if (total == 0) begin
+      bad_windows[v]++;
+      return;
+    end
+    for (int c = 0; c < Ctxs; c++) begin
+      real want;
+      real share;
+      real off;
+      if (live_weight[c] == 0) continue;
+      want  = real'(live_weight[c]) / real'(weight_sum);
+      share = real'(view_charged[v][c]) / real'(total);
+      if (band_cycles[v][c] > 0) begin
+        off = real'(view_charged[v][c]) - want * real'(total);
+        if (off < 0) off = -off;
+        if (off > band_cycles[v][c]) bad = 1;
+        if (off > band_worst[v]) begin
+          band_worst[v] = off;
+          band_worst_ctx[v] = c;
+        end
+        continue;
+      end
+      off = (share > want) ? (share - want) / want : (want - share) / want;
+      if (off > Tolerance) bad = 1;
+      if (off > phase_worst[v]) begin
+        phase_worst[v] = off;
+        phase_worst_ctx[v] = c;
+        phase_worst_share[v] = share;
+        phase_worst_want[v] = want;
+      end
+    end
+    if (bad) bad_windows[v]++;
+  endfunction
+
+  // Drop the oldest cycle of every view's window
+  function automatic void slide_views();
+    int slot = span_index % Window;
+    for (int v = 0; v < Views; v++)
+    for (int c = 0; c < Ctxs; c++) begin
+      view_charged[v][c] -= view_history[v][slot][c];
+      view_history[v][slot][c] = 0;
+    end
+  endfunction
+
+  // One cycle of the collector model
+  task automatic collector_step(bit check_windows);
+    @(negedge clk);
+    cycle++;
+
+    // Deliver the charge of the grant seen one cycle before
+    for (int p = 0; p < Ports; p++) begin
+      charge_valid[p] = 0;
+      if (pending_charge[p] >= 0) begin
+        charge_valid[p]   = 1;
+        charge_cycles[p]  = 5'(core_charge[p]);
+        pending_charge[p] = -1;
+      end
+    end
+
+    // Take each grant into a collector unit
+    for (int p = 0; p < Ports; p++) begin
+      if (grant_valid[p]) begin
+        int g = grant_slot[p];
+        if (!standin) check_grant(p);
+        else if (!req_seen[p][g]) fail($sformatf("stand-in granted warp %0d that did not request", g));
+        if (collectors_busy(p) >= Collectors)
+          fail($sformatf("port %0d granted warp %0d with no collector unit free", p, g));
+        core_charge[p] = (charge_mode == 0) ? scc_cycles() : charge_mode;
+        pending_charge[p] = g;
+        collector_warp[p].push_back(g);
+        collector_cycles[p].push_back(core_charge[p]);
+        collector_latched[p].push_back(cycle + latency[g]);
+        next_port[g] = stopping ? -1 : 1 - p;
+        ready_in[g] = latency[g];
+        wait_now[p][g] = 0;
+        if (measuring) account_view(p, ctx_of(g), core_charge[p]);
+      end
+    end
+
+    // Feed each pipe from the oldest collector unit with its sources latched
+    for (int p = 0; p < Ports; p++) begin
+      if (pipe_left[p] == 0) begin
+        for (int i = 0; i < collector_warp[p].size(); i++) begin
+          if (collector_latched[p][i] <= cycle) begin
+            pipe_left[p] = collector_cycles[p][i];
+            collector_warp[p].delete(i);
+            collector_cycles[p].delete(i);
+            collector_latched[p].delete(i);
+            break;
+          end
+        end
+      end
+      feed_valid[p] = pipe_left[p] > 0;
+      feed_ready[p] = 1;
+      if (pipe_left[p] > 0) begin
+        pipe_left[p]--;
+        if (measuring) fed[p]++;
+      end
+    end
+
+    // Present the requests and the collector space for the next decision
+    for (int p = 0; p < Ports; p++) begin
+      logic [Warps-1:0] r = '0;
+      for (int w = 0; w < Warps; w++) r[w] = (next_port[w] == p && ready_in[w] == 0);
+      req[p] = r;
+      port_ready[p] = collectors_busy(p) < Collectors;
+      req_seen[p] = port_ready[p] ? r : '0;
+      ready_seen[p] = port_ready[p];
+    end
+    for (int w = 0; w < Warps; w++) if (ready_in[w] > 0) ready_in[w]--;
+
+    // Decide for the stand-in, round robin over the warps
+    for (int p = 0; p < Ports; p++) begin
+      standin_grant_valid[p] = 0;
+      if (standin && port_ready[p]) begin
+        for (int k = 1; k <= Warps; k++) begin
+          int w = (standin_last[p] + k) % Warps;
+          if (req[p][w]) begin
+            standin_grant_valid[p] = 1;
+            standin_grant_slot[p] = `CEU_SLOT_W'(w);
+            standin_last[p] = w;
+            break;
+          end
+        end
+      end
+    end
+
+    // Track the longest wait with the port ready
+    if (!standin) begin
+      for (int p = 0; p < Ports; p++)
+      for (int w = 0; w < Warps; w++) begin
+        if (req[p][w] && port_ready[p]) begin
+          wait_now[p][w]++;
+          if (wait_now[p][w] > wait_max) wait_max = wait_now[p][w];
+          if (wait_now[p][w] == wait_bound(ctx_of(w)) + 1)
+            fail($sformatf("warp %0d waited over %0d cycles on port %0d", w, wait_bound(ctx_of(w)),
+                           p));
+        end else if (!req[p][w]) wait_now[p][w] = 0;
+      end
+    end
+
+    // Shares over every window of the span once it is full
+    if (measuring) begin
+      span_index++;
+      if (check_windows && span_index >= Window) begin
+        for (int v = 0; v < Views; v++) check_view(v);
+        phase_windows++;
+      end
+      slide_views();
+    end
+  endtask
+
+  // Stop every warp, then let the collectors drain and the charges land
+  task automatic stop_warps();
+    stopping = 1;
+    for (int w = 0; w < Warps; w++) next_port[w] = -1;
+    while (!model_empty()) collector_step(0);
+    repeat (2) collector_step(0);
+    stopping = 0;
+  endtask
+
+  // Reset the arbiters or leave them idle for a random gap, then start
+  // every warp at a random cycle
+  task automatic start_phase(int phase, bit force_reset, int warps_of[Ctxs], output bit was_reset);
+    int first = 0;
+    stop_warps();
+
+    was_reset = force_reset || $urandom_range(0, 1) == 1;
+    if (was_reset) begin
+      rst_n = 0;
+      repeat (2) collector_step(0);
+      rst_n = 1;
+      for (int p = 0; p < Ports; p++)
+      for (int w = 0; w < Warps; w++) last_grant[p][w] = w - 1000000;
+    end
+    repeat ($urandom_range(0, GapMax)) collector_step(0);
+
+    // Give each warp its latency, its first port and its start
+    for (int c = 0; c < Ctxs; c++) begin
+      for (int w = first; w < first + warps_of[c]; w++) begin
+        latency[w]   = $urandom_range(ready_min, ready_max);
+        next_port[w] = $urandom_range(0, 1);
+        ready_in[w]  = $urandom_range(0, StartSpread);
+      end
+      first += warps_of[c];
+    end
+  endtask
+
+  // Place the warps of each context in consecutive slots
+  function automatic void place_warps(int warps_of[Ctxs]);
+    int first = 0;
+    ctx_live = '0;
+    for (int c = 0; c < Ctxs; c++) begin
+      for (int w = first; w < first + warps_of[c]; w++)
+        warp_ctx[w*`CEU_CTX_W+:`CEU_CTX_W] = `CEU_CTX_W'(c);
+      if (warps_of[c] > 0) ctx_live[c] = 1'b1;
+      first += warps_of[c];
+    end
+  endfunction
+
+  // Each context alone must be charged at least 90% of both ports
+  task automatic check_solo(string name, int warps_of[Ctxs]);
+    bit unused;
+    for (int c = 0; c < Ctxs; c++) begin
+      if (warps_of[c] == 0) continue;
+      // Keep the slots of the shared run with only context c live
+      stop_warps();
+      place_warps(warps_of);
+      ctx_live = 4'(1) << c;
+      start_phase(0, 1, warps_of, unused);
+      for (int w = 0; w < Warps; w++) if (ctx_of(w) != c) next_port[w] = -1;
+      measuring = 0;
+      clear_span();
+      repeat (PhaseWarmup) collector_step(0);
+      measuring = 1;
+      repeat (Window) collector_step(0);
+      measuring = 0;
+      for (int p = 0; p < Ports; p++) begin
+        real share = real'(span_charged[p][c]) / real'(Window);
+        $display("tb_ceu_arbiter: %s: context %0d alone charged %.4f of port %0d", name, c, share, p);
+        if (share < SoloBusy)
+          fail($sformatf("%s: context %0d alone fills %.4f of port %0d, below %.2f", name, c, share,
+                         p, SoloBusy));
+        grants_checked++;
+      end
+    end
+    place_warps(warps_of);
+  endtask
+
+  // Many start phases of one traffic shape, on the arbiters or the stand-in
+  task automatic run_phases(string name, int phases, int weights[Ctxs], int warps_of[Ctxs],
+                            int charge, bit check_shares, bit check_busy, int span);
+    int failed_phases = 0;
+    string failed_list = "";
+    real busy_min[Ports];
+    real busy_sum[Ports];
+    real worst_all[Views];
+    charge_mode = charge;
+    for (int c = 0; c < Ctxs; c++) begin
+      cfg_weight[8*c+:8] = 8'(weights[c]);
+      live_weight[c] = (warps_of[c] == 0) ? 0 : (weights[c] == 0 ? 1 : weights[c]);
+    end
+    for (int p = 0; p < Ports; p++) begin
+      busy_min[p] = 1.0;
+      busy_sum[p] = 0.0;
+      standin_last[p] = Warps - 1;
+    end
+    for (int v = 0; v < Views; v++) worst_all[v] = 0.0;
+    wait_max = 0;
+    $display("tb_ceu_arbiter: %s: %s, weights %0d:%0d:%0d:%0d, warps %0d/%0d/%0d/%0d, %0d phases, latency %0d..%0d",
+             name, standin ? "round-robin stand-in" : "arbiter", weights[0], weights[1], weights[2],
+             weights[3], warps_of[0], warps_of[1], warps_of[2], warps_of[3], phases, ready_min,
+             ready_max);
+    place_warps(warps_of);
+
+    for (int phase = 0; phase < phases; phase++) begin
+      bit was_reset;
+      bit phase_bad = 0;
+      real busy[Ports];
+      string line;
+      start_phase(phase, phase == 0, warps_of, was_reset);
+      measuring = 0;
+      clear_span();
+      repeat (PhaseWarmup) collector_step(0);
+      measuring = 1;
+      repeat (span) collector_step(check_shares);
+      measuring = 0;
+
+      for (int p = 0; p < Ports; p++) begin
+        busy[p] = real'(fed[p]) / real'(span);
+        if (busy[p] < busy_min[p]) busy_min[p] = busy[p];
+        busy_sum[p] += busy[p];
+      end
+      line = $sformatf("%s: phase %0d (%s): busy %.4f %.4f", name, phase,
+                       was_reset ? "reset" : "gap", busy[0], busy[1]);
+      if (check_shares) begin
+        windows_total += phase_windows;
+        for (int v = 0; v < Views; v++) begin
+          line = {line, $sformatf(", %s worst %.2f%%", view_name[v], 100.0 * phase_worst[v])};
+          if (phase_worst[v] > worst_all[v]) worst_all[v] = phase_worst[v];
+        end
+        for (int v = 0; v < Views; v++) begin
+          if (bad_windows[v] == 0) continue;
+          phase_bad = 1;
+          line = {line, $sformatf("; %s: %0d of %0d windows outside", view_name[v], bad_windows[v],
+                                  phase_windows)};
+          if (phase_worst_ctx[v] >= 0 && phase_worst[v] > Tolerance)
+            line = {line, $sformatf(", context %0d at %.4f against %.4f", phase_worst_ctx[v],
+                                    phase_worst_share[v], phase_worst_want[v])};
+          if (band_worst_ctx[v] >= 0 && band_worst[v] > band_cycles[v][band_worst_ctx[v]])
+            line = {line, $sformatf(", context %0d off its share by %.1f cycles, band %0d",
+                                    band_worst_ctx[v], band_worst[v],
+                                    band_cycles[v][band_worst_ctx[v]])};
+        end
+        for (int v = 0; v < Views; v++) begin
+          longint total = 0;
+          for (int c = 0; c < Ctxs; c++) total += span_charged[v][c];
+          if (phase_bad && total > 0)
+            line = {line, $sformatf("; %s span shares %.4f %.4f %.4f %.4f", view_name[v],
+                                    real'(span_charged[v][0]) / total, real'(span_charged[v][1]) / total,
+                                    real'(span_charged[v][2]) / total, real'(span_charged[v][3]) / total)};
+        end
+      end
+      if (check_busy) begin
+        for (int p = 0; p < Ports; p++) if (busy[p] < BusyTarget) phase_bad = 1;
+        grants_checked++;
+      end
+      if (phase_bad) begin
+        failed_phases++;
+        failed_list = {failed_list, $sformatf(" %0d", phase)};
+        errors++;
+        line = {line, " FAIL"};
+      end
+      $display("tb_ceu_arbiter: %s", line);
+    end
+
+    $display("tb_ceu_arbiter: %s: busy lowest %.4f %.4f, mean %.4f %.4f", name, busy_min[0],
+             busy_min[1], busy_sum[0] / phases, busy_sum[1] / phases);
+    if (check_shares)
+      $display("tb_ceu_arbiter: %s: worst share error %.2f%% fpu, %.2f%% int, %.2f%% both", name,
+               100.0 * worst_all[0], 100.0 * worst_all[1], 100.0 * worst_all[2]);
+    if (!standin) $display("tb_ceu_arbiter: %s: longest wait %0d cycles", name, wait_max);
+    $display("tb_ceu_arbiter: %s: %0d of %0d phases failed%s", name, failed_phases, phases,
+             failed_phases == 0 ? "" : {":", failed_list});
+    if (failed_phases != 0) $error("%s: %0d of %0d phases failed", name, failed_phases, phases);
+  endtask
+
+  // Both pipes busy, first under the stand-in to show that the model can
+  // reach the target at all, then under the arbiters
+  task automatic run_busy(string name, int phases, int weights[Ctxs]);
+    int warps_of[Ctxs] = '{4, 4, 4, 4};
+    int errors_before = errors;
+    standin = 1;
+    run_phases({name, "_standin"}, phases / 8, weights, warps_of, 0, 0, 1, Window);
+    standin = 0;
+    if (errors != errors_before)
+      $display("tb_ceu_arbiter: %s: the model misses the busy target under round robin", name);
+    run_phases(name, phases, weights, warps_of, 0, 0, 1, Window);
+  endtask
+
+  // Many phases of saturating contexts, each port and both checked
+  task automatic run_shares(string name, int phases, int weights[Ctxs], int warps_of[Ctxs],
+                            int charge, int band[Ctxs]);
+    for (int c = 0; c < Ctxs; c++) begin
+      for (int p = 0; p < Ports; p++) band_cycles[p][c] = band[c];
+      band_cycles[Ports][c] = Ports * band[c];
+    end
+    charge_mode = charge;
+    check_solo(name, warps_of);
+    run_phases(name, phases, weights, warps_of, charge, 1, 0, Window + 1500);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   string seed_name;
+  string test_name;
   int unsigned seed_value;
   int weights[Ctxs];
+  int phases;
 
-  initial begin
-    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "arb_default";
-    seed_value = 32'h811C9DC5;
-    foreach (seed_name[i]) seed_value = (seed_value ^ seed_name[i]) * 32'h0100_0193;
-    void'($urandom(seed_value));
-    $display("tb_ceu_arbiter: seed %s (%0d)", seed_name, seed_value);
-
-    for (int p = 0; p < Ports; p++) begin
-      req[p] = '0;
-      kind[p] = '0;
-      port_ready[p] = 0;
-      feed_valid[p] = 0;
-      feed_ready[p] = 0;
-      charge_valid[p] = 0;
-      charge_cycles[p] = '0;
-      pending_charge[p] = -1;
-      for (int w = 0; w < Warps; w++) last_grant[p][w] = w - 1000;
-    end
-    for (int w = 0; w < Warps; w++) warp_ctx[w*`CEU_CTX_W+:`CEU_CTX_W] = 2'(w / 4);
-    ctx_live = '1;
-    cfg_weight = '0;
-    cycle = 0;
-
-    repeat (3) @(negedge clk);
-    rst_n   = 1;
-
+  // Saturating, random, reset, two-port, pipe-queue and load-store runs
+  task automatic run_weights();
     // Saturating contexts weighted 4:2:1:1
     weights = '{4, 2, 1, 1};
     run("saturate_4211", S_SATURATE, 60000, weights, 1, 1, 2000);
@@ -548,6 +1029,65 @@ module tb;
     // SLM and SAMPLE heads beside global heads that wait on memory
     run_lsu("lsu_slm", 2'd1);
     run_lsu("lsu_sample", 2'd2);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "arb_default";
+    seed_value = 32'h811C9DC5;
+    foreach (seed_name[i]) seed_value = (seed_value ^ seed_name[i]) * 32'h0100_0193;
+    void'($urandom(seed_value));
+    $display("tb_ceu_arbiter: seed %s (%0d)", seed_name, seed_value);
+
+    for (int p = 0; p < Ports; p++) begin
+      req[p] = '0;
+      kind[p] = '0;
+      port_ready[p] = 0;
+      feed_valid[p] = 0;
+      feed_ready[p] = 0;
+      charge_valid[p] = 0;
+      charge_cycles[p] = '0;
+      pending_charge[p] = -1;
+      for (int w = 0; w < Warps; w++) last_grant[p][w] = w - 1000;
+    end
+    for (int w = 0; w < Warps; w++) warp_ctx[w*`CEU_CTX_W+:`CEU_CTX_W] = 2'(w / 4);
+    ctx_live = '1;
+    cfg_weight = '0;
+    cycle = 0;
+
+    repeat (3) @(negedge clk);
+    rst_n   = 1;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "weights";
+    if (!$value$plusargs("PHASES=%d", phases)) phases = 200;
+    if (!$value$plusargs("READY_MIN=%d", ready_min)) ready_min = 2;
+    if (!$value$plusargs("READY_MAX=%d", ready_max)) ready_max = 6;
+    if (ready_min < 2 || ready_max < ready_min)
+      fail($sformatf("latency %0d..%0d: a warp needs at least 2 cycles to latch its sources", ready_min,
+                     ready_max));
+
+    if (test_name.substr(0, 6) == "weights") run_weights();
+    else begin
+      core_model = 1;
+      standin = $test$plusargs("STANDIN");
+      case (test_name)
+        "phases_a": run_shares("phases_1118", phases, '{1, 1, 1, 8}, '{4, 4, 4, 4}, 4, '{0, 0, 0, 0});
+        "phases_b": run_shares("phases_1248", phases, '{1, 2, 4, 8}, '{4, 4, 4, 4}, 4, '{0, 0, 0, 0});
+        "phases_three":
+        run_shares("phases_118", phases, '{1, 1, 8, 0}, '{6, 5, 5, 0}, 3, '{0, 0, 0, 0});
+        // A weight-1 share of 255:1:1:1 is about 39 cycles of a window, under
+        // three quanta, so those contexts are held to a band of cycles: one
+        // quantum for the rounds that the window cuts at its two ends, and
+        // the most that a context may run ahead in debt, one quantum and
+        // three charges of 4 cycles still on their way
+        "phases_255":
+        run_shares("phases_255111", phases, '{255, 1, 1, 1}, '{4, 4, 4, 4}, 4, '{
+                   0, WeightOneBand, WeightOneBand, WeightOneBand});
+        // Half the phases, because a busy phase is decided by one span
+        "busy_a": run_busy("busy_1118", phases / 2, '{1, 1, 1, 8});
+        "busy_b": run_busy("busy_4211", phases / 2, '{4, 2, 1, 1});
+        default: fail($sformatf("unknown test %s", test_name));
+      endcase
+    end
 
     $display("tb_ceu_arbiter: %0d passed, %0d failed", grants_checked + windows_total, errors);
     if (errors == 0) $display("tb_ceu_arbiter: PASS");
