@@ -41,7 +41,7 @@ Properties
        feed and retire-at-issue inputs
      - PDR, unbounded
      - The granted warp is never aged, so its context picks the same warp
-       forever. PDR finds the other warp over its wait bound at step 206.
+       forever. PDR finds the other warp over its wait bound at step 392.
      - ``a_wait_bound``, ``a_deficit_range``
    * - A context that the share rule holds on the load-store port is held
        for at most 20 consecutive cycles.
@@ -124,9 +124,10 @@ held, so the bound covers only the wait at the arbiter, the wait for a
 backlogged context and the cycles lent to other contexts included. The
 pipe feed and the retire-at-issue event are free inputs, and the harness
 sets ``QUEUE_CYCLES`` to 0, so the pipe counts as fed whenever the feed
-input was high in the cycle before. Any count of queued cycles only narrows
-that to a subset of the same sequences, so the proof covers every setting,
-and the wait is limited by its budget alone. The backlog is cut from 16 cycles to 3, and the wait budget of a
+input was high in the cycle before. The arbiter waits, or holds the quanta
+back, only in such cycles, and the count of queued cycles only picks which
+of them, so every sequence of decisions under any setting and any count is
+one the proof covers, and the wait is limited by its budget alone. The backlog is cut from 16 cycles to 3, and the wait budget of a
 round is ``floor(T / 2)`` as at full size, here 1 cycle. A charge of 0 stands for an instruction with no enabled channel and
 for a control instruction, which cost one cycle. The bound at the proved
 size is 112 cycles for a context of weight 2 and 268 for one of weight 1.
@@ -367,7 +368,7 @@ run again alone after its lemmas were added, on two cores of a machine
 under a load of about 8 (``make formal-share``). The share proof was run
 again alone (``make formal-share``) after the share rule's limit to global
 instructions was added, and the arbiter proof (``make formal-arbiter``) on
-this version's arbiter and harness, under a load of about 12, and the
+this version's arbiter and harness, under a load of about 15, and the
 figures of both rows come from those runs.
 
 .. list-table::
@@ -383,8 +384,8 @@ figures of both rows come from those runs.
      - 20 s
    * - ``formal-arbiter``
      - complete proof (PDR)
-     - 387 s
-     - 390 s
+     - 685 s
+     - 873 s
    * - ``formal-share``
      - BMC to depth 50 passed, complete proof (PDR)
      - 25 s and 83 s
@@ -420,7 +421,7 @@ time.
 ``make formal-faults`` caught each planted fault at the step named in the
 table of properties, in 88 s in all, before the arbiter's repair. The
 arbiter's fault was run again on its own on this version (``make
-formal-fault-arbiter``) and was caught at step 206 in 88 s. The save-stream
+formal-fault-arbiter``) and was caught at step 392 in 938 s. The save-stream
 fault was run on its own (``make formal-fault-ctxsave``) and was caught at
 step 8 in 5 to 27 s, depending on the load. Two more faults were run once by hand and are not
 part of ``make formal-faults``. One gives the second state line the number

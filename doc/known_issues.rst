@@ -307,17 +307,20 @@ Weaknesses
        synthesis tool's wire estimate rather than extracted wires.
 
    * - Margin of the stitched tops
-     - Both stitched tops meet 3.0 ns with 89 ps to spare with ideal clocks
-       (``make synth``), in the load-store share rule's counters. That slack
-       is taken after the estimate run's buffering. Timed exactly as
-       stitched, with nets of fan-out above 200 unbuffered, both show
-       -302 ps, on the share rule's weight products. The estimate run
-       synthesizes the stitched netlist again with its cells kept, so the
-       netlist it times drops about 5% of the written netlist's cells, those
-       that no output reads. The flat synthesis of the tops (``make
-       synth-flat-ceu_g_top``, ``make synth-flat-ceu_c_top``) was not run
-       on this version.
-
+     - Both stitched tops meet 3.0 ns with 8 ps to spare with ideal clocks
+       (``make synth``), on the warp arbiter's path from the register that
+       selects the settled or the topped-up deficits, through the deficit
+       compare and the choice of context, into the one-hot of the granted
+       warp. That slack is taken after the estimate run's buffering. The
+       arbiter alone keeps 129 ps with ideal clocks (``make
+       synth-ceu_arbiter``), because its wires are estimated from its own
+       area there. Timed exactly as stitched, with nets of fan-out above 200
+       unbuffered, both tops show -302 ps, on the share rule's weight
+       products. The estimate run synthesizes the stitched netlist again
+       with its cells kept, so the netlist it times drops about 5% of the
+       written netlist's cells, those that no output reads. The flat
+       synthesis of the tops (``make synth-flat-ceu_g_top``, ``make
+       synth-flat-ceu_c_top``) was not run on this version.
    * - Units that miss on their own ports
      - In their own runs ``ceu_decode`` (-210 ps), ``ceu_wb`` (-259 ps) and
        ``ceu_issue`` (-62 ps) miss the clock with ideal clocks and meet the

@@ -114,13 +114,15 @@ it. The requirements' targets are in the second column.
 | Pipe occupancy under BCC, every mask | one cycle per non-empty quad | exact | `occupancy` |
 | FPU busy, 16 warps of FFMA and IMAD, random 50% masks, SCC | at least 85% | 85.2% | `benchmark` |
 | Integer pipe busy, same run | at least 85% | 94.9% | `benchmark` |
-| FPU and integer pipe busy, 16 warps of guarded FFMA and IMAD pairs, random 50% predicates, four per context at 1:1:1:8 and at 4:2:1:1, SCC | at least 85% | G: 95.2% and 95.1% (1:1:1:8), 95.2% and 95.2% (4:2:1:1); C: 94.1% and 94.1% (1:1:1:8), 94.1% and 94.1% (4:2:1:1) | `benchmark-ctx-a`, `benchmark-ctx-b`, `benchmark-ctx-a-c`, `benchmark-ctx-b-c` |
-| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 2.51% (FPU), 1.76% (INT) | `drr` |
-| Same at weights 1:1:1:8 and 1:2:4:8, every warp alternating FFMA and IMAD, each port and both together | within 5% of weight share | worst 1.44% (1:1:1:8), 2.60% (1:2:4:8); each context alone fills both ports | `drr-dual-a`, `drr-dual-b` |
-| Same, divergent loops with IF/ELSE under random 50% guards, each context filling at least 90% of both ALU ports alone, cycles charged | within 5% of weight share | worst 3.09% (FPU), 1.93% (INT); alone 92.1% to 92.6% (FPU), 94.9% to 95.3% (INT) | `drr-loops-full` |
-| Same, short loops with IF/ELSE under random 50% guards, cycles charged | within 5% of weight share | not met: worst 23.24% (FPU), 16.28% (INT); context 0 alone fills 32.7% (FPU) and 54.7% (INT), so it does not saturate, see the known issues | `drr-loops` |
-| Contexts 1 to 3 at 2:1:1 beside a weight-4 context running the loops of `drr-loops` | within 5% of 2:1:1 | worst 1.90% (FPU), 1.42% (INT); context 0 never passed over with a ready warp on either ALU port | `drr-latency` |
-| FPU pipe busy and the split of contexts 1 to 3 (2:1:1, four warps of independent FFMA each) beside a weight-4 context of three or four warps of dependent FFMA chains | at least 85% busy; split within 5% of 2:1:1 | 100.0% and 96.9% busy; split within 0.33% and 0.28% | `drr-leftover` |
+| FPU and integer pipe busy, 16 warps of guarded FFMA and IMAD pairs, random 50% predicates, four per context at 1:1:1:8 and at 4:2:1:1, SCC | at least 85% | G: 91.0% and 91.0% (1:1:1:8), 93.5% and 93.5% (4:2:1:1); C: 91.6% and 91.6% (1:1:1:8), 95.8% and 95.8% (4:2:1:1) | `benchmark-ctx-a`, `benchmark-ctx-b`, `benchmark-ctx-a-c`, `benchmark-ctx-b-c` |
+| Context shares at weights 4:2:1:1, every 10,000-cycle window starting at each cycle, FPU and INT ports | within 5% of weight share | worst 2.56% (FPU), 1.76% (INT) | `drr` |
+| Same at weights 1:1:1:8 and 1:2:4:8, every warp alternating FFMA and IMAD, each port and both together | within 5% of weight share | worst 1.44% (1:1:1:8), 2.30% (1:2:4:8); each context alone fills both ports | `drr-dual-a`, `drr-dual-b` |
+| Same at 1:1:1:8 over 32 start phases each (context by context, fetch answered 2 to 30 cycles late), G and C, and at 1:1:8 with three contexts of 12 channels | within 5% of weight share in every phase | 0 of 32 phases outside on each; worst window 2.96% (G), 2.32% (C), 2.43% (1:1:8) | `drr-phases`, `drr-phases-c`, `drr-phases-three` |
+| Same at 255:1:1:1, 32 start phases | weight-255 context within 5%; each weight-1 context within the quantum bound of the test plan (7 to 73 cycles a window of a port) | 0 of 32 phases outside; weight-255 context worst 0.77%, weight-1 contexts 32 to 68 cycles | `drr-phases-255` |
+| Same, divergent loops with IF/ELSE under random 50% guards, each context filling at least 90% of both ALU ports alone, cycles charged | within 5% of weight share | worst 2.80% (FPU), 1.87% (INT); alone 92.1% to 92.6% (FPU), 94.9% to 95.3% (INT) | `drr-loops-full` |
+| Same, short loops with IF/ELSE under random 50% guards, cycles charged | within 5% of weight share | not met: worst 21.34% (FPU), 15.11% (INT); context 0 alone fills 32.7% (FPU) and 54.7% (INT), so it does not saturate, see the known issues | `drr-loops` |
+| Contexts 1 to 3 at 2:1:1 beside a weight-4 context running the loops of `drr-loops` | within 5% of 2:1:1 | worst 1.91% (FPU), 1.42% (INT); context 0 never passed over with a ready warp on either ALU port | `drr-latency` |
+| FPU pipe busy and the split of contexts 1 to 3 (2:1:1, four warps of independent FFMA each) beside a weight-4 context of three or four warps of dependent FFMA chains | at least 85% busy; split within 5% of 2:1:1 | 96.8% and 96.8% busy; split within 0.27% and 0.29% | `drr-leftover` |
 | Same, one context idle for the first 15,000 cycles, windows from its first grant | within 5% of weight share | worst 2.72% (FPU), 1.76% (INT) | `drr-late` |
 | Weight-1 context against instructions with no enabled channel under BCC | wait within the arbiter's bound | 116 cycles with the port ready (bound 38,688) | `drr-empty` |
 | Context shares on the load-store port, same rule, memory-bound loads | within 5% of weight share | worst 3.08% | `drr-lsu` |
@@ -130,9 +132,9 @@ it. The requirements' targets are in the second column.
 | SAMPLEs in the same case (G) | at least 75% of the rate alone | 98.5% | `msg-sample-miss-full` |
 | SAMPLEs with reads answered after 600 and 300 cycles (G) | at least 75% of the rate alone | worst 99.0% | `msg-sample-slow-fill` |
 | Warp launch, header to first issue, 1 payload register, warm I-cache | 4P + ceil(R/4) + 16 cycles | 26 cycles for 32 registers (bound 28), 82 for 256 (bound 84) | `launch-time` |
-| Image save at 170-cycle latency, data master otherwise idle, 99,392 bytes of 8 warps | at least 24 bytes per cycle | 32.00 bytes per cycle between 20% and 80% of its beats, 30.33 from the first write to the last response; 3,508 cycles from PREEMPT to PREEMPTED | `preempt-rate` |
-| Image restore, same image | at least 24 bytes per cycle | 28.84 bytes per cycle between 20% and 80% of its beats, 26.78 from the first read to the last data; 3,754 cycles from RESUME to ENABLED | `preempt-rate` |
-| ALU busy of the other two contexts during that save | reported | FPU 66.5%, INT 96.3% (46.0% and 99.7% of all three before it) | `preempt-rate` |
+| Image save at 170-cycle latency, data master otherwise idle, 99,392 bytes of 8 warps | at least 24 bytes per cycle | 32.00 bytes per cycle between 20% and 80% of its beats, 30.33 from the first write to the last response; 3,512 cycles from PREEMPT to PREEMPTED | `preempt-rate` |
+| Image restore, same image | at least 24 bytes per cycle | 29.76 bytes per cycle between 20% and 80% of its beats, 26.44 from the first read to the last data; 3,798 cycles from RESUME to ENABLED | `preempt-rate` |
+| ALU busy of the other two contexts during that save | reported | FPU 66.3%, INT 96.1% (45.7% and 99.8% of all three before it) | `preempt-rate` |
 | RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.1% (6,954 of 7,014) | `make coverage` |
 | RTL branches run, same runs | at least 90% | 98.3% (3,150 of 3,203) | `make coverage` |
 | Bins of the test plan's cover points | every bin hit | not met: 252 of 258, in 51 cover points; five bins of preemption and the SLM load dropped by a drain are empty, see the known issues | `make coverage` |
@@ -142,7 +144,7 @@ it. The requirements' targets are in the second column.
 | Arbiter grants every ready warp within a bound | proved | proved by PDR at 4 warps and 2 contexts with charges of 0 to 3 cycles, full-size bound asserted in every top-level test | `make formal-arbiter` |
 | One-line RTL faults (mutants) | each killed or proved equivalent, at most two waived | 74 rows: 64 killed, 8 proved equivalent, 2 waived (M58 and M72, equivalent by reasoning) | `make mutants`, `make formal-mutants` |
 | Clock after layout, slow and fast corners | 333 MHz (3.0 ns) | met by each of the 24 blocks but `ceu_ctxsave`, which does not route (1,381 router violations); every routed netlist is proved equal to its RTL; the tops are not laid out whole | `make pnr` (its steps, see below) |
-| Clock in synthesis of the tops, stitched from their units, ideal clocks and by the layout estimate | 333 MHz (3.0 ns) | met: 101 ps (G) and 90 ps (C) to spare with ideal clocks and 205 ps (G) and 257 ps (C) by the estimate | `make synth` |
+| Clock in synthesis of the tops, stitched from their units, ideal clocks and by the layout estimate | 333 MHz (3.0 ns) | met: 8 ps (G) and 8 ps (C) to spare with ideal clocks and 212 ps (G) and 233 ps (C) by the estimate | `make synth` |
 
 ## Synthesis and layout
 
@@ -161,17 +163,20 @@ instantiates with parameters of its own is printed as `INFO`, because its
 top's line decides for it. `make synth-flat-ceu_g_top` and `make
 synth-flat-ceu_c_top` synthesize a top in one run instead.
 
-`make synth` (run as `make -j2 synth`) on this version passed, in about 35
-minutes on a machine that other runs loaded to about twice its cores:
+`make synth` on this version passed, in about 26 minutes on a machine that
+layouts and the CI run loaded to about twice its cores:
 
 | Top | Cells | Registers | RAM macros | Layout estimate | Worst slack, ideal clocks | Measured by |
 | --- | --- | --- | --- | --- | --- | --- |
-| `ceu_g_top` | 1,062,200 | 217,095 | 306 | 205 ps to spare | 101 ps | `make synth` (`synth-ceu_g_top`) |
-| `ceu_c_top` | 1,037,965 | 207,455 | 306 | 257 ps to spare | 90 ps | `make synth` (`synth-ceu_c_top`) |
+| `ceu_g_top` | 1,062,269 | 217,099 | 306 | 212 ps to spare | 8 ps | `make synth` (`synth-ceu_g_top`) |
+| `ceu_c_top` | 1,038,037 | 207,459 | 306 | 233 ps to spare | 8 ps | `make synth` (`synth-ceu_c_top`) |
 
-With ideal clocks the worst path of the G top runs inside an FP32 lane of
-the FPU, into its FMA's late magnitude pick, and that of the C top inside
-the load-store share unit, into its part counters. The slacks with ideal clocks are those
+With ideal clocks the worst path of both tops runs inside the warp arbiter
+of an ALU port, from the register that selects the settled or the topped-up
+deficits, through the deficit compare and the choice of context, into the
+one-hot of the granted warp. The arbiter alone meets the clock with 129 ps
+to spare with ideal clocks (`make synth-ceu_arbiter`), and its layout with
+343 ps at the slow corner. The slacks with ideal clocks are those
 of the estimate run, which synthesizes the stitched netlist again with its
 cells kept and leaves buffer trees to layout as every unit run does; about
 5% of the cells, behind unit outputs that nothing reads, are dropped there.
@@ -212,20 +217,14 @@ control output after reset. It passes only if every block and both tops pass. Yo
 run one step alone with `make pnr-BLOCK`, `make equiv-BLOCK` or `make
 gate-sim`.
 
-The layout of this version was a new run of `make -j3 pnr`, not an ECO,
-on a machine that other runs loaded. It laid out every block from the RTL
-before the last change to the warp arbiter, which changes no other block,
-and `make pnr-ceu_arbiter` then laid out the arbiter again from this
-version's RTL before the run reached its equivalence proofs, and once more
-after it, with the same figures. So every
-routed netlist was proved against this version's RTL, and the tops of the
-gate-level tests were synthesized from it. Every block but
-`ceu_ctxsave` routes and meets timing at both corners, every routed netlist
-is proved equal to its RTL, and the gate-level test passes on the stitched
-netlist of each top (149 checks each, `gate-sim-g` and `gate-sim-c`).
-`make pnr` therefore fails as a whole only because `ceu_ctxsave` does not
-route, as the known issues say. No ECO or metal-change script exists in the
-tree.
+The layout of this version was a new run of `make -j3 pnr`, not an ECO, from
+this version's RTL, on a machine that synthesis and the CI run loaded. Every
+block but `ceu_ctxsave` routes and meets timing at both corners, every
+routed netlist is proved equal to its RTL, and the gate-level test passes on
+the stitched netlist of each top (149 checks each, `gate-sim-g` and
+`gate-sim-c`). `make pnr` therefore fails as a whole only because
+`ceu_ctxsave` does not route, as the known issues say. No ECO or
+metal-change script exists in the tree.
 
 | Block | Cells after synthesis | Unrouted nets | Router violations | WC setup | WC hold | BC setup | BC hold | Equivalence | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -233,7 +232,7 @@ tree.
 | `ceu_ifetch` | 33,179 | 0 | 0 | 666 ps | 56 ps | 1,081 ps | 8 ps | proved | `make pnr-ceu_ifetch`, `make equiv-ceu_ifetch` |
 | `ceu_decode` | 19,338 | 0 | 0 | 371 ps | 62 ps | 923 ps | 18 ps | proved | `make pnr-ceu_decode`, `make equiv-ceu_decode` |
 | `ceu_scoreboard` | 21,873 | 0 | 0 | 460 ps | 60 ps | 954 ps | 23 ps | proved | `make pnr-ceu_scoreboard`, `make equiv-ceu_scoreboard` |
-| `ceu_arbiter` | 3,269 | 0 | 0 | 510 ps | 43 ps | 976 ps | 17 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
+| `ceu_arbiter` | 3,282 | 0 | 0 | 343 ps | 40 ps | 904 ps | 17 ps | proved | `make pnr-ceu_arbiter`, `make equiv-ceu_arbiter` |
 | `ceu_arbiter_share` | 7,520 | 0 | 0 | 270 ps | 60 ps | 882 ps | 20 ps | proved | `make pnr-ceu_arbiter_share`, `make equiv-ceu_arbiter_share` |
 | `ceu_issue` | 9,726 | 0 | 0 | 306 ps | 62 ps | 869 ps | 19 ps | proved | `make pnr-ceu_issue`, `make equiv-ceu_issue` |
 | `ceu_opcoll` | 159,591 | 0 | 0 | 139 ps | 63 ps | 789 ps | 20 ps | proved | `make pnr-ceu_opcoll`, `make equiv-ceu_opcoll` |
@@ -301,7 +300,9 @@ What release 1.1 still lacks:
 
 The known issues (`doc/known_issues.rst`) give each with its figures, and
 list `drr-loops`, whose weight-4 context cannot fill its weight share of a
-port even alone, `unit-arbiter-weights-b`, in which the arbiter's unit
+port even alone, `unit-arbiter-phases-b`, in which one of 200 start
+phases of the arbiter's unit model at 1:2:4:8 leaves a weight-2 context
+5.60% off its share, `unit-arbiter-weights-b`, in which the arbiter's unit
 model of shallow pipes leaves a weight-255 context at 0.766 of each port on
 one of its two seeds, the CI time on two cores, and the weaknesses found so
 far.
