@@ -640,7 +640,9 @@ Weaknesses
        batch, ``occupancy`` sweeps 16 masks a pass, the share proof uses
        PDR's down step, and the coverage run builds both variants at once.
        Nothing was shortened to meet the aim. This is recorded as a miss
-       after two attempts.
+       after two attempts. That run was made on an earlier version with
+       fewer checks, and the CI time on two cores was not measured on this
+       one.
 
    * - Coverage run time
      - The coverage run of ``make ci`` took 881 s on two cores, against an

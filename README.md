@@ -78,16 +78,11 @@ the coverage run, and closes with one `N passed, N failed` line. Under
 `make test` the tests that share a testbench run in batches that build it
 once each, instead of once a test. `.ci/run` installs what these need and
 calls it as `make -jN -k ci`, with one job per core unless `CI_JOBS` sets
-the count. The last `.ci/run`, with four jobs on an eight-core machine
-that was also running layouts, synthesis and proofs, took 4,941 s and
-counted 317 passed and 1 failed, on this version but for the change to
-the arbiter's proof harness that followed. The failure was
-`formal-arbiter`, whose proof ran past the 1,800 s limit of a check at that
-load. Its harness now lets the free pipe feed alone decide whether the
-arbiter's pipe counts as fed (see Formal Proofs), and `make formal-arbiter`
-then passed in 390 s. The other commits after that run change only
-documents, and no full `.ci/run` was made on this version itself. The CI
-time on two cores was not measured.
+the count. The last `.ci/run`, with three jobs on an eight-core machine
+that was also running the layout and synthesis, took 5,280 s and counted
+327 passed and 0 failed, on the tree of this version's RTL and tests. The
+commits after it change only documents. The CI time on two cores was not
+measured.
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
@@ -135,8 +130,8 @@ it. The requirements' targets are in the second column.
 | Image save at 170-cycle latency, data master otherwise idle, 99,392 bytes of 8 warps | at least 24 bytes per cycle | 32.00 bytes per cycle between 20% and 80% of its beats, 30.33 from the first write to the last response; 3,512 cycles from PREEMPT to PREEMPTED | `preempt-rate` |
 | Image restore, same image | at least 24 bytes per cycle | 29.76 bytes per cycle between 20% and 80% of its beats, 26.44 from the first read to the last data; 3,798 cycles from RESUME to ENABLED | `preempt-rate` |
 | ALU busy of the other two contexts during that save | reported | FPU 66.3%, INT 96.1% (45.7% and 99.8% of all three before it) | `preempt-rate` |
-| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.1% (6,954 of 7,014) | `make coverage` |
-| RTL branches run, same runs | at least 90% | 98.3% (3,150 of 3,203) | `make coverage` |
+| RTL lines run, both variants merged, counted over `rtl/` | at least 90% | 99.2% (6,966 of 7,024) | `make coverage` |
+| RTL branches run, same runs | at least 90% | 98.3% (3,152 of 3,205) | `make coverage` |
 | Bins of the test plan's cover points | every bin hit | not met: 252 of 258, in 51 cover points; five bins of preemption and the SLM load dropped by a drain are empty, see the known issues | `make coverage` |
 | FP32, FP16x2 and FP64 results, bit-exact against generated vectors | bit-exact | no mismatch: 165,947 checks on G, 213,636 on C (FP64 included) | `unit-fpu-g`, `unit-fpu-c` |
 | SFU results against NumPy float64 | within the specification's ulp bounds | 120,000 sampled, worst 0.742 of the bound (RCP) | `unit-sfu` |
