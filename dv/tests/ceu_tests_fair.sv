@@ -386,82 +386,6 @@ class ceu_tests_fair extends ceu_test_lib;
     env.wait_done();
   endtask
 
-  // Check that the contexts of `group` split the cycles charged to them on each ALU port by
-  // their weights: in every window, each one's part of the group's cycles lies within 5% of its
-  // weight over the group's weights, relative to that share
-  static function void check_split(ceu_retire_t history[$], longint unsigned first,
-                                   longint unsigned last, int weights[4], bit [3:0] group,
-                                   int window, string label, output real worst_by_port[2]);
-    string names[2] = '{"FPU", "INT"};
-    int span = int'(last - first);
-    int weight_sum = 0;
-    foreach (weights[c]) if (group[c]) weight_sum += weights[c];
-    worst_by_port = '{0.0, 0.0};
-    ceu_obs::check(span >= window, $sformatf(
-                   "%s: the span lasted %0d cycles, shorter than one window of %0d", label, span,
-                   window));
-    if (span < window) return;
-    for (int port = 0; port < 2; port++) begin
-      int counts[4][];
-      int sums[4] = '{0, 0, 0, 0};
-      int totals[4] = '{0, 0, 0, 0};
-      real worst = 0.0;
-      int worst_start = 0;
-      int worst_ctx = 0;
-      real worst_share = 0.0;
-      int failing = 0;
-      foreach (counts[c]) counts[c] = new[span];
-      foreach (counts[c, i]) counts[c][i] = 0;
-      foreach (history[i]) begin
-        ceu_retire_t ev = history[i];
-        if (ceu_tests_system::issue_port(ev.port) != port || !group[ev.ctx]) continue;
-        if (ev.cycle < first || ev.cycle >= last) continue;
-        counts[ev.ctx][ev.cycle-first] += ceu_tests_system::charged_cycles(ev, `CEU_MODE_SCC);
-      end
-      foreach (counts[c, i]) totals[c] += counts[c][i];
-      begin
-        string parts = "";
-        foreach (totals[c]) if (group[c]) parts = {parts, $sformatf(" context %0d %0d", c, totals[c])};
-        $display("%s: %s port, cycles charged in %0d cycles:%s", label, names[port], span, parts);
-      end
-
-      // Slide the window one cycle at a time over running sums
-      for (int i = 0; i < window; i++) foreach (sums[c]) sums[c] += counts[c][i];
-      for (int start = 0; start + window <= span; start++) begin
-        int total = 0;
-        bit bad = 0;
-        foreach (sums[c]) if (group[c]) total += sums[c];
-        foreach (sums[c]) begin
-          real want;
-          real share;
-          real deviation;
-          if (!group[c]) continue;
-          want = real'(weights[c]) / real'(weight_sum);
-          share = (total == 0) ? 0.0 : real'(sums[c]) / real'(total);
-          deviation = (share > want ? share - want : want - share) / want;
-          if (deviation > 0.05) bad = 1;
-          if (deviation > worst) begin
-            worst = deviation;
-            worst_start = start;
-            worst_ctx = c;
-            worst_share = share;
-          end
-        end
-        if (bad) failing++;
-        if (start + window < span)
-          foreach (sums[c]) sums[c] += counts[c][start+window] - counts[c][start];
-      end
-      worst_by_port[port] = worst;
-      $display(
-          "%s: %s port, split of contexts %b, %0d windows of %0d cycles, worst at cycle %0d: context %0d part %.4f against %.4f (%.2f%% off), %0d windows outside 5%%",
-          label, names[port], group, span - window + 1, window, first + worst_start, worst_ctx,
-          worst_share, real'(weights[worst_ctx]) / real'(weight_sum), 100.0 * worst, failing);
-      ceu_obs::check(failing == 0, $sformatf(
-                     "%s: %s port, %0d of %0d windows split outside 5%% of the weights, worst %.2f%% off",
-                     label, names[port], failing, span - window + 1, 100.0 * worst));
-    end
-  endfunction
-
   // Print, for every arbiter that granted in the span, the cycles in which a context had a ready
   // warp with the port ready and the grant a cycle later went to another context
   static function void print_passed(string label, longint unsigned grants_before[string][4],
@@ -545,7 +469,6 @@ class ceu_tests_fair extends ceu_test_lib;
     longint unsigned grants_before[string][4];
     longint unsigned charged[4][2];
     real solo_fill[2];
-    real worst[2];
     int iterations;
     int solo_iterations;
     int busy_iterations;
@@ -574,11 +497,14 @@ class ceu_tests_fair extends ceu_test_lib;
     // Run the four together
     $display("[%0d] drr-latency: the four contexts run together", ceu_obs::cycle);
     run_span(env, warps, "drr-latency", first, last, grants_before);
-    check_split(env.scoreboard.history, first, last, weights, 4'b1110, 10000, "drr-latency", worst);
+    ceu_tests_system::check_fairness(env.scoreboard.history, first, last, weights, 10000, 3'b011,
+                                     "drr-latency", 1, `CEU_MODE_SCC, 1, 4'b1110);
     for (int c = 0; c < 4; c++) charged_by_port(env.scoreboard.history, first, last, c, charged[c]);
     for (int port = 0; port < 2; port++) begin
       longint unsigned total = charged[0][port] + charged[1][port] + charged[2][port] +
           charged[3][port];
+      ceu_obs::check(charged[1][port] + charged[2][port] + charged[3][port] > 0, $sformatf(
+                     "drr-latency: %s port, contexts 1 to 3 charged no cycle", names[port]));
       $display(
           "drr-latency: %s port, context 0 charged %0d of %0d cycles (%.1f%%, alone %.1f%%), %.1f%% of the cycles charged",
           names[port], charged[0][port], last - first, 100.0 * charged[0][port] / (last - first),
