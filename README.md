@@ -81,8 +81,10 @@ calls it as `make -jN -k ci`, with one job per core unless `CI_JOBS` sets
 the count. The last `.ci/run`, with three jobs on an eight-core machine
 that was also running the layout and synthesis, took 5,280 s and counted
 327 passed and 0 failed, on the tree of this version's RTL and tests. The
-commits after it change only documents. The CI time on two cores was not
-measured.
+commits after it change documents, and `drr-latency`, which now calls the
+shared fairness check in place of its own copy and was run again alone
+(`make test-drr-latency`, passed with the same figures). The CI time on two
+cores was not measured.
 
 `make coverage` builds both variants in an open-source simulator with line,
 branch and covergroup coverage, runs the tests that `doc/test_plan.rst`
